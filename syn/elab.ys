@@ -1,0 +1,5 @@
+read_slang --top tu_tm -f rtl/tu_tm.f
+hierarchy -check -top tu_tm
+proc
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+check -assert
