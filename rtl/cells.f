@@ -1,0 +1,4 @@
+rtl/tu_rst_sync.sv
+rtl/tu_fifo.sv
+rtl/tu_ram_1rw.sv
+rtl/tu_ram_1r1w.sv

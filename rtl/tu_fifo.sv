@@ -1,0 +1,120 @@
+// Synchronous first-in first-out buffer held in flops.
+module tu_fifo #(
+    parameter int unsigned Depth = 2,
+    parameter type data_t = logic,
+    localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic  push_valid_i,
+    output logic  push_ready_o,
+    input  data_t push_data_i,
+
+    output logic  pop_valid_o,
+    input  logic  pop_ready_i,
+    output data_t pop_data_o,
+
+    output logic [CountWidth-1:0] count_o
+);
+
+  localparam logic [PtrWidth-1:0] LastSlot = PtrWidth'(Depth - 1);
+  localparam logic [CountWidth-1:0] Full = CountWidth'(Depth);
+
+  data_t storage_q[Depth];
+  logic [PtrWidth-1:0] write_ptr_q;
+  logic [PtrWidth-1:0] read_ptr_q;
+  logic [CountWidth-1:0] count_q;
+  logic push;
+  logic pop;
+
+  assign push_ready_o = count_q != Full;
+  assign pop_valid_o = count_q != '0;
+  assign pop_data_o = storage_q[read_ptr_q];
+  assign count_o = count_q;
+
+  assign push = push_valid_i && push_ready_o;
+  assign pop = pop_valid_o && pop_ready_i;
+
+  // POINTERS AND COUNT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= (write_ptr_q == LastSlot) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= (read_ptr_q == LastSlot) ? '0 : read_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      storage_q[write_ptr_q] <= push_data_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  if (Depth < 1) begin : gen_depth_check
+    $error("tu_fifo needs a Depth of at least one");
+  end
+
+  logic [CountWidth-1:0] expected_count;
+
+  assign expected_count = count_q + CountWidth'(push) - CountWidth'(pop);
+
+  if (Depth + 1 != 2 ** CountWidth) begin : gen_count_check
+    count_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= Full);
+  end
+
+  no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == Full |-> !push);
+
+  no_pop_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == '0 |-> !pop);
+
+  count_tracks_handshakes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> count_q == $past(
+      expected_count
+  ));
+
+  if (Depth != 2 ** PtrWidth) begin : gen_pointer_check
+    pointers_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_ptr_q <= LastSlot && read_ptr_q <= LastSlot);
+  end
+
+  // The model keeps every accepted entry, so the popped value is checked against it.
+  data_t model_q[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_q.delete();
+    end else begin
+      if (pop) begin
+        data_order : assert (model_q.size() != 0 && pop_data_o == model_q[0]);
+        void'(model_q.pop_front());
+      end
+      if (push) begin
+        model_q.push_back(push_data_i);
+      end
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
