@@ -1,0 +1,2 @@
+rtl/tu_cfg_recip.sv
+rtl/tu_cfg.sv

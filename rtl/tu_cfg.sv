@@ -1,0 +1,378 @@
+// Configuration unit with the APB4 register file and the indirect table window.
+module tu_cfg
+  import tu_pkg::*;
+#(
+    parameter tu_cfg_t Cfg = TuProductCfg,
+    parameter type table_req_t = tu_pkg::table_req_t,
+    parameter type table_rsp_t = tu_pkg::table_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [             2:0] pprot_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
+
+    // UNITS
+    input  logic                      init_done_i,
+    output control_t                  control_o,
+    output logic                      table_req_valid_o,
+    output table_req_t                table_req_o,
+    input  logic                      table_rsp_valid_i,
+    input  table_rsp_t                table_rsp_i,
+    input  logic       [MaxPorts-1:0] credit_overflow_i
+);
+
+  localparam int unsigned DataWords = TableDataWidth / ApbDataWidth;
+  localparam int unsigned ClassEntryWidth = $bits(class_entry_t);
+  localparam int unsigned MinClassQuantum = 64;
+  localparam int unsigned MaxClassQuantum = 65536;
+
+  typedef logic [ApbDataWidth-1:0] word_t;
+
+  // REGISTER MAP
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrSize0 = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrSize1 = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrControl = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrOverhead = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrError = 12'h01C;
+  localparam logic [ApbAddrWidth-1:0] AddrTableIndex = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrTableCmd = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrTableStatus = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrTableData0 = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] AddrTableData1 = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] AddrTableData2 = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] AddrTableData3 = 12'h05C;
+
+  localparam word_t IdValue = 32'h5475_0001;
+  localparam word_t Size0Value = {8'(Cfg.NumClasses), 8'(Cfg.NumPorts), 16'(Cfg.NumSubscribers)};
+  localparam word_t Size1Value = {16'(Cfg.NumDescriptors >> 4), 16'(Cfg.NumGroups)};
+
+  localparam logic [1:0] ControlReset = 2'b11;
+  localparam overhead_t OverheadReset = 8'sd20;
+
+  typedef enum logic [3:0] {
+    RegNone,
+    RegId,
+    RegSize0,
+    RegSize1,
+    RegControl,
+    RegOverhead,
+    RegStatus,
+    RegError,
+    RegTableIndex,
+    RegTableCmd,
+    RegTableStatus,
+    RegTableData
+  } reg_e;
+
+  typedef enum logic [2:0] {
+    CmdIdle,
+    CmdDivide,
+    CmdWait,
+    CmdResponse
+  } cmd_state_e;
+
+  // APB PHASES
+  // The decode and the read data are registered in the setup phase, so the access
+  // phase starts from flops. They keep sampling while pready_o is low.
+  logic running_q;
+  logic sample;
+  logic access;
+  logic write_access;
+  reg_e select;
+  reg_e select_q;
+  logic [1:0] word_select;
+  logic [1:0] word_select_q;
+  word_t read_value;
+  word_t prdata_q;
+  logic read_only;
+  logic command_error;
+  logic access_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = running_q;
+  assign sample   = psel_i && !(penable_i && pready_o);
+  assign access   = psel_i && penable_i && pready_o;
+
+  always_comb begin
+    select = RegNone;
+    word_select = paddr_i[3:2];
+    unique case (paddr_i)
+      AddrId: select = RegId;
+      AddrSize0: select = RegSize0;
+      AddrSize1: select = RegSize1;
+      AddrControl: select = RegControl;
+      AddrOverhead: select = RegOverhead;
+      AddrStatus: select = RegStatus;
+      AddrError: select = RegError;
+      AddrTableIndex: select = RegTableIndex;
+      AddrTableCmd: select = RegTableCmd;
+      AddrTableStatus: select = RegTableStatus;
+      AddrTableData0, AddrTableData1, AddrTableData2, AddrTableData3: select = RegTableData;
+      default: select = RegNone;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= RegNone;
+      word_select_q <= '0;
+      prdata_q <= '0;
+    end else if (sample) begin
+      select_q <= select;
+      word_select_q <= word_select;
+      prdata_q <= read_value;
+    end
+  end
+
+  assign read_only = select_q inside {RegId, RegSize0, RegSize1, RegStatus, RegTableStatus};
+  assign access_error = select_q == RegNone || (pwrite_i && read_only)
+      || (pwrite_i && select_q == RegTableCmd && command_error);
+  assign write_access = access && pwrite_i && !access_error;
+
+  assign prdata_o = prdata_q;
+  assign pslverr_o = access && access_error;
+
+  // CONTROL REGISTERS
+  logic [1:0] control_q;
+  overhead_t overhead_q;
+  logic [MaxPorts-1:0] error_q;
+  logic [TableIndexWidth-1:0] table_index_q;
+  logic [MaxPorts-1:0] error_clear;
+
+  assign error_clear = {
+    pwdata_i[15:8] & {8{pstrb_i[1]}}, pwdata_i[7:0] & {8{pstrb_i[0]}}
+  } & {MaxPorts{write_access && select_q == RegError}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_q <= ControlReset;
+      overhead_q <= OverheadReset;
+      error_q <= '0;
+      table_index_q <= '0;
+    end else begin
+      if (write_access && select_q == RegControl && pstrb_i[0]) begin
+        control_q <= pwdata_i[1:0];
+      end
+      if (write_access && select_q == RegOverhead && pstrb_i[0]) begin
+        overhead_q <= overhead_t'(pwdata_i[OverheadWidth-1:0]);
+      end
+      if (write_access && select_q == RegTableIndex) begin
+        if (pstrb_i[0]) table_index_q[7:0] <= pwdata_i[7:0];
+        if (pstrb_i[1]) table_index_q[15:8] <= pwdata_i[15:8];
+      end
+
+      // An overflow in the cycle of a clear is kept.
+      error_q <= (error_q & ~error_clear) | credit_overflow_i;
+    end
+  end
+
+  assign control_o = '{
+          overhead: overhead_q,
+          enqueue_enable: control_q[0],
+          dequeue_enable: control_q[1]
+      };
+
+  // TABLE COMMAND CHECKS
+  table_e command_table;
+  logic command_write;
+  logic [31:0] table_size;
+  logic busy;
+
+  assign command_table = table_e'(pwdata_i[TableIdWidth-1:0]);
+  assign command_write = pwdata_i[8];
+
+  always_comb begin
+    unique case (command_table)
+      TableQueueProfile, TableClass: table_size = Cfg.NumQueues;
+      TableSubscriberNode, TableSubscriberMap: table_size = Cfg.NumSubscribers;
+      TableGroupNode, TableGroupMap: table_size = Cfg.NumGroups;
+      TablePort: table_size = Cfg.NumPorts;
+      default: table_size = '0;
+    endcase
+  end
+
+  // Tables 7 to 15 are reserved or not built, and their size of zero refuses them.
+  assign command_error = busy || pstrb_i != 4'hF || 32'(table_index_q) >= table_size;
+
+  // TABLE WINDOW
+  cmd_state_e state_q;
+  logic [TableIdWidth-1:0] command_table_q;
+  logic command_write_q;
+  logic done_q;
+  table_status_e result_q;
+  logic [DataWords-1:0][ApbDataWidth-1:0] data_q;
+  logic [TableDataWidth-1:0] data_flat;
+  table_req_t request_q;
+  logic request_valid_q;
+  logic start;
+  logic start_class_write;
+  logic quantum_ok;
+  class_entry_t class_entry;
+  logic recip_busy;
+  logic recip_done;
+  logic [ClassRecipWidth-1:0] recip;
+  logic response;
+
+  assign busy = state_q != CmdIdle;
+  assign start = write_access && select_q == RegTableCmd;
+  assign start_class_write = start && command_table == TableClass && command_write;
+  assign data_flat = data_q;
+  assign class_entry = class_entry_t'(data_flat[ClassEntryWidth-1:0]);
+  assign quantum_ok = 32'(class_entry.quantum) >= MinClassQuantum
+      && 32'(class_entry.quantum) <= MaxClassQuantum;
+  assign response = state_q == CmdResponse && table_rsp_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CmdIdle;
+      command_table_q <= '0;
+      command_write_q <= 1'b0;
+      done_q <= 1'b0;
+      result_q <= TableOk;
+      request_q <= '0;
+      request_valid_q <= 1'b0;
+    end else begin
+      request_valid_q <= 1'b0;
+      unique case (state_q)
+        CmdIdle: begin
+          if (start) begin
+            command_table_q <= command_table;
+            command_write_q <= command_write;
+            request_q.table_id <= command_table;
+            request_q.index <= table_index_q;
+            request_q.write <= command_write;
+            request_q.data <= data_flat;
+            done_q <= 1'b0;
+            result_q <= TableOk;
+            if (start_class_write && !quantum_ok) begin
+              done_q   <= 1'b1;
+              result_q <= TableBadValue;
+            end else if (start_class_write) begin
+              state_q <= CmdDivide;
+            end else begin
+              state_q <= CmdWait;
+            end
+          end
+        end
+        CmdDivide: begin
+          if (recip_done) begin
+            request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] <= recip;
+            state_q <= CmdWait;
+          end
+        end
+        CmdWait: begin
+          if (init_done_i) begin
+            request_valid_q <= 1'b1;
+            state_q <= CmdResponse;
+          end
+        end
+        CmdResponse: begin
+          if (table_rsp_valid_i) begin
+            result_q <= table_rsp_i.status;
+            done_q   <= 1'b1;
+            state_q  <= CmdIdle;
+          end
+        end
+        default: state_q <= CmdIdle;
+      endcase
+    end
+  end
+
+  assign table_req_valid_o = request_valid_q;
+  assign table_req_o = request_q;
+
+  tu_cfg_recip u_recip (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (start_class_write && quantum_ok),
+      .quantum_i(class_entry.quantum),
+      .busy_o   (recip_busy),
+      .done_o   (recip_done),
+      .recip_o  (recip)
+  );
+
+  // TABLE DATA
+  // The entry of a read that ends in the cycle of a data write wins.
+  for (genvar w = 0; w < DataWords; w++) begin : gen_data
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        data_q[w] <= '0;
+      end else if (response && !command_write_q) begin
+        data_q[w] <= table_rsp_i.data[w*ApbDataWidth+:ApbDataWidth];
+      end else if (write_access && select_q == RegTableData && word_select_q == 2'(w)) begin
+        for (int b = 0; b < ApbDataWidth / 8; b++) begin
+          if (pstrb_i[b]) data_q[w][b*8+:8] <= pwdata_i[b*8+:8];
+        end
+      end
+    end
+  end
+
+  // READ DATA
+  always_comb begin
+    read_value = '0;
+    unique case (select)
+      RegId: read_value = IdValue;
+      RegSize0: read_value = Size0Value;
+      RegSize1: read_value = Size1Value;
+      RegControl: read_value[1:0] = control_q;
+      RegOverhead: read_value[OverheadWidth-1:0] = overhead_q;
+      RegStatus: read_value[0] = init_done_i;
+      RegError: read_value[MaxPorts-1:0] = error_q;
+      RegTableIndex: read_value[TableIndexWidth-1:0] = table_index_q;
+      RegTableCmd: read_value = {23'd0, command_write_q, 4'd0, command_table_q};
+      RegTableStatus: read_value[3:0] = {result_q, done_q, busy};
+      RegTableData: read_value = data_q[word_select];
+      default: read_value = '0;
+    endcase
+  end
+
+  // Protection is ignored, only the quantum of a class entry is checked here, and the
+  // divider busy flag is read by an assertion.
+  logic unused;
+  assign unused = ^{pprot_i, class_entry, recip_busy};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  response_only_when_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_rsp_valid_i |-> state_q == CmdResponse);
+
+  request_after_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_req_valid_o |-> init_done_i);
+
+  class_request_has_recip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_req_valid_o && request_q.table_id == TableClass && request_q.write
+      |-> request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] != '0);
+
+  divider_idle_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !recip_busy);
+
+  status_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy && done_q));
+
+  access_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> pready_o);
+`endif
+
+endmodule
