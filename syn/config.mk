@@ -1,0 +1,42 @@
+TU_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# Nested file lists are expanded here because the flow takes plain file names. A
+# missing list is passed on as a file name, so the flow stops on it.
+TU_RTL := $(shell cd $(TU_ROOT) && awk 'function expand(list, line, status) { \
+  while ((status = (getline line < list)) > 0) { \
+    if (line ~ /^-f /) expand(substr(line, 4)); else if (line != "") print line } \
+  if (status < 0) print list; \
+  close(list) } BEGIN { expand("rtl/tu_tm.f") }')
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= tu_tm_layout
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(TU_ROOT)/,$(TU_RTL)) $(TU_ROOT)/syn/tu_tm_layout.sv
+export SDC_FILE = $(TU_ROOT)/syn/constraint.sdc
+export VERILOG_DEFINES = -D TU_ASAP7_MACROS -D SYNTHESIS
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+TU_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+  fakeram7_256x34 fakeram7_256x32 fakeram_512x8 fakeram7_128x64 fakeram7_64x256 \
+  fakeram7_64x28 fakeram7_64x25 fakeram_64x22 fakeram7_64x21 fakeram_64x20 fakeram_32x46 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(TU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.55
