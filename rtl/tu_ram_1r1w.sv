@@ -59,6 +59,7 @@ module tu_ram_1r1w #(
     return best_index;
   endfunction
 
+  // A read and a write of the same address in one cycle return the old data.
   logic [Width-1:0] read_data;
 
 `ifdef TU_ASAP7_MACROS
@@ -130,7 +131,6 @@ module tu_ram_1r1w #(
     logic [Width-1:0] memory_q[Depth];
     logic [Width-1:0] read_q;
 
-    // A read and a write of the same address in one cycle return the old data.
     always_ff @(posedge clk_i) begin
       if (we_i) begin
         memory_q[waddr_i] <= (memory_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
