@@ -1,0 +1,49 @@
+task automatic test_drr_class(tu_env env);
+  int queues[2] = '{8, 9};
+  int quanta[2] = '{1500, 4500};
+  longint target_bytes = 3_000_000;  // of the lighter class
+  int result;
+  real ratio;
+
+  env.set_cycle_limit(400_000);
+  env.set_pool(0, 65536);
+  env.set_drain(0, 256, 1);
+  env.start();
+  env.model.expect_drain = 1'b1;
+
+  // CLASS QUANTA
+  foreach (queues[i]) begin
+    env.table_write(int'(TableClass), queues[i], 128'(quanta[i]), result);
+    if (result != 0) env.error($sformatf("class write for queue %0d ended with %0d", queues[i], result));
+  end
+
+  // BACKLOG AND WARM-UP
+  foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+  env.wait_cycles(2000);
+  env.model.window_start();
+
+  // MEASURE
+  while (env.model.bytes_out(queues[0]) < target_bytes) begin
+    foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+    env.wait_cycles(64);
+    if (env.model.queue_backlog(queues[0]) == 0 || env.model.queue_backlog(queues[1]) == 0)
+      env.error("a class ran dry during the measurement");
+  end
+  ratio = real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
+  $display("RESULT drr_class_ratio %.4f (target 3.00 within 1%%)", ratio);
+  if (ratio < 2.97 || ratio > 3.03) env.error($sformatf("class share %.4f is not within 1%% of 3", ratio));
+
+  env.set_drain(0, 2048, 1);
+  env.drain(100_000);
+endtask
+
+// Keeps the backlog of one queue at the given depth, with packets of one length
+// or, for PolicyMixed, of the 64, 500, 1,500 and 9,216 B mix.
+localparam int PolicyMixed = -1;
+
+task automatic policy_top_up(tu_env env, int queue_id, int depth, int length);
+  longint missing = longint'(depth) - env.model.queue_backlog(queue_id);
+  for (longint i = 0; i < missing; i++)
+    void'(env.post(queue_id, length == PolicyMixed ? env.packet_length(LenMix) : length));
+  env.wait_posted();
+endtask
