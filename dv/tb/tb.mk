@@ -2,7 +2,8 @@
 BUILD ?= build
 JOBS ?= 4
 TOP_BUILD := $(BUILD)/top
-TOP_TESTS := smoke random throughput drops one_queue_line_rate credit pause_burst reset_mid_traffic first_cycle
+TOP_TESTS := smoke random throughput drops one_queue_line_rate credit pause_burst reset_mid_traffic first_cycle \
+  drr_class drr_node strict_wait jumbo_small_quantum empty_at_visit config_regs config_midtraffic tree_map
 TOP_STATE_SEED := 4099  # random initial state of the design, fixed so that every run repeats
 TOP_RUN_SECONDS := 1800
 TOP_VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
