@@ -1,0 +1,2 @@
+rtl/tu_qm_free.sv
+rtl/tu_qm.sv

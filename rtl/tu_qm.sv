@@ -1,0 +1,640 @@
+// Queue manager: descriptors, per-queue linked lists and the queue rows.
+module tu_qm
+  import tu_pkg::*;
+#(
+    parameter tu_cfg_t Cfg = TuProductCfg,
+    parameter type qm_enq_t = tu_pkg::qm_enq_t,
+    parameter type activation_t = tu_pkg::activation_t,
+    parameter type class_req_t = tu_pkg::class_req_t,
+    parameter type queue_row_t = tu_pkg::queue_row_t,
+    parameter type link_t = tu_pkg::link_t,
+    parameter type commit_t = tu_pkg::commit_t,
+    parameter type apply_rsp_t = tu_pkg::apply_rsp_t,
+    parameter type dequeue_t = tu_pkg::dequeue_t,
+    parameter type release_t = tu_pkg::release_t
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic phase_i,
+    output logic init_done_o,
+
+    // ENQUEUE
+    input  logic        enq_valid_i,
+    input  qm_enq_t     enq_i,
+    output logic        activation_valid_o,
+    output activation_t activation_o,
+
+    // S3 AND S4
+    input  logic       s3_valid_i,
+    input  class_req_t s3_req_i,
+    output queue_row_t row_o,
+    input  logic       link_req_valid_i,
+    input  pointer_t   link_req_i,
+    output link_t      link_o,
+
+    // S6 APPLY
+    input  logic       commit_valid_i,
+    input  commit_t    commit_i,
+    output logic       apply_rsp_valid_o,
+    output apply_rsp_t apply_rsp_o,
+    output logic       dequeue_valid_o,
+    output dequeue_t   dequeue_o,
+    output logic       release_valid_o,
+    output release_t   release_o
+);
+
+  localparam int unsigned NumClasses = Cfg.NumClasses;
+  localparam int unsigned NumSubscribers = Cfg.NumSubscribers;
+  localparam int unsigned NumDescriptors = Cfg.NumDescriptors;
+  localparam int unsigned RowAddrWidth = width_of(NumSubscribers);
+  localparam int unsigned DescAddrWidth = width_of(NumDescriptors);
+  localparam int unsigned EntryWidth = $bits(queue_entry_t);
+  localparam int unsigned RowWidth = NumClasses * EntryWidth;
+  localparam int unsigned LinkWidth = $bits(link_t);
+  localparam int unsigned DescWidth = $bits(descriptor_t);
+
+  // An apply can need the link written by an enqueue in either of the two slots
+  // after its S4 link read. Older appends were already counted in row_o.
+  localparam int unsigned LinkRecordDepth = 2;
+
+  // Copies of the row for the decisions in S4, S5 and S6.
+  localparam int unsigned CopyS4 = 0;
+  localparam int unsigned CopyS5 = 1;
+  localparam int unsigned CopyS6 = 2;
+  localparam int unsigned NumCopies = 3;
+
+  typedef logic [RowAddrWidth-1:0] row_addr_t;
+  typedef logic [DescAddrWidth-1:0] desc_addr_t;
+  typedef logic [RowWidth-1:0] row_bits_t;
+
+  typedef struct packed {
+    logic         valid;
+    subscriber_t  subscriber;
+    class_t       class_id;
+    queue_entry_t entry;
+  } row_write_t;
+
+  typedef struct packed {
+    subscriber_t subscriber;
+    queue_row_t  row;
+  } row_copy_t;
+
+  typedef struct packed {
+    pointer_t address;
+    link_t    link;
+  } link_record_t;
+
+  // FUNCTIONS
+  function automatic queue_row_t unpack_row(row_bits_t bits);
+    queue_row_t row;
+    row = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      row[c] = bits[c*EntryWidth+:EntryWidth];
+    end
+    return row;
+  endfunction
+
+  function automatic row_copy_t snoop(row_copy_t copy, row_write_t write);
+    row_copy_t result;
+    result = copy;
+    if (write.valid && copy.subscriber == write.subscriber) begin
+      result.row[write.class_id] = write.entry;
+    end
+    return result;
+  endfunction
+
+  logic phase0;
+  logic phase1;
+
+  assign phase0 = !phase_i;
+  assign phase1 = phase_i;
+
+  // INITIALIZATION
+  logic      init_done_q;
+  row_addr_t init_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      init_addr_q <= '0;
+    end else if (!init_done_q) begin
+      if (init_addr_q == row_addr_t'(NumSubscribers - 1)) begin
+        init_done_q <= 1'b1;
+      end else begin
+        init_addr_q <= init_addr_q + 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // DECLARATIONS
+  logic         enq_start;
+  logic         enq_pending_q;  // phase 1 of E4
+  qm_enq_t      enq_q;
+  subscriber_t  enq_subscriber;
+  class_t       enq_class;
+  queue_entry_t enq_old;
+  queue_entry_t enq_new;
+  logic         enq_append;
+  pointer_t     enq_pointer;
+  logic         free_ready;
+  row_write_t   enq_write;
+  row_write_t   enq_last_q;  // enqueue row write of the previous phase 1
+  logic         enq_last_valid_q;
+
+  logic         apply_start;
+  logic         apply_send;
+  queue_entry_t apply_old;
+  queue_entry_t apply_new;
+  logic         record_hit;
+  link_t        record_link;
+  row_write_t   apply_write;
+  row_write_t   apply_last_q;  // apply row write of the previous phase 0
+  logic         apply_last_valid_q;
+  class_mask_t  backlog;
+
+  logic         s3_pending_q;  // phase 0 of S4
+  subscriber_t  read_subscriber_q;
+  queue_row_t   row_read;
+  queue_row_t   row_fresh;
+  queue_row_t   row_hold_q;
+  row_copy_t    copy_fresh;
+  row_copy_t    copy_q                                                   [      NumCopies];
+  logic         copy_valid_q                                             [      NumCopies];
+  link_record_t record_q                                                 [LinkRecordDepth];
+  logic         record_valid_q                                           [LinkRecordDepth];
+
+  logic         row_re;
+  row_addr_t    row_raddr;
+  row_bits_t    row_rdata;
+  logic         row_we;
+  row_addr_t    row_waddr;
+  row_bits_t    row_wdata;
+  row_bits_t    row_wmask;
+  row_write_t   row_write;
+
+  logic         desc_req;
+  desc_addr_t   desc_addr;
+  descriptor_t  desc_wdata;
+  descriptor_t  desc_rdata;
+
+  logic         link_req;
+  logic         link_we;
+  desc_addr_t   link_addr;
+  link_t        link_wdata;
+
+  logic         out_pending_q;  // phase 1 of S6
+  port_t        out_port_q;
+  queue_t       out_queue_q;
+  length_t      out_length_q;
+  logic         activation_q;
+  activation_t  activation_data_q;
+  logic         apply_rsp_q;
+  apply_rsp_t   apply_rsp_data_q;
+
+  // ENQUEUE
+  // The row is read in phase 0 and written in phase 1. An apply in the same phase 0 is ordered
+  // first, so its write is forwarded over the read data.
+  assign enq_start = phase0 && enq_valid_i;
+  assign enq_subscriber = enq_q.queue[QueueWidth-1:ClassWidth];
+  assign enq_class = enq_q.queue[ClassWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_pending_q <= 1'b0;
+    end else begin
+      enq_pending_q <= enq_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enq_start) begin
+      enq_q <= enq_i;
+    end
+  end
+
+  always_comb begin
+    if (apply_last_valid_q && apply_last_q.subscriber == enq_subscriber &&
+        apply_last_q.class_id == enq_class) begin
+      enq_old = apply_last_q.entry;
+    end else begin
+      enq_old = row_read[enq_class];
+    end
+
+    enq_append = enq_old.count != '0;
+    enq_new.head = enq_append ? enq_old.head : enq_pointer;
+    enq_new.head_length = enq_append ? enq_old.head_length : enq_q.length;
+    enq_new.tail = enq_pointer;
+    enq_new.count = enq_old.count + 1'b1;
+  end
+
+  assign enq_write = '{
+          valid: phase1 && enq_pending_q,
+          subscriber: enq_subscriber,
+          class_id: enq_class,
+          entry: enq_new
+      };
+
+  // FREE POINTERS
+  tu_qm_free #(
+      .NumDescriptors(NumDescriptors)
+  ) u_free (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .push_valid_i  (apply_send),
+      .push_pointer_i(commit_i.pointer),
+      .pop_valid_i   (enq_write.valid),
+      .pop_pointer_o (enq_pointer),
+      .pop_ready_o   (free_ready)
+  );
+
+  // APPLY
+  // The copy of the row taken at S3 is kept coherent up to this slot, so the apply needs no
+  // row read. When the S4 link read found no successor but the queue still holds packets, an
+  // enqueue appended behind the popped head since, and the recorded link gives the new head.
+  assign apply_start = phase0 && commit_valid_i;
+  assign apply_send  = apply_start && commit_i.kind == DecSend;
+
+  always_comb begin
+    record_hit  = 1'b0;
+    record_link = '0;
+    for (int i = LinkRecordDepth - 1; i >= 0; i--) begin
+      if (record_valid_q[i] && record_q[i].address == commit_i.pointer) begin
+        record_hit  = 1'b1;
+        record_link = record_q[i].link;
+      end
+    end
+
+    apply_old = copy_q[CopyS6].row[commit_i.class_id];
+    apply_new = apply_old;
+    apply_new.count = apply_old.count - 1'b1;
+    if (commit_i.link_valid) begin
+      apply_new.head = commit_i.link.next;
+      apply_new.head_length = commit_i.link.next_length;
+    end else if (record_hit) begin
+      apply_new.head = record_link.next;
+      apply_new.head_length = record_link.next_length;
+    end
+  end
+
+  assign apply_write = '{
+          valid: apply_send,
+          subscriber: commit_i.subscriber,
+          class_id: commit_i.class_id,
+          entry: apply_new
+      };
+
+  always_comb begin
+    backlog = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (apply_send && commit_i.class_id == class_t'(c)) begin
+        backlog[c] = apply_new.count != '0;
+      end else begin
+        backlog[c] = copy_q[CopyS6].row[c].count != '0;
+      end
+    end
+  end
+
+  // ROW RAM
+  // Reads: enqueue in phase 0, S3 in phase 1. Writes: apply in phase 0, enqueue in phase 1,
+  // and the initialization sweep before either can start.
+  assign row_write = phase0 ? apply_write : enq_write;
+  assign row_re = enq_start || (phase1 && s3_valid_i);
+  assign row_raddr = phase0 ? row_addr_t'(enq_i.queue[QueueWidth-1:ClassWidth])
+                            : row_addr_t'(s3_req_i.subscriber);
+  assign row_we = !init_done_q || row_write.valid;
+  assign row_waddr = init_done_q ? row_addr_t'(row_write.subscriber) : init_addr_q;
+  assign row_wdata = init_done_q ? {NumClasses{row_write.entry}} : '0;
+
+  always_comb begin
+    row_wmask = '1;
+    if (init_done_q) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        row_wmask[c*EntryWidth+:EntryWidth] = {EntryWidth{row_write.class_id == class_t'(c)}};
+      end
+    end
+  end
+
+  tu_ram_1r1w #(
+      .Depth(NumSubscribers),
+      .Width(RowWidth)
+  ) u_row_ram (
+      .clk_i  (clk_i),
+      .re_i   (row_re),
+      .raddr_i(row_raddr),
+      .rdata_o(row_rdata),
+      .we_i   (row_we),
+      .waddr_i(row_waddr),
+      .wdata_i(row_wdata),
+      .wmask_i(row_wmask)
+  );
+
+  assign row_read = unpack_row(row_rdata);
+
+  // S4 ROW
+  // The S3 read misses the enqueue written in the same cycle, which is forwarded here.
+  // row_o leaves out the apply of this phase 0, while the copy takes it in.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_pending_q <= 1'b0;
+    end else begin
+      s3_pending_q <= phase1 && s3_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase1 && s3_valid_i) begin
+      read_subscriber_q <= s3_req_i.subscriber;
+    end
+  end
+
+  always_comb begin
+    row_fresh = row_read;
+    if (enq_last_valid_q && enq_last_q.subscriber == read_subscriber_q) begin
+      row_fresh[enq_last_q.class_id] = enq_last_q.entry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_pending_q) begin
+      row_hold_q <= row_fresh;
+    end
+  end
+
+  assign row_o = s3_pending_q ? row_fresh : row_hold_q;
+  assign copy_fresh = '{subscriber: read_subscriber_q, row: row_fresh};
+
+  // ROW COPIES
+  // Every row write is snooped into every copy of the same subscriber. The copies move one
+  // stage at the end of each slot, and squashed decisions simply never commit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumCopies; i++) begin
+        copy_valid_q[i] <= 1'b0;
+      end
+    end else if (phase0) begin
+      copy_valid_q[CopyS4] <= s3_pending_q;
+    end else begin
+      copy_valid_q[CopyS4] <= 1'b0;
+      copy_valid_q[CopyS5] <= copy_valid_q[CopyS4];
+      copy_valid_q[CopyS6] <= copy_valid_q[CopyS5];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase0) begin
+      if (s3_pending_q) begin
+        copy_q[CopyS4] <= snoop(copy_fresh, apply_write);
+      end
+      copy_q[CopyS5] <= snoop(copy_q[CopyS5], apply_write);
+    end else begin
+      copy_q[CopyS5] <= snoop(copy_q[CopyS4], enq_write);
+      copy_q[CopyS6] <= snoop(copy_q[CopyS5], enq_write);
+    end
+  end
+
+  // FORWARDING REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_last_valid_q   <= 1'b0;
+      apply_last_valid_q <= 1'b0;
+    end else if (phase0) begin
+      apply_last_valid_q <= apply_write.valid;
+    end else begin
+      enq_last_valid_q <= enq_write.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase0) begin
+      apply_last_q <= apply_write;
+    end else begin
+      enq_last_q <= enq_write;
+    end
+  end
+
+  // LINK RECORD
+  // Shifted once per slot, so entry i holds the append of i + 1 slots before the current one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < LinkRecordDepth; i++) begin
+        record_valid_q[i] <= 1'b0;
+      end
+    end else if (phase1) begin
+      record_valid_q[0] <= enq_write.valid && enq_append;
+      for (int i = 1; i < LinkRecordDepth; i++) begin
+        record_valid_q[i] <= record_valid_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase1) begin
+      record_q[0] <= '{address: enq_old.tail, link: link_wdata};
+      for (int i = 1; i < LinkRecordDepth; i++) begin
+        record_q[i] <= record_q[i-1];
+      end
+    end
+  end
+
+  // DESCRIPTOR RAM
+  // Apply reads in phase 0, enqueue writes in phase 1.
+  assign desc_req   = apply_send || enq_write.valid;
+  assign desc_addr  = phase0 ? desc_addr_t'(commit_i.pointer) : desc_addr_t'(enq_pointer);
+  assign desc_wdata = '{handle: enq_q.handle, length: enq_q.length, color: enq_q.color};
+
+  tu_ram_1rw #(
+      .Depth(NumDescriptors),
+      .Width(DescWidth)
+  ) u_desc_ram (
+      .clk_i  (clk_i),
+      .req_i  (desc_req),
+      .we_i   (phase1),
+      .addr_i (desc_addr),
+      .wdata_i(desc_wdata),
+      .rdata_o(desc_rdata)
+  );
+
+  // LINK RAM
+  // The S4 read in phase 0, the enqueue append in phase 1.
+  assign link_req = (phase0 && link_req_valid_i) || link_we;
+  assign link_we = enq_write.valid && enq_append;
+  assign link_addr = phase0 ? desc_addr_t'(link_req_i) : desc_addr_t'(enq_old.tail);
+  assign link_wdata = '{next: enq_pointer, next_length: enq_q.length};
+
+  tu_ram_1rw #(
+      .Depth(NumDescriptors),
+      .Width(LinkWidth)
+  ) u_link_ram (
+      .clk_i  (clk_i),
+      .req_i  (link_req),
+      .we_i   (phase1),
+      .addr_i (link_addr),
+      .wdata_i(link_wdata),
+      .rdata_o(link_o)
+  );
+
+  // OUTPUTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pending_q <= 1'b0;
+      activation_q  <= 1'b0;
+      apply_rsp_q   <= 1'b0;
+    end else begin
+      out_pending_q <= apply_send;
+      activation_q  <= enq_write.valid && !enq_append;
+      apply_rsp_q   <= apply_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (apply_send) begin
+      out_port_q   <= commit_i.port;
+      out_queue_q  <= {commit_i.subscriber, commit_i.class_id};
+      out_length_q <= commit_i.length;
+    end
+    if (enq_write.valid) begin
+      activation_data_q.queue <= enq_q.queue;
+    end
+    if (apply_start) begin
+      apply_rsp_data_q.subscriber <= commit_i.subscriber;
+      apply_rsp_data_q.backlog <= backlog;
+    end
+  end
+
+  assign activation_valid_o = activation_q;
+  assign activation_o = activation_data_q;
+  assign apply_rsp_valid_o = apply_rsp_q;
+  assign apply_rsp_o = apply_rsp_data_q;
+
+  assign dequeue_valid_o = out_pending_q;
+  assign dequeue_o = '{
+          port: out_port_q,
+          handle: desc_rdata.handle,
+          length: desc_rdata.length,
+          queue: out_queue_q,
+          color: desc_rdata.color
+      };
+  assign release_valid_o = out_pending_q;
+  assign release_o = '{queue: out_queue_q, length: out_length_q};
+
+  logic unused;
+  assign unused = ^{
+      s3_req_i, commit_i.tier, commit_i.group, commit_i.strict, link_req_i, enq_last_q.valid,
+      apply_last_q.valid
+  };
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  // Ownership of every descriptor: set while it is in a queue, clear while it is free.
+  logic [NumDescriptors-1:0] owned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumDescriptors; i++) begin
+        owned_q[i] <= 1'b0;
+      end
+    end else begin
+      if (enq_write.valid) begin
+        owned_q[desc_addr_t'(enq_pointer)] <= 1'b1;
+      end
+      if (apply_send) begin
+        owned_q[desc_addr_t'(commit_i.pointer)] <= 1'b0;
+      end
+    end
+  end
+
+  logic enq_pointer_free;
+  logic commit_pointer_owned;
+  logic commit_matches_copy;
+  logic send_is_head;
+  logic new_head_known;
+
+  assign enq_pointer_free = !owned_q[desc_addr_t'(enq_pointer)] &&
+      32'(enq_pointer) < NumDescriptors;
+  assign commit_pointer_owned = owned_q[desc_addr_t'(commit_i.pointer)];
+  assign commit_matches_copy = copy_valid_q[CopyS6] &&
+      copy_q[CopyS6].subscriber == commit_i.subscriber;
+  assign send_is_head = apply_old.count != '0 && apply_old.head == commit_i.pointer &&
+      apply_old.head_length == commit_i.length;
+  assign new_head_known = apply_new.count == '0 || commit_i.link_valid || record_hit;
+
+`ifdef FORMAL
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (enq_write.valid) begin
+        enq_has_pointer : assert (free_ready);
+        enq_pointer_unowned : assert (enq_pointer_free);
+      end
+      if (apply_send) begin
+        send_pointer_owned : assert (commit_pointer_owned);
+        send_true_head : assert (send_is_head);
+        send_new_head : assert (new_head_known);
+      end
+      if (apply_start) begin
+        commit_has_copy : assert (commit_matches_copy);
+      end
+      enq_in_phase0 : assert (!enq_valid_i || phase0);
+      commit_in_phase0 : assert (!commit_valid_i || phase0);
+      link_req_in_phase0 : assert (!link_req_valid_i || phase0);
+      s3_in_phase1 : assert (!s3_valid_i || phase1);
+      quiet_during_init : assert (init_done_q || !(enq_valid_i || s3_valid_i || commit_valid_i));
+    end
+  end
+`else
+  enq_has_pointer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_write.valid |-> free_ready);
+
+  enq_pointer_unowned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_write.valid |-> enq_pointer_free);
+
+  send_pointer_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_send |-> commit_pointer_owned);
+
+  send_true_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_send |-> send_is_head);
+
+  send_new_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_send |-> new_head_known);
+
+  commit_has_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_start |-> commit_matches_copy);
+
+  enq_in_phase0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_valid_i |-> phase0);
+
+  commit_in_phase0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |-> phase0);
+
+  link_req_in_phase0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_req_valid_i |-> phase0);
+
+  s3_in_phase1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> phase1);
+
+  quiet_during_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done_q |-> !enq_valid_i && !s3_valid_i && !commit_valid_i);
+
+  enq_queue_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enq_valid_i |-> 32'(enq_i.queue[QueueWidth-1:ClassWidth]) < NumSubscribers &&
+      32'(enq_i.queue[ClassWidth-1:0]) < NumClasses);
+
+  commit_class_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i |-> 32'(commit_i.class_id) < NumClasses);
+
+  dequeue_length_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_pending_q |-> desc_rdata.length == out_length_q);
+
+  one_output_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dequeue_valid_o |=> !dequeue_valid_o);
+`endif
+`endif
+
+endmodule
