@@ -1,0 +1,938 @@
+// Unit bench of the node scheduler with models of its neighbours.
+module node_tb;
+  import tu_pkg::*;
+
+  localparam tu_cfg_t NodeCfg = '{
+      NumQueues: 8192,
+      NumClasses: 8,
+      NumSubscribers: 1024,
+      NumGroups: 16,
+      NumPorts: 4,
+      NumDescriptors: 65536,
+      NumMeters: 1024,
+      MaxPacketBytes: 9216,
+      InFifoDepth: 4
+  };
+
+  localparam int SubscriberCount = NodeCfg.NumSubscribers;
+  localparam int PortCount = NodeCfg.NumPorts;
+  localparam int SubsPerGroup = NodeCfg.NumSubscribers / NodeCfg.NumGroups;
+  localparam int Overhead = 20;
+  localparam int MinQuantum = 9216 + Overhead;
+  localparam longint WatchdogCycles = 3_000_000;
+  localparam int Milli = 1000;  // bucket fixed point
+
+  // SEEDS
+  localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
+  localparam int unsigned SeedLargeFanout = 32'h0de0_0004;
+
+  // CLOCK, RESET AND PHASE
+  logic   clk = 1'b0;
+  logic   rst_n;
+  logic   phase_q;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_q <= 1'b0;
+    else phase_q <= ~phase_q;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("node: watchdog expired at cycle %0d", cycle);
+      $display("node: 0 passed, 1 failed");
+      $fatal(1);
+    end
+  end
+
+  // DUT
+  control_t control;
+  logic table_req_valid;
+  table_req_t table_req;
+  logic table_rsp_valid;
+  table_rsp_t table_rsp;
+  logic map_req_valid;
+  subscriber_t map_req;
+  group_t map_group;
+  port_t map_port;
+  logic activation_valid;
+  activation_t activation;
+  logic [MaxPorts-1:0][ClassSlots-1:0] pause;
+  logic [MaxPorts-1:0] port_ready;
+  logic s3_valid;
+  class_req_t s3_req;
+  logic s4_valid;
+  class_rsp_t s4_rsp;
+  logic s4_kill;
+  logic s5_squash;
+  credit_check_t credit_check;
+  logic credit_ok;
+  logic credit_charge_valid;
+  logic credit_hold_valid;
+  credit_hold_t credit_hold;
+  logic [MaxPorts-1:0] strict_arrival;
+  logic shaper_check_valid;
+  shaper_check_t shaper_check;
+  shaper_ok_t shaper_ok;
+  logic shaper_event_valid;
+  shaper_event_t shaper_event;
+  logic shaper_event_ready;
+  shaper_port_t shaper_port;
+  logic commit_valid;
+  commit_t commit;
+  logic apply_rsp_valid;
+  apply_rsp_t apply_rsp;
+  logic init_done;
+
+  tu_node_sched #(
+      .Cfg(NodeCfg)
+  ) dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .phase_i              (phase_q),
+      .init_done_o          (init_done),
+      .control_i            (control),
+      .table_req_valid_i    (table_req_valid),
+      .table_req_i          (table_req),
+      .table_rsp_valid_o    (table_rsp_valid),
+      .table_rsp_o          (table_rsp),
+      .map_req_valid_i      (map_req_valid),
+      .map_req_i            (map_req),
+      .map_group_o          (map_group),
+      .map_port_o           (map_port),
+      .activation_valid_i   (activation_valid),
+      .activation_i         (activation),
+      .pause_i              (pause),
+      .port_ready_i         (port_ready),
+      .s3_valid_o           (s3_valid),
+      .s3_req_o             (s3_req),
+      .s4_valid_i           (s4_valid),
+      .s4_rsp_i             (s4_rsp),
+      .s4_kill_o            (s4_kill),
+      .s5_squash_o          (s5_squash),
+      .credit_check_o       (credit_check),
+      .credit_ok_i          (credit_ok),
+      .credit_charge_valid_o(credit_charge_valid),
+      .credit_hold_valid_o  (credit_hold_valid),
+      .credit_hold_o        (credit_hold),
+      .strict_arrival_o     (strict_arrival),
+      .shaper_check_valid_o (shaper_check_valid),
+      .shaper_check_o       (shaper_check),
+      .shaper_ok_i          (shaper_ok),
+      .shaper_event_valid_i (shaper_event_valid),
+      .shaper_event_i       (shaper_event),
+      .shaper_event_ready_o (shaper_event_ready),
+      .shaper_port_i        (shaper_port),
+      .commit_valid_o       (commit_valid),
+      .commit_o             (commit),
+      .apply_rsp_valid_i    (apply_rsp_valid),
+      .apply_rsp_i          (apply_rsp)
+  );
+
+  // MODEL STATE
+  // True queues lose a packet at apply. Picks in flight are counted per class, so the
+  // class choice at S4 sees each queue as the class scheduler would.
+  int queues[SubscriberCount][ClassSlots][$];
+  int in_flight[SubscriberCount][ClassSlots];
+  class_mask_t strict_mask[SubscriberCount];
+  int group_of_sub[SubscriberCount];
+  int port_of_group[NodeCfg.NumGroups];
+  longint sent_bytes[SubscriberCount];
+  longint charged_bytes[SubscriberCount];
+  int sent_packets[SubscriberCount][ClassSlots];
+  longint last_send_cycle[SubscriberCount][ClassSlots];
+  longint sent_total;
+  longint decisions;
+  longint squashes;
+  int pending_activations[$];
+  int errors;
+  int passed;
+  int failed;
+
+  // Credit model (port side)
+  longint credit[PortCount];
+  longint credit_pool[PortCount];
+  longint credit_rate[PortCount];
+  logic hold[PortCount];
+  int hold_length[PortCount];
+  int hold_class[PortCount];
+  int holds_seen;
+  credit_hold_t last_hold;
+  int arrivals_seen[PortCount];
+
+  // Shaper model (subscriber buckets in thousandths of a byte)
+  int shaped[$];
+  logic pir_on[SubscriberCount];
+  longint pir_bucket[SubscriberCount];
+  longint pir_rate[SubscriberCount];
+  longint pir_burst[SubscriberCount];
+  logic on_wheel[SubscriberCount];
+  logic cir_on[SubscriberCount];
+  longint cir_bucket[SubscriberCount];
+  longint cir_rate[SubscriberCount];
+  longint cir_burst[SubscriberCount];
+  logic cir_spent[SubscriberCount];
+  shaper_event_t events[$];
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $display("node: error at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int port_of_sub(int sub);
+    return port_of_group[group_of_sub[sub]];
+  endfunction
+
+  function automatic class_mask_t eligible(int sub, tier_e tier, logic node_strict);
+    class_mask_t set;
+    class_mask_t result = '0;
+    set = node_strict ? '1 : strict_mask[sub];
+    if (tier != TierStrict) set = node_strict ? '0 : ~set;
+    for (int c = 0; c < ClassSlots; c++) begin
+      if (set[c] && !pause[port_of_sub(sub)][c] && queues[sub][c].size() > in_flight[sub][c]) begin
+        result[c] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic class_mask_t backlog_of(int sub);
+    class_mask_t result = '0;
+    for (int c = 0; c < ClassSlots; c++) result[c] = queues[sub][c].size() != 0;
+    return result;
+  endfunction
+
+  function automatic void enqueue(int sub, int class_id, int length);
+    queues[sub][class_id].push_back(length);
+    if (queues[sub][class_id].size() == 1) begin
+      pending_activations.push_back(sub * ClassSlots + class_id);
+    end
+  endfunction
+
+  function automatic bit all_empty();
+    for (int s = 0; s < SubscriberCount; s++) begin
+      for (int c = 0; c < ClassSlots; c++) begin
+        if (queues[s][c].size() != 0) return 1'b0;
+      end
+    end
+    return pending_activations.size() == 0;
+  endfunction
+
+  // ACTIVATIONS
+  // One per slot, as the queue manager raises them.
+  always @(posedge clk) begin
+    activation_valid <= 1'b0;
+    if (rst_n && init_done && phase_q && pending_activations.size() != 0) begin
+      activation_valid <= 1'b1;
+      activation.queue <= queue_t'(pending_activations.pop_front());
+    end
+  end
+
+  // CLASS SCHEDULER AND QUEUE MANAGER
+  class_req_t s4_request;
+  logic s4_request_valid;
+  int s5_sub;
+  int s5_class;
+  logic s5_send;
+  logic s5_sub_fail;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_request_valid <= 1'b0;
+      s4_valid <= 1'b0;
+      s4_rsp <= '0;
+      s5_send = 1'b0;
+      apply_rsp_valid <= 1'b0;
+    end else if (phase_q) begin
+      apply_rsp_valid <= 1'b0;
+
+      // S5 outcome
+      if (s4_valid && s5_send && s5_squash) begin
+        in_flight[s5_sub][s5_class]--;
+        squashes++;
+        if (s5_sub_fail) on_wheel[s5_sub] = 1'b1;
+      end
+
+      // S4 to S5
+      s5_send = 1'b0;
+      s4_valid <= 1'b0;
+      if (s4_request_valid && !s4_kill) begin
+        class_rsp_t rsp;
+        class_mask_t choice;
+        int sub;
+        int chosen;
+        sub = int'(s4_request.subscriber);
+        rsp = '0;
+        choice = eligible(sub, s4_request.tier, s4_request.node_strict);
+        if (s4_request.rotate) begin
+          rsp.kind = DecRotate;
+        end else if (choice == '0) begin
+          rsp.kind = DecIdle;
+          rsp.tier_drained = 1'b1;
+          rsp.tier_paused = 1'b1;
+        end else begin
+          chosen = 0;
+          if (s4_request.tier == TierStrict) begin
+            for (int c = 0; c < ClassSlots; c++) if (choice[c]) chosen = c;
+          end else begin
+            for (int c = ClassSlots - 1; c >= 0; c--) if (choice[c]) chosen = c;
+          end
+          rsp.kind = DecSend;
+          rsp.class_id = class_t'(chosen);
+          rsp.length = length_t'(queues[sub][chosen][in_flight[sub][chosen]]);
+          rsp.strict = s4_request.node_strict || strict_mask[sub][chosen];
+          in_flight[sub][chosen]++;
+          rsp.tier_drained = eligible(sub, s4_request.tier, s4_request.node_strict) == '0;
+          s5_send = 1'b1;
+          s5_sub = sub;
+          s5_class = chosen;
+        end
+        s4_valid <= 1'b1;
+        s4_rsp   <= rsp;
+        decisions++;
+      end
+
+      // S3 to S4
+      s4_request_valid <= s3_valid;
+      s4_request <= s3_req;
+      if (s3_valid && !s3_req.rotate) begin
+        check(int'(s3_req.group) == group_of_sub[int'(s3_req.subscriber)],
+              "S3 request with the wrong group");
+        check(int'(s3_req.port) == port_of_group[int'(s3_req.group)],
+              "S3 request with the wrong port");
+      end
+    end else begin
+      // S6 apply in phase 0, answered in phase 1
+      if (commit_valid) begin
+        int sub;
+        sub = int'(commit.subscriber);
+        if (commit.kind == DecSend) begin
+          int length;
+          check(queues[sub][commit.class_id].size() != 0, "commit of an empty queue");
+          length = queues[sub][commit.class_id].pop_front();
+          check(length == int'(commit.length), "commit length differs from the queue head");
+          in_flight[sub][commit.class_id]--;
+          sent_bytes[sub] += length;
+          charged_bytes[sub] += length + Overhead;
+          sent_packets[sub][commit.class_id]++;
+          last_send_cycle[sub][commit.class_id] = cycle;
+          sent_total++;
+          if (pir_on[sub]) begin
+            pir_bucket[sub] -= longint'(length + Overhead) * Milli;
+            if (pir_bucket[sub] <= 0 && !on_wheel[sub]) begin
+              on_wheel[sub] = 1'b1;
+              events.push_back('{kind: ShaperPirSpent, level: LevelSubscriber,
+                               node: subscriber_t'(sub)});
+            end
+          end
+          if (cir_on[sub]) begin
+            cir_bucket[sub] -= longint'(length + Overhead) * Milli;
+            if (cir_bucket[sub] <= 0 && !cir_spent[sub]) begin
+              cir_spent[sub] = 1'b1;
+              events.push_back('{kind: ShaperCirSpent, level: LevelSubscriber,
+                               node: subscriber_t'(sub)});
+            end
+          end
+        end
+        apply_rsp_valid <= 1'b1;
+        apply_rsp.subscriber <= commit.subscriber;
+        apply_rsp.backlog <= backlog_of(sub);
+      end
+    end
+  end
+
+  // PORT CREDIT
+  always_comb begin
+    credit_ok  = credit[int'(credit_check.port)%PortCount] >= longint'(credit_check.length);
+    port_ready = '0;
+    for (int p = 0; p < PortCount; p++) port_ready[p] = credit[p] > 0 && !hold[p];
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (credit_charge_valid) credit[credit_check.port] -= longint'(credit_check.length);
+      for (int p = 0; p < PortCount; p++) begin
+        if (strict_arrival[p]) arrivals_seen[p]++;
+        if (hold[p] && (credit[p] >= hold_length[p] || pause[p][hold_class[p]]
+            || strict_arrival[p])) begin
+          hold[p] = 1'b0;
+        end
+        credit[p] = credit[p] + credit_rate[p];
+        if (credit[p] > credit_pool[p]) credit[p] = credit_pool[p];
+      end
+      if (credit_hold_valid && !strict_arrival[credit_hold.port]) begin
+        hold[credit_hold.port] = 1'b1;
+        hold_length[credit_hold.port] = int'(credit_hold.length);
+        hold_class[credit_hold.port] = int'(credit_hold.class_id);
+        holds_seen++;
+        last_hold = credit_hold;
+      end
+    end
+  end
+
+  // SHAPER
+  always_comb begin
+    int sub;
+    sub = int'(shaper_check.subscriber);
+    shaper_ok = '{
+        subscriber_ok: !pir_on[sub] || pir_bucket[sub] > 0,
+        group_ok: 1'b1,
+        port_ok: 1'b1
+    };
+    shaper_port = '{pir_ok: '1, cir_ok: '1};
+    shaper_event_valid = events.size() != 0;
+    shaper_event = events.size() != 0 ? events[0] : '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (shaper_event_valid && shaper_event_ready) void'(events.pop_front());
+      if (phase_q && s5_send && s5_squash && !shaper_ok.subscriber_ok) s5_sub_fail = 1'b1;
+      else if (phase_q) s5_sub_fail = 1'b0;
+      foreach (shaped[i]) begin
+        int s;
+        s = shaped[i];
+        if (pir_on[s]) begin
+          pir_bucket[s] += pir_rate[s];
+          if (pir_bucket[s] > pir_burst[s]) pir_bucket[s] = pir_burst[s];
+          if (on_wheel[s] && pir_bucket[s] > 0) begin
+            on_wheel[s] = 1'b0;
+            events.push_back('{kind: ShaperPirReturn, level: LevelSubscriber,
+                             node: subscriber_t'(s)});
+          end
+        end
+        if (cir_on[s]) begin
+          cir_bucket[s] += cir_rate[s];
+          if (cir_bucket[s] > cir_burst[s]) cir_bucket[s] = cir_burst[s];
+          if (cir_spent[s] && cir_bucket[s] > 0) begin
+            cir_spent[s] = 1'b0;
+            events.push_back('{kind: ShaperCirReturn, level: LevelSubscriber,
+                             node: subscriber_t'(s)});
+          end
+        end
+      end
+    end
+  end
+
+  // TASKS
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    control = '{overhead: overhead_t'(Overhead), enqueue_enable: 1'b1, dequeue_enable: 1'b1};
+    table_req_valid = 1'b0;
+    table_req = '0;
+    map_req_valid = 1'b0;
+    map_req = '0;
+    pause = '0;
+    events.delete();
+    shaped.delete();
+    pending_activations.delete();
+    for (int s = 0; s < SubscriberCount; s++) begin
+      for (int c = 0; c < ClassSlots; c++) begin
+        queues[s][c].delete();
+        in_flight[s][c] = 0;
+        sent_packets[s][c] = 0;
+        last_send_cycle[s][c] = 0;
+      end
+      strict_mask[s] = '0;
+      group_of_sub[s] = s / SubsPerGroup;
+      sent_bytes[s] = 0;
+      charged_bytes[s] = 0;
+      pir_on[s] = 1'b0;
+      cir_on[s] = 1'b0;
+      on_wheel[s] = 1'b0;
+      cir_spent[s] = 1'b0;
+    end
+    for (int g = 0; g < NodeCfg.NumGroups; g++) port_of_group[g] = g % PortCount;
+    for (int p = 0; p < PortCount; p++) begin
+      credit_pool[p] = 1 << 19;
+      credit_rate[p] = 1 << 19;
+      credit[p] = credit_pool[p];
+      hold[p] = 1'b0;
+      arrivals_seen[p] = 0;
+    end
+    holds_seen = 0;
+    sent_total = 0;
+    decisions  = 0;
+    squashes   = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic table_access(table_e id, int index, bit write, logic [127:0] data,
+                              output table_status_e status, output logic [127:0] read_data);
+    @(posedge clk);
+    table_req_valid <= 1'b1;
+    table_req <= '{table_id: id, index: 16'(index), write: write, data: data};
+    @(posedge clk);
+    table_req_valid <= 1'b0;
+    status = TableOk;
+    read_data = '0;
+    if (id == TableClass) begin
+      repeat (8) @(posedge clk);
+      return;
+    end
+    for (int i = 0; i < 64; i++) begin
+      if (table_rsp_valid) begin
+        status = table_rsp.status;
+        read_data = table_rsp.data;
+        @(posedge clk);
+        check(!table_rsp_valid, "second table response");
+        return;
+      end
+      @(posedge clk);
+    end
+    check(0, "table request without a response");
+  endtask
+
+  task automatic set_quantum(int sub, int quantum, bit group_level = 0);
+    table_status_e status;
+    logic [127:0] data;
+    table_access(group_level ? TableGroupNode : TableSubscriberNode, sub, 1'b1, 128'(quantum),
+                 status, data);
+    check(status == TableOk, "quantum write refused");
+  endtask
+
+  task automatic set_strict_class(int sub, int class_id);
+    table_status_e status;
+    logic [127:0] data;
+    table_access(TableClass, sub * ClassSlots + class_id, 1'b1, 128'(1) << ClassQuantumWidth,
+                 status, data);
+    strict_mask[sub][class_id] = 1'b1;
+  endtask
+
+  task automatic set_group(int sub, int group, output table_status_e status);
+    logic [127:0] data;
+    table_access(TableSubscriberMap, sub, 1'b1, 128'(group), status, data);
+    if (status == TableOk) group_of_sub[sub] = group;
+  endtask
+
+  task automatic wait_slots(int slots);
+    repeat (2 * slots) @(posedge clk);
+  endtask
+
+  task automatic drain_all(int max_cycles);
+    int waited;
+    waited = 0;
+    while (!all_empty() && waited < max_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(all_empty(), $sformatf("queues not drained after %0d cycles", max_cycles));
+    wait_slots(16);
+  endtask
+
+  task automatic finish_test(string name);
+    if (errors == 0) begin
+      passed++;
+      $display("node: %s passed (%0d packets, %0d decisions, %0d squashes)", name, sent_total,
+               decisions, squashes);
+    end else begin
+      failed++;
+      $display("node: %s FAILED with %0d errors", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  function automatic bit near(real value, real target, real tolerance);
+    return value >= target * (1.0 - tolerance) && value <= target * (1.0 + tolerance);
+  endfunction
+
+  // TESTS
+  task automatic test_random_traffic();
+    int unsigned seed;
+    reset_dut();
+    seed = SeedRandomTraffic;
+    for (int s = 0; s < 64; s += 2) set_strict_class(s, 7);
+    for (int p = 0; p < PortCount; p++) begin
+      credit_pool[p] = 20000;
+      credit_rate[p] = 12;
+      credit[p] = 20000;
+    end
+    for (int i = 0; i < 4000; i++) begin
+      int sub;
+      int class_id;
+      int length;
+      sub = $urandom(seed) % 64;
+      seed = seed + 1;
+      class_id = $urandom(seed) % ClassSlots;
+      seed = seed + 1;
+      length = 64 + $urandom(seed) % 1437;
+      seed = seed + 1;
+      enqueue(sub, class_id, length);
+      if (i % 500 == 250) pause[1][3] = 1'b1;
+      if (i % 500 == 400) pause[1][3] = 1'b0;
+      wait_slots(1 + $urandom(seed) % 3);
+      seed = seed + 1;
+    end
+    pause = '0;
+    drain_all(400000);
+    finish_test("random_traffic");
+  endtask
+
+  // Two backlogged siblings with quanta 1:3 and 9,216 B packets.
+  task automatic share_run(string name, int quantum_a, int quantum_b, int window);
+    longint bytes_a;
+    longint bytes_b;
+    longint sends;
+    real ratio;
+    reset_dut();
+    set_quantum(0, quantum_a);
+    set_quantum(1, quantum_b);
+    for (int i = 0; i < 8; i++) begin
+      enqueue(0, 0, 9216);
+      enqueue(1, 0, 9216);
+    end
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[0][0].size() < 8) enqueue(0, 0, 9216);
+          if (queues[1][0].size() < 8) enqueue(1, 0, 9216);
+        end
+      end
+      begin
+        wait_slots(2000);
+        bytes_a = charged_bytes[0];
+        bytes_b = charged_bytes[1];
+        sends   = sent_total;
+        wait_slots(window);
+        bytes_a = charged_bytes[0] - bytes_a;
+        bytes_b = charged_bytes[1] - bytes_b;
+        sends   = sent_total - sends;
+      end
+    join_any
+    disable refill;
+    ratio = real'(bytes_b) / real'(bytes_a);
+    $display("node: %s share %0d : %0d bytes, ratio %f, %0d packets in %0d slots", name, bytes_a,
+             bytes_b, ratio, sends, window);
+    check(near(ratio, real'(quantum_b) / real'(quantum_a), 0.01), "share off by more than 1%");
+    check(sends > window / 2, "list stalled");
+    for (int c = 0; c < ClassSlots; c++) begin
+      queues[0][c].delete();
+      queues[1][c].delete();
+    end
+    finish_test(name);
+  endtask
+
+  // A subscriber sending single 9,216 B packets that arrive one at a time against a
+  // backlogged 64 B sibling, both at the minimum quantum.
+  task automatic test_single_packet_debt();
+    longint bytes_x;
+    longint bytes_y;
+    real ratio;
+    reset_dut();
+    set_quantum(2, MinQuantum);
+    set_quantum(3, MinQuantum);
+    enqueue(2, 0, 9216);
+    for (int i = 0; i < 64; i++) enqueue(3, 0, 64);
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[2][0].size() == 0 && in_flight[2][0] == 0) begin
+            wait_slots(1);
+            enqueue(2, 0, 9216);
+          end
+          if (queues[3][0].size() < 64) enqueue(3, 0, 64);
+        end
+      end
+      begin
+        wait_slots(4000);
+        bytes_x = charged_bytes[2];
+        bytes_y = charged_bytes[3];
+        wait_slots(60000);
+        bytes_x = charged_bytes[2] - bytes_x;
+        bytes_y = charged_bytes[3] - bytes_y;
+      end
+    join_any
+    disable refill;
+    ratio = real'(bytes_x) / real'(bytes_x + bytes_y);
+    $display("node: single_packet_debt share %0d : %0d bytes, %f", bytes_x, bytes_y, ratio);
+    check(near(ratio, 0.5, 0.01), "single-packet sibling not at 50% within 1%");
+    finish_test("single_packet_debt");
+  endtask
+
+  task automatic test_minimum_quantum();
+    table_status_e status;
+    logic [127:0] data;
+    reset_dut();
+    table_access(TableSubscriberNode, 0, 1'b1, 128'(MinQuantum - 1), status, data);
+    check(status == TableBadValue, "quantum under the minimum accepted");
+    table_access(TableGroupNode, 0, 1'b1, 128'(MinQuantum - 1), status, data);
+    check(status == TableBadValue, "group quantum under the minimum accepted");
+    table_access(TableSubscriberNode, 0, 1'b0, '0, status, data);
+    check(status == TableOk && data[NodeQuantumWidth-1:0] == 16384, "reset quantum read back");
+    table_access(TableSubscriberNode, 0, 1'b1, 128'(MinQuantum), status, data);
+    check(status == TableOk, "minimum quantum refused");
+    table_access(TableSubscriberNode, 0, 1'b0, '0, status, data);
+    check(data[NodeQuantumWidth-1:0] == MinQuantum, "quantum read back");
+    table_access(TableSubscriberNode, SubscriberCount, 1'b1, 128'(MinQuantum), status, data);
+    check(status == TableBadIndex, "index past the subscribers accepted");
+    table_access(TableSubscriberMap, 100, 1'b0, '0, status, data);
+    check(data[8:0] == 100 / SubsPerGroup, "map reset value");
+    table_access(TableGroupMap, 13, 1'b0, '0, status, data);
+    check(data[3:0] == 13 % PortCount, "group map reset value");
+    finish_test("minimum_quantum_config");
+  endtask
+
+  // Two parked subscribers; class 0 and strict class 7 arrive for the first.
+  task automatic test_parked_pair();
+    reset_dut();
+    set_strict_class(4, 7);
+    pause[0][2] = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      enqueue(4, 2, 500);
+      enqueue(5, 2, 500);
+    end
+    wait_slots(200);
+    check(sent_packets[4][2] == 0 && sent_packets[5][2] == 0, "paused class sent");
+    check(dut.u_pause_lists.parked_q[4] == 2'b10 && dut.u_pause_lists.parked_q[5] == 2'b10,
+          "subscribers not parked");
+    enqueue(4, 0, 300);
+    enqueue(4, 0, 300);
+    enqueue(4, 7, 100);
+    enqueue(4, 7, 100);
+    wait_slots(200);
+    check(sent_packets[4][0] == 2, "class 0 of a parked subscriber held by the pause");
+    check(sent_packets[4][7] == 2, "strict class of a parked subscriber held by the pause");
+    check(sent_packets[4][2] == 0, "paused class sent");
+    pause[0][2] = 1'b0;
+    drain_all(20000);
+    check(sent_packets[5][2] == 3, "second parked subscriber stranded");
+    finish_test("parked_pair");
+  endtask
+
+  // A pause release between the class choice and the apply must not strand the subscriber.
+  task automatic test_release_race();
+    reset_dut();
+    for (int offset = 0; offset < 6; offset++) begin
+      pause[0][2] = 1'b1;
+      enqueue(6, 2, 200);
+      while (!(s3_valid && int'(s3_req.subscriber) == 6)) @(posedge clk);
+      repeat (2 + offset) @(posedge clk);
+      pause[0][2] = 1'b0;
+      drain_all(4000);
+    end
+    finish_test("release_race");
+  endtask
+
+  task automatic test_remap_refused();
+    table_status_e status;
+    reset_dut();
+    pause[0][2] = 1'b1;
+    enqueue(7, 2, 200);
+    wait_slots(100);
+    set_group(7, 3, status);
+    check(status == TableBusy, "remap of a parked subscriber accepted");
+    control.dequeue_enable = 1'b0;
+    enqueue(8, 0, 200);
+    wait_slots(20);
+    set_group(8, 3, status);
+    check(status == TableBusy, "remap of a backlogged subscriber accepted");
+    control.dequeue_enable = 1'b1;
+    pause[0][2] = 1'b0;
+    drain_all(4000);
+    wait_slots(50);
+    set_group(7, 3, status);
+    check(status == TableOk, "remap of an idle subscriber refused");
+    enqueue(7, 1, 300);
+    drain_all(4000);
+    check(sent_packets[7][1] == 1, "remapped subscriber not served");
+    finish_test("remap_refused");
+  endtask
+
+  // Strict class paused with mixed backlog: bulk shares continue and the strict class
+  // returns first after the release.
+  task automatic test_paused_strict();
+    longint bytes_x;
+    longint bytes_y;
+    longint release_cycle;
+    real ratio;
+    reset_dut();
+    set_strict_class(9, 7);
+    pause[0][7] = 1'b1;
+    for (int i = 0; i < 20; i++) enqueue(9, 7, 1500);
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[9][0].size() < 8) enqueue(9, 0, 1500);
+          if (queues[10][0].size() < 8) enqueue(10, 0, 1500);
+        end
+      end
+      begin
+        wait_slots(1000);
+        bytes_x = charged_bytes[9];
+        bytes_y = charged_bytes[10];
+        wait_slots(20000);
+        bytes_x = charged_bytes[9] - bytes_x;
+        bytes_y = charged_bytes[10] - bytes_y;
+        ratio   = real'(bytes_x) / real'(bytes_x + bytes_y);
+        $display("node: paused_strict bulk share %0d : %0d, %f", bytes_x, bytes_y, ratio);
+        check(near(ratio, 0.5, 0.02), "bulk share during a strict pause");
+        check(sent_packets[9][7] == 0, "paused strict class sent");
+        pause[0][7]   = 1'b0;
+        release_cycle = cycle;
+        while (sent_packets[9][7] == 0 && cycle < release_cycle + 400) @(posedge clk);
+        check(cycle < release_cycle + 60, "strict class late after the release");
+      end
+    join_any
+    disable refill;
+    for (int c = 0; c < ClassSlots; c++) begin
+      queues[9][c].delete();
+      queues[10][c].delete();
+      in_flight[9][c]  = 0;
+      in_flight[10][c] = 0;
+    end
+    finish_test("paused_strict");
+  endtask
+
+  // Credit squash and hold, ended by a strict arrival.
+  task automatic test_credit_hold();
+    longint start;
+    reset_dut();
+    set_strict_class(65, 7);
+    credit_pool[1] = 20000;
+    credit_rate[1] = 0;
+    credit[1] = 1000;
+    enqueue(64, 0, 9216);
+    wait_slots(50);
+    check(holds_seen != 0, "no credit hold after a short credit");
+    check(last_hold.port == 1 && last_hold.length == 9216 && last_hold.class_id == 0,
+          "credit hold fields");
+    check(sent_packets[64][0] == 0, "packet sent without credit");
+    start = cycle;
+    enqueue(65, 7, 64);
+    while (sent_packets[65][7] == 0 && cycle < start + 400) @(posedge clk);
+    check(arrivals_seen[1] != 0, "no strict arrival for the port");
+    check(cycle < start + 60, "strict packet held behind the credit hold");
+    pause[1][0] = 1'b1;
+    wait_slots(20);
+    check(!hold[1], "hold kept over a paused class");
+    pause[1][0] = 1'b0;
+    credit_rate[1] = 64;
+    drain_all(20000);
+    finish_test("credit_hold");
+  endtask
+
+  // A PIR-limited sibling goes through many wheel returns, then its rate rises and the
+  // 1:3 share holds in the next window.
+  task automatic test_wheel_returns();
+    longint bytes_a;
+    longint bytes_b;
+    real ratio;
+    reset_dut();
+    set_quantum(11, 12000);
+    set_quantum(12, 36000);
+    shaped.push_back(11);
+    pir_on[11] = 1'b1;
+    pir_rate[11] = 200 * Milli;
+    pir_burst[11] = 1500 * Milli;
+    pir_bucket[11] = pir_burst[11];
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[11][0].size() < 8) enqueue(11, 0, 1500);
+          if (queues[12][0].size() < 8) enqueue(12, 0, 1500);
+        end
+      end
+      begin
+        wait_slots(30000);
+        pir_rate[11]  = 1000000 * Milli;
+        pir_burst[11] = 1000000 * Milli;
+        wait_slots(1000);
+        bytes_a = charged_bytes[11];
+        bytes_b = charged_bytes[12];
+        wait_slots(40000);
+        bytes_a = charged_bytes[11] - bytes_a;
+        bytes_b = charged_bytes[12] - bytes_b;
+      end
+    join_any
+    disable refill;
+    ratio = real'(bytes_b) / real'(bytes_a);
+    $display("node: wheel_returns share after the rate change %0d : %0d, ratio %f", bytes_a,
+             bytes_b, ratio);
+    check(near(ratio, 3.0, 0.01), "1:3 share after the rate change");
+    for (int c = 0; c < ClassSlots; c++) begin
+      queues[11][c].delete();
+      queues[12][c].delete();
+    end
+    finish_test("wheel_returns");
+  endtask
+
+  // A subscriber in the middle of a 500-entry excess list regains its CIR.
+  task automatic test_cir_return();
+    table_status_e status;
+    longint bytes_m;
+    longint start;
+    real rate;
+    int middle;
+    reset_dut();
+    middle = 250;
+    for (int s = SubsPerGroup; s < 500; s++) begin
+      set_group(s, 0, status);
+      check(status == TableOk, "remap for the fan-out");
+    end
+    for (int s = 0; s < 500; s++) begin
+      shaped.push_back(s);
+      cir_on[s] = 1'b1;
+      cir_burst[s] = 64 * Milli;
+      cir_rate[s] = (s == middle) ? 2 * Milli : 0;
+      cir_bucket[s] = 0;
+      cir_spent[s] = 1'b1;
+      events.push_back('{kind: ShaperCirSpent, level: LevelSubscriber, node: subscriber_t'(s)});
+    end
+    while (events.size() != 0) @(posedge clk);
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          for (int s = 0; s < 500; s++) if (queues[s][0].size() < 2) enqueue(s, 0, 64);
+        end
+      end
+      begin
+        wait_slots(4000);
+        bytes_m = charged_bytes[middle];
+        start   = cycle;
+        wait_slots(20000);
+        bytes_m = charged_bytes[middle] - bytes_m;
+        rate = real'(bytes_m) / real'(cycle - start);
+      end
+    join_any
+    disable refill;
+    $display("node: cir_return middle subscriber %f B/cycle against a CIR of 2", rate);
+    check(rate >= 0.99 * 2.0, "subscriber below 99% of its CIR");
+    finish_test("cir_return");
+  endtask
+
+  initial begin
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    rst_n  = 1'b0;
+    test_minimum_quantum();
+    test_random_traffic();
+    share_run("drr_one_to_three", 12000, 36000, 40000);
+    share_run("drr_minimum_quantum", MinQuantum, 3 * MinQuantum, 40000);
+    test_single_packet_debt();
+    test_parked_pair();
+    test_release_race();
+    test_remap_refused();
+    test_paused_strict();
+    test_credit_hold();
+    test_wheel_returns();
+    test_cir_return();
+    $display("node: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

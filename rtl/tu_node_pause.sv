@@ -1,0 +1,257 @@
+// Per-port pause lists of parked subscribers and their drain after a release.
+module tu_node_pause
+  import tu_pkg::*;
+#(
+    parameter int unsigned NumSubscribers = 4096,
+    parameter int unsigned NumPorts = 16,
+    localparam int unsigned ChildWidth = (NumSubscribers > 1) ? $clog2(NumSubscribers) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic phase_i,
+
+    input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
+
+    // INITIALIZATION
+    input logic                  init_valid_i,
+    input logic [ChildWidth-1:0] init_child_i,
+
+    // PARK AT APPLY (phase 1)
+    input logic                         park_valid_i,
+    input logic        [ChildWidth-1:0] park_child_i,
+    input port_t                        park_port_i,
+    input logic                         park_strict_i,
+    input class_mask_t                  park_classes_i,
+
+    // STATE OF THE INSERTION CHILD
+    input  logic [ChildWidth-1:0] query_child_i,
+    output logic [           1:0] query_parked_o,  // strict, bulk
+    output logic                  query_listed_o,
+
+    // ACTIVATION OF A PAUSED CLASS (phase 0)
+    input logic                    unpark_valid_i,
+    input logic   [ChildWidth-1:0] activate_child_i,
+    input logic   [           1:0] unpark_tiers_i,
+    input logic                    add_class_valid_i,
+    input class_t                  add_class_i,
+
+    // DRAIN
+    output logic                         drain_valid_o,
+    output port_t                        drain_port_o,
+    output logic        [ChildWidth-1:0] drain_child_o,
+    input  logic                         drain_take_i,        // phase 1
+    output class_mask_t                  drain_classes_o,     // next phase 0
+    output port_t                        drain_taken_port_o,
+    input  logic                         drain_commit_i,      // phase 0
+    input  logic        [           1:0] drain_unpark_i
+);
+
+  typedef logic [ChildWidth-1:0] child_t;
+
+  // STATE
+  logic   [         1:0]                 parked_q      [NumSubscribers];
+  logic                                  on_list_q     [NumSubscribers];
+  logic                                  nonempty_q    [      NumPorts];
+  child_t                                head_q        [      NumPorts];
+  child_t                                tail_q        [      NumPorts];
+  logic                                  drain_q       [      NumPorts];
+  child_t                                last_q        [      NumPorts];
+  logic   [MaxPorts-1:0][ClassSlots-1:0] pause_q;
+  logic                                  taken_q;
+  port_t                                 taken_port_q;
+  child_t                                taken_child_q;
+
+  assign query_parked_o = parked_q[query_child_i];
+  assign query_listed_o = on_list_q[query_child_i];
+
+  // RAMS
+  child_t next_rdata;
+  class_mask_t mask_rdata;
+  logic link_we;
+  child_t link_waddr;
+  child_t link_wdata;
+  logic mask_we;
+  child_t mask_waddr;
+  class_mask_t mask_wdata;
+  class_mask_t mask_wmask;
+
+  tu_node_ram #(
+      .Depth(NumSubscribers),
+      .Width(ChildWidth)
+  ) u_link_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (drain_take_i),
+      .raddr_i(drain_child_o),
+      .rdata_o(next_rdata),
+      .we_i   (link_we),
+      .waddr_i(link_waddr),
+      .wdata_i(link_wdata),
+      .wmask_i('1)
+  );
+
+  tu_node_ram #(
+      .Depth(NumSubscribers),
+      .Width(ClassSlots)
+  ) u_mask_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (drain_take_i),
+      .raddr_i(drain_child_o),
+      .rdata_o(mask_rdata),
+      .we_i   (mask_we),
+      .waddr_i(mask_waddr),
+      .wdata_i(mask_wdata),
+      .wmask_i(mask_wmask)
+  );
+
+  assign drain_classes_o = mask_rdata;
+  assign drain_taken_port_o = taken_port_q;
+
+  // DRAIN CHOICE
+  // The lowest port with a drain under way goes first; a drain ends after one pass.
+  always_comb begin
+    drain_valid_o = 1'b0;
+    drain_port_o  = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (drain_q[p] && nonempty_q[p]) begin
+        drain_valid_o = 1'b1;
+        drain_port_o  = port_t'(p);
+      end
+    end
+  end
+
+  assign drain_child_o = head_q[drain_port_o];
+
+  // DRAIN COMMIT
+  logic requeue;
+  logic [1:0] still_parked;
+
+  assign still_parked = parked_q[taken_child_q] & ~drain_unpark_i;
+  assign requeue = drain_commit_i && |still_parked;
+
+  // RAM WRITES
+  // Drain requeues write in phase 0 and parks in phase 1, so one link write per cycle.
+  always_comb begin
+    link_we = 1'b0;
+    link_waddr = '0;
+    link_wdata = '0;
+    mask_we = 1'b0;
+    mask_waddr = '0;
+    mask_wdata = '0;
+    mask_wmask = '0;
+    if (init_valid_i) begin
+      mask_we = 1'b1;
+      mask_waddr = init_child_i;
+      mask_wmask = '1;
+    end else if (!phase_i) begin
+      link_we = requeue;
+      link_waddr = tail_q[taken_port_q];
+      link_wdata = taken_child_q;
+      mask_we = add_class_valid_i;
+      mask_waddr = activate_child_i;
+      mask_wdata = '1;
+      mask_wmask = class_mask_t'(1) << add_class_i;
+    end else begin
+      link_we = park_valid_i && !on_list_q[park_child_i] && nonempty_q[park_port_i];
+      link_waddr = tail_q[park_port_i];
+      link_wdata = park_child_i;
+      mask_we = park_valid_i;
+      mask_waddr = park_child_i;
+      mask_wdata = '1;
+      mask_wmask = park_classes_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumSubscribers; c++) begin
+        parked_q[c]  <= '0;
+        on_list_q[c] <= 1'b0;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        nonempty_q[p] <= 1'b0;
+        head_q[p] <= '0;
+        tail_q[p] <= '0;
+        drain_q[p] <= 1'b0;
+        last_q[p] <= '0;
+      end
+      pause_q <= '0;
+      taken_q <= 1'b0;
+      taken_port_q <= '0;
+      taken_child_q <= '0;
+    end else begin
+      pause_q <= pause_i;
+
+      if (phase_i) begin
+        taken_q <= drain_take_i;
+        if (drain_take_i) begin
+          taken_port_q  <= drain_port_o;
+          taken_child_q <= drain_child_o;
+        end
+      end
+
+      // Phase 0: unpark from an activation, then the drain step.
+      if (!phase_i && unpark_valid_i) begin
+        parked_q[activate_child_i] <= parked_q[activate_child_i] & ~unpark_tiers_i;
+      end
+
+      if (!phase_i && drain_commit_i) begin
+        parked_q[taken_child_q]  <= still_parked;
+        on_list_q[taken_child_q] <= |still_parked;
+        if (taken_child_q == last_q[taken_port_q]) begin
+          drain_q[taken_port_q] <= 1'b0;
+        end
+        // Pop the head, then put it back at the tail while it is still parked.
+        if (head_q[taken_port_q] == tail_q[taken_port_q]) begin
+          nonempty_q[taken_port_q] <= requeue;
+        end else begin
+          head_q[taken_port_q] <= next_rdata;
+          if (requeue) begin
+            tail_q[taken_port_q] <= taken_child_q;
+          end
+        end
+      end
+
+      // Phase 1: park.
+      if (phase_i && park_valid_i) begin
+        parked_q[park_child_i] <= parked_q[park_child_i] | (park_strict_i ? 2'b01 : 2'b10);
+        if (!on_list_q[park_child_i]) begin
+          on_list_q[park_child_i] <= 1'b1;
+          tail_q[park_port_i] <= park_child_i;
+          if (!nonempty_q[park_port_i]) begin
+            nonempty_q[park_port_i] <= 1'b1;
+            head_q[park_port_i] <= park_child_i;
+          end
+        end
+      end
+
+      // A release starts a drain, or extends one under way to the current tail.
+      for (int p = 0; p < NumPorts; p++) begin
+        if (|(pause_q[p] & ~pause_i[p]) && nonempty_q[p]) begin
+          drain_q[p] <= 1'b1;
+          last_q[p]  <= tail_q[p];
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  a_drain_head_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_valid_o |-> on_list_q[drain_child_o]);
+
+  a_drain_commit_follows_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_commit_i |-> taken_q && !phase_i);
+
+  a_drain_head_unchanged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_commit_i |-> head_q[taken_port_q] == taken_child_q);
+
+  a_park_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_i |-> phase_i);
+`endif
+
+endmodule
