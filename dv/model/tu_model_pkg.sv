@@ -76,6 +76,7 @@ package tu_model_pkg;
     real    base    [int] [int];
     longint started [int];
     longint longest [int];
+    int     quantum_of [int];
 
     function new(string level_name, int parent_index, longint start_epoch);
       level = level_name;
@@ -100,7 +101,8 @@ package tu_model_pkg;
       if (!longest.exists(child) || longest[child] < charge) longest[child] = charge;
     endfunction
 
-    function void enter(int child);
+    function void enter(int child, int quantum);
+      quantum_of[child] = quantum;
       if (active.exists(child) || active.size() >= MaxSiblings) return;
       if (!served.exists(child)) served[child] = 0.0;
       active[child] = 1'b1;
@@ -118,7 +120,7 @@ package tu_model_pkg;
 
     // Returns a message when the child just served leads a sibling by more
     // than the bound, and restarts its interval so one fault is reported once.
-    function string serve(int child, longint charge, int quantum, int quanta_of[int], longint slack);
+    function string serve(int child, longint charge, int quantum, longint slack);
       real lead;
       real bound;
       real own_base;
@@ -126,12 +128,13 @@ package tu_model_pkg;
       string message;
 
       note_length(child, charge);
+      quantum_of[child] = quantum;
       if (!served.exists(child)) served[child] = 0.0;
       served[child] += real'(charge) / real'(quantum);
       if (!active.exists(child)) return "";
 
       foreach (active[j]) begin
-        if (j == child || !quanta_of.exists(j)) continue;
+        if (j == child) continue;
         if (started[child] > started[j]) begin
           own_base   = base[child][child];
           other_base = base[child][j];
@@ -142,7 +145,7 @@ package tu_model_pkg;
         lead = (served[child] - own_base) - (served[j] - other_base);
         bound = 4.0 + real'((InFlight + 1) * (longest[child] + slack)) / real'(quantum) +
             real'((InFlight + 1) * (longest.exists(j) ? longest[j] + slack : slack)) /
-            real'(quanta_of[j]);
+            real'(quantum_of[j]);
         if (lead > bound) begin
           message = $sformatf(
               "%s DRR under %0d: child %0d leads child %0d by %.2f quanta (bound %.2f)",
@@ -154,7 +157,7 @@ package tu_model_pkg;
               bound
           );
           depart(child);
-          enter(child);
+          enter(child, quantum);
           return message;
         end
       end
@@ -319,12 +322,8 @@ package tu_model_pkg;
     function void fail(string message);
       errors++;
       if (errors <= MaxReported) $display("MODEL ERROR cycle %0d: %s", now_cycle, message);
-      else if (errors == MaxReported + 1) $display("MODEL ERROR cycle %0d: further errors not printed", now_cycle);
-    endfunction
-
-    function void check(bit condition, string message);
-      checks++;
-      if (!condition) fail(message);
+      else if (errors == MaxReported + 1)
+        $display("MODEL ERROR cycle %0d: further errors not printed", now_cycle);
     endfunction
 
     // TREE
@@ -568,7 +567,8 @@ package tu_model_pkg;
 
     function tu_drr_check group_share(int port);
       if (!group_check.exists(port)) group_check[port] = new("group", port, epoch_of(port));
-      else if (!group_check[port].current(epoch_of(port))) group_check[port].restart(epoch_of(port));
+      else if (!group_check[port].current(epoch_of(port)))
+        group_check[port].restart(epoch_of(port));
       return group_check[port];
     endfunction
 
@@ -590,16 +590,16 @@ package tu_model_pkg;
       if (!class_is_strict(record.queue_id)) begin
         share = class_share(subscriber, port);
         share.note_length(class_id, record.length);
-        share.enter(class_id);
+        share.enter(class_id, class_quantum[record.queue_id]);
       end
       if (node_checked(subscriber)) begin
         share = subscriber_share(record.group, port);
         share.note_length(subscriber, record.length + overhead);
-        share.enter(subscriber);
+        share.enter(subscriber, subscriber_quantum[subscriber]);
         if (strict_configs == 0) begin
           share = group_share(port);
           share.note_length(record.group, record.length + overhead);
-          share.enter(record.group);
+          share.enter(record.group, group_quantum[record.group]);
         end
       end
     endfunction
@@ -615,8 +615,9 @@ package tu_model_pkg;
 
       settle(cycle);
       accepted_total++;
-      check(enqueue_enable || control_since + ControlWindow > cycle,
-            "descriptor taken while enqueue is disabled");
+      checks++;
+      if (!enqueue_enable && control_since + ControlWindow <= cycle)
+        fail("descriptor taken while enqueue is disabled");
       queue_id = int'(tdata[63:48]);
       bad_queue = queue_id >= num_queues;
 
@@ -719,7 +720,8 @@ package tu_model_pkg;
         end
       end else begin
         found = 1'b0;
-        if (queue_id < num_queues && fifo[queue_id].size() > 0 && fifo[queue_id][0].handle == handle) begin
+        if (queue_id < num_queues && fifo[queue_id].size() > 0 &&
+            fifo[queue_id][0].handle == handle) begin
           record = fifo[queue_id].pop_front();
           found = 1'b1;
           was_queued = 1'b1;
@@ -749,13 +751,14 @@ package tu_model_pkg;
       if (was_queued) release_record(record);
 
       // Fields as received
-      check(longint'(length) == record.length, $sformatf(
-            "handle %0h: length %0d, expected %0d", handle, length, record.length));
-      check(color == record.color, $sformatf(
-            "handle %0h: color %0d, expected %0d", handle, color, record.color));
-      check(port == record.port || (queue_id < num_queues && port == port_of_queue(queue_id)),
-            $sformatf("handle %0h queue %0d: port %0d, expected %0d", handle, queue_id, port,
-                      record.port));
+      checks += 3;
+      if (longint'(length) != record.length)
+        fail($sformatf("handle %0h: length %0d, expected %0d", handle, length, record.length));
+      if (color != record.color)
+        fail($sformatf("handle %0h: color %0d, expected %0d", handle, color, record.color));
+      if (port != record.port && !(queue_id < num_queues && port == port_of_queue(queue_id)))
+        fail($sformatf("handle %0h queue %0d: port %0d, expected %0d", handle, queue_id, port,
+                       record.port));
 
       if (discard) on_discard(record, reason, was_queued);
       else on_dequeue(record, reason, was_queued);
@@ -770,25 +773,25 @@ package tu_model_pkg;
 
       if (was_queued) begin
         drops_total++;
-        if (reason == 4)
-          check(record.in_use >= num_descriptors, $sformatf(
-                "handle %0h: dropped for no descriptor with at most %0d of %0d in use",
-                record.handle,
-                record.in_use,
-                num_descriptors
-                ));
-        else if (reason == 2)
-          check(profile_moved, $sformatf(
-                "handle %0h: dropped as queue %0d disabled, which is enabled",
-                record.handle,
-                record.queue_id
-                ));
-        else fail($sformatf("handle %0h: dropped with reason %0d, expected admission",
-                            record.handle, reason));
+        forget_idle(record);
+        checks++;
+        if (reason == 4) begin
+          if (record.in_use < num_descriptors)
+            fail($sformatf("handle %0h: dropped for no descriptor with at most %0d of %0d in use",
+                           record.handle, record.in_use, num_descriptors));
+        end else if (reason == 2) begin
+          if (!profile_moved)
+            fail($sformatf("handle %0h: dropped as queue %0d disabled, which is enabled",
+                           record.handle, record.queue_id));
+        end else begin
+          fail($sformatf("handle %0h: dropped with reason %0d, expected admission", record.handle,
+                         reason));
+        end
       end else begin
-        check(reason == record.reason || (record.reason == 2 && profile_moved && reason == 4),
-              $sformatf(
-              "handle %0h: drop reason %0d, expected %0d", record.handle, reason, record.reason));
+        checks++;
+        if (reason != record.reason && !(record.reason == 2 && profile_moved && reason == 4))
+          fail($sformatf("handle %0h: drop reason %0d, expected %0d", record.handle, reason,
+                         record.reason));
       end
     endfunction
 
@@ -802,43 +805,44 @@ package tu_model_pkg;
 
       dequeues_total++;
       dequeued_total++;
-      check(dequeue_enable || control_since + ControlWindow > now_cycle,
-            $sformatf("handle %0h: dequeued while dequeue is disabled", record.handle));
-      check(port_enable[port] || policy_since == Never || policy_since + ControlWindow > now_cycle,
-            $sformatf("handle %0h: dequeued on disabled port %0d", record.handle, port));
-      check(reason == 0, $sformatf("handle %0h: dequeue with reason %0d", record.handle, reason));
+      checks += 3;
+      if (!dequeue_enable && control_since + ControlWindow <= now_cycle)
+        fail($sformatf("handle %0h: dequeued while dequeue is disabled", record.handle));
+      if (!port_enable[port] && policy_since != Never && policy_since + ControlWindow <= now_cycle)
+        fail($sformatf("handle %0h: dequeued on disabled port %0d", record.handle, port));
+      if (reason != 0)
+        fail($sformatf("handle %0h: dequeue with reason %0d", record.handle, reason));
       if (!was_queued) begin
-        check(record.reason == 2 && profile_version[queue_id] != record.profile_version,
-              $sformatf(
-              "handle %0h: dequeued, expected a drop with reason %0d", record.handle, record.reason));
+        checks++;
+        if (record.reason != 2 || profile_version[queue_id] == record.profile_version)
+          fail($sformatf("handle %0h: dequeued, expected a drop with reason %0d", record.handle,
+                         record.reason));
         return;
       end
 
       // Admission with every descriptor in use
       low_in_use = record.in_use - (dequeues_total - 1 - record.dequeue_mark) -
           (drops_total - record.drop_mark);
-      check(low_in_use < num_descriptors, $sformatf(
-            "handle %0h: admitted with %0d of %0d descriptors in use",
-            record.handle,
-            low_in_use,
-            num_descriptors
-            ));
+      checks++;
+      if (low_in_use >= num_descriptors)
+        fail($sformatf("handle %0h: admitted with %0d of %0d descriptors in use", record.handle,
+                       low_in_use, num_descriptors));
 
       // Credit
-      check(credit[port] >= record.length, $sformatf(
-            "port %0d: dequeue of %0d B with %0d B of credit", port, record.length, credit[port]));
+      checks++;
+      if (credit[port] < record.length)
+        fail($sformatf("port %0d: dequeue of %0d B with %0d B of credit", port, record.length,
+                       credit[port]));
       credit[port] -= record.length;
 
       // Pause
       subscriber = subscriber_of_queue(queue_id);
       class_id   = class_of_queue(queue_id);
-      check(paused_since[port*ClassSlots+class_id] + PauseWindow >= now_cycle, $sformatf(
-            "port %0d class %0d: dequeue of queue %0d %0d cycles after the pause rose",
-            port,
-            class_id,
-            queue_id,
-            now_cycle - paused_since[port*ClassSlots+class_id]
-            ));
+      checks++;
+      if (paused_since[port*ClassSlots+class_id] + PauseWindow < now_cycle)
+        fail($sformatf("port %0d class %0d: dequeue of queue %0d %0d cycles after the pause rose",
+                       port, class_id, queue_id,
+                       now_cycle - paused_since[port*ClassSlots+class_id]));
 
       // Measurements
       queue_bytes_out[queue_id] += record.length;
@@ -850,7 +854,8 @@ package tu_model_pkg;
       queue_wait_sum[queue_id] += wait_cycles;
       if (wait_cycles > queue_wait_max[queue_id]) queue_wait_max[queue_id] = wait_cycles;
       if (wait_watch.exists(queue_id))
-        wait_samples[queue_id].push_back('{wait_cycles: wait_cycles, bytes_ahead: record.bytes_ahead});
+        wait_samples[queue_id].push_back(
+            '{wait_cycles: wait_cycles, bytes_ahead: record.bytes_ahead});
 
       if (policy_enable) begin
         check_strict(record);
@@ -862,7 +867,8 @@ package tu_model_pkg;
     function bit strict_pending(int index, longint cycle, output strict_entry_t entry);
       while (strict_list[index].size() > 0) begin
         entry = strict_list[index][0];
-        if (held_seq.exists(entry.seq) && strict_work(entry.queue_id)) return entry.accepted + StrictWindow < cycle;
+        if (held_seq.exists(entry.seq) && strict_work(entry.queue_id))
+          return entry.accepted + StrictWindow < cycle;
         void'(strict_list[index].pop_front());
       end
       return 1'b0;
@@ -918,6 +924,18 @@ package tu_model_pkg;
       end
     endfunction
 
+    // A descriptor dropped after the model counted it as backlog can leave its
+    // queue empty, which ends its share intervals.
+    function void forget_idle(desc_t record);
+      int subscriber = subscriber_of_queue(record.queue_id);
+      if (class_check.exists(subscriber) && fifo[record.queue_id].size() == 0)
+        class_check[subscriber].depart(class_of_queue(record.queue_id));
+      if (subscriber_check.exists(record.group) && !subscriber_backlogged(subscriber, record.port))
+        subscriber_check[record.group].depart(subscriber);
+      if (group_check.exists(record.port) && !group_backlogged(record.group, record.port))
+        group_check[record.port].depart(record.group);
+    endfunction
+
     // DRR SHARES
     function void check_shares(desc_t record);
       int          port = record.port;
@@ -927,7 +945,6 @@ package tu_model_pkg;
       int          group = record.group;
       longint      charge = record.length + overhead;
       longint      slack = overhead > 0 ? overhead : 0;
-      int          quanta[int];
       string       message;
       tu_drr_check share;
 
@@ -935,35 +952,30 @@ package tu_model_pkg;
 
       if (!class_is_strict(queue_id)) begin
         share = class_share(subscriber, port);
-        quanta.delete();
-        foreach (share.active[c]) quanta[c] = class_quantum[subscriber*num_classes+c];
         checks++;
-        message = share.serve(class_id, record.length, class_quantum[queue_id], quanta, 0);
+        message = share.serve(class_id, record.length, class_quantum[queue_id], 0);
         if (message != "") fail(message);
         if (fifo[queue_id].size() == 0) share.depart(class_id);
-        else if (!paused(port, class_id)) share.enter(class_id);
+        else if (!paused(port, class_id)) share.enter(class_id, class_quantum[queue_id]);
       end
 
       if (!node_checked(subscriber)) return;
 
       share = subscriber_share(group, port);
-      quanta.delete();
-      foreach (share.active[s]) quanta[s] = subscriber_quantum[s];
       checks++;
-      message = share.serve(subscriber, charge, subscriber_quantum[subscriber], quanta, slack);
+      message = share.serve(subscriber, charge, subscriber_quantum[subscriber], slack);
       if (message != "") fail(message);
-      if (subscriber_backlogged(subscriber, port)) share.enter(subscriber);
+      if (subscriber_backlogged(subscriber, port))
+        share.enter(subscriber, subscriber_quantum[subscriber]);
       else share.depart(subscriber);
 
       if (strict_configs != 0) return;
 
       share = group_share(port);
-      quanta.delete();
-      foreach (share.active[g]) quanta[g] = group_quantum[g];
       checks++;
-      message = share.serve(group, charge, group_quantum[group], quanta, slack);
+      message = share.serve(group, charge, group_quantum[group], slack);
       if (message != "") fail(message);
-      if (group_backlogged(group, port)) share.enter(group);
+      if (group_backlogged(group, port)) share.enter(group, group_quantum[group]);
       else share.depart(group);
     endfunction
 
@@ -1006,8 +1018,8 @@ package tu_model_pkg;
           $display("MODEL queue %0d holds %0d descriptors, oldest taken at cycle %0d", q,
                    fifo[q].size(), fifo[q][0].accepted);
       foreach (expected_drops[i])
-        $display("MODEL handle %0h queue %0d awaits its drop (reason %0d)", expected_drops[i].handle,
-                 expected_drops[i].queue_id, expected_drops[i].reason);
+        $display("MODEL handle %0h queue %0d awaits its drop (reason %0d)",
+                 expected_drops[i].handle, expected_drops[i].queue_id, expected_drops[i].reason);
     endfunction
 
     function void window_start();
@@ -1074,10 +1086,12 @@ package tu_model_pkg;
     endfunction
 
     function void report(string name);
-      $display("MODEL %s: %0d taken, %0d dequeued, %0d discarded, %0d inside, %0d checks, %0d errors",
-               name, accepted_total, dequeued_total, discarded_total, queued(), checks, errors);
+      $display("MODEL %s: %0d taken, %0d dequeued, %0d discarded, %0d inside", name,
+               accepted_total, dequeued_total, discarded_total, queued());
+      $display("MODEL %s: %0d checks, %0d errors", name, checks, errors);
       for (int r = 1; r < 16; r++)
-        if (reason_count[r] != 0) $display("MODEL %s: %0d drops with reason %0d", name, reason_count[r], r);
+        if (reason_count[r] != 0)
+          $display("MODEL %s: %0d drops with reason %0d", name, reason_count[r], r);
       for (int p = 0; p < num_ports; p++)
         if (port_packets_out[p] != 0)
           $display("MODEL %s: port %0d sent %0d packets, %0d bytes in %0d cycles", name, p,

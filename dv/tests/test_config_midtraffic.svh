@@ -15,7 +15,8 @@ task automatic test_config_midtraffic(tu_env env);
   foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
   policy_share_window(env, queues, target_bytes, ratio);
   $display("RESULT config_midtraffic_before %.4f (target 1.00 within 1%%)", ratio);
-  if (ratio < 0.99 || ratio > 1.01) env.error($sformatf("share %.4f before the change is not within 1%% of 1", ratio));
+  if (ratio < 0.99 || ratio > 1.01)
+    env.error($sformatf("share %.4f before the change is not within 1%% of 1", ratio));
 
   // WEIGHT CHANGE UNDER LOAD
   // The policy checks pause while the new quantum is in flight, because the
@@ -26,7 +27,8 @@ task automatic test_config_midtraffic(tu_env env);
   env.model.set_policy_checks(1'b1);
   policy_share_window(env, queues, target_bytes, ratio);
   $display("RESULT config_midtraffic_after %.4f (target 3.00 within 1%%)", ratio);
-  if (ratio < 2.97 || ratio > 3.03) env.error($sformatf("share %.4f after the change is not within 1%% of 3", ratio));
+  if (ratio < 2.97 || ratio > 3.03)
+    env.error($sformatf("share %.4f after the change is not within 1%% of 3", ratio));
 
   // STRICT-MASK CHANGE UNDER LOAD
   // With the light class strict the other class of the subscriber gets only
@@ -42,8 +44,10 @@ task automatic test_config_midtraffic(tu_env env);
     env.wait_cycles(64);
   end
   drr_bytes = env.model.bytes_out(queues[1]);
-  $display("RESULT config_midtraffic_strict_share %0d bytes to the DRR class (target 0)", drr_bytes);
-  if (drr_bytes != 0) env.error($sformatf("DRR class sent %0d B while the strict class was backlogged", drr_bytes));
+  $display("RESULT config_midtraffic_strict_share %0d bytes to the DRR class (target 0)",
+           drr_bytes);
+  if (drr_bytes != 0)
+    env.error($sformatf("DRR class sent %0d B while the strict class was backlogged", drr_bytes));
 
   // BACK TO DRR
   env.model.set_policy_checks(1'b0);
@@ -52,7 +56,8 @@ task automatic test_config_midtraffic(tu_env env);
   env.model.set_policy_checks(1'b1);
   policy_share_window(env, queues, target_bytes, ratio);
   $display("RESULT config_midtraffic_restored %.4f (target 3.00 within 1%%)", ratio);
-  if (ratio < 2.97 || ratio > 3.03) env.error($sformatf("share %.4f after the strict change is not within 1%% of 3", ratio));
+  if (ratio < 2.97 || ratio > 3.03)
+    env.error($sformatf("share %.4f after the strict change is not within 1%% of 3", ratio));
 
   env.set_drain(6, 2048, 1);
   env.drain(100_000);
@@ -60,13 +65,18 @@ endtask
 
 // Bytes of the second queue over the first, measured after a settling time
 // with both kept backlogged.
-task automatic policy_share_window(tu_env env, int queues[2], longint target_bytes, output real ratio);
+task automatic policy_share_window(tu_env env, int queues[2], longint target_bytes,
+                                   output real ratio);
   for (int round = 0; round < 30; round++) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
     env.wait_cycles(64);
   end
   env.model.window_start();
-  while (env.model.bytes_out(queues[0]) < target_bytes && env.model.bytes_out(queues[1]) < 3 * target_bytes) begin
+  while (env.model.bytes_out(
+      queues[0]
+  ) < target_bytes && env.model.bytes_out(
+      queues[1]
+  ) < 3 * target_bytes) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
     env.wait_cycles(64);
   end

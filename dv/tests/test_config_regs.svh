@@ -21,17 +21,20 @@ task automatic test_config_regs(tu_env env);
   env.reg_write(env.reg_table_cmd, 32'(TableSubscriberMap), slverr);
   policy_expect(env, !slverr, "table read during initialization refused");
   env.reg_read(env.reg_table_status, status, slverr);
-  policy_expect(env, !slverr && (status & env.table_status_busy) != 0,
-                $sformatf("TABLE_STATUS 0x%0h during initialization, expected busy", status));
+  policy_expect(env, !slverr && (status & env.table_status_busy) != 0, $sformatf(
+                "TABLE_STATUS 0x%0h during initialization, expected busy", status));
   env.reg_write(env.reg_table_cmd, 32'(TableGroupMap), slverr);
   policy_expect(env, slverr, "TABLE_CMD write while busy completed without an error");
   env.wait_ready();
   env.reg_read(env.reg_table_status, status, slverr);
-  policy_expect(env, (status & env.table_status_busy) == 0 && (status & env.table_status_done) != 0 &&
+  policy_expect(env,
+                (status & env.table_status_busy) == 0 && (status & env.table_status_done) != 0 &&
                 ((status & env.table_status_result_mask) >> env.table_status_result_shift) == 0,
-                $sformatf("TABLE_STATUS 0x%0h after initialization, expected done with result 0", status));
+                $sformatf(
+                "TABLE_STATUS 0x%0h after initialization, expected done with result 0", status));
   env.reg_read(env.reg_table_data[0], value, slverr);
-  policy_expect(env, value == 32'd0, $sformatf("subscriber 5 maps to group %0d, expected 0", value));
+  policy_expect(env, value == 32'd0, $sformatf("subscriber 5 maps to group %0d, expected 0", value
+                ));
 
   // RESET VALUES
   policy_expect_reg(env, env.reg_id, 32'h5475_0001, "ID");
@@ -60,40 +63,57 @@ task automatic test_config_regs(tu_env env);
   // ERROR RESPONSES
   foreach (unmapped[i]) begin
     env.reg_read(unmapped[i], value, slverr);
-    policy_expect(env, slverr, $sformatf("read of unmapped 0x%03h completed without an error", unmapped[i]));
+    policy_expect(env, slverr, $sformatf(
+                  "read of unmapped 0x%03h completed without an error", unmapped[i]));
     env.reg_write(unmapped[i], 32'hFFFF_FFFF, slverr);
-    policy_expect(env, slverr, $sformatf("write of unmapped 0x%03h completed without an error", unmapped[i]));
+    policy_expect(env, slverr, $sformatf(
+                  "write of unmapped 0x%03h completed without an error", unmapped[i]));
   end
-  read_only = '{env.reg_id, int'(env.register_value("SIZE0")), int'(env.register_value("SIZE1")), env.reg_status,
-                env.reg_table_status};
+  read_only = '{
+      env.reg_id,
+      int'(env.register_value("SIZE0")),
+      int'(env.register_value("SIZE1")),
+      env.reg_status,
+      env.reg_table_status
+  };
   foreach (read_only[i]) begin
     bit [31:0] before_write;
     env.reg_read(read_only[i], before_write, slverr);
     env.reg_write(read_only[i], ~before_write, slverr);
-    policy_expect(env, slverr, $sformatf("write of read-only 0x%03h completed without an error", read_only[i]));
-    policy_expect_reg(env, read_only[i], before_write, $sformatf("read-only 0x%03h after a write", read_only[i]));
+    policy_expect(env, slverr, $sformatf(
+                  "write of read-only 0x%03h completed without an error", read_only[i]));
+    policy_expect_reg(env, read_only[i], before_write, $sformatf(
+                      "read-only 0x%03h after a write", read_only[i]));
   end
   for (int table_id = 7; table_id < 16; table_id++) begin
     env.table_read(table_id, 0, entry, result);
-    policy_expect(env, result == TableCmdRefused,
-                  $sformatf("command on table %0d ended with %0d, expected an error response", table_id, result));
+    policy_expect(
+        env, result == TableCmdRefused, $sformatf(
+        "command on table %0d ended with %0d, expected an error response", table_id, result));
   end
   env.reg_write(env.reg_table_index, 32'd0, slverr);
   env.reg_read(env.reg_table_status, status, slverr);
   env.reg_write_strobe(env.reg_table_cmd, 32'(TableClass) | env.table_cmd_write, 4'b0011, slverr);
   policy_expect(env, slverr, "TABLE_CMD write with a partial strobe completed without an error");
-  policy_expect_reg(env, env.reg_table_status, status, "TABLE_STATUS after a partial-strobe TABLE_CMD");
+  policy_expect_reg(env, env.reg_table_status, status,
+                    "TABLE_STATUS after a partial-strobe TABLE_CMD");
 
   // RESET VALUES OF THE TABLES
   for (int table_id = 0; table_id < 7; table_id++) begin
     int indices[3] = '{0, table_sizes[table_id] / 2 + 3, table_sizes[table_id] - 1};
     foreach (indices[i]) begin
       env.table_read(table_id, indices[i], entry, result);
-      policy_expect(env, result == 0, $sformatf("read of table %0d entry %0d ended with %0d", table_id,
-                                                indices[i], result));
-      policy_expect(env, entry == policy_table_reset(table_id, indices[i]),
-                    $sformatf("table %0d entry %0d reads 0x%0h, reset value 0x%0h", table_id, indices[i],
-                              entry, policy_table_reset(table_id, indices[i])));
+      policy_expect(env, result == 0, $sformatf(
+                    "read of table %0d entry %0d ended with %0d", table_id, indices[i], result));
+      policy_expect(env, entry == policy_table_reset(table_id, indices[i]), $sformatf(
+                    "table %0d entry %0d reads 0x%0h, reset value 0x%0h",
+                    table_id,
+                    indices[i],
+                    entry,
+                    policy_table_reset(
+                        table_id, indices[i]
+                    )
+                    ));
     end
   end
 
@@ -112,13 +132,18 @@ task automatic test_config_regs(tu_env env);
     foreach (indices[i]) begin
       bit [127:0] expected = patterns[table_id][i];
       env.table_write(table_id, indices[i], patterns[table_id][i], result);
-      policy_expect(env, result == 0, $sformatf("write of table %0d entry %0d ended with %0d", table_id,
-                                                indices[i], result));
-      if (table_id == int'(TableClass)) expected |= 128'(policy_reciprocal(int'(expected[16:0]))) << 24;
+      policy_expect(env, result == 0, $sformatf(
+                    "write of table %0d entry %0d ended with %0d", table_id, indices[i], result));
+      if (table_id == int'(TableClass))
+        expected |= 128'(policy_reciprocal(int'(expected[16:0]))) << 24;
       env.table_read(table_id, indices[i], entry, result);
-      policy_expect(env, result == 0 && entry == expected,
-                    $sformatf("table %0d entry %0d reads 0x%0h after writing 0x%0h", table_id, indices[i],
-                              entry, expected));
+      policy_expect(env, result == 0 && entry == expected, $sformatf(
+                    "table %0d entry %0d reads 0x%0h after writing 0x%0h",
+                    table_id,
+                    indices[i],
+                    entry,
+                    expected
+                    ));
     end
   end
 
@@ -126,8 +151,8 @@ task automatic test_config_regs(tu_env env);
   for (int table_id = 0; table_id < 7; table_id++) begin
     int bad_index = table_sizes[table_id] < 65536 ? table_sizes[table_id] : 65535;
     env.table_write(table_id, bad_index, 128'd10000, result);
-    policy_expect(env, result == TableCmdRefused || result == int'(TableBadIndex),
-                  $sformatf("write of table %0d entry %0d ended with %0d", table_id, bad_index, result));
+    policy_expect(env, result == TableCmdRefused || result == int'(TableBadIndex), $sformatf(
+                  "write of table %0d entry %0d ended with %0d", table_id, bad_index, result));
   end
   policy_bad_value(env, int'(TableClass), 100, 128'd63);
   policy_bad_value(env, int'(TableClass), 100, 128'd65537);
@@ -135,7 +160,8 @@ task automatic test_config_regs(tu_env env);
   policy_bad_value(env, int'(TableGroupNode), 100, 128'd9235);
   env.reg_write(env.reg_overhead, 32'hEC, slverr);  // -20 B
   env.table_write(int'(TableSubscriberNode), 100, 128'd9196, result);
-  policy_expect(env, result == 0, $sformatf("node quantum 9,196 B with -20 B overhead ended with %0d", result));
+  policy_expect(env, result == 0, $sformatf(
+                "node quantum 9,196 B with -20 B overhead ended with %0d", result));
   env.reg_write(env.reg_overhead, 32'h14, slverr);
 
   // TRAFFIC STILL FLOWS
@@ -154,8 +180,10 @@ task automatic policy_expect_reg(tu_env env, int addr, bit [31:0] expected, stri
   bit slverr;
   env.reg_read(addr, value, slverr);
   if (slverr || value != expected)
-    env.error($sformatf("%s reads 0x%08h%s, expected 0x%08h", name, value, slverr ? " with an error" : "",
-                        expected));
+    env.error(
+        $sformatf(
+        "%s reads 0x%08h%s, expected 0x%08h", name, value, slverr ? " with an error" : "", expected
+        ));
 endtask
 
 // A write the block must refuse with result 3, leaving the entry as it was.
@@ -166,8 +194,10 @@ task automatic policy_bad_value(tu_env env, int table_id, int index, bit [127:0]
   env.table_read(table_id, index, before_write, result);
   env.table_write(table_id, index, data, result);
   if (result != int'(TableBadValue))
-    env.error($sformatf("table %0d entry %0d write of %0d ended with %0d, expected 3", table_id, index, data,
-                        result));
+    env.error(
+        $sformatf(
+        "table %0d entry %0d write of %0d ended with %0d, expected 3", table_id, index, data, result
+        ));
   env.table_read(table_id, index, after_write, result);
   if (after_write != before_write)
     env.error($sformatf("table %0d entry %0d changed by a refused write", table_id, index));

@@ -14,7 +14,8 @@ task automatic test_drr_class(tu_env env);
   // CLASS QUANTA
   foreach (queues[i]) begin
     env.table_write(int'(TableClass), queues[i], 128'(quanta[i]), result);
-    if (result != 0) env.error($sformatf("class write for queue %0d ended with %0d", queues[i], result));
+    if (result != 0)
+      env.error($sformatf("class write for queue %0d ended with %0d", queues[i], result));
   end
 
   // BACKLOG AND WARM-UP
@@ -23,7 +24,9 @@ task automatic test_drr_class(tu_env env);
   env.model.window_start();
 
   // MEASURE
-  while (env.model.bytes_out(queues[0]) < target_bytes) begin
+  while (env.model.bytes_out(
+      queues[0]
+  ) < target_bytes) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
     env.wait_cycles(64);
     if (env.model.queue_backlog(queues[0]) == 0 || env.model.queue_backlog(queues[1]) == 0)
@@ -31,7 +34,8 @@ task automatic test_drr_class(tu_env env);
   end
   ratio = real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
   $display("RESULT drr_class_ratio %.4f (target 3.00 within 1%%)", ratio);
-  if (ratio < 2.97 || ratio > 3.03) env.error($sformatf("class share %.4f is not within 1%% of 3", ratio));
+  if (ratio < 2.97 || ratio > 3.03)
+    env.error($sformatf("class share %.4f is not within 1%% of 3", ratio));
 
   env.set_drain(0, 2048, 1);
   env.drain(100_000);

@@ -27,14 +27,17 @@ task automatic test_drr_node(tu_env env);
   foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
   env.wait_cycles(2000);
   env.model.window_start();
-  while (env.model.subscriber_bytes(subscribers[0]) < target_bytes) begin
+  while (env.model.subscriber_bytes(
+      subscribers[0]
+  ) < target_bytes) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
     env.wait_cycles(64);
   end
   ratio = real'(env.model.subscriber_bytes(subscribers[1])) /
       real'(env.model.subscriber_bytes(subscribers[0]));
   $display("RESULT drr_node_ratio %.4f (target 3.00 within 1%%)", ratio);
-  if (ratio < 2.97 || ratio > 3.03) env.error($sformatf("node share %.4f is not within 1%% of 3", ratio));
+  if (ratio < 2.97 || ratio > 3.03)
+    env.error($sformatf("node share %.4f is not within 1%% of 3", ratio));
   env.drain(100_000);
 
   // ONE JUMBO AT A TIME AGAINST A BACKLOG
@@ -51,7 +54,9 @@ task automatic test_drr_node(tu_env env);
   policy_top_up(env, queues[1], 256, MinPacketBytes);
   for (int jumbo = 0; jumbo <= 110; jumbo++) begin
     bit [31:0] handle = env.post(queues[0], MaxPacketBytes);
-    while (!env.outcomes.exists(handle)) begin
+    while (!env.outcomes.exists(
+        handle
+    )) begin
       if (env.model.queue_backlog(queues[1]) < 192) begin
         for (int i = 0; i < 16; i++) void'(env.post(queues[1], MinPacketBytes));
       end
@@ -59,8 +64,8 @@ task automatic test_drr_node(tu_env env);
     end
     if (jumbo == 10) env.model.window_start();
   end
-  ratio = real'(env.model.subscriber_bytes(subscribers[0])) /
-      real'(env.model.subscriber_bytes(subscribers[0]) + env.model.subscriber_bytes(subscribers[1]));
+  ratio = real'(env.model.subscriber_bytes(subscribers[0])) / real
+      '(env.model.subscriber_bytes(subscribers[0]) + env.model.subscriber_bytes(subscribers[1]));
   $display("RESULT drr_node_idle_jumbo_share %.4f (target 0.50 within 1%%)", ratio);
   if (ratio < 0.495 || ratio > 0.505)
     env.error($sformatf("share of the jumbo subscriber %.4f is not within 1%% of 0.5", ratio));

@@ -49,14 +49,19 @@ task automatic test_empty_at_visit(tu_env env);
   foreach (env.model.trace[n])
     foreach (refill[i]) if (env.model.trace[n].handle == refill[i]) position[i] = n;
   between = 0;
-  for (int n = position[1] + 1; n < position[2]; n++) if (env.model.trace[n].queue_id == heavy) between++;
+  for (int n = position[1] + 1; n < position[2]; n++)
+    if (env.model.trace[n].queue_id == heavy) between++;
   $display("RESULT empty_at_visit_heavy_between %0d packets (target %0d)", between,
            heavy_quantum / MinPacketBytes);
   if (position[1] != position[0] + 1)
-    env.error($sformatf("the first two refill packets are %0d decisions apart", position[1] - position[0]));
+    env.error($sformatf(
+              "the first two refill packets are %0d decisions apart", position[1] - position[0]));
   if (between != heavy_quantum / MinPacketBytes)
-    env.error($sformatf("%0d heavy packets between the second and third refill packets, expected %0d",
-                        between, heavy_quantum / MinPacketBytes));
+    env.error($sformatf(
+              "%0d heavy packets between the second and third refill packets, expected %0d",
+              between,
+              heavy_quantum / MinPacketBytes
+              ));
 
   env.drain(100_000);
 endtask

@@ -15,7 +15,8 @@ task automatic test_jumbo_small_quantum(tu_env env);
 
   foreach (queues[i]) begin
     env.table_write(int'(TableClass), queues[i], 128'(quanta[i]), result);
-    if (result != 0) env.error($sformatf("class write for queue %0d ended with %0d", queues[i], result));
+    if (result != 0)
+      env.error($sformatf("class write for queue %0d ended with %0d", queues[i], result));
   end
 
   // ONE JUMBO ALONE
@@ -25,22 +26,26 @@ task automatic test_jumbo_small_quantum(tu_env env);
   policy_latency(env, queues[0], MaxPacketBytes, jumbo);
   $display("RESULT jumbo_small_quantum_latency %0d cycles (target %0d)", jumbo, reference + 2);
   if (jumbo > reference + 2)
-    env.error($sformatf("9,216 B packet behind a 64 B quantum took %0d cycles, a 64 B one %0d",
-                        jumbo, reference));
+    env.error(
+        $sformatf(
+        "9,216 B packet behind a 64 B quantum took %0d cycles, a 64 B one %0d", jumbo, reference));
 
   // SHARE 1:3 WITH JUMBOS IN THE LIGHT CLASS
   policy_top_up(env, queues[0], 32, MaxPacketBytes);
   policy_top_up(env, queues[1], 96, PolicyMixed);
   env.wait_cycles(2000);
   env.model.window_start();
-  while (env.model.bytes_out(queues[0]) < target_bytes) begin
+  while (env.model.bytes_out(
+      queues[0]
+  ) < target_bytes) begin
     policy_top_up(env, queues[0], 32, MaxPacketBytes);
     policy_top_up(env, queues[1], 96, PolicyMixed);
     env.wait_cycles(64);
   end
   ratio = real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
   $display("RESULT jumbo_small_quantum_ratio %.4f (target 3.00 within 1%%)", ratio);
-  if (ratio < 2.97 || ratio > 3.03) env.error($sformatf("class share %.4f is not within 1%% of 3", ratio));
+  if (ratio < 2.97 || ratio > 3.03)
+    env.error($sformatf("class share %.4f is not within 1%% of 3", ratio));
 
   env.set_drain(4, 2048, 1);
   env.drain(100_000);

@@ -22,7 +22,8 @@ task automatic test_strict_wait(tu_env env);
   // STRICT CLASSES
   foreach (strict_queues[i]) begin
     env.table_write(int'(TableClass), strict_queues[i], 128'(1536) | (128'(1) << 17), result);
-    if (result != 0) env.error($sformatf("class write for queue %0d ended with %0d", strict_queues[i], result));
+    if (result != 0)
+      env.error($sformatf("class write for queue %0d ended with %0d", strict_queues[i], result));
     env.model.watch_wait(strict_queues[i]);
   end
 
@@ -46,21 +47,33 @@ task automatic test_strict_wait(tu_env env);
     int queue_id = strict_queues[i];
     tu_model_pkg::wait_sample_q_t samples = env.model.wait_samples[queue_id];
     if (env.model.packets_out(queue_id) != longint'(strict_packets))
-      env.error($sformatf("%0d of %0d strict packets of queue %0d left", env.model.packets_out(queue_id),
-                          strict_packets, queue_id));
+      env.error($sformatf(
+                "%0d of %0d strict packets of queue %0d left",
+                env.model.packets_out(
+                    queue_id
+                ),
+                strict_packets,
+                queue_id
+                ));
     foreach (samples[n]) begin
       tu_model_pkg::wait_sample_t sample = samples[n];
       limit_cycles = (longint'(MaxPacketBytes) + sample.bytes_ahead + longint'(drain_bytes) - 1) /
           longint'(drain_bytes) + 48;
       if (sample.wait_cycles > worst_wait) worst_wait = sample.wait_cycles;
-      if (sample.wait_cycles - limit_cycles > worst_excess) worst_excess = sample.wait_cycles - limit_cycles;
+      if (sample.wait_cycles - limit_cycles > worst_excess)
+        worst_excess = sample.wait_cycles - limit_cycles;
       if (sample.wait_cycles > limit_cycles)
-        env.error($sformatf("queue %0d packet %0d waited %0d cycles, bound %0d", queue_id, n,
-                            sample.wait_cycles, limit_cycles));
+        env.error($sformatf(
+                  "queue %0d packet %0d waited %0d cycles, bound %0d",
+                  queue_id,
+                  n,
+                  sample.wait_cycles,
+                  limit_cycles
+                  ));
     end
   end
-  $display("RESULT strict_wait_max %0d cycles (target %0d cycles with an empty strict queue)", worst_wait,
-           (MaxPacketBytes + drain_bytes - 1) / drain_bytes + 48);
+  $display("RESULT strict_wait_max %0d cycles (target %0d cycles with an empty strict queue)",
+           worst_wait, (MaxPacketBytes + drain_bytes - 1) / drain_bytes + 48);
   $display("RESULT strict_wait_margin %0d cycles (target 0 or less)", worst_excess);
 
   foreach (ports[i]) env.set_drain(ports[i], 2048, 1);
