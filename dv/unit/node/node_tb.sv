@@ -899,7 +899,9 @@ module node_tb;
         end
       end
       begin
-        wait_slots(4000);
+        // The start-up activations delay the first CIR event, so the window opens after
+        // the debt of that burst has been repaid.
+        wait_slots(12000);
         bytes_m = charged_bytes[middle];
         start   = cycle;
         wait_slots(20000);
