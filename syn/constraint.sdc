@@ -2,7 +2,7 @@ set clock_period 2500
 set input_max 1000
 set input_min 100
 set output_max 1000
-set output_min -50
+set output_min -20
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
