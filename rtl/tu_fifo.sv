@@ -2,7 +2,7 @@
 module tu_fifo #(
     parameter int unsigned Depth = 2,
     parameter type data_t = logic,
-    localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -19,19 +19,19 @@ module tu_fifo #(
     output logic [CountWidth-1:0] count_o
 );
 
-  localparam logic [PtrWidth-1:0] LastSlot = PtrWidth'(Depth - 1);
+  localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] Full = CountWidth'(Depth);
 
   data_t storage_q[Depth];
-  logic [PtrWidth-1:0] write_ptr_q;
-  logic [PtrWidth-1:0] read_ptr_q;
+  logic [PointerWidth-1:0] write_pointer_q;
+  logic [PointerWidth-1:0] read_pointer_q;
   logic [CountWidth-1:0] count_q;
   logic push;
   logic pop;
 
   assign push_ready_o = count_q != Full;
   assign pop_valid_o = count_q != '0;
-  assign pop_data_o = storage_q[read_ptr_q];
+  assign pop_data_o = storage_q[read_pointer_q];
   assign count_o = count_q;
 
   assign push = push_valid_i && push_ready_o;
@@ -40,15 +40,15 @@ module tu_fifo #(
   // POINTERS AND COUNT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
       count_q <= '0;
     end else begin
       if (push) begin
-        write_ptr_q <= (write_ptr_q == LastSlot) ? '0 : write_ptr_q + 1'b1;
+        write_pointer_q <= (write_pointer_q == LastSlot) ? '0 : write_pointer_q + 1'b1;
       end
       if (pop) begin
-        read_ptr_q <= (read_ptr_q == LastSlot) ? '0 : read_ptr_q + 1'b1;
+        read_pointer_q <= (read_pointer_q == LastSlot) ? '0 : read_pointer_q + 1'b1;
       end
       if (push && !pop) begin
         count_q <= count_q + 1'b1;
@@ -61,7 +61,7 @@ module tu_fifo #(
   // STORAGE
   always_ff @(posedge clk_i) begin
     if (push) begin
-      storage_q[write_ptr_q] <= push_data_i;
+      storage_q[write_pointer_q] <= push_data_i;
     end
   end
 
@@ -92,10 +92,10 @@ module tu_fifo #(
       expected_count
   ));
 
-  if (Depth != 2 ** PtrWidth) begin : gen_pointer_check
+  if (Depth != 2 ** PointerWidth) begin : gen_pointer_check
     pointers_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        write_ptr_q <= LastSlot && read_ptr_q <= LastSlot);
+        write_pointer_q <= LastSlot && read_pointer_q <= LastSlot);
   end
 
   // The model keeps every accepted entry, so the popped value is checked against it.
