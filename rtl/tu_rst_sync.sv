@@ -5,7 +5,9 @@ module tu_rst_sync (
     output logic rst_no
 );
 
+  // verilator lint_off SYNCASYNCNET // unit assertions sample the synchronized reset as a disable condition
   logic [1:0] sync_q;
+  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -18,6 +18,8 @@ export VERILOG_DEFINES = -D TU_ASAP7_MACROS -D SYNTHESIS
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Reset loops over the 4,096 subscribers run past the frontend's default limit.
+export SYNTH_SLANG_ARGS = --unroll-limit=16384
 export ADDER_MAP_FILE :=
 
 # CORNERS
