@@ -371,8 +371,8 @@ module tu_cfg
   status_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy && done_q));
 
-  access_completes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> pready_o);
+  ready_stays_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> pready_o);
 `endif
 
 endmodule

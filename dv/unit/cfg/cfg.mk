@@ -1,0 +1,25 @@
+BUILD ?= build
+JOBS ?= 4
+
+CFG_DIR := $(BUILD)/cfgport/cfg
+CFG_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cfg.f) dv/unit/cfg/tb_cfg.sv
+
+.PHONY: test-cfg
+
+# The package has struct fields named queue, which Verilator flags as a C++ word.
+$(CFG_DIR)/Vtb_cfg: $(CFG_SOURCES) rtl/cfg.f dv/unit/cfg/cfg.mk
+	mkdir -p $(CFG_DIR)
+	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD \
+	  --timescale 1ns/1ps --top-module tb_cfg \
+	  -Mdir $(CFG_DIR) -o Vtb_cfg $(CFG_SOURCES) > $(CFG_DIR)/build.log
+
+# The summary is the last line printed. A run that ends without it (an assertion
+# or a crash) is reported as one failure.
+test-cfg: $(CFG_DIR)/Vtb_cfg
+	@status=0; $(CFG_DIR)/Vtb_cfg +verilator+quiet > $(CFG_DIR)/sim.log 2>&1 || status=$$?; \
+	grep -v 'Verilog \$$finish' $(CFG_DIR)/sim.log > $(CFG_DIR)/result.log || true; \
+	cat $(CFG_DIR)/result.log; \
+	if [ $$status -ne 0 ] || ! tail -n 1 $(CFG_DIR)/result.log | grep -q '^cfg: [0-9]* passed, [0-9]* failed$$'; then \
+	  echo "cfg: 0 passed, 1 failed"; exit 1; \
+	fi; \
+	tail -n 1 $(CFG_DIR)/result.log | grep -q ', 0 failed$$'

@@ -1,0 +1,674 @@
+// Unit testbench of the configuration unit with an APB master, a table responder and a register model.
+module tb_cfg;
+  import tu_pkg::*;
+
+  localparam tu_cfg_t Cfg = TuProductCfg;
+  localparam int unsigned DefaultSeed = 32'h0063_6667;  // "cfg"
+  localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned PollLimit = 200;
+  localparam int unsigned MaxCycleCommand = 60;
+
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrSize0 = 12'h004;
+  localparam logic [11:0] AddrSize1 = 12'h008;
+  localparam logic [11:0] AddrControl = 12'h010;
+  localparam logic [11:0] AddrOverhead = 12'h014;
+  localparam logic [11:0] AddrStatus = 12'h018;
+  localparam logic [11:0] AddrError = 12'h01C;
+  localparam logic [11:0] AddrTableIndex = 12'h040;
+  localparam logic [11:0] AddrTableCmd = 12'h044;
+  localparam logic [11:0] AddrTableStatus = 12'h048;
+  localparam logic [11:0] AddrTableData0 = 12'h050;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [2:0] pprot = '0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic init_done = 1'b0;
+  control_t control;
+  logic table_req_valid;
+  table_req_t table_req;
+  logic table_rsp_valid = 1'b0;
+  table_rsp_t table_rsp = '0;
+  logic [MaxPorts-1:0] credit_overflow = '0;
+
+  always #5 clk = ~clk;
+
+  tu_cfg #(
+      .Cfg(Cfg),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .pprot_i          (pprot),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .prdata_o         (prdata),
+      .pready_o         (pready),
+      .pslverr_o        (pslverr),
+      .init_done_i      (init_done),
+      .control_o        (control),
+      .table_req_valid_o(table_req_valid),
+      .table_req_o      (table_req),
+      .table_rsp_valid_i(table_rsp_valid),
+      .table_rsp_i      (table_rsp),
+      .credit_overflow_i(credit_overflow)
+  );
+
+  // BOOKKEEPING
+  int unsigned cycle_count;
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("[%0d] error: %s", cycle_count, what);
+  endtask
+
+  // Inputs change after the falling edge and outputs are sampled one time unit
+  // before the rising edge.
+  task automatic next_cycle();
+    @(posedge clk);
+    cycle_count++;
+    if (cycle_count > WatchdogCycles) begin
+      $display("watchdog: no end after %0d cycles", WatchdogCycles);
+      failed++;
+      $display("cfg: %0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic sample_point();
+    #4;
+  endtask
+
+  // TABLE RESPONDER
+  // Stands for the unit that owns each table. It keeps every entry written and
+  // answers once per request after a random delay.
+  logic [TableDataWidth-1:0] table_memory[bit [19:0]];
+  table_req_t requests[$];
+  int unsigned responder_delay_max = 6;
+  table_status_e responder_status = TableOk;
+  bit responder_pending;
+  int unsigned responder_countdown;
+  table_req_t responder_request;
+  bit previous_request_valid;
+
+  function automatic logic [TableDataWidth-1:0] stored_entry(table_req_t request);
+    bit [19:0] key = {request.table_id, request.index};
+    if (table_memory.exists(key)) return table_memory[key];
+    return {4{32'(key) * 32'h9E37_79B9}};
+  endfunction
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      table_rsp_valid = 1'b0;
+      table_rsp = '0;
+      if (!rst_n) begin
+        responder_pending = 1'b0;
+      end else if (responder_pending && responder_countdown == 0) begin
+        responder_pending = 1'b0;
+        table_rsp_valid   = 1'b1;
+        table_rsp.status  = responder_status;
+        if (responder_request.write) begin
+          table_memory[{
+            responder_request.table_id, responder_request.index
+          }] = responder_request.data;
+        end else begin
+          table_rsp.data = stored_entry(responder_request);
+        end
+      end else if (responder_pending) begin
+        responder_countdown--;
+      end
+      sample_point();
+      if (rst_n && table_req_valid === 1'b1) begin
+        if (responder_pending) fail("table request while another is outstanding");
+        if (previous_request_valid) fail("table request longer than one cycle");
+        if (!init_done) fail("table request before initialization");
+        requests.push_back(table_req);
+        responder_request   = table_req;
+        responder_pending   = 1'b1;
+        responder_countdown = $urandom_range(responder_delay_max);
+      end else if (table_req_valid !== 1'b0 && rst_n) begin
+        fail("table_req_valid_o unknown");
+      end
+      previous_request_valid = rst_n && table_req_valid === 1'b1;
+    end
+  end
+
+  // REGISTER MODEL
+  logic [1:0] model_control;
+  logic [7:0] model_overhead;
+  logic [15:0] model_error;
+  logic [15:0] model_index;
+  logic [3:0] model_command_table;
+  logic model_command_write;
+  logic [31:0] model_data[4];
+  logic model_done;
+  logic [1:0] model_result;
+
+  task automatic model_reset();
+    model_control = 2'b11;
+    model_overhead = 8'h14;
+    model_error = '0;
+    model_index = '0;
+    model_command_table = '0;
+    model_command_write = 1'b0;
+    model_done = 1'b0;
+    model_result = '0;
+    for (int w = 0; w < 4; w++) model_data[w] = '0;
+  endtask
+
+  function automatic int unsigned table_size(int unsigned table_id);
+    case (table_id)
+      0, 1: return Cfg.NumQueues;
+      2, 4: return Cfg.NumSubscribers;
+      3, 5: return Cfg.NumGroups;
+      6: return Cfg.NumPorts;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] strobe_merge(logic [31:0] old_value, logic [31:0] value,
+                                               logic [3:0] strobe);
+    logic [31:0] result = old_value;
+    for (int b = 0; b < 4; b++) if (strobe[b]) result[b*8+:8] = value[b*8+:8];
+    return result;
+  endfunction
+
+  // APB MASTER
+  int unsigned wait_states;
+
+  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error);
+    int unsigned waits = 0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobe : 4'h0;
+    pprot = 3'($urandom_range(7));
+    next_cycle();
+    penable = 1'b1;
+    forever begin
+      sample_point();
+      if (pready === 1'b1) break;
+      waits++;
+      next_cycle();
+    end
+    read_data = prdata;
+    error = pslverr;
+    if (pslverr === 1'bx || ^prdata === 1'bx) fail("APB outputs unknown");
+    wait_states = waits;
+    next_cycle();
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic write_register(logic [11:0] address, logic [31:0] data, logic [3:0] strobe,
+                                bit expect_error);
+    logic [31:0] unused_data;
+    bit error;
+    apb(1'b1, address, data, strobe, unused_data, error);
+    if (wait_states != 0) fail("write took wait states");
+    if (error != expect_error) begin
+      fail($sformatf("write %h: pslverr %0b, expected %0b", address, error, expect_error));
+    end
+  endtask
+
+  task automatic read_register(logic [11:0] address, output logic [31:0] data,
+                               input bit expect_error);
+    bit error;
+    apb(1'b0, address, '0, '0, data, error);
+    if (wait_states != 0) fail("read took wait states");
+    if (error != expect_error) begin
+      fail($sformatf("read %h: pslverr %0b, expected %0b", address, error, expect_error));
+    end
+  endtask
+
+  task automatic expect_register(logic [11:0] address, logic [31:0] expected);
+    logic [31:0] data;
+    read_register(address, data, 1'b0);
+    if (data !== expected) fail($sformatf("read %h = %h, expected %h", address, data, expected));
+  endtask
+
+  function automatic logic [31:0] expected_status_word();
+    return {28'd0, model_result, model_done, 1'b0};
+  endfunction
+
+  // Reads every register and compares it with the model while no command runs.
+  task automatic check_all_registers();
+    expect_register(AddrId, 32'h5475_0001);
+    expect_register(AddrSize0, {8'(Cfg.NumClasses), 8'(Cfg.NumPorts), 16'(Cfg.NumSubscribers)});
+    expect_register(AddrSize1, {16'(Cfg.NumDescriptors / 16), 16'(Cfg.NumGroups)});
+    expect_register(AddrControl, {30'd0, model_control});
+    expect_register(AddrOverhead, {24'd0, model_overhead});
+    expect_register(AddrStatus, {31'd0, init_done});
+    expect_register(AddrError, {16'd0, model_error});
+    expect_register(AddrTableIndex, {16'd0, model_index});
+    expect_register(AddrTableCmd, {23'd0, model_command_write, 4'd0, model_command_table});
+    expect_register(AddrTableStatus, expected_status_word());
+    for (int w = 0; w < 4; w++) expect_register(AddrTableData0 + 12'(4 * w), model_data[w]);
+    if (control.enqueue_enable !== model_control[0]) fail("control_o enqueue enable");
+    if (control.dequeue_enable !== model_control[1]) fail("control_o dequeue enable");
+    if (control.overhead !== model_overhead) fail("control_o overhead");
+  endtask
+
+  // TABLE COMMANDS
+  function automatic longint unsigned reference_recip(longint unsigned quantum);
+    return ((longint'(1) << ClassRecipShift) + quantum - 1) / quantum;
+  endfunction
+
+  task automatic set_data(logic [TableDataWidth-1:0] entry);
+    for (int w = 0; w < 4; w++) begin
+      write_register(AddrTableData0 + 12'(4 * w), entry[w*32+:32], 4'hF, 1'b0);
+      model_data[w] = entry[w*32+:32];
+    end
+  endtask
+
+  task automatic wait_command(output int unsigned cycles);
+    logic [31:0] status;
+    cycles = 0;
+    do begin
+      read_register(AddrTableStatus, status, 1'b0);
+      cycles++;
+      if (cycles > PollLimit) begin
+        fail("table command never ended");
+        return;
+      end
+    end while (status[0]);
+  endtask
+
+  // One command from software's view, checked against the model and the responder.
+  task automatic run_command(table_e table_id, int unsigned index, bit write,
+                             logic [TableDataWidth-1:0] entry);
+    int unsigned cycles;
+    int unsigned request_count = requests.size();
+    bit bad_quantum;
+    logic [TableDataWidth-1:0] expected_data = entry;
+    table_req_t request;
+    logic [31:0] word;
+
+    write_register(AddrTableIndex, 32'(index), 4'h3, 1'b0);
+    model_index = 16'(index);
+    if (write) set_data(entry);
+    write_register(AddrTableCmd, {23'd0, write, 4'd0, 4'(table_id)}, 4'hF, 1'b0);
+    model_command_table = 4'(table_id);
+    model_command_write = write;
+    wait_command(cycles);
+
+    bad_quantum = write && table_id == TableClass && (entry[16:0] < 64 || entry[16:0] > 65536);
+    if (bad_quantum) begin
+      if (requests.size() != request_count) fail("class write with a bad quantum was sent");
+      model_result = TableBadValue;
+    end else begin
+      if (requests.size() != request_count + 1) begin
+        fail($sformatf("%0d requests for one command", requests.size() - request_count));
+        return;
+      end
+      request = requests[$];
+      if (write && table_id == TableClass) begin
+        expected_data[49:24] = 26'(reference_recip(64'(entry[16:0])));
+      end
+      if (request.table_id !== table_id || request.index !== 16'(index)
+          || request.write !== write) begin
+        fail($sformatf("request %p", request));
+      end
+      if (write && request.data !== expected_data) begin
+        fail($sformatf("request data %h expected %h", request.data, expected_data));
+      end
+      model_result = responder_status;
+      if (!write) begin
+        for (int w = 0; w < 4; w++) model_data[w] = stored_entry(request) [w*32+:32];
+      end
+    end
+    model_done = 1'b1;
+    expect_register(AddrTableStatus, expected_status_word());
+    if (!write) begin
+      for (int w = 0; w < 4; w++) begin
+        read_register(AddrTableData0 + 12'(4 * w), word, 1'b0);
+        if (word !== model_data[w]) fail("read entry in the data registers");
+      end
+    end
+  endtask
+
+  // TESTS
+  task automatic finish_test(string name, int unsigned errors_at_start);
+    if (errors == errors_at_start) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - errors_at_start);
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    sample_point();
+    if (pready !== 1'b0) fail("pready_o high in reset");
+    if (table_req_valid !== 1'b0) fail("table request in reset");
+    next_cycle();
+    next_cycle();
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  task automatic test_reset_values();
+    int unsigned errors_at_start = errors;
+    // An access whose setup phase falls in the last cycle of reset waits for pready_o.
+    rst_n = 1'b0;
+    next_cycle();
+    model_reset();
+    begin
+      logic [31:0] data;
+      bit error;
+      fork
+        apb(1'b0, AddrId, '0, '0, data, error);
+        begin
+          next_cycle();
+          rst_n = 1'b1;
+        end
+      join
+      if (data !== 32'h5475_0001 || error) fail("first access after reset");
+      if (wait_states != 1) fail($sformatf("%0d wait states after reset", wait_states));
+    end
+    check_all_registers();
+    finish_test("reset_values", errors_at_start);
+  endtask
+
+  task automatic test_register_access();
+    int unsigned errors_at_start = errors;
+    logic [11:0] writable[6] = '{
+        AddrControl,
+        AddrOverhead,
+        AddrTableIndex,
+        AddrTableData0,
+        AddrTableData0 + 12'h8,
+        AddrTableData0 + 12'hC
+    };
+    repeat (300) begin
+      int unsigned pick = $urandom_range(5);
+      logic [31:0] value = $urandom();
+      logic [3:0] strobe = 4'($urandom_range(15));
+      write_register(writable[pick], value, strobe, 1'b0);
+      case (pick)
+        0: if (strobe[0]) model_control = value[1:0];
+        1: if (strobe[0]) model_overhead = value[7:0];
+        2: model_index = 16'(strobe_merge({16'd0, model_index}, value, strobe));
+        3: model_data[0] = strobe_merge(model_data[0], value, strobe);
+        4: model_data[2] = strobe_merge(model_data[2], value, strobe);
+        default: model_data[3] = strobe_merge(model_data[3], value, strobe);
+      endcase
+      if ($urandom_range(7) == 0) check_all_registers();
+    end
+    check_all_registers();
+    finish_test("register_access", errors_at_start);
+  endtask
+
+  task automatic test_access_errors();
+    int unsigned errors_at_start = errors;
+    logic [31:0] data;
+    logic [11:0] read_only[5] = '{AddrId, AddrSize0, AddrSize1, AddrStatus, AddrTableStatus};
+    foreach (read_only[i]) write_register(read_only[i], $urandom(), 4'hF, 1'b1);
+    repeat (200) begin
+      logic [11:0] address = 12'($urandom_range(12'hFFF));
+      bit mapped = address inside {AddrId, AddrSize0, AddrSize1, AddrControl, AddrOverhead,
+          AddrStatus, AddrError, AddrTableIndex, AddrTableCmd, AddrTableStatus, AddrTableData0,
+          AddrTableData0 + 12'h4, AddrTableData0 + 12'h8, AddrTableData0 + 12'hC};
+      if (!mapped) begin
+        if ($urandom_range(1) != 0) begin
+          write_register(address, $urandom(), 4'hF, 1'b1);
+        end else begin
+          read_register(address, data, 1'b1);
+        end
+      end
+    end
+    // Misaligned addresses of mapped registers
+    write_register(AddrControl + 12'h1, 32'h0, 4'hF, 1'b1);
+    read_register(AddrTableData0 + 12'h2, data, 1'b1);
+    check_all_registers();
+    finish_test("access_errors", errors_at_start);
+  endtask
+
+  task automatic pulse_overflow(logic [15:0] bits);
+    credit_overflow = bits;
+    next_cycle();
+    credit_overflow = '0;
+    model_error |= bits;
+  endtask
+
+  task automatic test_error_register();
+    int unsigned errors_at_start = errors;
+    pulse_overflow(16'h8001);
+    pulse_overflow(16'h0240);
+    expect_register(AddrError, {16'd0, model_error});
+    write_register(AddrError, 32'h0000_0041, 4'h1, 1'b0);
+    model_error &= ~16'h0041;
+    expect_register(AddrError, {16'd0, model_error});
+    // A strobe that leaves out the upper byte leaves bit 15 set.
+    write_register(AddrError, 32'h0000_8000, 4'h1, 1'b0);
+    expect_register(AddrError, {16'd0, model_error});
+    // A set in the access cycle of a clear is kept.
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = AddrError;
+    pwdata = 32'h0000_ffff;
+    pstrb  = 4'hF;
+    next_cycle();
+    penable = 1'b1;
+    credit_overflow = 16'h0100;
+    next_cycle();
+    psel = 1'b0;
+    penable = 1'b0;
+    credit_overflow = '0;
+    model_error = 16'h0100;
+    expect_register(AddrError, {16'd0, model_error});
+    write_register(AddrError, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    model_error = '0;
+    check_all_registers();
+    finish_test("error_register", errors_at_start);
+  endtask
+
+  task automatic test_table_commands();
+    int unsigned errors_at_start = errors;
+    init_done = 1'b1;
+    for (int table_id = 0; table_id <= 6; table_id++) begin
+      repeat (6) begin
+        int unsigned index = $urandom_range(table_size(table_id) - 1);
+        logic [TableDataWidth-1:0] entry = {$urandom(), $urandom(), $urandom(), $urandom()};
+        if (table_id == int'(TableClass)) entry[16:0] = 17'($urandom_range(65536, 64));
+        run_command(table_e'(table_id), index, 1'b1, entry);
+        run_command(table_e'(table_id), index, 1'b0, '0);
+      end
+      run_command(table_e'(table_id), table_size(table_id) - 1, 1'b0, '0);
+    end
+    // Results from the owning unit reach TABLE_STATUS.
+    for (int status = 1; status < 4; status++) begin
+      responder_status = table_status_e'(status);
+      run_command(TableSubscriberNode, 5, 1'b1, 128'(1000 + status));
+      run_command(TableGroupMap, 3, 1'b0, '0);
+    end
+    responder_status = TableOk;
+    check_all_registers();
+    finish_test("table_commands", errors_at_start);
+  endtask
+
+  task automatic test_command_errors();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count;
+    int unsigned cycles;
+    logic [31:0] status;
+    init_done = 1'b1;
+
+    // Bad table numbers and indices
+    request_count = requests.size();
+    for (int table_id = 7; table_id < 16; table_id++) begin
+      write_register(AddrTableIndex, 32'd0, 4'h3, 1'b0);
+      model_index = '0;
+      write_register(AddrTableCmd, 32'(table_id), 4'hF, 1'b1);
+    end
+    for (int table_id = 0; table_id <= 6; table_id++) begin
+      write_register(AddrTableIndex, 32'(table_size(table_id)), 4'h3, 1'b0);
+      model_index = 16'(table_size(table_id));
+      write_register(AddrTableCmd, 32'h100 | 32'(table_id), 4'hF, 1'b1);
+      write_register(AddrTableIndex, 32'hFFFF, 4'h3, 1'b0);
+      model_index = 16'hFFFF;
+      write_register(AddrTableCmd, 32'(table_id), 4'hF, 1'b1);
+    end
+
+    // Partial strobes
+    write_register(AddrTableIndex, 32'd1, 4'h3, 1'b0);
+    model_index = 16'd1;
+    write_register(AddrTableCmd, 32'h106, 4'h7, 1'b1);
+    write_register(AddrTableCmd, 32'h106, 4'h1, 1'b1);
+    if (requests.size() != request_count) fail("refused command was sent");
+    check_all_registers();
+
+    // A command while busy
+    responder_delay_max = 30;
+    set_data(128'(1536));
+    write_register(AddrTableCmd, 32'h101, 4'hF, 1'b0);
+    model_command_table = 4'd1;
+    model_command_write = 1'b1;
+    read_register(AddrTableStatus, status, 1'b0);
+    if (status[0] !== 1'b1) fail("not busy after a class write");
+    write_register(AddrTableCmd, 32'h006, 4'hF, 1'b1);
+    write_register(AddrTableCmd, 32'h101, 4'hF, 1'b1);
+    wait_command(cycles);
+    responder_delay_max = 6;
+    if (requests.size() != request_count + 1) fail("command while busy was sent");
+    model_done   = 1'b1;
+    model_result = TableOk;
+    check_all_registers();
+    finish_test("command_errors", errors_at_start);
+  endtask
+
+  task automatic test_class_reciprocal();
+    int unsigned errors_at_start = errors;
+    int unsigned quanta[12] = '{64, 65, 127, 128, 1000, 1500, 1536, 9216, 32767, 65535, 65536, 100};
+    int unsigned bad[6] = '{0, 1, 63, 65537, 100000, 131071};
+    init_done = 1'b1;
+    foreach (quanta[i]) begin
+      run_command(TableClass, i, 1'b1, 128'(quanta[i]) | (128'(1) << 17));
+    end
+    repeat (150) begin
+      run_command(
+          TableClass, $urandom_range(Cfg.NumQueues - 1), 1'b1, {
+          $urandom(), $urandom(), $urandom(), 15'($urandom()), 17'($urandom_range(65536, 64))});
+    end
+    foreach (bad[i]) begin
+      run_command(TableClass, i, 1'b1, 128'(bad[i]));
+    end
+    check_all_registers();
+    finish_test("class_reciprocal", errors_at_start);
+  endtask
+
+  task automatic test_init_wait();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count;
+    int unsigned cycles;
+    logic [31:0] status;
+    init_done = 1'b0;
+    request_count = requests.size();
+    write_register(AddrTableIndex, 32'd9, 4'h3, 1'b0);
+    model_index = 16'd9;
+    write_register(AddrTableCmd, 32'h004, 4'hF, 1'b0);
+    model_command_table = 4'd4;
+    model_command_write = 1'b0;
+    model_done = 1'b0;
+    repeat (20) begin
+      read_register(AddrTableStatus, status, 1'b0);
+      if (status[1:0] !== 2'b01) fail("command did not wait for initialization");
+      expect_register(AddrStatus, 32'd0);
+      write_register(AddrOverhead, 32'h18, 4'h1, 1'b0);
+      model_overhead = 8'h18;
+    end
+    if (requests.size() != request_count) fail("request before initialization");
+    init_done = 1'b1;
+    wait_command(cycles);
+    if (requests.size() != request_count + 1) fail("no request after initialization");
+    model_done   = 1'b1;
+    model_result = TableOk;
+    for (int w = 0; w < 4; w++) model_data[w] = stored_entry(requests[$]) [w*32+:32];
+    check_all_registers();
+
+    // A class write waits too, after its division.
+    init_done = 1'b0;
+    set_data(128'(4096));
+    write_register(AddrTableCmd, 32'h101, 4'hF, 1'b0);
+    model_command_table = 4'd1;
+    model_command_write = 1'b1;
+    repeat (50) next_cycle();
+    if (requests.size() != request_count + 1) fail("class request before initialization");
+    init_done = 1'b1;
+    wait_command(cycles);
+    if (requests.size() != request_count + 2) fail("no class request after initialization");
+    else if (requests[$].data[49:24] !== 26'(reference_recip(4096))) fail("class recip after wait");
+    model_done = 1'b1;
+    check_all_registers();
+    finish_test("init_wait", errors_at_start);
+  endtask
+
+  task automatic test_reset_in_command();
+    int unsigned errors_at_start = errors;
+    init_done = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      write_register(AddrControl, 32'h0, 4'h1, 1'b0);
+      set_data(128'(200 + round));
+      write_register(AddrTableCmd, (round % 2 == 0) ? 32'h101 : 32'h002, 4'hF, 1'b0);
+      repeat (round * 7) next_cycle();
+      init_done = 1'b0;
+      apply_reset();
+      // The units restart their initialization with the block.
+      if (round % 3 != 2) init_done = 1'b1;
+      check_all_registers();
+      init_done = 1'b1;
+    end
+    finish_test("reset_in_command", errors_at_start);
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    $display("cfg: seed %0d", seed);
+    model_reset();
+    @(negedge clk);
+
+    test_reset_values();
+    test_register_access();
+    test_access_errors();
+    test_error_register();
+    test_table_commands();
+    test_command_errors();
+    test_class_reciprocal();
+    test_init_wait();
+    test_reset_in_command();
+
+    $display("cfg: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
