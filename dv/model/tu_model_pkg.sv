@@ -10,7 +10,7 @@ package tu_model_pkg;
   localparam longint PauseWindow = 16;
   localparam longint ControlWindow = 32;  // a CONTROL write reaches intake and S1
   localparam longint InFlight = 4;  // decisions between the group choice and apply
-  localparam int MaxReported = 50;  // error lines printed per run
+  localparam int MaxReported = 20;  // error lines printed per kind
   localparam int MaxSiblings = 64;  // children compared per parent
   localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
 
@@ -169,6 +169,7 @@ package tu_model_pkg;
   class tu_model;
     int errors;
     int checks;
+    int error_kinds[string];
 
     // sizes
     int num_queues;
@@ -242,6 +243,7 @@ package tu_model_pkg;
     longint      queue_packets_out[];
     longint      queue_wait_max[];
     longint      queue_wait_sum[];
+    longint      queue_empties[];  // dequeues that left their queue empty
     longint      subscriber_bytes_out[];
     longint      group_bytes_out[];
     longint      port_bytes_out[];
@@ -300,6 +302,7 @@ package tu_model_pkg;
       queue_packets_out = new[num_queues];
       queue_wait_max = new[num_queues];
       queue_wait_sum = new[num_queues];
+      queue_empties = new[num_queues];
       subscriber_bytes_out = new[num_subscribers];
       group_bytes_out = new[num_groups];
       port_bytes_out = new[num_ports];
@@ -319,11 +322,16 @@ package tu_model_pkg;
     endfunction
 
     // ERRORS
-    function void fail(string message);
+    // Up to MaxReported lines are printed for each kind of error, so a flood of
+    // one kind does not hide the first of another.
+    function void fail(string kind, string message);
       errors++;
-      if (errors <= MaxReported) $display("MODEL ERROR cycle %0d: %s", now_cycle, message);
-      else if (errors == MaxReported + 1)
-        $display("MODEL ERROR cycle %0d: further errors not printed", now_cycle);
+      if (!error_kinds.exists(kind)) error_kinds[kind] = 0;
+      error_kinds[kind]++;
+      if (error_kinds[kind] <= MaxReported)
+        $display("MODEL ERROR cycle %0d: %s", now_cycle, message);
+      else if (error_kinds[kind] == MaxReported + 1)
+        $display("MODEL ERROR cycle %0d: further %s errors not printed", now_cycle, kind);
     endfunction
 
     // TREE
@@ -617,7 +625,7 @@ package tu_model_pkg;
       accepted_total++;
       checks++;
       if (!enqueue_enable && control_since + ControlWindow <= cycle)
-        fail("descriptor taken while enqueue is disabled");
+        fail("control", "descriptor taken while enqueue is disabled");
       queue_id = int'(tdata[63:48]);
       bad_queue = queue_id >= num_queues;
 
@@ -726,7 +734,7 @@ package tu_model_pkg;
           found = 1'b1;
           was_queued = 1'b1;
         end else if (find_queued(handle, queue_id, 1'b0, record)) begin
-          fail($sformatf(
+          fail("order", $sformatf(
                "queue %0d: handle %0h left ahead of handle %0h, which was taken before it",
                queue_id,
                handle,
@@ -740,7 +748,7 @@ package tu_model_pkg;
       end
       checks++;
       if (!found) begin
-        fail($sformatf(
+        fail("conservation", $sformatf(
              "%s of handle %0h queue %0d was never taken or has already left",
              discard ? "discard" : "dequeue",
              handle,
@@ -753,11 +761,14 @@ package tu_model_pkg;
       // Fields as received
       checks += 3;
       if (longint'(length) != record.length)
-        fail($sformatf("handle %0h: length %0d, expected %0d", handle, length, record.length));
+        fail("field",
+             $sformatf("handle %0h: length %0d, expected %0d", handle, length, record.length));
       if (color != record.color)
-        fail($sformatf("handle %0h: color %0d, expected %0d", handle, color, record.color));
+        fail("field",
+             $sformatf("handle %0h: color %0d, expected %0d", handle, color, record.color));
       if (port != record.port && !(queue_id < num_queues && port == port_of_queue(queue_id)))
-        fail($sformatf("handle %0h queue %0d: port %0d, expected %0d", handle, queue_id, port,
+        fail("field",
+             $sformatf("handle %0h queue %0d: port %0d, expected %0d", handle, queue_id, port,
                        record.port));
 
       if (discard) on_discard(record, reason, was_queued);
@@ -777,20 +788,24 @@ package tu_model_pkg;
         checks++;
         if (reason == 4) begin
           if (record.in_use < num_descriptors)
-            fail($sformatf("handle %0h: dropped for no descriptor with at most %0d of %0d in use",
+            fail("admission",
+                 $sformatf("handle %0h: dropped for no descriptor with at most %0d of %0d in use",
                            record.handle, record.in_use, num_descriptors));
         end else if (reason == 2) begin
           if (!profile_moved)
-            fail($sformatf("handle %0h: dropped as queue %0d disabled, which is enabled",
+            fail("admission",
+                 $sformatf("handle %0h: dropped as queue %0d disabled, which is enabled",
                            record.handle, record.queue_id));
         end else begin
-          fail($sformatf("handle %0h: dropped with reason %0d, expected admission", record.handle,
+          fail("admission",
+               $sformatf("handle %0h: dropped with reason %0d, expected admission", record.handle,
                          reason));
         end
       end else begin
         checks++;
         if (reason != record.reason && !(record.reason == 2 && profile_moved && reason == 4))
-          fail($sformatf("handle %0h: drop reason %0d, expected %0d", record.handle, reason,
+          fail("admission",
+               $sformatf("handle %0h: drop reason %0d, expected %0d", record.handle, reason,
                          record.reason));
       end
     endfunction
@@ -807,15 +822,17 @@ package tu_model_pkg;
       dequeued_total++;
       checks += 3;
       if (!dequeue_enable && control_since + ControlWindow <= now_cycle)
-        fail($sformatf("handle %0h: dequeued while dequeue is disabled", record.handle));
+        fail("control", $sformatf("handle %0h: dequeued while dequeue is disabled", record.handle));
       if (!port_enable[port] && policy_since != Never && policy_since + ControlWindow <= now_cycle)
-        fail($sformatf("handle %0h: dequeued on disabled port %0d", record.handle, port));
+        fail("control",
+             $sformatf("handle %0h: dequeued on disabled port %0d", record.handle, port));
       if (reason != 0)
-        fail($sformatf("handle %0h: dequeue with reason %0d", record.handle, reason));
+        fail("field", $sformatf("handle %0h: dequeue with reason %0d", record.handle, reason));
       if (!was_queued) begin
         checks++;
         if (record.reason != 2 || profile_version[queue_id] == record.profile_version)
-          fail($sformatf("handle %0h: dequeued, expected a drop with reason %0d", record.handle,
+          fail("admission",
+               $sformatf("handle %0h: dequeued, expected a drop with reason %0d", record.handle,
                          record.reason));
         return;
       end
@@ -825,13 +842,15 @@ package tu_model_pkg;
           (drops_total - record.drop_mark);
       checks++;
       if (low_in_use >= num_descriptors)
-        fail($sformatf("handle %0h: admitted with %0d of %0d descriptors in use", record.handle,
+        fail("admission",
+             $sformatf("handle %0h: admitted with %0d of %0d descriptors in use", record.handle,
                        low_in_use, num_descriptors));
 
       // Credit
       checks++;
       if (credit[port] < record.length)
-        fail($sformatf("port %0d: dequeue of %0d B with %0d B of credit", port, record.length,
+        fail("credit",
+             $sformatf("port %0d: dequeue of %0d B with %0d B of credit", port, record.length,
                        credit[port]));
       credit[port] -= record.length;
 
@@ -840,7 +859,8 @@ package tu_model_pkg;
       class_id   = class_of_queue(queue_id);
       checks++;
       if (paused_since[port*ClassSlots+class_id] + PauseWindow < now_cycle)
-        fail($sformatf("port %0d class %0d: dequeue of queue %0d %0d cycles after the pause rose",
+        fail("pause",
+             $sformatf("port %0d class %0d: dequeue of queue %0d %0d cycles after the pause rose",
                        port, class_id, queue_id,
                        now_cycle - paused_since[port*ClassSlots+class_id]));
 
@@ -852,6 +872,7 @@ package tu_model_pkg;
       port_bytes_out[port] += record.length;
       port_packets_out[port]++;
       queue_wait_sum[queue_id] += wait_cycles;
+      if (fifo[queue_id].size() == 0) queue_empties[queue_id]++;
       if (wait_cycles > queue_wait_max[queue_id]) queue_wait_max[queue_id] = wait_cycles;
       if (wait_watch.exists(queue_id))
         wait_samples[queue_id].push_back(
@@ -892,7 +913,7 @@ package tu_model_pkg;
           checks++;
           if (strict_pending(index, now_cycle, entry) && strict_flagged[index] != entry.seq) begin
             strict_flagged[index] = entry.seq;
-            fail($sformatf(
+            fail("strict", $sformatf(
                  "port %0d: queue %0d sent ahead of strict queue %0d, waiting for %0d cycles",
                  port,
                  queue_id,
@@ -913,7 +934,7 @@ package tu_model_pkg;
         if (fifo[other][0].accepted + StrictWindow < now_cycle &&
             !(class_flagged.exists(other) && class_flagged[other] == fifo[other][0].seq)) begin
           class_flagged[other] = fifo[other][0].seq;
-          fail($sformatf(
+          fail("strict", $sformatf(
                "subscriber %0d: class %0d sent ahead of strict class %0d, waiting for %0d cycles",
                subscriber,
                class_id,
@@ -954,7 +975,7 @@ package tu_model_pkg;
         share = class_share(subscriber, port);
         checks++;
         message = share.serve(class_id, record.length, class_quantum[queue_id], 0);
-        if (message != "") fail(message);
+        if (message != "") fail("share", message);
         if (fifo[queue_id].size() == 0) share.depart(class_id);
         else if (!paused(port, class_id)) share.enter(class_id, class_quantum[queue_id]);
       end
@@ -964,7 +985,7 @@ package tu_model_pkg;
       share = subscriber_share(group, port);
       checks++;
       message = share.serve(subscriber, charge, subscriber_quantum[subscriber], slack);
-      if (message != "") fail(message);
+      if (message != "") fail("share", message);
       if (subscriber_backlogged(subscriber, port))
         share.enter(subscriber, subscriber_quantum[subscriber]);
       else share.depart(subscriber);
@@ -974,7 +995,7 @@ package tu_model_pkg;
       share = group_share(port);
       checks++;
       message = share.serve(group, charge, group_quantum[group], slack);
-      if (message != "") fail(message);
+      if (message != "") fail("share", message);
       if (group_backlogged(group, port)) share.enter(group, group_quantum[group]);
       else share.depart(group);
     endfunction
@@ -1012,7 +1033,8 @@ package tu_model_pkg;
 
     function void final_check();
       if (!expect_drain || queued() == 0) return;
-      fail($sformatf("%0d descriptors still inside at the end of the test", queued()));
+      fail("conservation",
+           $sformatf("%0d descriptors still inside at the end of the test", queued()));
       for (int q = 0; q < num_queues; q++)
         if (fifo[q].size() > 0)
           $display("MODEL queue %0d holds %0d descriptors, oldest taken at cycle %0d", q,
@@ -1029,6 +1051,7 @@ package tu_model_pkg;
         queue_packets_out[q] = 0;
         queue_wait_max[q] = 0;
         queue_wait_sum[q] = 0;
+        queue_empties[q] = 0;
       end
       for (int s = 0; s < num_subscribers; s++) subscriber_bytes_out[s] = 0;
       for (int g = 0; g < num_groups; g++) group_bytes_out[g] = 0;
@@ -1067,6 +1090,10 @@ package tu_model_pkg;
       return port_packets_out[port];
     endfunction
 
+    function longint empties(int queue_id);
+      return queue_empties[queue_id];
+    endfunction
+
     function longint max_wait(int queue_id);
       return queue_wait_max[queue_id];
     endfunction
@@ -1089,6 +1116,8 @@ package tu_model_pkg;
       $display("MODEL %s: %0d taken, %0d dequeued, %0d discarded, %0d inside", name,
                accepted_total, dequeued_total, discarded_total, queued());
       $display("MODEL %s: %0d checks, %0d errors", name, checks, errors);
+      foreach (error_kinds[kind])
+        $display("MODEL %s: %0d %s errors", name, error_kinds[kind], kind);
       for (int r = 1; r < 16; r++)
         if (reason_count[r] != 0)
           $display("MODEL %s: %0d drops with reason %0d", name, reason_count[r], r);

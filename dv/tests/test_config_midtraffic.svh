@@ -12,7 +12,7 @@ task automatic test_config_midtraffic(tu_env env);
   env.model.expect_drain = 1'b1;
 
   // EQUAL QUANTA
-  foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+  foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
   policy_share_window(env, queues, target_bytes, ratio);
   $display("RESULT config_midtraffic_before %.4f (target 1.00 within 1%%)", ratio);
   if (ratio < 0.99 || ratio > 1.01)
@@ -40,9 +40,10 @@ task automatic test_config_midtraffic(tu_env env);
   env.wait_cycles(100);
   env.model.window_start();
   for (int round = 0; round < 100; round++) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
   end
+  policy_expect_backlogged(env, queues[0]);
   drr_bytes = env.model.bytes_out(queues[1]);
   $display("RESULT config_midtraffic_strict_share %0d bytes to the DRR class (target 0)",
            drr_bytes);
@@ -68,7 +69,7 @@ endtask
 task automatic policy_share_window(tu_env env, int queues[2], longint target_bytes,
                                    output real ratio);
   for (int round = 0; round < 30; round++) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
   end
   env.model.window_start();
@@ -77,9 +78,10 @@ task automatic policy_share_window(tu_env env, int queues[2], longint target_byt
   ) < target_bytes && env.model.bytes_out(
       queues[1]
   ) < 3 * target_bytes) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
   end
+  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
   ratio = env.model.bytes_out(queues[0]) == 0 ? 0.0 :
       real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
 endtask

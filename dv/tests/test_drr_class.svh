@@ -19,7 +19,7 @@ task automatic test_drr_class(tu_env env);
   end
 
   // BACKLOG AND WARM-UP
-  foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+  foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
   env.wait_cycles(2000);
   env.model.window_start();
 
@@ -27,11 +27,10 @@ task automatic test_drr_class(tu_env env);
   while (env.model.bytes_out(
       queues[0]
   ) < target_bytes) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
-    if (env.model.queue_backlog(queues[0]) == 0 || env.model.queue_backlog(queues[1]) == 0)
-      env.error("a class ran dry during the measurement");
   end
+  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
   ratio = real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
   $display("RESULT drr_class_ratio %.4f (target 3.00 within 1%%)", ratio);
   if (ratio < 2.97 || ratio > 3.03)
@@ -40,6 +39,15 @@ task automatic test_drr_class(tu_env env);
   env.set_drain(0, 2048, 1);
   env.drain(100_000);
 endtask
+
+// A share is only meaningful while both sides stay backlogged.
+function automatic void policy_expect_backlogged(tu_env env, int queue_id);
+  if (env.model.empties(queue_id) != 0)
+    env.error(
+        $sformatf(
+        "queue %0d ran dry %0d times during the measurement", queue_id, env.model.empties(queue_id)
+        ));
+endfunction
 
 // Keeps the backlog of one queue at the given depth, with packets of one length
 // or, for PolicyMixed, of the 64, 500, 1,500 and 9,216 B mix.

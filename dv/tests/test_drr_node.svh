@@ -24,15 +24,16 @@ task automatic test_drr_node(tu_env env);
     if (result != 0)
       env.error($sformatf("node write for subscriber %0d ended with %0d", subscribers[i], result));
   end
-  foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+  foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
   env.wait_cycles(2000);
   env.model.window_start();
   while (env.model.subscriber_bytes(
       subscribers[0]
   ) < target_bytes) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 96, PolicyMixed);
+    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
   end
+  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
   ratio = real'(env.model.subscriber_bytes(subscribers[1])) /
       real'(env.model.subscriber_bytes(subscribers[0]));
   $display("RESULT drr_node_ratio %.4f (target 3.00 within 1%%)", ratio);
@@ -64,6 +65,7 @@ task automatic test_drr_node(tu_env env);
     end
     if (jumbo == 10) env.model.window_start();
   end
+  policy_expect_backlogged(env, queues[1]);
   ratio = real'(env.model.subscriber_bytes(subscribers[0])) / real
       '(env.model.subscriber_bytes(subscribers[0]) + env.model.subscriber_bytes(subscribers[1]));
   $display("RESULT drr_node_idle_jumbo_share %.4f (target 0.50 within 1%%)", ratio);

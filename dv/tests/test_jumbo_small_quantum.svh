@@ -32,16 +32,17 @@ task automatic test_jumbo_small_quantum(tu_env env);
 
   // SHARE 1:3 WITH JUMBOS IN THE LIGHT CLASS
   policy_top_up(env, queues[0], 32, MaxPacketBytes);
-  policy_top_up(env, queues[1], 96, PolicyMixed);
+  policy_top_up(env, queues[1], 192, PolicyMixed);
   env.wait_cycles(2000);
   env.model.window_start();
   while (env.model.bytes_out(
       queues[0]
   ) < target_bytes) begin
     policy_top_up(env, queues[0], 32, MaxPacketBytes);
-    policy_top_up(env, queues[1], 96, PolicyMixed);
+    policy_top_up(env, queues[1], 192, PolicyMixed);
     env.wait_cycles(64);
   end
+  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
   ratio = real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
   $display("RESULT jumbo_small_quantum_ratio %.4f (target 3.00 within 1%%)", ratio);
   if (ratio < 2.97 || ratio > 3.03)
