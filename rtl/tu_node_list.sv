@@ -287,6 +287,8 @@ module tu_node_list
   logic apply_do_pop;
   logic apply_do_rotate;
   deficit_t apply_deficit;
+  deficit_t apply_charged;
+  deficit_t apply_refilled;
   child_t apply_next;
 
   assign apply_commit = phase_i && apply_valid_i;
@@ -311,15 +313,18 @@ module tu_node_list
         && listed_q[apply_child_i][apply_tier_i] && !wheel_q[apply_child_i];
     apply_live_after = entry_q[apply_child_i][apply_tier_i] && apply_listed[apply_tier_i]
         && !wheel_q[apply_child_i];
-    apply_deficit = deficit_rdata - (apply_bulk ? apply_charge_i : '0);
+    // Both sums are formed in parallel so the rotation choice is one adder deep.
+    apply_charged = deficit_rdata - (apply_bulk ? apply_charge_i : '0);
+    apply_refilled = deficit_rdata - (apply_bulk ? apply_charge_i : '0) + quantum;
+    apply_deficit = apply_charged;
     apply_do_pop = 1'b0;
     apply_do_rotate = 1'b0;
     if (apply_rotate_i) begin
       // A head that turned positive since its pick keeps its place and its deficit.
-      if (apply_head && apply_live_now && (!apply_bulk || apply_deficit <= 0)) begin
+      if (apply_head && apply_live_now && (!apply_bulk || apply_charged <= 0)) begin
         apply_do_rotate = 1'b1;
         if (apply_bulk) begin
-          apply_deficit = apply_deficit + quantum;
+          apply_deficit = apply_refilled;
         end
       end else if (apply_head && !apply_live_now) begin
         apply_do_pop = 1'b1;
@@ -330,9 +335,9 @@ module tu_node_list
       end else if (apply_head && !apply_pop_i) begin
         if (!apply_bulk) begin
           apply_do_rotate = apply_sent_i;
-        end else if (apply_deficit <= 0) begin
+        end else if (apply_charged <= 0) begin
           apply_do_rotate = 1'b1;
-          apply_deficit   = apply_deficit + quantum;
+          apply_deficit   = apply_refilled;
         end
       end
       // Going idle clears a positive deficit and keeps a debt.
@@ -402,59 +407,88 @@ module tu_node_list
   // FLAGS AND LISTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p < NumParents; p++) begin
-        list_q[p] <= '0;
-      end
-      for (int c = 0; c < NumChildren; c++) begin
-        entry_q[c] <= '0;
-        listed_q[c] <= '0;
-        wheel_q[c] <= 1'b0;
-        excess_q[c] <= 1'b0;
-        positive_q[c] <= 1'b0;
-        strict_q[c] <= 1'b0;
-      end
       ins_child_q <= '0;
-    end else begin
-      if (phase_i && ins_read_i) begin
-        ins_child_q <= ins_child_i;
+    end else if (phase_i && ins_read_i) begin
+      ins_child_q <= ins_child_i;
+    end
+  end
+
+  for (genvar p = 0; p < NumParents; p++) begin : gen_parent
+    for (genvar t = 0; t < 3; t++) begin : gen_tier
+      list_t list;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          list <= '0;
+        end else if (!phase_i && ins_commit_i && ins_link[t] && ins_parent_i == ParentWidth'(p)) begin
+          list <= ins_list[t];
+        end else if (apply_commit && apply_parent_i == ParentWidth'(p)
+            && apply_tier_i == tier_e'(t)) begin
+          list <= apply_list_new;
+        end
       end
 
-      if (init_valid_i) begin
-        positive_q[init_child_i] <= 1'b0;
-        strict_q[init_child_i]   <= ConfigReset[StrictBit];
-      end
+      assign list_q[p][t] = list;
+    end
+  end
 
-      if (!phase_i && ins_commit_i) begin
-        for (int t = 0; t < 3; t++) begin
-          if (ins_link[t]) begin
-            list_q[ins_parent_i][t] <= ins_list[t];
+  for (genvar c = 0; c < NumChildren; c++) begin : gen_child
+    logic [2:0] entry;
+    logic [2:0] listed;
+    logic wheel;
+    logic excess;
+    logic positive;
+    logic strict;
+    logic ins_hit;
+    logic apply_hit;
+
+    assign ins_hit   = !phase_i && ins_commit_i && ins_child == ChildWidth'(c);
+    assign apply_hit = apply_commit && apply_child_i == ChildWidth'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry <= '0;
+        listed <= '0;
+        wheel <= 1'b0;
+        excess <= 1'b0;
+        positive <= 1'b0;
+        strict <= 1'b0;
+      end else begin
+        if (init_valid_i && init_child_i == ChildWidth'(c)) begin
+          positive <= 1'b0;
+          strict   <= ConfigReset[StrictBit];
+        end
+        if (ins_hit) begin
+          entry  <= entry | ins_link;
+          listed <= ins_listed;
+          excess <= ins_excess;
+          wheel  <= ins_wheel;
+          if (ins_deficit_write) begin
+            positive <= ins_deficit > 0;
+          end
+          if (ins_config_we_i && ins_config_mask_i[StrictBit]) begin
+            strict <= ins_config_data_i[StrictBit];
           end
         end
-        entry_q[ins_child]  <= entry_q[ins_child] | ins_link;
-        listed_q[ins_child] <= ins_listed;
-        excess_q[ins_child] <= ins_excess;
-        wheel_q[ins_child]  <= ins_wheel;
-        if (ins_deficit_write) begin
-          positive_q[ins_child] <= ins_deficit > 0;
+        if (apply_hit) begin
+          listed <= apply_listed;
+          if (apply_do_pop) begin
+            entry[apply_tier_i] <= 1'b0;
+          end
+          positive <= apply_deficit > 0;
         end
-        if (ins_config_we_i && ins_config_mask_i[StrictBit]) begin
-          strict_q[ins_child] <= ins_config_data_i[StrictBit];
+        if (phase_i && wheel_set_i && wheel_child_i == ChildWidth'(c)) begin
+          wheel <= 1'b1;
         end
-      end
-
-      if (apply_commit) begin
-        list_q[apply_parent_i][apply_tier_i] <= apply_list_new;
-        listed_q[apply_child_i] <= apply_listed;
-        if (apply_do_pop) begin
-          entry_q[apply_child_i][apply_tier_i] <= 1'b0;
-        end
-        positive_q[apply_child_i] <= apply_deficit > 0;
-      end
-
-      if (phase_i && wheel_set_i) begin
-        wheel_q[wheel_child_i] <= 1'b1;
       end
     end
+
+    assign entry_q[c] = entry;
+    assign listed_q[c] = listed;
+    assign wheel_q[c] = wheel;
+    assign excess_q[c] = excess;
+    assign positive_q[c] = positive;
+    assign strict_q[c] = strict;
   end
 
   // ASSERTIONS

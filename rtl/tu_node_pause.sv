@@ -165,10 +165,6 @@ module tu_node_pause
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int c = 0; c < NumSubscribers; c++) begin
-        parked_q[c]  <= '0;
-        on_list_q[c] <= 1'b0;
-      end
       for (int p = 0; p < NumPorts; p++) begin
         nonempty_q[p] <= 1'b0;
         head_q[p] <= '0;
@@ -191,14 +187,8 @@ module tu_node_pause
         end
       end
 
-      // Phase 0: unpark from an activation, then the drain step.
-      if (!phase_i && unpark_valid_i) begin
-        parked_q[activate_child_i] <= parked_q[activate_child_i] & ~unpark_tiers_i;
-      end
-
+      // Drain step in phase 0
       if (!phase_i && drain_commit_i) begin
-        parked_q[taken_child_q]  <= still_parked;
-        on_list_q[taken_child_q] <= |still_parked;
         if (taken_child_q == last_q[taken_port_q]) begin
           drain_q[taken_port_q] <= 1'b0;
         end
@@ -213,16 +203,12 @@ module tu_node_pause
         end
       end
 
-      // Phase 1: park.
-      if (phase_i && park_valid_i) begin
-        parked_q[park_child_i] <= parked_q[park_child_i] | (park_strict_i ? 2'b01 : 2'b10);
-        if (!on_list_q[park_child_i]) begin
-          on_list_q[park_child_i] <= 1'b1;
-          tail_q[park_port_i] <= park_child_i;
-          if (!nonempty_q[park_port_i]) begin
-            nonempty_q[park_port_i] <= 1'b1;
-            head_q[park_port_i] <= park_child_i;
-          end
+      // Park in phase 1
+      if (phase_i && park_valid_i && !on_list_q[park_child_i]) begin
+        tail_q[park_port_i] <= park_child_i;
+        if (!nonempty_q[park_port_i]) begin
+          nonempty_q[park_port_i] <= 1'b1;
+          head_q[park_port_i] <= park_child_i;
         end
       end
 
@@ -234,6 +220,33 @@ module tu_node_pause
         end
       end
     end
+  end
+
+  // PER-SUBSCRIBER FLAGS
+  for (genvar c = 0; c < NumSubscribers; c++) begin : gen_subscriber
+    logic [1:0] parked;
+    logic on_list;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        parked  <= '0;
+        on_list <= 1'b0;
+      end else if (!phase_i) begin
+        if (unpark_valid_i && activate_child_i == ChildWidth'(c)) begin
+          parked <= parked & ~unpark_tiers_i;
+        end
+        if (drain_commit_i && taken_child_q == ChildWidth'(c)) begin
+          parked  <= still_parked;
+          on_list <= |still_parked;
+        end
+      end else if (park_valid_i && park_child_i == ChildWidth'(c)) begin
+        parked  <= parked | (park_strict_i ? 2'b01 : 2'b10);
+        on_list <= 1'b1;
+      end
+    end
+
+    assign parked_q[c]  = parked;
+    assign on_list_q[c] = on_list;
   end
 
   // ASSERTIONS

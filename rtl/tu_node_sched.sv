@@ -119,6 +119,7 @@ module tu_node_sched
     class_rsp_t  rsp;
     class_mask_t backlog;
     class_mask_t late;     // activations seen after the class response
+    deficit_t    charge;
   } record_t;
 
   typedef enum logic [2:0] {
@@ -575,6 +576,8 @@ module tu_node_sched
         s6_q.rsp <= s4_rsp_i;
         s6_q.backlog <= '0;
         s6_q.late <= '0;
+        s6_q.charge <= s4_rsp_i.kind == DecSend
+            ? deficit_t'(s4_rsp_i.length) + deficit_t'(control_i.overhead) : '0;
         s6_rsp_seen_q <= 1'b0;
 
         apply_valid_q <= s6_valid_q;
@@ -610,7 +613,7 @@ module tu_node_sched
     apply_work_left = |(apply_backlog & apply_tier_classes & ~apply_pause);
     apply_paused_only = !apply_work_left && |(apply_backlog & apply_tier_classes & apply_pause);
     apply_sent = apply_q.rsp.kind == DecSend;
-    apply_charge = apply_sent ? deficit_t'(apply_q.rsp.length) + deficit_t'(control_i.overhead) : '0;
+    apply_charge = apply_q.charge;
   end
 
   // INSERTION CHANNEL
@@ -1152,7 +1155,8 @@ module tu_node_sched
 
   // The group level needs no second entry, and the drain port also follows from the map.
   logic unused;
-  assign unused = ^{control_i.enqueue_enable, shaper_port_i.cir_ok, drain_port, drain_taken_port, group_ins_became_live, act_count,
+  assign unused = ^{control_i.enqueue_enable, shaper_port_i.cir_ok, map_raddr, group_port_index,
+                    drain_port, drain_taken_port, group_ins_became_live, act_count,
                     group_unused_strict, group_unused_second_strict, group_unused_config, group_unused_nonempty};
 
   // ASSERTIONS
