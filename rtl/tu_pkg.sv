@@ -1,6 +1,9 @@
 // Shared sizes, field widths and the structs exchanged between the units.
 package tu_pkg;
 
+  // The specification names the field queue, and Verilator renames it in its C++ output.
+  /* verilator lint_off SYMRSVDWORD */
+
   // CONFIGURATION
   // Field widths below are the product maxima. A reduced configuration uses fewer
   // entries of the same fields, so every struct keeps one layout in every build.
@@ -16,6 +19,8 @@ package tu_pkg;
     int unsigned InFifoDepth;
   } tu_cfg_t;
 
+  // Each build selects one of these, so the others are unused in it.
+  /* verilator lint_off UNUSEDPARAM */
   localparam tu_cfg_t TuProductCfg = '{
       NumQueues: 32768,
       NumClasses: 8,
@@ -53,6 +58,8 @@ package tu_pkg;
       MaxPacketBytes: 9216,
       InFifoDepth: 4
   };
+
+  /* verilator lint_on UNUSEDPARAM */
 
   // FIELD WIDTHS
   localparam int unsigned HandleWidth = 32;
@@ -426,6 +433,8 @@ package tu_pkg;
     return {subscriber, class_id};
   endfunction
 
+  // Field selects of the queue number leave the other bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic subscriber_t subscriber_of(queue_t queue);
     return queue[QueueWidth-1:ClassWidth];
   endfunction
@@ -433,9 +442,12 @@ package tu_pkg;
   function automatic class_t class_of(queue_t queue);
     return queue[ClassWidth-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int unsigned width_of(int unsigned entries);
     return (entries > 1) ? $clog2(entries) : 1;
   endfunction
+
+  /* verilator lint_on SYMRSVDWORD */
 
 endpackage

@@ -420,7 +420,7 @@ module tu_tm
 
   // Statistics and the later shaper events are not connected in this release.
   logic unused;
-  assign unused = ^{s_axis_tlast, enq_stat_valid, enq_stat, meter_req_valid, shaper_check_valid,
+  assign unused = ^{s_axis_tlast, enq_stat_valid, enq_stat, meter_req_valid, meter_req, shaper_check_valid,
                     shaper_check, shaper_event_ready};
 
   // ASSERTIONS
