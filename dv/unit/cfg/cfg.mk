@@ -3,15 +3,18 @@ JOBS ?= 4
 
 CFG_DIR := $(BUILD)/cfgport/cfg
 CFG_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cfg.f) dv/unit/cfg/tb_cfg.sv
+CFG_HEADER_CHECK := dv/unit/cfg/tu_regs_dpi.c
 
 .PHONY: test-cfg
 
 # The package has struct fields named queue, which Verilator flags as a C++ word.
-$(CFG_DIR)/Vtb_cfg: $(CFG_SOURCES) rtl/cfg.f dv/unit/cfg/cfg.mk
+# The testbench compares package enums and fields with 32-bit header values.
+$(CFG_DIR)/Vtb_cfg: $(CFG_SOURCES) $(CFG_HEADER_CHECK) sw/tu_regs.h rtl/cfg.f dv/unit/cfg/cfg.mk
 	mkdir -p $(CFG_DIR)
-	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD -Wno-WIDTHEXPAND \
 	  --timescale 1ns/1ps --top-module tb_cfg \
-	  -Mdir $(CFG_DIR) -o Vtb_cfg $(CFG_SOURCES) > $(CFG_DIR)/build.log
+	  -Mdir $(CFG_DIR) -o Vtb_cfg -CFLAGS -I$(abspath sw) \
+	  $(CFG_SOURCES) $(abspath $(CFG_HEADER_CHECK)) > $(CFG_DIR)/build.log
 
 # The summary is the last line printed. A run that ends without it (an assertion
 # or a crash) is reported as one failure.

@@ -20,6 +20,17 @@ module tb_cfg;
   localparam logic [11:0] AddrTableStatus = 12'h048;
   localparam logic [11:0] AddrTableData0 = 12'h050;
 
+  // REGISTER HEADER
+  import "DPI-C" function int unsigned tu_regs_value(input string name);
+  import "DPI-C" function int unsigned tu_regs_command(
+    input int unsigned table_id,
+    input int write
+  );
+  import "DPI-C" function int unsigned tu_regs_class_recip(
+    input int unsigned data0,
+    input int unsigned data1
+  );
+
   // DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -396,6 +407,174 @@ module tb_cfg;
     finish_test("reset_values", errors_at_start);
   endtask
 
+  task automatic header_is(string name, int unsigned expected);
+    int unsigned value = tu_regs_value(name);
+    if (value != expected)
+      fail($sformatf("%s is %h in the header, expected %h", name, value, expected));
+  endtask
+
+  // The C header against the register map, the package and the block itself.
+  task automatic test_register_header();
+    int unsigned errors_at_start = errors;
+    logic [31:0] word;
+    queue_profile_t profile;
+    class_entry_t class_entry;
+    node_entry_t node_entry;
+    port_entry_t port_entry;
+    logic [TableDataWidth-1:0] entry;
+    table_req_t request;
+
+    header_is("TU_REG_ID", 32'(AddrId));
+    header_is("TU_REG_SIZE0", 32'(AddrSize0));
+    header_is("TU_REG_SIZE1", 32'(AddrSize1));
+    header_is("TU_REG_CONTROL", 32'(AddrControl));
+    header_is("TU_REG_OVERHEAD", 32'(AddrOverhead));
+    header_is("TU_REG_STATUS", 32'(AddrStatus));
+    header_is("TU_REG_ERROR", 32'(AddrError));
+    header_is("TU_REG_TABLE_INDEX", 32'(AddrTableIndex));
+    header_is("TU_REG_TABLE_CMD", 32'(AddrTableCmd));
+    header_is("TU_REG_TABLE_STATUS", 32'(AddrTableStatus));
+    header_is("TU_REG_TABLE_DATA0", 32'(AddrTableData0));
+    header_is("TU_REG_TABLE_DATA1", 32'(AddrTableData0) + 4);
+    header_is("TU_REG_TABLE_DATA2", 32'(AddrTableData0) + 8);
+    header_is("TU_REG_TABLE_DATA3", 32'(AddrTableData0) + 12);
+
+    // Values read from the block after its reset
+    apply_reset();
+    expect_register(12'(tu_regs_value("TU_REG_ID")), tu_regs_value("TU_ID_VALUE"));
+    expect_register(12'(tu_regs_value("TU_REG_CONTROL")), tu_regs_value("TU_CONTROL_RESET"));
+    expect_register(12'(tu_regs_value("TU_REG_OVERHEAD")), tu_regs_value("TU_OVERHEAD_RESET"));
+    read_register(12'(tu_regs_value("TU_REG_SIZE0")), word, 1'b0);
+    if ((word & tu_regs_value(
+            "TU_SIZE0_SUBSCRIBERS_MASK"
+        )) != Cfg.NumSubscribers || (word & tu_regs_value(
+            "TU_SIZE0_PORTS_MASK"
+        )) >> tu_regs_value(
+            "TU_SIZE0_PORTS_SHIFT"
+        ) != Cfg.NumPorts || (word & tu_regs_value(
+            "TU_SIZE0_CLASSES_MASK"
+        )) >> tu_regs_value(
+            "TU_SIZE0_CLASSES_SHIFT"
+        ) != Cfg.NumClasses) begin
+      fail("SIZE0 fields");
+    end
+    read_register(12'(tu_regs_value("TU_REG_SIZE1")), word, 1'b0);
+    if ((word & tu_regs_value(
+            "TU_SIZE1_GROUPS_MASK"
+        )) != Cfg.NumGroups || ((word & tu_regs_value(
+            "TU_SIZE1_DESCRIPTORS16_MASK"
+        )) >> tu_regs_value(
+            "TU_SIZE1_DESCRIPTORS16_SHIFT"
+        )) * 16 != Cfg.NumDescriptors) begin
+      fail("SIZE1 fields");
+    end
+    header_is("TU_CONTROL_ENQUEUE_ENABLE", 1);
+    header_is("TU_CONTROL_DEQUEUE_ENABLE", 2);
+    header_is("TU_OVERHEAD_MASK", 32'hFF);
+    header_is("TU_STATUS_INIT_DONE", 1);
+    header_is("TU_ERROR_CREDIT_OVERFLOW_MASK", 32'hFFFF);
+    header_is("TU_TABLE_INDEX_MASK", 32'hFFFF);
+    header_is("TU_TABLE_CMD_TABLE_MASK", 32'hF);
+    header_is("TU_TABLE_CMD_WRITE", 32'h100);
+    header_is("TU_TABLE_STATUS_BUSY", 1);
+    header_is("TU_TABLE_STATUS_DONE", 2);
+    header_is("TU_TABLE_STATUS_RESULT_SHIFT", 2);
+    header_is("TU_TABLE_STATUS_RESULT_MASK", 32'hC);
+
+    // Numbers shared with the package
+    header_is("TU_TABLE_QUEUE_PROFILE", TableQueueProfile);
+    header_is("TU_TABLE_CLASS", TableClass);
+    header_is("TU_TABLE_SUBSCRIBER_NODE", TableSubscriberNode);
+    header_is("TU_TABLE_GROUP_NODE", TableGroupNode);
+    header_is("TU_TABLE_SUBSCRIBER_MAP", TableSubscriberMap);
+    header_is("TU_TABLE_GROUP_MAP", TableGroupMap);
+    header_is("TU_TABLE_PORT", TablePort);
+    header_is("TU_TABLE_METER", TableMeter);
+    header_is("TU_TABLE_THRESHOLD", TableThreshold);
+    header_is("TU_TABLE_WRED", TableWred);
+    header_is("TU_TABLE_SHAPER", TableShaper);
+    header_is("TU_TABLE_QUEUE_COUNTER", TableQueueCounter);
+    header_is("TU_TABLE_DROP_COUNTER", TableDropCounter);
+    header_is("TU_TABLE_SHADOW", TableShadow);
+    header_is("TU_RESULT_OK", TableOk);
+    header_is("TU_RESULT_BAD_INDEX", TableBadIndex);
+    header_is("TU_RESULT_REFUSED", TableBusy);
+    header_is("TU_RESULT_BAD_VALUE", TableBadValue);
+    header_is("TU_DROP_NONE", DropNone);
+    header_is("TU_DROP_BAD_FORMAT", DropBadFormat);
+    header_is("TU_DROP_WRED", DropWred);
+
+    // Entry layouts against the package structs
+    profile = '0;
+    profile.threshold_profile = '1;
+    header_is("TU_QUEUE_THRESHOLD_PROFILE_MASK", 32'(profile));
+    profile = '0;
+    profile.wred_profile = '1;
+    header_is("TU_QUEUE_WRED_PROFILE_MASK", 32'(profile));
+    header_is("TU_QUEUE_WRED_PROFILE_SHIFT", 4);
+    profile = '0;
+    profile.meter = '1;
+    header_is("TU_QUEUE_METER_MASK", 32'(profile));
+    header_is("TU_QUEUE_METER_SHIFT", 8);
+    profile = '0;
+    profile.meter_enable = 1'b1;
+    header_is("TU_QUEUE_METER_ENABLE", 32'(profile));
+    profile = '0;
+    profile.enable = 1'b1;
+    header_is("TU_QUEUE_ENABLE", 32'(profile));
+    class_entry = '0;
+    class_entry.quantum = '1;
+    header_is("TU_CLASS_QUANTUM_MASK", 32'(class_entry));
+    class_entry = '0;
+    class_entry.strict = 1'b1;
+    header_is("TU_CLASS_STRICT", 32'(class_entry));
+    class_entry = '0;
+    class_entry.recip = '1;
+    entry = 128'(class_entry);
+    if (tu_regs_class_recip(entry[31:0], entry[63:32]) != (1 << ClassRecipWidth) - 1) begin
+      fail("class reciprocal field");
+    end
+    header_is("TU_CLASS_RECIP_SHIFT", ClassRecipShift);
+    header_is("TU_CLASS_QUANTUM_MIN", 64);
+    header_is("TU_CLASS_QUANTUM_MAX", 65536);
+    node_entry = '0;
+    node_entry.quantum = '1;
+    header_is("TU_NODE_QUANTUM_MASK", 32'(node_entry));
+    node_entry = '0;
+    node_entry.strict = 1'b1;
+    header_is("TU_NODE_STRICT", 32'(node_entry));
+    header_is("TU_NODE_QUANTUM_MIN_PACKET", Cfg.MaxPacketBytes);
+    header_is("TU_SUBSCRIBER_MAP_GROUP_MASK", (1 << GroupWidth) - 1);
+    header_is("TU_GROUP_MAP_PORT_MASK", (1 << PortWidth) - 1);
+    port_entry = '0;
+    port_entry.pause_enable = '1;
+    header_is("TU_PORT_PAUSE_ENABLE_MASK", 32'(port_entry));
+    port_entry = '0;
+    port_entry.enable = 1'b1;
+    header_is("TU_PORT_ENABLE", 32'(port_entry));
+
+    // A class write issued with the header's command word, and its reciprocal
+    // read back through the header's field layout
+    init_done = 1'b1;
+    write_register(AddrTableIndex, 32'd77, 4'h3, 1'b0);
+    write_register(AddrTableData0, 32'd3000, 4'hF, 1'b0);
+    write_register(AddrTableCmd, tu_regs_command(TableClass, 1), 4'hF, 1'b0);
+    repeat (60) next_cycle();
+    write_register(AddrTableCmd, tu_regs_command(TableClass, 0), 4'hF, 1'b0);
+    repeat (20) next_cycle();
+    expect_register(AddrTableStatus, 32'h2);
+    read_register(AddrTableData0, word, 1'b0);
+    entry[31:0] = word;
+    read_register(AddrTableData0 + 12'h4, word, 1'b0);
+    entry[63:32] = word;
+    if (tu_regs_class_recip(entry[31:0], entry[63:32]) != 32'(reference_recip(3000))) begin
+      fail("class reciprocal through the header");
+    end
+    apply_reset();
+    init_done = 1'b0;
+    finish_test("register_header", errors_at_start);
+  endtask
+
   task automatic test_register_access();
     int unsigned errors_at_start = errors;
     logic [11:0] writable[6] = '{
@@ -658,6 +837,7 @@ module tb_cfg;
     @(negedge clk);
 
     test_reset_values();
+    test_register_header();
     test_register_access();
     test_access_errors();
     test_error_register();
