@@ -10,6 +10,7 @@ package tu_model_pkg;
   localparam longint PauseWindow = 16;
   localparam longint ControlWindow = 32;  // a CONTROL write reaches intake and S1
   localparam longint InFlight = 4;  // decisions between the group choice and apply
+  localparam int ShallowBacklog = 8;  // descriptors in the intake FIFO and enqueue stages
   localparam int MaxReported = 20;  // error lines printed per kind
   localparam int MaxSiblings = 64;  // children compared per parent
   localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
@@ -541,16 +542,25 @@ package tu_model_pkg;
     endfunction
 
     // BACKLOG
-    function bit subscriber_backlogged(int subscriber, int port);
-      for (int c = 0; c < num_classes; c++)
-        if (fifo[subscriber * num_classes + c].size() > 0 && !paused(port, c)) return 1'b1;
-      return 1'b0;
+    // A child takes part in the share checks only while it holds more than a
+    // shallow backlog, because the last few descriptors taken may still be in
+    // the enqueue stages, where the block cannot see them yet.
+    function bit class_deep(int queue_id);
+      return fifo[queue_id].size() > ShallowBacklog;
     endfunction
 
-    function bit group_backlogged(int group, int port);
+    function bit subscriber_deep(int subscriber, int port);
+      int depth = 0;
       for (int c = 0; c < num_classes; c++)
-        if (group_backlog[group * ClassSlots + c] > 0 && !paused(port, c)) return 1'b1;
-      return 1'b0;
+        if (!paused(port, c)) depth += fifo[subscriber*num_classes+c].size();
+      return depth > ShallowBacklog;
+    endfunction
+
+    function bit group_deep(int group, int port);
+      int depth = 0;
+      for (int c = 0; c < num_classes; c++)
+        if (!paused(port, c)) depth += group_backlog[group*ClassSlots+c];
+      return depth > ShallowBacklog;
     endfunction
 
     function longint epoch_of(int port);
@@ -598,16 +608,18 @@ package tu_model_pkg;
       if (!class_is_strict(record.queue_id)) begin
         share = class_share(subscriber, port);
         share.note_length(class_id, record.length);
-        share.enter(class_id, class_quantum[record.queue_id]);
+        if (class_deep(record.queue_id)) share.enter(class_id, class_quantum[record.queue_id]);
       end
       if (node_checked(subscriber)) begin
         share = subscriber_share(record.group, port);
         share.note_length(subscriber, record.length + overhead);
-        share.enter(subscriber, subscriber_quantum[subscriber]);
+        if (subscriber_deep(subscriber, port))
+          share.enter(subscriber, subscriber_quantum[subscriber]);
         if (strict_configs == 0) begin
           share = group_share(port);
           share.note_length(record.group, record.length + overhead);
-          share.enter(record.group, group_quantum[record.group]);
+          if (group_deep(record.group, port))
+            share.enter(record.group, group_quantum[record.group]);
         end
       end
     endfunction
@@ -949,11 +961,11 @@ package tu_model_pkg;
     // queue empty, which ends its share intervals.
     function void forget_idle(desc_t record);
       int subscriber = subscriber_of_queue(record.queue_id);
-      if (class_check.exists(subscriber) && fifo[record.queue_id].size() == 0)
+      if (class_check.exists(subscriber) && !class_deep(record.queue_id))
         class_check[subscriber].depart(class_of_queue(record.queue_id));
-      if (subscriber_check.exists(record.group) && !subscriber_backlogged(subscriber, record.port))
+      if (subscriber_check.exists(record.group) && !subscriber_deep(subscriber, record.port))
         subscriber_check[record.group].depart(subscriber);
-      if (group_check.exists(record.port) && !group_backlogged(record.group, record.port))
+      if (group_check.exists(record.port) && !group_deep(record.group, record.port))
         group_check[record.port].depart(record.group);
     endfunction
 
@@ -976,7 +988,7 @@ package tu_model_pkg;
         checks++;
         message = share.serve(class_id, record.length, class_quantum[queue_id], 0);
         if (message != "") fail("share", message);
-        if (fifo[queue_id].size() == 0) share.depart(class_id);
+        if (!class_deep(queue_id)) share.depart(class_id);
         else if (!paused(port, class_id)) share.enter(class_id, class_quantum[queue_id]);
       end
 
@@ -986,7 +998,7 @@ package tu_model_pkg;
       checks++;
       message = share.serve(subscriber, charge, subscriber_quantum[subscriber], slack);
       if (message != "") fail("share", message);
-      if (subscriber_backlogged(subscriber, port))
+      if (subscriber_deep(subscriber, port))
         share.enter(subscriber, subscriber_quantum[subscriber]);
       else share.depart(subscriber);
 
@@ -996,7 +1008,7 @@ package tu_model_pkg;
       checks++;
       message = share.serve(group, charge, group_quantum[group], slack);
       if (message != "") fail("share", message);
-      if (group_backlogged(group, port)) share.enter(group, group_quantum[group]);
+      if (group_deep(group, port)) share.enter(group, group_quantum[group]);
       else share.depart(group);
     endfunction
 

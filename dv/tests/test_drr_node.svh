@@ -58,7 +58,7 @@ task automatic test_drr_node(tu_env env);
     while (!env.outcomes.exists(
         handle
     )) begin
-      if (env.model.queue_backlog(queues[1]) < 192) begin
+      if (env.model.queue_backlog(queues[1]) < 192 && env.directed.size() < 16) begin
         for (int i = 0; i < 16; i++) void'(env.post(queues[1], MinPacketBytes));
       end
       env.wait_cycles(4);
