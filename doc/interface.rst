@@ -302,6 +302,9 @@ once the block is out of reset, and holds ``pready_o`` low during reset.
 Writes honour ``pstrb_i`` byte by byte except where stated. An access to an
 unmapped address, a write to a read-only register, and a table command with a
 bad table number or index complete with ``pslverr_o`` high and change nothing.
+Registers sit at word-aligned offsets, so an address with bit 1 or bit 0 set
+is unmapped. Reserved bits read as zero and ignore writes. Read data is taken
+in the setup phase of the transfer.
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +386,8 @@ bad table number or index complete with ``pslverr_o`` high and change nothing.
      - entry bits 127:96
 
 With enqueue enable low, ``s_axis_tready`` stays low. With dequeue enable low,
-no new decision starts and queued descriptors wait.
+no new decision starts and queued descriptors wait. A credit overflow in the
+cycle of the ``ERROR`` write that clears its bit leaves the bit set.
 
 Table commands
   A write to ``TABLE_CMD`` with all four strobes set starts one command on
@@ -396,6 +400,15 @@ Table commands
   wait and run when it ends. Register reads and writes always complete at
   once. A written entry takes effect between two decisions, so no decision
   sees half of it.
+
+  A table number of 7 to 15 is bad. An index is bad when it is at or above
+  the table's entry count, which is the number of queues (subscribers ×
+  classes), subscribers, groups or ports. The command takes ``TABLE_INDEX``
+  and the data registers as they are when ``TABLE_CMD`` is written, so
+  software may stage the next entry while a command runs. A data register
+  write in the cycle that a read command ends is lost, and the entry read is
+  kept. A class write runs about 33 cycles longer than other commands while
+  the block computes the reciprocal.
 
 .. list-table::
    :header-rows: 1
