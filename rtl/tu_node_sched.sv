@@ -617,9 +617,10 @@ module tu_node_sched
   end
 
   // INSERTION CHANNEL
-  // One insertion per slot: table commands first, then activations, shaper events and
+  // One insertion per slot: activations first, then table commands, shaper events and
   // pause drains. An op reads in phase 1, commits at subscriber level in the next phase 0
-  // and at group level one slot later.
+  // and at group level one slot later. A map write goes behind the activations already
+  // queued, so it sees their subscribers listed and is refused.
   logic table_pending_q;
   table_req_t table_q;
   logic table_ours;
@@ -662,8 +663,8 @@ module tu_node_sched
       .count_o     (act_count)
   );
 
-  assign take_table = phase_i && init_done_q && table_pending_q;
-  assign take_activation = phase_i && init_done_q && !take_table && act_valid;
+  assign take_activation = phase_i && init_done_q && act_valid;
+  assign take_table = phase_i && init_done_q && !act_valid && table_pending_q;
   assign shaper_event_ready_o = phase_i && init_done_q && !take_table && !act_valid;
   assign take_event = shaper_event_ready_o && shaper_event_valid_i;
   assign take_drain = phase_i && init_done_q && !take_table && !act_valid

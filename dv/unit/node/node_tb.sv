@@ -24,7 +24,7 @@ module node_tb;
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
-  localparam int unsigned SeedLargeFanout = 32'h0de0_0004;
+  localparam int unsigned SeedResetTraffic = 32'h0de0_0002;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -546,10 +546,30 @@ module node_tb;
 
   // TESTS
   task automatic test_random_traffic();
+    table_status_e status;
+    logic [127:0] data;
     int unsigned seed;
     reset_dut();
     seed = SeedRandomTraffic;
     for (int s = 0; s < 64; s += 2) set_strict_class(s, 7);
+    table_access(TableSubscriberNode, 5, 1'b1, (128'(1) << NodeQuantumWidth) | 128'(20000), status,
+                 data);
+    check(status == TableOk, "strict node write");
+    set_quantum(1, MinQuantum, 1'b1);
+    for (int s = 10; s < 14; s++) begin
+      shaped.push_back(s);
+      pir_on[s] = 1'b1;
+      pir_rate[s] = 3 * Milli;
+      pir_burst[s] = 3000 * Milli;
+      pir_bucket[s] = pir_burst[s];
+    end
+    for (int s = 20; s < 24; s++) begin
+      shaped.push_back(s);
+      cir_on[s] = 1'b1;
+      cir_rate[s] = 2 * Milli;
+      cir_burst[s] = 2000 * Milli;
+      cir_bucket[s] = cir_burst[s];
+    end
     for (int p = 0; p < PortCount; p++) begin
       credit_pool[p] = 20000;
       credit_rate[p] = 12;
@@ -915,6 +935,32 @@ module node_tb;
     finish_test("cir_return");
   endtask
 
+  // Reset in the middle of traffic, then a table access and traffic right after it.
+  task automatic test_reset_in_traffic();
+    table_status_e status;
+    logic [127:0] data;
+    int unsigned seed;
+    reset_dut();
+    seed = SeedResetTraffic;
+    for (int i = 0; i < 600; i++) begin
+      enqueue($urandom(seed) % 128, $urandom(seed + 1) % ClassSlots, 64 + $urandom(seed + 2
+              ) % 1000);
+      seed = seed + 3;
+      wait_slots(1);
+    end
+    reset_dut();
+    table_access(TableSubscriberNode, 3, 1'b0, '0, status, data);
+    check(status == TableOk && data[NodeQuantumWidth-1:0] == 16384, "table read after reset");
+    check(sent_total == 0, "decision after reset");
+    for (int i = 0; i < 200; i++) begin
+      enqueue($urandom(seed) % 128, $urandom(seed + 1) % ClassSlots, 64 + $urandom(seed + 2
+              ) % 1000);
+      seed = seed + 3;
+    end
+    drain_all(40000);
+    finish_test("reset_in_traffic");
+  endtask
+
   initial begin
     errors = 0;
     passed = 0;
@@ -932,6 +978,7 @@ module node_tb;
     test_credit_hold();
     test_wheel_returns();
     test_cir_return();
+    test_reset_in_traffic();
     $display("node: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
