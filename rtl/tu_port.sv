@@ -184,7 +184,8 @@ module tu_port
     logic [CreditWidth:0] raised;
     credit_t settled;
 
-    assign returned = (credit_take && credit_port_i == port_t'(p)) ? CreditWidth'(credit_bytes_i) : '0;
+    assign returned = (credit_take && credit_port_i == port_t'(p))
+        ? CreditWidth'(credit_bytes_i) : '0;
     assign charged = (credit_charge_valid_i && credit_check_i.port == port_t'(p))
         ? CreditWidth'(credit_check_i.length) : '0;
     assign raised = {1'b0, credit_q[p]} + {1'b0, returned};
@@ -251,6 +252,8 @@ module tu_port
   logic discard_pending;
   logic pick_dequeue;
   logic pick_discard;
+  logic dequeue_park;
+  logic discard_park;
   logic out_valid_q;
   out_desc_t out_q;
 
@@ -283,23 +286,27 @@ module tu_port
   assign pick_discard = discard_pending && (!dequeue_pending || (discard_held_q && !dequeue_held_q));
   assign pick_dequeue = dequeue_pending && !pick_discard;
 
+  // A new descriptor that does not go straight out waits in its holding register.
+  assign dequeue_park = dequeue_valid_i && (dequeue_held_q || !pick_dequeue);
+  assign discard_park = discard_valid_i && (discard_held_q || !pick_discard);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dequeue_held_q <= 1'b0;
       discard_held_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      dequeue_held_q <= dequeue_held_q ? (!pick_dequeue || dequeue_valid_i) : (dequeue_valid_i && !pick_dequeue);
-      discard_held_q <= discard_held_q ? (!pick_discard || discard_valid_i) : (discard_valid_i && !pick_discard);
+      dequeue_held_q <= (dequeue_held_q && !pick_dequeue) || dequeue_park;
+      discard_held_q <= (discard_held_q && !pick_discard) || discard_park;
       out_valid_q <= pick_dequeue || pick_discard;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (dequeue_valid_i && (dequeue_held_q || !pick_dequeue)) begin
+    if (dequeue_park) begin
       dequeue_held_desc_q <= dequeue_desc;
     end
-    if (discard_valid_i && (discard_held_q || !pick_discard)) begin
+    if (discard_park) begin
       discard_held_desc_q <= discard_desc;
     end
     if (pick_dequeue || pick_discard) begin
