@@ -1,0 +1,55 @@
+// RAM models for the proof, with the timing of the shared cells and without their SVA.
+module tu_ram_1rw #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 32,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 req_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  logic [Width-1:0] memory_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (req_i) begin
+      if (we_i) begin
+        memory_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_o <= memory_q[addr_i];
+      end
+    end
+  end
+
+endmodule
+
+module tu_ram_1r1w #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 32,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] waddr_i,
+    input  logic [    Width-1:0] wdata_i,
+    input  logic [    Width-1:0] wmask_i
+);
+
+  logic [Width-1:0] memory_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      memory_q[waddr_i] <= (memory_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
+    end
+    if (re_i) begin
+      rdata_o <= memory_q[raddr_i];
+    end
+  end
+
+endmodule
