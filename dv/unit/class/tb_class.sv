@@ -49,9 +49,9 @@ module tb_class;
     int rotate_percent;
     int strict_tier_percent;
     int node_strict_percent;
-    int pause_percent;            // chance per slot that one pause bit flips
-    int config_percent;           // chance per slot of a class table write
-    bit small_quanta;             // table writes only to classes 0 to 3 with small quanta
+    int pause_percent;  // chance per slot that one pause bit flips
+    int config_percent;  // chance per slot of a class table write
+    bit small_quanta;  // table writes only to classes 0 to 3 with small quanta
     int sizes[4];
   } traffic_t;
 
@@ -68,24 +68,24 @@ module tb_class;
   end
 
   // DEVICE UNDER TEST
-  logic                                init_done;
-  logic                                table_req_valid;
-  table_req_t                          table_req;
-  logic                                table_rsp_valid;
-  table_rsp_t                          table_rsp;
-  logic [MaxPorts-1:0][ClassSlots-1:0] pause;
-  logic                                s3_valid;
-  class_req_t                          s3_req;
-  queue_row_t                          row;
-  logic                                link_req_valid;
-  pointer_t                            link_req;
-  link_t                               link;
-  logic                                s4_valid;
-  class_rsp_t                          s4_rsp;
-  logic                                s4_kill;
-  logic                                s5_squash;
-  logic                                commit_valid;
-  commit_t                             commit;
+  logic                                      init_done;
+  logic                                      table_req_valid;
+  table_req_t                                table_req;
+  logic                                      table_rsp_valid;
+  table_rsp_t                                table_rsp;
+  logic       [MaxPorts-1:0][ClassSlots-1:0] pause;
+  logic                                      s3_valid;
+  class_req_t                                s3_req;
+  queue_row_t                                row;
+  logic                                      link_req_valid;
+  pointer_t                                  link_req;
+  link_t                                     link;
+  logic                                      s4_valid;
+  class_rsp_t                                s4_rsp;
+  logic                                      s4_kill;
+  logic                                      s5_squash;
+  logic                                      commit_valid;
+  commit_t                                   commit;
 
   tu_class_sched #(
       .Cfg(BenchCfg)
@@ -114,9 +114,9 @@ module tb_class;
   );
 
   // QUEUE MANAGER MODEL
-  packet_t  lists      [Subscribers][ClassSlots][$];
-  bit       in_flight  [Subscribers][ClassSlots][$];  // link_valid of each pop not yet applied
-  link_t    link_memory[1 << PointerWidth];
+  packet_t lists[Subscribers][ClassSlots][$];
+  bit in_flight[Subscribers][ClassSlots][$];  // link_valid of each pop not yet applied
+  link_t link_memory[1 << PointerWidth];
   pointer_t free_pointers[$];
 
   // CLASS DRR MODEL
@@ -199,7 +199,7 @@ module tb_class;
         in_flight[s][c].delete();
         model_deficit[s][c] = 0;
         model_quantum[s][c] = 1536;
-        model_strict[s][c] = 1'b0;
+        model_strict[s][c]  = 1'b0;
       end
     end
     free_pointers.delete();
@@ -216,7 +216,7 @@ module tb_class;
     table_responses = 0;
     trace_class.delete();
     for (int c = 0; c < ClassSlots; c++) begin
-      sent_bytes[c] = 0;
+      sent_bytes[c]   = 0;
       sent_packets[c] = 0;
     end
     repeat (3) @(posedge clk);
@@ -232,7 +232,7 @@ module tb_class;
     int size = lists[subscriber][class_id].size();
     if (free_pointers.size() == 0) return;
     packet.pointer = free_pointers.pop_front();
-    packet.length = length_t'(length);
+    packet.length  = length_t'(length);
     if (size > 0) begin
       link_memory[lists[subscriber][class_id][size-1].pointer] = '{
           next: packet.pointer,
@@ -378,7 +378,7 @@ module tb_class;
       paused_classes[c] = backlog[c] && paused[c] && in_tier[c];
     end
     if (served >= 0) begin
-      ready_after[served] = in_tier[served] && size[served] >= 2;
+      ready_after[served]  = in_tier[served] && size[served] >= 2;
       active_after[served] = in_tier[served] && size[served] >= 2;
     end
     expected.tier_drained = ready_after == '0;
@@ -404,9 +404,18 @@ module tb_class;
     if (!same) begin
       fail($sformatf(
            "subscriber %0d: expected %s class %0d length %0d drained %0d paused %0d, got %s class %0d length %0d drained %0d paused %0d",
-           decision.subscriber, expected.kind.name(), expected.class_id, expected.length,
-           expected.tier_drained, expected.tier_paused, actual.kind.name(), actual.class_id,
-           actual.length, actual.tier_drained, actual.tier_paused));
+           decision.subscriber,
+           expected.kind.name(),
+           expected.class_id,
+           expected.length,
+           expected.tier_drained,
+           expected.tier_paused,
+           actual.kind.name(),
+           actual.class_id,
+           actual.length,
+           actual.tier_drained,
+           actual.tier_paused
+           ));
     end
   endfunction
 
@@ -438,7 +447,7 @@ module tb_class;
     last_table_rsp = table_rsp;
     if (table_write_pending && table_rsp.status == TableOk) begin
       model_quantum[table_subscriber][table_class] = table_quantum;
-      model_strict[table_subscriber][table_class] = table_strict;
+      model_strict[table_subscriber][table_class]  = table_strict;
     end
     table_pending = 1'b0;
     table_write_pending = 1'b0;
@@ -511,14 +520,16 @@ module tb_class;
     end
 
     // S5 response
-    if (s4_valid != at_s5.valid) fail($sformatf("s4_valid_o %0d, expected %0d", s4_valid, at_s5.valid));
+    if (s4_valid != at_s5.valid)
+      fail($sformatf("s4_valid_o %0d, expected %0d", s4_valid, at_s5.valid));
     else if (at_s5.valid) compare_response(at_s5);
 
     #0.5;
     if (at_s4.valid) begin
       bit expect_link = at_s4.expected.kind == DecSend;
       if (link_req_valid != expect_link) fail("link request valid differs");
-      else if (expect_link && link_req != at_s4.expected.pointer) fail("link request pointer differs");
+      else if (expect_link && link_req != at_s4.expected.pointer)
+        fail("link request pointer differs");
     end else if (link_req_valid) begin
       fail("link request without a decision");
     end
@@ -526,11 +537,11 @@ module tb_class;
 
     // Kills and squashes; a squash kills the younger decision of the same subscriber.
     squash = at_s5.valid && $urandom_range(99) < traffic.squash_percent;
-    kill = at_s4.valid && ($urandom_range(99) < traffic.kill_percent
-        || (squash && at_s5.subscriber == at_s4.subscriber));
+    kill = at_s4.valid && ($urandom_range(99) < traffic.kill_percent ||
+                           (squash && at_s5.subscriber == at_s4.subscriber));
     if (squash) begin
       model_deficit[at_s5.subscriber] = at_s5.saved_deficit;
-      model_visit[at_s5.subscriber] = at_s5.saved_visit;
+      model_visit[at_s5.subscriber]   = at_s5.saved_visit;
       if (at_s5.expected.kind == DecSend) begin
         void'(in_flight[at_s5.subscriber][at_s5.expected.class_id].pop_back());
       end
@@ -581,13 +592,16 @@ module tb_class;
     end
 
     // Keep the chosen classes backlogged
-    for (int s = traffic.first_subscriber; s < traffic.first_subscriber + traffic.subscriber_count;
-         s++) begin
+    for (
+        int s = traffic.first_subscriber;
+        s < traffic.first_subscriber + traffic.subscriber_count;
+        s++
+    ) begin
       for (int c = 0; c < ClassSlots; c++) begin
         if (traffic.refill[c]) begin
-          while (effective_size(s, c) < traffic.depth && free_pointers.size() > 0) begin
-            enqueue(s, c, traffic.sizes[$urandom_range(3)]);
-          end
+          while (effective_size(s, c) < traffic.depth &&
+                 free_pointers.size() > 0) begin enqueue(s, c, traffic.sizes[$urandom_range(3)]);
+              end
         end
       end
     end
@@ -698,13 +712,15 @@ module tb_class;
     reset_bench();
     table_access(3 * ClassSlots + 5, 1'b0, 64, 1'b0);
     ok &= last_table_rsp.status == TableOk
-        && last_table_rsp.data == TableDataWidth'({ClassRecipWidth'(recip_of(1536)), 6'b0, 1'b0,
-                                                    ClassQuantumWidth'(1536)});
+        && last_table_rsp.data == TableDataWidth'({ClassRecipWidth'(recip_of(
+        1536
+    )), 6'b0, 1'b0, ClassQuantumWidth'(1536)});
     table_access(3 * ClassSlots + 5, 1'b1, 4000, 1'b1);
     ok &= last_table_rsp.status == TableOk;
     table_access(3 * ClassSlots + 5, 1'b0, 64, 1'b0);
-    ok &= last_table_rsp.data == TableDataWidth'({ClassRecipWidth'(recip_of(4000)), 6'b0, 1'b1,
-                                                   ClassQuantumWidth'(4000)});
+    ok &= last_table_rsp.data == TableDataWidth'({ClassRecipWidth'(recip_of(
+        4000
+    )), 6'b0, 1'b1, ClassQuantumWidth'(4000)});
     table_access(3 * ClassSlots + 4, 1'b0, 64, 1'b0);
     ok &= last_table_rsp.data[ClassQuantumWidth-1:0] == ClassQuantumWidth'(1536);
     table_access(Subscribers * ClassSlots, 1'b0, 64, 1'b0);
@@ -722,9 +738,9 @@ module tb_class;
     reset_bench();
     set_class(0, 1, 1500, 1'b0);
     set_class(0, 5, 4500, 1'b0);
-    traffic.slots = 60000;
+    traffic.slots  = 60000;
     traffic.refill = 8'b0010_0010;
-    traffic.depth = 6;
+    traffic.depth  = 6;
     run_traffic(traffic);
     ratio = real'(sent_bytes[5]) / real'(sent_bytes[1]);
     $display("  bytes %0d : %0d, ratio %f", sent_bytes[1], sent_bytes[5], ratio);
@@ -781,16 +797,18 @@ module tb_class;
     reset_bench();
     set_class(3, 0, 9000, 1'b0);
     traffic.refill = 8'b0000_0011;
-    traffic.depth = 4;
-    traffic.sizes = '{64, 500, 1500, 1500};
+    traffic.depth  = 4;
+    traffic.sizes  = '{64, 500, 1500, 1500};
     for (int slot = 0; slot < 3; slot++) run_slot(traffic, 1'b1, 0, request_for(3, TierCommitted));
     pause[3][0] = 1'b1;
-    for (int slot = 0; slot < 200; slot++) run_slot(traffic, 1'b1, 0, request_for(3, TierCommitted));
+    for (int slot = 0; slot < 200; slot++)
+      run_slot(traffic, 1'b1, 0, request_for(3, TierCommitted));
     pause[3][1] = 1'b1;
     for (int slot = 0; slot < 20; slot++) run_slot(traffic, 1'b1, 0, request_for(3, TierCommitted));
     ahead = sent_packets[0];
     pause[3] = '0;
-    for (int slot = 0; slot < 200; slot++) run_slot(traffic, 1'b1, 0, request_for(3, TierCommitted));
+    for (int slot = 0; slot < 200; slot++)
+      run_slot(traffic, 1'b1, 0, request_for(3, TierCommitted));
     drain(traffic);
     ok &= paused_sends == 0 && sent_packets[0] > ahead;
     finish_test("pause", ok);
@@ -812,6 +830,25 @@ module tb_class;
     end
     drain(traffic);
     finish_test("empty_at_visit", sends == 150);
+  endtask
+
+  // A class sends its last packet and gets a new one while the pop is in flight, so
+  // its head is unknown for two decisions while the other class is paused.
+  task automatic test_unknown_head();
+    traffic_t traffic = quiet_traffic(11);
+    int unknown = 0;
+    reset_bench();
+    for (int packet = 0; packet < 3; packet++) enqueue(11, 0, 500);
+    pause[11%Ports][0] = 1'b1;
+    traffic.refill = 8'b0000_0010;
+    traffic.depth = 1;
+    for (int slot = 0; slot < 40; slot++) begin
+      run_slot(traffic, 1'b1, 0, request_for(11, TierCommitted));
+      if (at_s5.valid && at_s5.expected.kind == DecIdle && !at_s5.expected.tier_paused) unknown++;
+    end
+    drain(traffic);
+    $display("  %0d sends, %0d decisions with an unknown head", sends, unknown);
+    finish_test("unknown_head", unknown > 10 && sent_packets[0] == 0);
   endtask
 
   // One subscriber every slot with small quanta and pause flips, so skips meet each other.
@@ -911,6 +948,7 @@ module tb_class;
     test_strict_priority();
     test_pause();
     test_empty_at_visit();
+    test_unknown_head();
     test_back_to_back();
     test_kills_squashes();
     test_config_under_traffic();
