@@ -1,4 +1,4 @@
-// Class scheduler: strict priority above deficit round robin over the classes of a subscriber.
+// Class scheduler, with strict priority above deficit round robin over the classes of a subscriber.
 module tu_class_sched
   import tu_pkg::*;
 #(
@@ -192,7 +192,8 @@ module tu_class_sched
   record_t    record1_q;  // S5
   settled_t   record2_q;  // S6
 
-  // A write would change a quantum under a skip whose rounds are still being added.
+  // A table write waits while a skip of its subscriber is in S4, because the next
+  // decision takes that skip's rounds as known and must see the same quanta.
   assign table_hold = s4_valid_q && s4_kind_q == DecSkip && s4_req_q.subscriber == table_subscriber;
   assign table_read = table_busy_q && init_done_q && !table_bad && !table_q.write
       && !phase_i && !s3_valid_i;
@@ -243,7 +244,7 @@ module tu_class_sched
     end
   end
 
-  // Held until the response goes out; the next request can come only after it.
+  // Class of a table read, held until its response goes out
   class_t table_read_class_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,7 +293,7 @@ module tu_class_sched
     end
   end
 
-  // S4 FIRST CYCLE: VIEW OF THE SUBSCRIBER
+  // S4 FIRST CYCLE VIEW OF THE SUBSCRIBER
   state_entry_t                  entry;
   class_mask_t                   pause;
   class_mask_t                   backlog;
@@ -347,7 +348,7 @@ module tu_class_sched
     logic popped2;
     count_t count;
 
-    // Row coherence: take off the pops of the decisions in S5 and S6.
+    // Pops of the decisions in S5 and S6
     assign popped1 = pop1_q && record1_q.class_id == class_t'(c);
     assign popped2 = pop2_q && record2_q.class_id == class_t'(c);
     assign in_flight = 2'(popped1) + 2'(popped2);
@@ -387,7 +388,7 @@ module tu_class_sched
     assign shortfall[c] = length_t'(DeficitWidth'(head_length[c]) - deficit[c] - 1'b1);
   end
 
-  // S4 FIRST CYCLE: CHOICE
+  // S4 FIRST CYCLE CHOICE
   decision_e   kind;
   class_t      choice;
   logic        advance;
@@ -410,7 +411,7 @@ module tu_class_sched
   assign link_req_valid_o = s4_valid_q && !phase_i && kind == DecSend;
   assign link_req_o = head[choice];
 
-  // S4 FIRST CYCLE: REGISTERS
+  // S4 FIRST CYCLE REGISTERS
   class_t                       s4_class_q;
   logic                         s4_advance_q;
   class_mask_t                  s4_contender_q;
@@ -476,7 +477,7 @@ module tu_class_sched
     end
   end
 
-  // S4 SECOND CYCLE: ROUNDS OF A SKIP
+  // S4 SECOND CYCLE ROUNDS OF A SKIP
   rounds_t     [ClassSlots-1:0] rounds;
   class_mask_t                  winner;
   class_t                       winner_class;
@@ -501,7 +502,7 @@ module tu_class_sched
     end
   end
 
-  // S4 SECOND CYCLE: STATE AFTER A SEND
+  // S4 SECOND CYCLE STATE AFTER A SEND
   deficit_t    [ClassSlots-1:0] post_deficit;
   class_mask_t                  passed;
   class_t                       choice_position;
@@ -537,7 +538,7 @@ module tu_class_sched
     end
   end
 
-  // S4 SECOND CYCLE: RESPONSE
+  // S4 SECOND CYCLE RESPONSE
   class_mask_t sent_mask;
   class_mask_t ready_after;
   class_mask_t active_after;
@@ -565,7 +566,7 @@ module tu_class_sched
     end
   end
 
-  // S4 END: RESPONSE AND RECORDS
+  // RESPONSE AND RECORDS
   logic       s4_out_valid_q;
   class_rsp_t s4_rsp_q;
   record_t    record;

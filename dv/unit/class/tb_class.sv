@@ -261,7 +261,7 @@ module tb_class;
   endfunction
 
   // CLASS DRR MODEL
-  // Written from the class policy: strict classes first, highest number first, then
+  // Written from the class policy. Strict classes go first, highest number first, then
   // DRR from the visit pointer with the rounds of an empty round trip done at once.
   function automatic void model_decide(input int s, input class_req_t request,
                                        input class_mask_t paused, output class_rsp_t expected,
@@ -535,7 +535,7 @@ module tb_class;
     end
     link_request_q = link_req;
 
-    // Kills and squashes; a squash kills the younger decision of the same subscriber.
+    // A squash also kills the younger decision of the same subscriber
     squash = at_s5.valid && $urandom_range(99) < traffic.squash_percent;
     kill = at_s4.valid && ($urandom_range(99) < traffic.kill_percent ||
                            (squash && at_s5.subscriber == at_s4.subscriber));
