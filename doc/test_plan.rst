@@ -95,7 +95,10 @@ the node levels) may differ by at most
 
 where L is the largest packet the child has seen, Q its quantum and o the
 positive overhead. The bound follows from the deficit limits of the
-specification with four decisions in flight. Node-level checks leave out
+specification with four decisions in flight. A child counts as backlogged only
+while it holds more than eight descriptors, because the last few taken can
+still be in the intake FIFO and the enqueue stages, where the block cannot see
+them. Node-level checks leave out
 subtrees with any strict setting, because the specification does not say
 whether strict service is charged to a node deficit. Group-level checks run
 only when no strict setting exists at all.
@@ -114,8 +117,10 @@ Measurements
 The model keeps, over a window opened by ``window_start``, the bytes and
 packets out per queue, subscriber, group and port, and the maximum and mean
 wait (accept to dequeue) per queue. For queues under ``watch_wait`` it keeps
-every wait with the bytes of its own queue ahead of it. Tests print their
-figures as ``RESULT`` lines.
+every wait with the bytes of its own queue ahead of it. It also counts the
+dequeues that leave a queue empty, so a share test can prove that both sides
+stayed backlogged over its window. Tests print their figures as ``RESULT``
+lines.
 
 Tests
 -----
