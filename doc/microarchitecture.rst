@@ -106,7 +106,7 @@ Decision pipeline
      - class, qm
      - ``row_o`` and class state are ready in phase 0, the class is chosen and
        ``link_req_valid_o`` goes out in phase 0, ``link_o`` returns in phase 1,
-       ``s4_valid_o`` rises at the end of the slot
+       ``s4_valid_o`` and ``s4_rsp_o`` are held through both cycles of S5
    * - S5 commit
      - node, port
      - ``credit_check_o`` in phase 0 against ``credit_ok_i`` (combinational),

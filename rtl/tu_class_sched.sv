@@ -614,7 +614,6 @@ module tu_class_sched
           deficit: record1_q.deficit
       };
     end else begin
-      s4_out_valid_q <= 1'b0;
       if (record1_q.pending) begin
         record1_q.deficit <= resolved_deficit;
         record1_q.pending <= 1'b0;
@@ -685,8 +684,8 @@ module tu_class_sched
   a_commit_not_with_table_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_write && table_write));
 
-  a_one_decision_per_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_o |-> !phase_i ##1 !s4_valid_o);
+  a_response_held_through_s5 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_o && !phase_i |=> s4_valid_o);
 
   a_link_request_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
