@@ -1,0 +1,326 @@
+#!/usr/bin/env python3
+"""Draw mutant lines from the RTL units with shuf and append them to the mutant table."""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+RANDOM_SOURCE = ROOT / "dv/mutants/random_source.bin"
+EXCLUDED = {"rtl/tu_pkg.sv", "rtl/tu_tm.sv"}
+COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "result", "note"]
+
+# UNIT TESTS
+# The admission unit has no bench of its own, so its mutants run one top-level test.
+TESTS = [
+    (r"rtl/tu_(ram_|fifo|rst_sync)", "test-ram"),
+    (r"rtl/tu_qm", "test-qm"),
+    (r"rtl/tu_class_", "test-class"),
+    (r"rtl/tu_node_", "test-node"),
+    (r"rtl/tu_cfg", "test-cfg"),
+    (r"rtl/tu_port", "test-port"),
+    (r"rtl/tu_admit", "top:drops"),
+]
+
+# CONTROL NAMES
+CONTROL_WORDS = {
+    "valid", "ready", "enable", "en", "busy", "done", "hold", "kill", "squash", "stall",
+    "pending", "grant", "ack", "full", "empty", "error", "bad", "init", "phase", "running",
+    "flag", "strict", "pause", "paused", "park", "parked", "listed", "live", "apply",
+    "command", "take", "ok", "overflow", "match", "hit", "hazard", "drain", "idle", "write",
+    "we", "push", "pop", "pick", "set", "release", "clear", "start", "wait", "select", "stale",
+    "member", "active", "first", "last", "fire", "state", "next_state", "go",
+}
+
+LHS = r"(?:\{[^}]*\}|[A-Za-z_][\w.]*(?:\[[^\]]*\])*(?:\.\w+(?:\[[^\]]*\])*)*)"
+ASSIGNMENT = re.compile(r"^(?:\w+\s*:\s*)?(?:assign\s+)?(" + LHS + r")\s*(<=|=)\s*(.*)$")
+RESET = re.compile(r"^if \(!rst_n\w*\)")
+CONDITION = re.compile(r"^(?:end\s+)?(?:else\s+)?if\s*\(")
+SKIPPED_STARTS = re.compile(
+    r"^(?:logic|bit|int|localparam|parameter|typedef|input|output|inout|for\b|genvar|function|"
+    r"endfunction|return|module|endmodule|import|begin|end\b|endcase|case\b|unique|default\s*:|"
+    r"\.\w+\s*\(|\$|always|initial|generate|endgenerate|\w+\s*:\s*(?:assert|assume|cover)|"
+    r"/\*|\*)"
+)
+DECLARATION = re.compile(r"^[A-Za-z_]\w*(?:::\w+)?(?:\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(?:\s*\[[^\]]*\])*\s*(?:[;,=]|$)")
+
+
+# OPERATORS
+# Each entry: name, pattern, replacement. The first match outside brackets is changed.
+OPERATORS = [
+    ("eq_to_ne", r" == ", " != "),
+    ("ne_to_eq", r" != ", " == "),
+    ("lt_to_le", r" < ", " <= "),
+    ("le_to_lt", r" <= ", " < "),
+    ("gt_to_ge", r" > ", " >= "),
+    ("ge_to_gt", r" >= ", " > "),
+    ("add_to_sub", r" \+ ", " - "),
+    ("sub_to_add", r" - ", " + "),
+    ("and_to_or", r" && ", " || "),
+    ("or_to_and", r" \|\| ", " && "),
+    ("bitand_to_bitor", r" & ", " | "),
+    ("bitor_to_bitand", r" \| ", " & "),
+    ("drop_negation", r"!(?=[A-Za-z_(])", ""),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("constant_plus_one", r"(?<![\w'.])(\d+)'d(\d+)\b|(?<![\w'.$])(\d+)\b(?!')", None),
+    ("invert_condition", None, None),
+    ("swap_mux_arms", None, None),
+]
+
+
+# Selects and cast widths are left alone, so that a fault never changes a width.
+def masked(text):
+    hidden = [False] * len(text)
+    depth = 0
+    for position, character in enumerate(text):
+        if character == "[":
+            depth += 1
+        hidden[position] = depth != 0
+        if character == "]":
+            depth -= 1
+    for match in re.finditer(r"\([^()]*\)'", text):
+        for position in range(match.start(), match.end()):
+            hidden[position] = True
+    return hidden
+
+
+def condition_end(code):
+    depth = 0
+    for position in range(code.index("("), len(code)):
+        depth += {"(": 1, ")": -1}.get(code[position], 0)
+        if depth == 0:
+            return position + 1
+    return len(code)
+
+
+def bump_constant(match):
+    if match.group(1) is not None:
+        return f"{match.group(1)}'d{int(match.group(2)) + 1}"
+    return str(int(match.group(3)) + 1)
+
+
+def invert_condition(code):
+    match = re.match(r"^((?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin)?$", code)
+    if not match:
+        return None
+    depth = 0
+    for character in match.group(2):
+        depth += {"(": 1, ")": -1}.get(character, 0)
+        if depth < 0:
+            return None
+    if depth != 0:
+        return None
+    return f"{match.group(1)}(!({match.group(2)})){match.group(3) or ''}"
+
+
+def swap_mux_arms(code, start):
+    region = code[start:]
+    if region.count("?") != 1 or region.count(":") != 1 or "[" in region:
+        return None
+    match = re.search(r"\?\s*(.+?)\s*:\s*(.+?)(\s*;)?$", region)
+    if not match or match.group(1) == match.group(2):
+        return None
+    arms = f"? {match.group(2)} : {match.group(1)}{match.group(3) or ''}"
+    return code[: start + match.start()] + arms
+
+
+def mutate(code, start, operator):
+    name, pattern, replacement = operator
+    condition = CONDITION.match(code)
+    if name == "invert_condition":
+        return invert_condition(code) if condition else None
+    if name == "swap_mux_arms":
+        return None if condition else swap_mux_arms(code, start)
+    end = condition_end(code) if condition else len(code)
+    hidden = masked(code)
+    for match in re.finditer(pattern, code[start:end]):
+        position = start + match.start()
+        if hidden[position]:
+            continue
+        text = bump_constant(match) if replacement is None else replacement
+        mutated = code[:position] + text + code[start + match.end() :]
+        if mutated != code:
+            return mutated
+    return None
+
+
+# CANDIDATE LINES
+def control_name(lhs):
+    base = re.sub(r"\[[^\]]*\]", "", lhs).lower()
+    words = set(re.split(r"[^a-z0-9]+", base))
+    return bool(words & CONTROL_WORDS)
+
+
+def committed_text(relative):
+    return subprocess.run(["git", "-C", str(ROOT), "show", f"HEAD:{relative}"],
+                          capture_output=True, text=True, check=True).stdout
+
+
+def candidates(relative):
+    in_assertions = False
+    in_ports = False
+    in_braces = False
+    in_constant_function = False
+    statement_kind = None
+    for number, raw in enumerate(committed_text(relative).splitlines(), start=1):
+        code = raw.split("//", 1)[0].rstrip()
+        stripped = code.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_assertions = True
+        if in_assertions:
+            if stripped.startswith("`endif"):
+                in_assertions = False
+            continue
+        if stripped.startswith("module "):
+            in_ports = True
+        if in_ports:
+            if stripped.startswith(");"):
+                in_ports = False
+            continue
+        # Enum, struct and literal bodies, and functions that only size the RAM tiling
+        if in_braces:
+            in_braces = not stripped.startswith("}")
+            continue
+        if stripped.endswith("{"):
+            in_braces = True
+            continue
+        if re.match(r"^function automatic int unsigned", stripped):
+            in_constant_function = True
+        if in_constant_function:
+            in_constant_function = not stripped.startswith("endfunction")
+            continue
+
+        if (not stripped or stripped.startswith("`") or SKIPPED_STARTS.match(stripped)
+                or RESET.match(stripped)):
+            statement_kind = None
+            continue
+        indent = len(code) - len(code.lstrip())
+        start = 0
+        assignment = ASSIGNMENT.match(stripped)
+        if CONDITION.match(stripped):
+            kind = "control"
+        elif assignment:
+            start = assignment.start(3)
+            control = control_name(assignment.group(1)) or re.search(
+                r" (?:&&|\|\||==|!=|<|>|<=|>=) |!|^1'b[01];$", assignment.group(3))
+            kind = "control" if control else "datapath"
+        elif DECLARATION.match(stripped):
+            statement_kind = None
+            continue
+        elif statement_kind and re.match(r"^(?:&&|\|\||\?|:|&|\||\+|-|\^|\()", stripped):
+            kind = statement_kind
+        else:
+            statement_kind = None
+            continue
+        statement_kind = None if stripped.endswith(";") or stripped.endswith("begin") else kind
+        faults = [op for op in OPERATORS if mutate(stripped, start, op) is not None]
+        if faults:
+            yield {"file": relative, "line": number, "kind": kind, "code": stripped,
+                   "indent": indent, "start": start, "faults": faults}
+
+
+def test_for(relative):
+    for pattern, test in TESTS:
+        if re.match(pattern, relative):
+            return test
+    sys.exit(f"no test for {relative}")
+
+
+def shuffled(items):
+    text = "".join(f"{item}\n" for item in items)
+    result = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"], input=text,
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def pick_numbers(count):
+    result = subprocess.run(["shuf", "-r", "-n", str(count), "-i", "0-65535",
+                             f"--random-source={RANDOM_SOURCE}"],
+                            capture_output=True, text=True, check=True)
+    return [int(value) for value in result.stdout.split()]
+
+
+# TABLE
+def read_table():
+    header = []
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if line.startswith("#") or line.startswith("id\t"):
+                header.append(line)
+            elif line.strip():
+                rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return header, rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--control", type=int, default=15)
+    parser.add_argument("--datapath", type=int, default=15)
+    arguments = parser.parse_args()
+
+    header, rows = read_table()
+    if not header:
+        header = [
+            "# Deliberate test bugs. Each row is applied only to a copy of the tree under "
+            "build/mutants/<id>/ and never to rtl/.",
+            "# Rows are drawn by draw.py and only appended. A row leaves only if it does not "
+            "build or its line is gone.",
+            "\t".join(COLUMNS),
+        ]
+    used = {(row["file"], row["old"]) for row in rows}
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
+
+    # Lines come from the last commit, so that work in progress never enters the table.
+    listing = subprocess.run(["git", "-C", str(ROOT), "ls-tree", "--name-only", "HEAD", "rtl/"],
+                             capture_output=True, text=True, check=True).stdout.split()
+    sources = sorted(path for path in listing
+                     if re.fullmatch(r"rtl/tu_\w+\.sv", path) and path not in EXCLUDED)
+    pool = {}
+    for source in sources:
+        for candidate in candidates(source):
+            pool[f"{candidate['file']}:{candidate['line']}"] = candidate
+
+    wanted = {"control": arguments.control, "datapath": arguments.datapath}
+    drawn = []
+    for kind in ("control", "datapath"):
+        keys = [key for key, candidate in pool.items() if candidate["kind"] == kind]
+        for key in shuffled(keys):
+            if wanted[kind] == 0:
+                break
+            candidate = pool[key]
+            if (candidate["file"], candidate["code"]) in used:
+                continue
+            used.add((candidate["file"], candidate["code"]))
+            drawn.append(candidate)
+            wanted[kind] -= 1
+    if any(wanted.values()):
+        sys.exit(f"too few candidate lines: {wanted}")
+
+    for candidate, number in zip(drawn, pick_numbers(len(drawn))):
+        operator = candidate["faults"][number % len(candidate["faults"])]
+        rows.append({
+            "id": f"m{next_id:02d}",
+            "file": candidate["file"],
+            "line": str(candidate["line"]),
+            "kind": candidate["kind"],
+            "operator": operator[0],
+            "old": candidate["code"],
+            "new": mutate(candidate["code"], candidate["start"], operator),
+            "test": test_for(candidate["file"]),
+            "result": "",
+            "note": "",
+        })
+        next_id += 1
+
+    lines = header + ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+    print(f"draw: {len(drawn)} rows added, {len(rows)} in the table")
+
+
+if __name__ == "__main__":
+    main()
