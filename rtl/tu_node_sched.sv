@@ -238,7 +238,6 @@ module tu_node_sched
   pick_t s5_q;
   logic s6_valid_q;
   record_t s6_q;
-  logic s6_rsp_seen_q;
   logic apply_valid_q;
   record_t apply_q;
 
@@ -535,13 +534,11 @@ module tu_node_sched
       s5_q <= '0;
       s6_valid_q <= 1'b0;
       s6_q <= '0;
-      s6_rsp_seen_q <= 1'b0;
       apply_valid_q <= 1'b0;
       apply_q <= '0;
     end else begin
       if (s6_valid_q && apply_rsp_valid_i) begin
-        s6_q.backlog  <= apply_rsp_i.backlog;
-        s6_rsp_seen_q <= 1'b1;
+        s6_q.backlog <= apply_rsp_i.backlog;
       end
       if (activation_valid_i) begin
         if (s6_q.pick.subscriber == activation_subscriber) begin
@@ -578,7 +575,6 @@ module tu_node_sched
         s6_q.late <= '0;
         s6_q.charge <= s4_rsp_i.kind == DecSend
             ? deficit_t'(s4_rsp_i.length) + deficit_t'(control_i.overhead) : '0;
-        s6_rsp_seen_q <= 1'b0;
 
         apply_valid_q <= s6_valid_q;
         apply_q <= s6_q;
@@ -1180,6 +1176,18 @@ module tu_node_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       credit_charge_valid_o |-> credit_ok_q && shaper_ok_q.subscriber_ok
       && shaper_ok_q.group_ok && shaper_ok_q.port_ok);
+
+  logic s6_rsp_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_rsp_seen_q <= 1'b0;
+    end else if (phase_i) begin
+      s6_rsp_seen_q <= 1'b0;
+    end else if (s6_valid_q && apply_rsp_valid_i) begin
+      s6_rsp_seen_q <= 1'b1;
+    end
+  end
 
   a_apply_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
