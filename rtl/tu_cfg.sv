@@ -85,8 +85,9 @@ module tu_cfg
 
   // APB PHASES
   // The decode and the read data are registered in the setup phase, so the access
-  // phase starts from flops. They keep sampling while pready_o is low.
-  logic running_q;
+  // phase starts from flops. These flops have no reset because a setup phase can
+  // fall in the last cycles of reset, and its access then completes in the first
+  // cycle after it.
   logic sample;
   logic access;
   logic write_access;
@@ -100,17 +101,10 @@ module tu_cfg
   logic command_error;
   logic access_error;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  assign pready_o = running_q;
-  assign sample   = psel_i && !(penable_i && pready_o);
-  assign access   = psel_i && penable_i && pready_o;
+  // Ready follows the synchronized reset, which comes straight from a flop.
+  assign pready_o = rst_ni;
+  assign sample   = psel_i && !penable_i;
+  assign access   = psel_i && penable_i;
 
   always_comb begin
     select = RegNone;
@@ -131,12 +125,8 @@ module tu_cfg
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      select_q <= RegNone;
-      word_select_q <= '0;
-      prdata_q <= '0;
-    end else if (sample) begin
+  always_ff @(posedge clk_i) begin
+    if (sample) begin
       select_q <= select;
       word_select_q <= word_select;
       prdata_q <= read_value;
@@ -149,7 +139,7 @@ module tu_cfg
   assign write_access = access && pwrite_i && !access_error;
 
   assign prdata_o = prdata_q;
-  assign pslverr_o = access && access_error;
+  assign pslverr_o = pready_o && access && access_error;
 
   // CONTROL REGISTERS
   logic [1:0] control_q;
@@ -371,8 +361,9 @@ module tu_cfg
   status_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy && done_q));
 
-  ready_stays_high :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> pready_o);
+  // The decode is taken in the setup phase, so every access phase must follow one.
+  access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $past(psel_i));
 `endif
 
 endmodule

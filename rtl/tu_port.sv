@@ -59,18 +59,10 @@ module tu_port
   localparam credit_t CreditMax = '1;
 
   // RUN STATE
-  logic running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  assign init_done_o = running_q;
-  assign credit_ready_o = running_q;
+  // Credit returns are taken from the first cycle the synchronized reset is high.
+  // The reset comes from the synchronizer flop, so it is a clean level here.
+  assign init_done_o = rst_ni;
+  assign credit_ready_o = rst_ni;
 
   // PORT TABLE
   // A command waits for the end of a slot so that every stage of a slot sees one entry.
@@ -173,7 +165,7 @@ module tu_port
   logic [MaxPorts-1:0] overflow_q;
   logic credit_take;
 
-  assign credit_take = credit_valid_i && credit_ready_o;
+  assign credit_take = credit_valid_i;
   assign credit_ok_o = credit_q[credit_check_i.port] >= CreditWidth'(credit_check_i.length);
 
   // The settled sum and the saturated value are formed side by side so that the

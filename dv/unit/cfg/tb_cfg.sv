@@ -386,7 +386,8 @@ module tb_cfg;
 
   task automatic test_reset_values();
     int unsigned errors_at_start = errors;
-    // An access whose setup phase falls in the last cycle of reset waits for pready_o.
+    // An access whose setup phase falls in reset waits for pready_o and completes
+    // in the first cycle after reset.
     rst_n = 1'b0;
     next_cycle();
     model_reset();
@@ -396,6 +397,7 @@ module tb_cfg;
       fork
         apb(1'b0, AddrId, '0, '0, data, error);
         begin
+          next_cycle();
           next_cycle();
           rst_n = 1'b1;
         end

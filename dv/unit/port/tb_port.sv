@@ -169,8 +169,8 @@ module tb_port;
     bit ok_expected;
 
     if (!rst_n) model_reset();
-    if (credit_ready !== model_running) fail("credit_ready_o");
-    if (init_done !== model_running) fail("init_done_o");
+    if (credit_ready !== rst_n) fail("credit_ready_o");
+    if (init_done !== rst_n) fail("init_done_o");
 
     ok_expected = model_credit[credit_check.port] >= longint'(credit_check.length);
     if (credit_ok !== ok_expected) begin
@@ -270,7 +270,7 @@ module tb_port;
     end
 
     pause_now = expected_pause();
-    take = credit_valid && model_running;
+    take = credit_valid;
 
     // Credit
     for (int p = 0; p < MaxPorts; p++) begin
