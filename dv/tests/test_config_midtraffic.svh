@@ -73,11 +73,8 @@ task automatic policy_share_window(tu_env env, int queues[2], longint target_byt
     env.wait_cycles(64);
   end
   env.model.window_start();
-  while (env.model.bytes_out(
-      queues[0]
-  ) < target_bytes && env.model.bytes_out(
-      queues[1]
-  ) < 3 * target_bytes) begin
+  while (env.model.bytes_out(queues[0]) < target_bytes &&
+         env.model.bytes_out(queues[1]) < 3 * target_bytes) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
   end

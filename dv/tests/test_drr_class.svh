@@ -24,9 +24,7 @@ task automatic test_drr_class(tu_env env);
   env.model.window_start();
 
   // MEASURE
-  while (env.model.bytes_out(
-      queues[0]
-  ) < target_bytes) begin
+  while (env.model.bytes_out(queues[0]) < target_bytes) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
   end

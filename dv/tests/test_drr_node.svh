@@ -5,6 +5,8 @@ task automatic test_drr_node(tu_env env);
   longint target_bytes = 4_000_000;  // of the lighter subscriber
   int result;
   bit slverr;
+  longint jumbo_bytes;
+  longint total_bytes;
   real ratio;
 
   env.set_cycle_limit(600_000);
@@ -27,9 +29,7 @@ task automatic test_drr_node(tu_env env);
   foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
   env.wait_cycles(2000);
   env.model.window_start();
-  while (env.model.subscriber_bytes(
-      subscribers[0]
-  ) < target_bytes) begin
+  while (env.model.subscriber_bytes(subscribers[0]) < target_bytes) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
     env.wait_cycles(64);
   end
@@ -55,9 +55,7 @@ task automatic test_drr_node(tu_env env);
   policy_top_up(env, queues[1], 256, MinPacketBytes);
   for (int jumbo = 0; jumbo <= 110; jumbo++) begin
     bit [31:0] handle = env.post(queues[0], MaxPacketBytes);
-    while (!env.outcomes.exists(
-        handle
-    )) begin
+    while (!env.outcomes.exists(handle)) begin
       if (env.model.queue_backlog(queues[1]) < 192 && env.directed.size() < 16) begin
         for (int i = 0; i < 16; i++) void'(env.post(queues[1], MinPacketBytes));
       end
@@ -66,8 +64,9 @@ task automatic test_drr_node(tu_env env);
     if (jumbo == 10) env.model.window_start();
   end
   policy_expect_backlogged(env, queues[1]);
-  ratio = real'(env.model.subscriber_bytes(subscribers[0])) / real
-      '(env.model.subscriber_bytes(subscribers[0]) + env.model.subscriber_bytes(subscribers[1]));
+  jumbo_bytes = env.model.subscriber_bytes(subscribers[0]);
+  total_bytes = jumbo_bytes + env.model.subscriber_bytes(subscribers[1]);
+  ratio = real'(jumbo_bytes) / real'(total_bytes);
   $display("RESULT drr_node_idle_jumbo_share %.4f (target 0.50 within 1%%)", ratio);
   if (ratio < 0.495 || ratio > 0.505)
     env.error($sformatf("share of the jumbo subscriber %.4f is not within 1%% of 0.5", ratio));

@@ -35,9 +35,7 @@ task automatic test_jumbo_small_quantum(tu_env env);
   policy_top_up(env, queues[1], 192, PolicyMixed);
   env.wait_cycles(2000);
   env.model.window_start();
-  while (env.model.bytes_out(
-      queues[0]
-  ) < target_bytes) begin
+  while (env.model.bytes_out(queues[0]) < target_bytes) begin
     policy_top_up(env, queues[0], 32, MaxPacketBytes);
     policy_top_up(env, queues[1], 192, PolicyMixed);
     env.wait_cycles(64);

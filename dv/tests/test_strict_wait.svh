@@ -49,9 +49,7 @@ task automatic test_strict_wait(tu_env env);
     if (env.model.packets_out(queue_id) != longint'(strict_packets))
       env.error($sformatf(
                 "%0d of %0d strict packets of queue %0d left",
-                env.model.packets_out(
-                    queue_id
-                ),
+                env.model.packets_out(queue_id),
                 strict_packets,
                 queue_id
                 ));
