@@ -420,7 +420,8 @@ module tu_node_list
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           list <= '0;
-        end else if (!phase_i && ins_commit_i && ins_link[t] && ins_parent_i == ParentWidth'(p)) begin
+        end else if (!phase_i && ins_commit_i && ins_link[t]
+            && ins_parent_i == ParentWidth'(p)) begin
           list <= ins_list[t];
         end else if (apply_commit && apply_parent_i == ParentWidth'(p)
             && apply_tier_i == tier_e'(t)) begin

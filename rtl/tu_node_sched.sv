@@ -603,7 +603,8 @@ module tu_node_sched
 
   always_comb begin
     apply_strict_classes = sub_apply_config[StrictBit] ? '1 : sub_apply_config[MaskLsb+:ClassSlots];
-    apply_tier_classes = apply_q.pick.tier == TierStrict ? apply_strict_classes : ~apply_strict_classes;
+    apply_tier_classes = apply_q.pick.tier == TierStrict ? apply_strict_classes
+        : ~apply_strict_classes;
     apply_backlog = apply_q.backlog | apply_q.late;
     apply_pause = pause_i[apply_q.pick.port];
     apply_work_left = |(apply_backlog & apply_tier_classes & ~apply_pause);
@@ -1154,7 +1155,8 @@ module tu_node_sched
   logic unused;
   assign unused = ^{control_i.enqueue_enable, shaper_port_i.cir_ok, map_raddr, group_port_index,
                     drain_port, drain_taken_port, group_ins_became_live, act_count,
-                    group_unused_strict, group_unused_second_strict, group_unused_config, group_unused_nonempty};
+                    group_unused_strict, group_unused_second_strict, group_unused_config,
+                    group_unused_nonempty};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
