@@ -33,6 +33,7 @@ package tu_tb_pkg;
   localparam longint InitLimitCycles = 100_000;
   localparam longint TableLimitCycles = 100_000;
   localparam int ErrorPrintLimit = 100;
+  localparam int AssertionLimit = 20;  // simulator errors that end a test early
   localparam bit [31:0] FirstHandle = 32'h1000_0001;
 
   // Result of table_write and table_read when the TABLE_CMD write itself ends with pslverr.
@@ -78,6 +79,7 @@ package tu_tb_pkg;
     int errors;
     longint cycle;
     longint cycle_limit;
+    bit trace;  // +TRACE prints every monitored transfer
     event sampled;  // fired after every clock edge has been sampled
 
     // RANDOM SOURCE
@@ -167,6 +169,7 @@ package tu_tb_pkg;
       vif = bus;
       model = new();
       cycle_limit = DefaultCycleLimit;
+      trace = $test$plusargs("TRACE");
       seed(seed_name);
       load_register_map();
       next_handle = FirstHandle;
@@ -323,6 +326,7 @@ package tu_tb_pkg;
         end
       end
       pause_seen = vif.pause_i;
+      if (trace) $display("TRACE %0d pause %h", cycle, pause_seen);
       model.on_pause(cycle, pause_seen);
     endfunction
 
@@ -330,6 +334,7 @@ package tu_tb_pkg;
       bit [31:0] handle = tdata[31:0];
       handle_info_t info;
       accepted++;
+      if (trace) $display("TRACE %0d accept %h", cycle, tdata);
       model.on_accept(cycle, tdata);
       if (outstanding.exists(handle)) error($sformatf("handle %h taken again while outstanding", handle));
       info.length = tdata[47:32];
@@ -350,6 +355,9 @@ package tu_tb_pkg;
       out.color = int'(vif.deq_color_o);
       out.discard = vif.deq_discard_o;
       out.reason = int'(vif.deq_reason_o);
+      if (trace)
+        $display("TRACE %0d output port %0d handle %h length %0d queue %0d color %0d discard %0d reason %0d",
+                 cycle, out.port, handle, out.length, out.queue_id, out.color, out.discard, out.reason);
       model.on_output(cycle, out.port, handle, out.length, out.queue_id, out.color, out.discard,
                       out.reason);
       outcomes[handle] = out;
@@ -416,6 +424,7 @@ package tu_tb_pkg;
     function void on_credit_taken();
       int port = int'(vif.credit_port_i);
       int bytes = int'(vif.credit_bytes_i);
+      if (trace) $display("TRACE %0d credit port %0d bytes %0d", cycle, port, bytes);
       model.on_credit(cycle, port, bytes);
       if (first_return_cycle < 0) first_return_cycle = cycle;
       credit_mirror[port] += longint'(bytes);
@@ -543,11 +552,17 @@ package tu_tb_pkg;
       repeat (n) @(sampled);
     endtask
 
+    // Ends the test at its cycle limit, or once the design's assertions have
+    // failed often enough that the rest of the run would only repeat them.
     task watchdog();
       forever begin
         @(sampled);
         if (cycle >= cycle_limit) begin
           error($sformatf("watchdog: cycle limit %0d reached", cycle_limit));
+          return;
+        end
+        if (tu_tb_error_count() >= AssertionLimit) begin
+          error($sformatf("test stopped after %0d assertion failures", AssertionLimit));
           return;
         end
       end
