@@ -80,6 +80,7 @@ package tu_tb_pkg;
     longint cycle;
     longint cycle_limit;
     bit trace;  // +TRACE prints every monitored transfer
+    int assertion_limit;  // +ASSERT_LIMIT=<n> overrides the default
     event sampled;  // fired after every clock edge has been sampled
 
     // RANDOM SOURCE
@@ -170,6 +171,7 @@ package tu_tb_pkg;
       model = new();
       cycle_limit = DefaultCycleLimit;
       trace = $test$plusargs("TRACE");
+      if (!$value$plusargs("ASSERT_LIMIT=%d", assertion_limit)) assertion_limit = AssertionLimit;
       seed(seed_name);
       load_register_map();
       next_handle = FirstHandle;
@@ -561,8 +563,8 @@ package tu_tb_pkg;
           error($sformatf("watchdog: cycle limit %0d reached", cycle_limit));
           return;
         end
-        if (tu_tb_error_count() >= AssertionLimit) begin
-          error($sformatf("test stopped after %0d assertion failures", AssertionLimit));
+        if (tu_tb_error_count() >= assertion_limit) begin
+          error($sformatf("test stopped after %0d assertion failures", assertion_limit));
           return;
         end
       end
