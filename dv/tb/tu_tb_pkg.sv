@@ -1,4 +1,4 @@
-/* verilator lint_off DECLFILENAME */  // the package is named for the testbench API and holds tu_env
+/* verilator lint_off DECLFILENAME */  // the testbench API names the package and its class tu_env
 /* verilator lint_off UNUSEDSIGNAL */  // int arguments and beats carry fields narrower than 32 bits
 package tu_tb_pkg;
   import tu_pkg::*;
@@ -338,7 +338,8 @@ package tu_tb_pkg;
       accepted++;
       if (trace) $display("TRACE %0d accept %h", cycle, tdata);
       model.on_accept(cycle, tdata);
-      if (outstanding.exists(handle)) error($sformatf("handle %h taken again while outstanding", handle));
+      if (outstanding.exists(handle))
+        error($sformatf("handle %h taken again while outstanding", handle));
       info.length = tdata[47:32];
       info.queue_id = tdata[63:48];
       info.cycle = cycle;
@@ -358,8 +359,9 @@ package tu_tb_pkg;
       out.discard = vif.deq_discard_o;
       out.reason = int'(vif.deq_reason_o);
       if (trace)
-        $display("TRACE %0d output port %0d handle %h length %0d queue %0d color %0d discard %0d reason %0d",
-                 cycle, out.port, handle, out.length, out.queue_id, out.color, out.discard, out.reason);
+        $display("TRACE %0d output port %0d handle %h length %0d queue %0d color %0d %s %0d",
+                 cycle, out.port, handle, out.length, out.queue_id, out.color,
+                 out.discard ? "discard reason" : "dequeue reason", out.reason);
       model.on_output(cycle, out.port, handle, out.length, out.queue_id, out.color, out.discard,
                       out.reason);
       outcomes[handle] = out;

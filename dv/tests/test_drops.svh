@@ -16,11 +16,13 @@ task automatic test_drops(tu_env env);
   env.start();
 
   // FILL EVERY DESCRIPTOR
-  for (int i = 0; i < NumDescriptors; i++) void'(env.post((i * FillStride) % NumQueues, MinPacketBytes));
+  for (int i = 0; i < NumDescriptors; i++)
+    void'(env.post((i * FillStride) % NumQueues, MinPacketBytes));
   env.wait_posted();
   env.wait_cycles(50);
   if (env.discarded != 0 || env.dequeued != 0)
-    env.error($sformatf("%0d dequeues and %0d discards while filling", env.dequeued, env.discarded));
+    env.error($sformatf("%0d dequeues and %0d discards while filling", env.dequeued,
+                        env.discarded));
   env.table_write(int'(TableQueueProfile), DisabledQueue, ProfileDisabled, result);
   if (result != 0) env.error($sformatf("queue profile write ended with result %0d", result));
 
@@ -107,10 +109,9 @@ task automatic test_drops(tu_env env);
     out = env.outcomes[handles[i]];
     if (out.discard != (expected_reason[i] != DropNone) || out.reason != int'(expected_reason[i]) ||
         out.color != int'(expected_color[i]) || out.port != expected_port[i])
-      env.error($sformatf(
-          "case %0d: discard %0d reason %0d color %0d port %0d, expected reason %0d color %0d port %0d",
-          i, out.discard, out.reason, out.color, out.port, expected_reason[i], expected_color[i],
-          expected_port[i]));
+      env.error($sformatf("case %0d: reason %0d color %0d port %0d, expected %0d, %0d and %0d", i,
+                          out.reason, out.color, out.port, expected_reason[i], expected_color[i],
+                          expected_port[i]));
   end
   if (env.discarded != 9) env.error($sformatf("%0d discards, expected 9", env.discarded));
 endtask

@@ -17,7 +17,8 @@ task automatic test_random(tu_env env);
   for (int phase = 0; phase < Phases; phase++) begin
     int len_kind = phase % 3;
     int rate_den;
-    for (int p = 0; p < NumPorts; p++) env.set_drain(p, env.rand_range(4, 64), env.rand_range(1, 4));
+    for (int p = 0; p < NumPorts; p++)
+      env.set_drain(p, env.rand_range(4, 64), env.rand_range(1, 4));
     env.set_credit_latency(env.rand_range(4, 200));
     case (len_kind)
       LenFixed: rate_den = env.rand_range(2, 4);

@@ -30,8 +30,10 @@ task automatic test_throughput(tu_env env);
   env.drain(100_000);
 
   // STEADY WINDOW RATES
-  enqueue_rate = 2.0 * real'(WindowEnd - WindowStart) / real'(enqueue_end_cycle - enqueue_start_cycle);
-  dequeue_rate = 2.0 * real'(WindowEnd - WindowStart) / real'(dequeue_end_cycle - dequeue_start_cycle);
+  enqueue_rate = 2.0 * real'(WindowEnd - WindowStart) /
+      real'(enqueue_end_cycle - enqueue_start_cycle);
+  dequeue_rate = 2.0 * real'(WindowEnd - WindowStart) /
+      real'(dequeue_end_cycle - dequeue_start_cycle);
   $display("RESULT throughput enqueue %.3f per 2 cycles", enqueue_rate);
   $display("RESULT throughput dequeue %.3f per 2 cycles", dequeue_rate);
   if (env.discarded != 0) env.error($sformatf("%0d descriptors discarded", env.discarded));
