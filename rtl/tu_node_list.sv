@@ -15,6 +15,7 @@ module tu_node_list
     input logic clk_i,
     input logic rst_ni,
     input logic phase_i,
+    input logic init_done_i,
 
     // INITIALIZATION
     input logic                  init_valid_i,
@@ -405,6 +406,8 @@ module tu_node_list
   end
 
   // FLAGS AND LISTS
+  // These arrays behave as register files. The initialization sweep clears them one entry
+  // per cycle before any decision or insertion starts, so they need no reset network.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ins_child_q <= '0;
@@ -413,90 +416,56 @@ module tu_node_list
     end
   end
 
-  for (genvar p = 0; p < NumParents; p++) begin : gen_parent
-    for (genvar t = 0; t < 3; t++) begin : gen_tier
-      list_t list;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          list <= '0;
-        end else if (!phase_i && ins_commit_i && ins_link[t]
-            && ins_parent_i == ParentWidth'(p)) begin
-          list <= ins_list[t];
-        end else if (apply_commit && apply_parent_i == ParentWidth'(p)
-            && apply_tier_i == tier_e'(t)) begin
-          list <= apply_list_new;
+  always_ff @(posedge clk_i) begin
+    if (init_valid_i) begin
+      entry_q[init_child_i] <= '0;
+      listed_q[init_child_i] <= '0;
+      wheel_q[init_child_i] <= 1'b0;
+      excess_q[init_child_i] <= 1'b0;
+      positive_q[init_child_i] <= 1'b0;
+      strict_q[init_child_i] <= ConfigReset[StrictBit];
+      if (32'(init_child_i) < NumParents) begin
+        list_q[ParentWidth'(init_child_i)] <= '0;
+      end
+    end else begin
+      if (!phase_i && ins_commit_i) begin
+        for (int t = 0; t < 3; t++) begin
+          if (ins_link[t]) begin
+            list_q[ins_parent_i][t] <= ins_list[t];
+          end
+        end
+        entry_q[ins_child]  <= entry_q[ins_child] | ins_link;
+        listed_q[ins_child] <= ins_listed;
+        excess_q[ins_child] <= ins_excess;
+        wheel_q[ins_child]  <= ins_wheel;
+        if (ins_deficit_write) begin
+          positive_q[ins_child] <= ins_deficit > 0;
+        end
+        if (ins_config_we_i && ins_config_mask_i[StrictBit]) begin
+          strict_q[ins_child] <= ins_config_data_i[StrictBit];
         end
       end
 
-      assign list_q[p][t] = list;
-    end
-  end
+      if (apply_commit) begin
+        list_q[apply_parent_i][apply_tier_i] <= apply_list_new;
+        listed_q[apply_child_i] <= apply_listed;
+        if (apply_do_pop) begin
+          entry_q[apply_child_i][apply_tier_i] <= 1'b0;
+        end
+        positive_q[apply_child_i] <= apply_deficit > 0;
+      end
 
-  for (genvar c = 0; c < NumChildren; c++) begin : gen_child
-    logic [2:0] entry;
-    logic [2:0] listed;
-    logic wheel;
-    logic excess;
-    logic positive;
-    logic strict;
-    logic ins_hit;
-    logic apply_hit;
-
-    assign ins_hit   = !phase_i && ins_commit_i && ins_child == ChildWidth'(c);
-    assign apply_hit = apply_commit && apply_child_i == ChildWidth'(c);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry <= '0;
-        listed <= '0;
-        wheel <= 1'b0;
-        excess <= 1'b0;
-        positive <= 1'b0;
-        strict <= 1'b0;
-      end else begin
-        if (init_valid_i && init_child_i == ChildWidth'(c)) begin
-          positive <= 1'b0;
-          strict   <= ConfigReset[StrictBit];
-        end
-        if (ins_hit) begin
-          entry  <= entry | ins_link;
-          listed <= ins_listed;
-          excess <= ins_excess;
-          wheel  <= ins_wheel;
-          if (ins_deficit_write) begin
-            positive <= ins_deficit > 0;
-          end
-          if (ins_config_we_i && ins_config_mask_i[StrictBit]) begin
-            strict <= ins_config_data_i[StrictBit];
-          end
-        end
-        if (apply_hit) begin
-          listed <= apply_listed;
-          if (apply_do_pop) begin
-            entry[apply_tier_i] <= 1'b0;
-          end
-          positive <= apply_deficit > 0;
-        end
-        if (phase_i && wheel_set_i && wheel_child_i == ChildWidth'(c)) begin
-          wheel <= 1'b1;
-        end
+      if (phase_i && wheel_set_i) begin
+        wheel_q[wheel_child_i] <= 1'b1;
       end
     end
-
-    assign entry_q[c] = entry;
-    assign listed_q[c] = listed;
-    assign wheel_q[c] = wheel;
-    assign excess_q[c] = excess;
-    assign positive_q[c] = positive;
-    assign strict_q[c] = strict;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
   property list_shape(list_t list);
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!rst_ni || !init_done_i)
         list.nonempty |-> (list.has_second ? list.head != list.second : list.head == list.tail);
   endproperty
 
@@ -508,41 +477,41 @@ module tu_node_list
 
   // Every head and tail carries the entry flag of its list.
   a_pick_head_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       pick_list.nonempty |-> entry_q[pick_list.head][pick_tier_i]
       && entry_q[pick_list.tail][pick_tier_i]);
 
   a_pick_second_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       pick_list.has_second |-> entry_q[pick_list.second][pick_tier_i]);
 
   // A child is never linked into a list where it already has an entry.
   a_no_double_link :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       ins_commit_i && !phase_i |-> (ins_link & entry_q[ins_child]) == '0);
 
   a_rotate_only_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       apply_commit && (apply_do_rotate || apply_do_pop) |-> apply_head);
 
   a_deficit_below_quantum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       apply_commit |-> apply_deficit <= quantum_of(
       config_rdata[NodeQuantumWidth-1:0]
   ) + deficit_t'(MaxPacketBytes));
 
   a_deficit_above_floor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       apply_commit |-> apply_deficit > DeficitFloor);
 
   a_insert_deficit_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       ins_commit_i && !phase_i && ins_deficit_write |-> ins_deficit <= quantum_of(
       config_rdata[NodeQuantumWidth-1:0]
   ));
 
   a_apply_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       apply_valid_i && !phase_i |=> apply_valid_i && $stable(
       apply_child_i
   ));

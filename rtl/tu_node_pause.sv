@@ -9,6 +9,7 @@ module tu_node_pause
     input logic clk_i,
     input logic rst_ni,
     input logic phase_i,
+    input logic init_done_i,
 
     input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
 
@@ -223,48 +224,41 @@ module tu_node_pause
   end
 
   // PER-SUBSCRIBER FLAGS
-  for (genvar c = 0; c < NumSubscribers; c++) begin : gen_subscriber
-    logic [1:0] parked;
-    logic on_list;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        parked  <= '0;
-        on_list <= 1'b0;
-      end else if (!phase_i) begin
-        if (unpark_valid_i && activate_child_i == ChildWidth'(c)) begin
-          parked <= parked & ~unpark_tiers_i;
-        end
-        if (drain_commit_i && taken_child_q == ChildWidth'(c)) begin
-          parked  <= still_parked;
-          on_list <= |still_parked;
-        end
-      end else if (park_valid_i && park_child_i == ChildWidth'(c)) begin
-        parked  <= parked | (park_strict_i ? 2'b01 : 2'b10);
-        on_list <= 1'b1;
+  // Cleared by the initialization sweep, like the RAMs.
+  always_ff @(posedge clk_i) begin
+    if (init_valid_i) begin
+      parked_q[init_child_i]  <= '0;
+      on_list_q[init_child_i] <= 1'b0;
+    end else if (!phase_i) begin
+      if (unpark_valid_i) begin
+        parked_q[activate_child_i] <= parked_q[activate_child_i] & ~unpark_tiers_i;
       end
+      if (drain_commit_i) begin
+        parked_q[taken_child_q]  <= still_parked;
+        on_list_q[taken_child_q] <= |still_parked;
+      end
+    end else if (park_valid_i) begin
+      parked_q[park_child_i]  <= parked_q[park_child_i] | (park_strict_i ? 2'b01 : 2'b10);
+      on_list_q[park_child_i] <= 1'b1;
     end
-
-    assign parked_q[c]  = parked;
-    assign on_list_q[c] = on_list;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
   a_drain_head_listed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       drain_valid_o |-> on_list_q[drain_child_o]);
 
   a_drain_commit_follows_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_commit_i |-> taken_q && !phase_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) drain_commit_i |-> taken_q && !phase_i);
 
   a_drain_head_unchanged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       drain_commit_i |-> head_q[taken_port_q] == taken_child_q);
 
   a_park_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_i |-> phase_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) park_valid_i |-> phase_i);
 `endif
 
 endmodule
