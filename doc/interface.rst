@@ -221,8 +221,8 @@ Each port has a byte credit counter of 20 bits that is zero after reset.
 A return adds ``credit_bytes_i`` to the counter of ``credit_port_i`` when
 ``credit_valid_i`` and ``credit_ready_o`` are both high in a cycle. The MAC
 must hold a return until ``credit_ready_o`` is high. ``credit_ready_o`` is low
-from the assertion of ``rst_ni`` until the counters leave their synchronized
-reset, and high after that. The MAC grants its pool after reset by returning
+from the assertion of ``rst_ni`` until the counters have left their
+synchronized reset, and high after that. The MAC grants its pool after reset by returning
 it. A return that would take a counter past 1,048,575 saturates the counter
 and sets the port's bit in the ``ERROR`` register.
 
@@ -473,9 +473,11 @@ to the other tables take effect between decisions whatever the traffic.
 Reset
 -----
 
-``rst_ni`` resets the whole block. While it is low and for the synchronizer's
-two cycles after it rises, ``s_axis_tready``, ``deq_valid_o``,
-``credit_ready_o`` and ``pready_o`` are low. An initialization sweep of about
+``rst_ni`` resets the whole block. While it is low, ``s_axis_tready``,
+``deq_valid_o``, ``credit_ready_o`` and ``pready_o`` are low.
+``credit_ready_o`` and ``pready_o`` rise in the third cycle after ``rst_ni``
+rises (two synchronizer cycles and one cycle for the units to leave reset), so
+an APB access started in the first cycle after reset waits two cycles. An initialization sweep of about
 32,768 cycles follows, during which ``s_axis_tready`` stays low, table
 commands wait, registers answer and credit returns are taken. ``STATUS[0]``
 rises when it ends. No descriptor leaves during reset or initialization.

@@ -201,8 +201,8 @@ module tu_admit
   always_comb begin
     e1_record = '0;
     e1_record.handle = e1_beat_q.handle;
-    e1_record.length = length_t'(e1_beat_q.length);
-    e1_record.queue = queue_t'(e1_beat_q.queue);
+    e1_record.length = e1_beat_q.length;
+    e1_record.queue = e1_beat_q.queue;
     e1_record.color = precedence_color(e1_beat_q.precedence);
     e1_record.profile = profile_rdata;
     e1_record.reason = e1_good_q ? DropNone : DropBadFormat;
@@ -214,12 +214,12 @@ module tu_admit
   assign e2_metered = e2_valid_q && e2_q.reason == DropNone && e2_q.profile.enable &&
       e2_q.profile.meter_enable;
   assign meter_req_valid_o = phase0 && e2_metered;
-  assign meter_req_o = '{meter: e2_q.profile.meter, length: e2_q.length, color: e2_q.color};
+  assign meter_req_o = '{meter: e2_q.profile.meter, length: length_t'(e2_q.length), color: e2_q.color};
 
   always_comb begin
     e2_record = e2_q;
     e2_record.group = map_group_i;
-    e2_record.port = (e2_q.reason == DropBadFormat) ? '0 : map_port_i;
+    e2_record.port = queue_exists(e2_q.queue) ? map_port_i : '0;
     if (e2_metered) begin
       e2_record.color = meter_rsp_i.color;
     end
@@ -282,16 +282,16 @@ module tu_admit
   assign enq_valid_o = phase0 && e4_valid_q && e4_q.reason == DropNone;
   assign enq_o = '{
           handle: e4_q.handle,
-          length: e4_q.length,
-          queue: e4_q.queue,
+          length: length_t'(e4_q.length),
+          queue: queue_t'(e4_q.queue),
           color: e4_q.color
       };
 
   assign stat_valid_o = phase0 && e5_valid_q;
   assign stat_o = '{
           kind: (e5_q.reason == DropNone) ? StatEnqueue : StatDrop,
-          queue: e5_q.queue,
-          length: e5_q.length,
+          queue: queue_t'(e5_q.queue),
+          length: length_t'(e5_q.length),
           reason: e5_q.reason
       };
 

@@ -101,8 +101,18 @@ module tu_cfg
   logic command_error;
   logic access_error;
 
-  // Ready follows the synchronized reset, which comes straight from a flop.
-  assign pready_o = rst_ni;
+  // Ready rises in the first cycle after the synchronized reset ends.
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = run_q;
   assign sample   = psel_i && !penable_i;
   assign access   = psel_i && penable_i;
 

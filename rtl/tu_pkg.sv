@@ -167,11 +167,12 @@ package tu_pkg;
     logic [3:0] threshold_profile;
   } queue_profile_t;
 
-  // Record carried from intake through admission.
+  // Record carried from intake through admission. Length and queue keep their wire
+  // width so that a discard returns them as received.
   typedef struct packed {
-    handle_t        handle;
-    length_t        length;
-    queue_t         queue;
+    handle_t                    handle;
+    logic [WireLengthWidth-1:0] length;
+    logic [WireQueueWidth-1:0]  queue;
     color_e         color;
     group_t         group;
     port_t          port;
@@ -210,9 +211,9 @@ package tu_pkg;
 
   // Drop sent to the buffer reader.
   typedef struct packed {
-    handle_t      handle;
-    length_t      length;
-    queue_t       queue;
+    handle_t                    handle;
+    logic [WireLengthWidth-1:0] length;
+    logic [WireQueueWidth-1:0]  queue;
     color_e       color;
     port_t        port;
     drop_reason_e reason;
@@ -295,12 +296,12 @@ package tu_pkg;
   } dequeue_t;
 
   typedef struct packed {
-    port_t        port;
-    handle_t      handle;
-    length_t      length;
-    queue_t       queue;
-    color_e       color;
-    logic         discard;
+    port_t                      port;
+    handle_t                    handle;
+    logic [WireLengthWidth-1:0] length;
+    logic [WireQueueWidth-1:0]  queue;
+    color_e                     color;
+    logic                       discard;
     drop_reason_e reason;
   } out_desc_t;
 

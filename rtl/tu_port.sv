@@ -59,10 +59,18 @@ module tu_port
   localparam credit_t CreditMax = '1;
 
   // RUN STATE
-  // Credit returns are taken from the first cycle the synchronized reset is high.
-  // The reset comes from the synchronizer flop, so it is a clean level here.
-  assign init_done_o = rst_ni;
-  assign credit_ready_o = rst_ni;
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = run_q;
+  assign credit_ready_o = run_q;
 
   // PORT TABLE
   // A command waits for the end of a slot so that every stage of a slot sees one entry.
@@ -253,8 +261,8 @@ module tu_port
     dequeue_desc = '0;
     dequeue_desc.port = dequeue_i.port;
     dequeue_desc.handle = dequeue_i.handle;
-    dequeue_desc.length = dequeue_i.length;
-    dequeue_desc.queue = dequeue_i.queue;
+    dequeue_desc.length = WireLengthWidth'(dequeue_i.length);
+    dequeue_desc.queue = WireQueueWidth'(dequeue_i.queue);
     dequeue_desc.color = dequeue_i.color;
     dequeue_desc.discard = 1'b0;
     dequeue_desc.reason = DropNone;

@@ -412,8 +412,8 @@ module tu_tm
   // OUTPUT BUS
   assign deq_port_o    = out_desc.port;
   assign deq_handle_o  = out_desc.handle;
-  assign deq_length_o  = WireLengthWidth'(out_desc.length);
-  assign deq_queue_o   = WireQueueWidth'(out_desc.queue);
+  assign deq_length_o  = out_desc.length;
+  assign deq_queue_o   = out_desc.queue;
   assign deq_color_o   = out_desc.color;
   assign deq_discard_o = out_desc.discard;
   assign deq_reason_o  = out_desc.reason;

@@ -163,14 +163,22 @@ module tb_port;
     end
   endtask
 
+  // The unit runs from the first cycle after its reset ends.
+  bit run_expected;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_expected <= 1'b0;
+    else run_expected <= 1'b1;
+  end
+
   // CHECKS BEFORE THE EDGE
   task automatic check_outputs();
     bit [MaxPorts-1:0][ClassSlots-1:0] pause_expected;
     bit ok_expected;
 
     if (!rst_n) model_reset();
-    if (credit_ready !== rst_n) fail("credit_ready_o");
-    if (init_done !== rst_n) fail("init_done_o");
+    if (credit_ready !== run_expected) fail("credit_ready_o");
+    if (init_done !== run_expected) fail("init_done_o");
 
     ok_expected = model_credit[credit_check.port] >= longint'(credit_check.length);
     if (credit_ok !== ok_expected) begin
@@ -336,8 +344,8 @@ module tb_port;
       item.desc = '0;
       item.desc.port = dequeue.port;
       item.desc.handle = dequeue.handle;
-      item.desc.length = dequeue.length;
-      item.desc.queue = dequeue.queue;
+      item.desc.length = WireLengthWidth'(dequeue.length);
+      item.desc.queue = WireQueueWidth'(dequeue.queue);
       item.desc.color = dequeue.color;
       item.desc.reason = DropNone;
       item.cycle = cycle_count;
@@ -409,8 +417,8 @@ module tb_port;
     discard_t item;
     item.port   = port_t'($urandom_range(NumPorts - 1));
     item.handle = $urandom();
-    item.length = length_t'($urandom_range(Cfg.MaxPacketBytes, 1));
-    item.queue  = queue_t'($urandom_range(Cfg.NumQueues - 1));
+    item.length = WireLengthWidth'($urandom_range(Cfg.MaxPacketBytes, 1));
+    item.queue  = WireQueueWidth'($urandom_range(Cfg.NumQueues - 1));
     item.color  = color_e'($urandom_range(2));
     item.reason = drop_reason_e'($urandom_range(9, 1));
     return item;
