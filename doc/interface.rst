@@ -475,9 +475,9 @@ Reset
 
 ``rst_ni`` resets the whole block. While it is low, ``s_axis_tready``,
 ``deq_valid_o``, ``credit_ready_o`` and ``pready_o`` are low.
-``credit_ready_o`` and ``pready_o`` rise in the third cycle after ``rst_ni``
-rises (two synchronizer cycles and one cycle for the units to leave reset), so
-an APB access started in the first cycle after reset waits two cycles. An initialization sweep of about
+``credit_ready_o`` and ``pready_o`` rise together with the synchronized
+reset, two cycles after ``rst_ni`` rises, so an APB access started in the
+first cycle after reset waits for them. An initialization sweep of about
 32,768 cycles follows, during which ``s_axis_tready`` stays low, table
 commands wait, registers answer and credit returns are taken. ``STATUS[0]``
 rises when it ends. No descriptor leaves during reset or initialization.

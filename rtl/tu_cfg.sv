@@ -101,18 +101,10 @@ module tu_cfg
   logic command_error;
   logic access_error;
 
-  // Ready rises in the first cycle after the synchronized reset ends.
-  logic run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
-
-  assign pready_o = run_q;
+  // Ready follows the synchronized reset, which comes straight from a flop.
+  // verilator lint_off SYNCASYNCNET // the synchronized reset is a flop output and safe as data
+  assign pready_o = rst_ni;
+  // verilator lint_on SYNCASYNCNET
   assign sample   = psel_i && !penable_i;
   assign access   = psel_i && penable_i;
 

@@ -150,11 +150,11 @@ package tu_pkg;
   // ENQUEUE PORT
   // One AXI4-Stream beat, laid out as on s_axis_tdata.
   typedef struct packed {
-    logic [61:0]                 reserved;
-    logic [1:0]                  precedence;
-    logic [WireQueueWidth-1:0]   queue;
-    logic [WireLengthWidth-1:0]  length;
-    handle_t                     handle;
+    logic [61:0]                reserved;
+    logic [1:0]                 precedence;
+    logic [WireQueueWidth-1:0]  queue;
+    logic [WireLengthWidth-1:0] length;
+    handle_t                    handle;
   } axis_desc_t;
 
   // ENQUEUE PIPELINE
@@ -173,11 +173,11 @@ package tu_pkg;
     handle_t                    handle;
     logic [WireLengthWidth-1:0] length;
     logic [WireQueueWidth-1:0]  queue;
-    color_e         color;
-    group_t         group;
-    port_t          port;
-    queue_profile_t profile;
-    drop_reason_e   reason;
+    color_e                     color;
+    group_t                     group;
+    port_t                      port;
+    queue_profile_t             profile;
+    drop_reason_e               reason;
   } enq_record_t;
 
   // Meter bank request and response.
@@ -214,9 +214,9 @@ package tu_pkg;
     handle_t                    handle;
     logic [WireLengthWidth-1:0] length;
     logic [WireQueueWidth-1:0]  queue;
-    color_e       color;
-    port_t        port;
-    drop_reason_e reason;
+    color_e                     color;
+    port_t                      port;
+    drop_reason_e               reason;
   } discard_t;
 
   // QUEUE ROWS
@@ -302,7 +302,7 @@ package tu_pkg;
     logic [WireQueueWidth-1:0]  queue;
     color_e                     color;
     logic                       discard;
-    drop_reason_e reason;
+    drop_reason_e               reason;
   } out_desc_t;
 
   // PORT CREDIT
@@ -344,7 +344,7 @@ package tu_pkg;
   typedef struct packed {
     shaper_event_e kind;
     level_e        level;
-    subscriber_t   node;  // group or port numbers use the low bits
+    subscriber_t   node;   // group or port numbers use the low bits
   } shaper_event_t;
 
   // Per-port state summarised for S1.
@@ -369,20 +369,20 @@ package tu_pkg;
 
   // CONFIGURATION
   typedef enum logic [TableIdWidth-1:0] {
-    TableQueueProfile  = 4'd0,
-    TableClass         = 4'd1,
+    TableQueueProfile   = 4'd0,
+    TableClass          = 4'd1,
     TableSubscriberNode = 4'd2,
-    TableGroupNode     = 4'd3,
-    TableSubscriberMap = 4'd4,
-    TableGroupMap      = 4'd5,
-    TablePort          = 4'd6,
-    TableMeter         = 4'd8,
-    TableThreshold     = 4'd9,
-    TableWred          = 4'd10,
-    TableShaper        = 4'd11,
-    TableQueueCounter  = 4'd12,
-    TableDropCounter   = 4'd13,
-    TableShadow        = 4'd14
+    TableGroupNode      = 4'd3,
+    TableSubscriberMap  = 4'd4,
+    TableGroupMap       = 4'd5,
+    TablePort           = 4'd6,
+    TableMeter          = 4'd8,
+    TableThreshold      = 4'd9,
+    TableWred           = 4'd10,
+    TableShaper         = 4'd11,
+    TableQueueCounter   = 4'd12,
+    TableDropCounter    = 4'd13,
+    TableShadow         = 4'd14
   } table_e;
 
   typedef enum logic [1:0] {
@@ -393,20 +393,20 @@ package tu_pkg;
   } table_status_e;
 
   typedef struct packed {
-    table_e                      table_id;
-    logic [TableIndexWidth-1:0]  index;
-    logic                        write;
-    logic [TableDataWidth-1:0]   data;
+    table_e                     table_id;
+    logic [TableIndexWidth-1:0] index;
+    logic                       write;
+    logic [TableDataWidth-1:0]  data;
   } table_req_t;
 
   typedef struct packed {
-    table_status_e              status;
-    logic [TableDataWidth-1:0]  data;
+    table_status_e             status;
+    logic [TableDataWidth-1:0] data;
   } table_rsp_t;
 
   // Table entry layouts, in data word 0 upward.
   typedef struct packed {
-    logic [ClassRecipWidth-1:0]   recip;  // written by the configuration unit
+    logic [ClassRecipWidth-1:0]   recip;     // written by the configuration unit
     logic [5:0]                   reserved;
     logic                         strict;
     logic [ClassQuantumWidth-1:0] quantum;

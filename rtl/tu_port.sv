@@ -59,18 +59,12 @@ module tu_port
   localparam credit_t CreditMax = '1;
 
   // RUN STATE
-  logic run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
-
-  assign init_done_o = run_q;
-  assign credit_ready_o = run_q;
+  // Credit returns are taken from the first cycle the synchronized reset is high.
+  // The reset comes from the synchronizer flop, so it is a clean level here.
+  // verilator lint_off SYNCASYNCNET // the synchronized reset is a flop output and safe as data
+  assign init_done_o = rst_ni;
+  assign credit_ready_o = rst_ni;
+  // verilator lint_on SYNCASYNCNET
 
   // PORT TABLE
   // A command waits for the end of a slot so that every stage of a slot sees one entry.

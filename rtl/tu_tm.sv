@@ -15,19 +15,22 @@ module tu_tm
 
     // DEQUEUE
     output logic                       deq_valid_o,
-    output logic [PortWidth-1:0]       deq_port_o,
-    output logic [HandleWidth-1:0]     deq_handle_o,
+    output logic [      PortWidth-1:0] deq_port_o,
+    output logic [    HandleWidth-1:0] deq_handle_o,
     output logic [WireLengthWidth-1:0] deq_length_o,
-    output logic [WireQueueWidth-1:0]  deq_queue_o,
-    output logic [1:0]                 deq_color_o,
+    output logic [ WireQueueWidth-1:0] deq_queue_o,
+    output logic [                1:0] deq_color_o,
     output logic                       deq_discard_o,
-    output logic [3:0]                 deq_reason_o,
+    output logic [                3:0] deq_reason_o,
 
     // CREDIT RETURN
     input  logic                         credit_valid_i,
-    input  logic [PortWidth-1:0]         credit_port_i,
+    input  logic [        PortWidth-1:0] credit_port_i,
     input  logic [CreditReturnWidth-1:0] credit_bytes_i,
+    // Ready outputs are the synchronized reset, a flop output.
+    // verilator lint_off SYNCASYNCNET
     output logic                         credit_ready_o,
+    // verilator lint_on SYNCASYNCNET
 
     // PAUSE
     input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
@@ -36,12 +39,14 @@ module tu_tm
     input  logic                    psel_i,
     input  logic                    penable_i,
     input  logic                    pwrite_i,
-    input  logic [2:0]              pprot_i,
+    input  logic [             2:0] pprot_i,
     input  logic [ApbAddrWidth-1:0] paddr_i,
     input  logic [ApbDataWidth-1:0] pwdata_i,
-    input  logic [3:0]              pstrb_i,
+    input  logic [             3:0] pstrb_i,
     output logic [ApbDataWidth-1:0] prdata_o,
+    // verilator lint_off SYNCASYNCNET
     output logic                    pready_o,
+    // verilator lint_on SYNCASYNCNET
     output logic                    pslverr_o
 );
 
@@ -64,84 +69,84 @@ module tu_tm
   end
 
   // INTERCONNECT
-  logic admit_init_done;
-  logic qm_init_done;
-  logic class_init_done;
-  logic node_init_done;
-  logic port_init_done;
-  logic init_done;
+  logic                                         admit_init_done;
+  logic                                         qm_init_done;
+  logic                                         class_init_done;
+  logic                                         node_init_done;
+  logic                                         port_init_done;
+  logic                                         init_done;
 
-  control_t control;
+  control_t                                     control;
 
-  logic       table_req_valid;
-  table_req_t table_req;
-  logic       admit_table_rsp_valid;
-  table_rsp_t admit_table_rsp;
-  logic       class_table_rsp_valid;
-  table_rsp_t class_table_rsp;
-  logic       node_table_rsp_valid;
-  table_rsp_t node_table_rsp;
-  logic       port_table_rsp_valid;
-  table_rsp_t port_table_rsp;
-  logic       table_rsp_valid;
-  table_rsp_t table_rsp;
+  logic                                         table_req_valid;
+  table_req_t                                   table_req;
+  logic                                         admit_table_rsp_valid;
+  table_rsp_t                                   admit_table_rsp;
+  logic                                         class_table_rsp_valid;
+  table_rsp_t                                   class_table_rsp;
+  logic                                         node_table_rsp_valid;
+  table_rsp_t                                   node_table_rsp;
+  logic                                         port_table_rsp_valid;
+  table_rsp_t                                   port_table_rsp;
+  logic                                         table_rsp_valid;
+  table_rsp_t                                   table_rsp;
 
-  logic        map_req_valid;
-  subscriber_t map_req;
-  group_t      map_group;
-  port_t       map_port;
+  logic                                         map_req_valid;
+  subscriber_t                                  map_req;
+  group_t                                       map_group;
+  port_t                                        map_port;
 
-  logic       meter_req_valid;
-  meter_req_t meter_req;
-  meter_rsp_t meter_rsp;
+  logic                                         meter_req_valid;
+  meter_req_t                                   meter_req;
+  meter_rsp_t                                   meter_rsp;
 
-  logic        qm_enq_valid;
-  qm_enq_t     qm_enq;
-  logic        activation_valid;
-  activation_t activation;
-  logic        release_valid;
-  release_t    release_desc;
-  logic        discard_valid;
-  discard_t    discard;
-  logic        enq_stat_valid;
-  stat_event_t enq_stat;
+  logic                                         qm_enq_valid;
+  qm_enq_t                                      qm_enq;
+  logic                                         activation_valid;
+  activation_t                                  activation;
+  logic                                         release_valid;
+  release_t                                     release_desc;
+  logic                                         discard_valid;
+  discard_t                                     discard;
+  logic                                         enq_stat_valid;
+  stat_event_t                                  enq_stat;
 
-  logic       s3_valid;
-  class_req_t s3_req;
-  queue_row_t s4_row;
-  logic       link_req_valid;
-  pointer_t   link_req;
-  link_t      link_rsp;
-  logic       s4_valid;
-  class_rsp_t s4_rsp;
-  logic       s4_kill;
-  logic       s5_squash;
-  logic       commit_valid;
-  commit_t    commit;
-  logic       apply_rsp_valid;
-  apply_rsp_t apply_rsp;
-  logic       dequeue_valid;
-  dequeue_t   dequeue;
+  logic                                         s3_valid;
+  class_req_t                                   s3_req;
+  queue_row_t                                   s4_row;
+  logic                                         link_req_valid;
+  pointer_t                                     link_req;
+  link_t                                        link_rsp;
+  logic                                         s4_valid;
+  class_rsp_t                                   s4_rsp;
+  logic                                         s4_kill;
+  logic                                         s5_squash;
+  logic                                         commit_valid;
+  commit_t                                      commit;
+  logic                                         apply_rsp_valid;
+  apply_rsp_t                                   apply_rsp;
+  logic                                         dequeue_valid;
+  dequeue_t                                     dequeue;
 
-  credit_check_t             credit_check;
-  logic                      credit_ok;
-  logic                      credit_charge_valid;
-  logic                      credit_hold_valid;
-  credit_hold_t              credit_hold;
-  logic [MaxPorts-1:0]       strict_arrival;
-  logic [MaxPorts-1:0]       port_ready;
-  logic [MaxPorts-1:0]       credit_overflow;
-  logic [MaxPorts-1:0][ClassSlots-1:0] pause;
+  credit_check_t                                credit_check;
+  logic                                         credit_ok;
+  logic                                         credit_charge_valid;
+  logic                                         credit_hold_valid;
+  credit_hold_t                                 credit_hold;
+  logic          [MaxPorts-1:0]                 strict_arrival;
+  logic          [MaxPorts-1:0]                 port_ready;
+  logic          [MaxPorts-1:0]                 credit_overflow;
+  logic          [MaxPorts-1:0][ClassSlots-1:0] pause;
 
-  logic          shaper_check_valid;
-  shaper_check_t shaper_check;
-  shaper_ok_t    shaper_ok;
-  logic          shaper_event_valid;
-  shaper_event_t shaper_event;
-  logic          shaper_event_ready;
-  shaper_port_t  shaper_port;
+  logic                                         shaper_check_valid;
+  shaper_check_t                                shaper_check;
+  shaper_ok_t                                   shaper_ok;
+  logic                                         shaper_event_valid;
+  shaper_event_t                                shaper_event;
+  logic                                         shaper_event_ready;
+  shaper_port_t                                 shaper_port;
 
-  out_desc_t out_desc;
+  out_desc_t                                    out_desc;
 
   assign init_done = admit_init_done & qm_init_done & class_init_done
       & node_init_done & port_init_done;
@@ -326,46 +331,46 @@ module tu_tm
       .table_req_t(table_req_t),
       .table_rsp_t(table_rsp_t)
   ) u_node_sched (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .phase_i             (phase_q),
-      .init_done_o         (node_init_done),
-      .control_i           (control),
-      .table_req_valid_i   (table_req_valid),
-      .table_req_i         (table_req),
-      .table_rsp_valid_o   (node_table_rsp_valid),
-      .table_rsp_o         (node_table_rsp),
-      .map_req_valid_i     (map_req_valid),
-      .map_req_i           (map_req),
-      .map_group_o         (map_group),
-      .map_port_o          (map_port),
-      .activation_valid_i  (activation_valid),
-      .activation_i        (activation),
-      .pause_i             (pause),
-      .port_ready_i        (port_ready),
-      .s3_valid_o          (s3_valid),
-      .s3_req_o            (s3_req),
-      .s4_valid_i          (s4_valid),
-      .s4_rsp_i            (s4_rsp),
-      .s4_kill_o           (s4_kill),
-      .s5_squash_o         (s5_squash),
-      .credit_check_o      (credit_check),
-      .credit_ok_i         (credit_ok),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .phase_i              (phase_q),
+      .init_done_o          (node_init_done),
+      .control_i            (control),
+      .table_req_valid_i    (table_req_valid),
+      .table_req_i          (table_req),
+      .table_rsp_valid_o    (node_table_rsp_valid),
+      .table_rsp_o          (node_table_rsp),
+      .map_req_valid_i      (map_req_valid),
+      .map_req_i            (map_req),
+      .map_group_o          (map_group),
+      .map_port_o           (map_port),
+      .activation_valid_i   (activation_valid),
+      .activation_i         (activation),
+      .pause_i              (pause),
+      .port_ready_i         (port_ready),
+      .s3_valid_o           (s3_valid),
+      .s3_req_o             (s3_req),
+      .s4_valid_i           (s4_valid),
+      .s4_rsp_i             (s4_rsp),
+      .s4_kill_o            (s4_kill),
+      .s5_squash_o          (s5_squash),
+      .credit_check_o       (credit_check),
+      .credit_ok_i          (credit_ok),
       .credit_charge_valid_o(credit_charge_valid),
-      .credit_hold_valid_o (credit_hold_valid),
-      .credit_hold_o       (credit_hold),
-      .strict_arrival_o    (strict_arrival),
-      .shaper_check_valid_o(shaper_check_valid),
-      .shaper_check_o      (shaper_check),
-      .shaper_ok_i         (shaper_ok),
-      .shaper_event_valid_i(shaper_event_valid),
-      .shaper_event_i      (shaper_event),
-      .shaper_event_ready_o(shaper_event_ready),
-      .shaper_port_i       (shaper_port),
-      .commit_valid_o      (commit_valid),
-      .commit_o            (commit),
-      .apply_rsp_valid_i   (apply_rsp_valid),
-      .apply_rsp_i         (apply_rsp)
+      .credit_hold_valid_o  (credit_hold_valid),
+      .credit_hold_o        (credit_hold),
+      .strict_arrival_o     (strict_arrival),
+      .shaper_check_valid_o (shaper_check_valid),
+      .shaper_check_o       (shaper_check),
+      .shaper_ok_i          (shaper_ok),
+      .shaper_event_valid_i (shaper_event_valid),
+      .shaper_event_i       (shaper_event),
+      .shaper_event_ready_o (shaper_event_ready),
+      .shaper_port_i        (shaper_port),
+      .commit_valid_o       (commit_valid),
+      .commit_o             (commit),
+      .apply_rsp_valid_i    (apply_rsp_valid),
+      .apply_rsp_i          (apply_rsp)
   );
 
   // PORT DEQUEUE
@@ -379,34 +384,34 @@ module tu_tm
       .table_req_t(table_req_t),
       .table_rsp_t(table_rsp_t)
   ) u_port (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .phase_i             (phase_q),
-      .init_done_o         (port_init_done),
-      .table_req_valid_i   (table_req_valid),
-      .table_req_i         (table_req),
-      .table_rsp_valid_o   (port_table_rsp_valid),
-      .table_rsp_o         (port_table_rsp),
-      .credit_valid_i      (credit_valid_i),
-      .credit_port_i       (credit_port_i),
-      .credit_bytes_i      (credit_bytes_i),
-      .credit_ready_o      (credit_ready_o),
-      .credit_overflow_o   (credit_overflow),
-      .pause_i             (pause_i),
-      .pause_o             (pause),
-      .credit_check_i      (credit_check),
-      .credit_ok_o         (credit_ok),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .phase_i              (phase_q),
+      .init_done_o          (port_init_done),
+      .table_req_valid_i    (table_req_valid),
+      .table_req_i          (table_req),
+      .table_rsp_valid_o    (port_table_rsp_valid),
+      .table_rsp_o          (port_table_rsp),
+      .credit_valid_i       (credit_valid_i),
+      .credit_port_i        (credit_port_i),
+      .credit_bytes_i       (credit_bytes_i),
+      .credit_ready_o       (credit_ready_o),
+      .credit_overflow_o    (credit_overflow),
+      .pause_i              (pause_i),
+      .pause_o              (pause),
+      .credit_check_i       (credit_check),
+      .credit_ok_o          (credit_ok),
       .credit_charge_valid_i(credit_charge_valid),
-      .credit_hold_valid_i (credit_hold_valid),
-      .credit_hold_i       (credit_hold),
-      .strict_arrival_i    (strict_arrival),
-      .port_ready_o        (port_ready),
-      .dequeue_valid_i     (dequeue_valid),
-      .dequeue_i           (dequeue),
-      .discard_valid_i     (discard_valid),
-      .discard_i           (discard),
-      .out_valid_o         (deq_valid_o),
-      .out_o               (out_desc)
+      .credit_hold_valid_i  (credit_hold_valid),
+      .credit_hold_i        (credit_hold),
+      .strict_arrival_i     (strict_arrival),
+      .port_ready_o         (port_ready),
+      .dequeue_valid_i      (dequeue_valid),
+      .dequeue_i            (dequeue),
+      .discard_valid_i      (discard_valid),
+      .discard_i            (discard),
+      .out_valid_o          (deq_valid_o),
+      .out_o                (out_desc)
   );
 
   // OUTPUT BUS
@@ -426,9 +431,9 @@ module tu_tm
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_table_rsp :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      $onehot0({admit_table_rsp_valid, class_table_rsp_valid, node_table_rsp_valid,
-                port_table_rsp_valid}));
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
+      {admit_table_rsp_valid, class_table_rsp_valid, node_table_rsp_valid, port_table_rsp_valid}
+  ));
   a_no_output_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_n) !init_done |-> !deq_valid_o);
   a_no_intake_before_init :

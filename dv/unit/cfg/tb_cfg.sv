@@ -403,7 +403,7 @@ module tb_cfg;
         end
       join
       if (data !== 32'h5475_0001 || error) fail("first access after reset");
-      if (wait_states != 2) fail($sformatf("%0d wait states after reset", wait_states));
+      if (wait_states != 1) fail($sformatf("%0d wait states after reset", wait_states));
     end
     check_all_registers();
     finish_test("reset_values", errors_at_start);

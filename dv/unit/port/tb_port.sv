@@ -163,22 +163,14 @@ module tb_port;
     end
   endtask
 
-  // The unit runs from the first cycle after its reset ends.
-  bit run_expected;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) run_expected <= 1'b0;
-    else run_expected <= 1'b1;
-  end
-
   // CHECKS BEFORE THE EDGE
   task automatic check_outputs();
     bit [MaxPorts-1:0][ClassSlots-1:0] pause_expected;
     bit ok_expected;
 
     if (!rst_n) model_reset();
-    if (credit_ready !== run_expected) fail("credit_ready_o");
-    if (init_done !== run_expected) fail("init_done_o");
+    if (credit_ready !== rst_n) fail("credit_ready_o");
+    if (init_done !== rst_n) fail("init_done_o");
 
     ok_expected = model_credit[credit_check.port] >= longint'(credit_check.length);
     if (credit_ok !== ok_expected) begin
