@@ -13,7 +13,7 @@ task automatic test_config_midtraffic(tu_env env);
 
   // EQUAL QUANTA
   foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
-  policy_share_window(env, queues, target_bytes, ratio);
+  policy_share_window(env, queues, '{PolicyMixed, PolicyMixed}, target_bytes, ratio);
   $display("RESULT config_midtraffic_before %.4f (target 1.00 within 1%%)", ratio);
   if (ratio < 0.99 || ratio > 1.01)
     env.error($sformatf("share %.4f before the change is not within 1%% of 1", ratio));
@@ -25,7 +25,7 @@ task automatic test_config_midtraffic(tu_env env);
   env.table_write(int'(TableClass), queues[1], 128'd4608, result);
   if (result != 0) env.error($sformatf("class write in mid-traffic ended with %0d", result));
   env.model.set_policy_checks(1'b1);
-  policy_share_window(env, queues, target_bytes, ratio);
+  policy_share_window(env, queues, '{PolicyMixed, PolicyMixed}, target_bytes, ratio);
   $display("RESULT config_midtraffic_after %.4f (target 3.00 within 1%%)", ratio);
   if (ratio < 2.97 || ratio > 3.03)
     env.error($sformatf("share %.4f after the change is not within 1%% of 3", ratio));
@@ -55,30 +55,11 @@ task automatic test_config_midtraffic(tu_env env);
   env.table_write(int'(TableClass), queues[0], 128'd1536, result);
   if (result != 0) env.error($sformatf("strict-mask write in mid-traffic ended with %0d", result));
   env.model.set_policy_checks(1'b1);
-  policy_share_window(env, queues, target_bytes, ratio);
+  policy_share_window(env, queues, '{PolicyMixed, PolicyMixed}, target_bytes, ratio);
   $display("RESULT config_midtraffic_restored %.4f (target 3.00 within 1%%)", ratio);
   if (ratio < 2.97 || ratio > 3.03)
     env.error($sformatf("share %.4f after the strict change is not within 1%% of 3", ratio));
 
   env.set_drain(6, 2048, 1);
   env.drain(100_000);
-endtask
-
-// Bytes of the second queue over the first, measured after a settling time
-// with both kept backlogged.
-task automatic policy_share_window(tu_env env, int queues[2], longint target_bytes,
-                                   output real ratio);
-  for (int round = 0; round < 30; round++) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
-    env.wait_cycles(64);
-  end
-  env.model.window_start();
-  while (env.model.bytes_out(queues[0]) < target_bytes &&
-         env.model.bytes_out(queues[1]) < 3 * target_bytes) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
-    env.wait_cycles(64);
-  end
-  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
-  ratio = env.model.bytes_out(queues[0]) == 0 ? 0.0 :
-      real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
 endtask

@@ -18,18 +18,8 @@ task automatic test_drr_class(tu_env env);
       env.error($sformatf("class write for queue %0d ended with %0d", queues[i], result));
   end
 
-  // BACKLOG AND WARM-UP
-  foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
-  env.wait_cycles(2000);
-  env.model.window_start();
-
-  // MEASURE
-  while (env.model.bytes_out(queues[0]) < target_bytes) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
-    env.wait_cycles(64);
-  end
-  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
-  ratio = real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
+  // BACKLOG, SETTLING AND WINDOW
+  policy_share_window(env, queues, '{PolicyMixed, PolicyMixed}, target_bytes, ratio);
   $display("RESULT drr_class_ratio %.4f (target 3.00 within 1%%)", ratio);
   if (ratio < 2.97 || ratio > 3.03)
     env.error($sformatf("class share %.4f is not within 1%% of 3", ratio));
@@ -56,4 +46,23 @@ task automatic policy_top_up(tu_env env, int queue_id, int depth, int length);
   for (longint i = 0; i < missing; i++)
     void'(env.post(queue_id, length == PolicyMixed ? env.packet_length(LenMix) : length));
   env.wait_posted();
+endtask
+
+// Bytes of the second queue over the first, measured after a settling time
+// with both kept backlogged.
+task automatic policy_share_window(tu_env env, int queues[2], int lengths[2],
+                                   longint target_bytes, output real ratio);
+  for (int round = 0; round < 30; round++) begin
+    foreach (queues[i]) policy_top_up(env, queues[i], 192, lengths[i]);
+    env.wait_cycles(64);
+  end
+  env.model.window_start();
+  while (env.model.bytes_out(queues[0]) < target_bytes &&
+         env.model.bytes_out(queues[1]) < 3 * target_bytes) begin
+    foreach (queues[i]) policy_top_up(env, queues[i], 192, lengths[i]);
+    env.wait_cycles(64);
+  end
+  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
+  ratio = env.model.bytes_out(queues[0]) == 0 ? 0.0 :
+      real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
 endtask

@@ -26,16 +26,7 @@ task automatic test_drr_node(tu_env env);
     if (result != 0)
       env.error($sformatf("node write for subscriber %0d ended with %0d", subscribers[i], result));
   end
-  foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
-  env.wait_cycles(2000);
-  env.model.window_start();
-  while (env.model.subscriber_bytes(subscribers[0]) < target_bytes) begin
-    foreach (queues[i]) policy_top_up(env, queues[i], 192, PolicyMixed);
-    env.wait_cycles(64);
-  end
-  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
-  ratio = real'(env.model.subscriber_bytes(subscribers[1])) /
-      real'(env.model.subscriber_bytes(subscribers[0]));
+  policy_share_window(env, queues, '{PolicyMixed, PolicyMixed}, target_bytes, ratio);
   $display("RESULT drr_node_ratio %.4f (target 3.00 within 1%%)", ratio);
   if (ratio < 2.97 || ratio > 3.03)
     env.error($sformatf("node share %.4f is not within 1%% of 3", ratio));

@@ -31,17 +31,7 @@ task automatic test_jumbo_small_quantum(tu_env env);
         "9,216 B packet behind a 64 B quantum took %0d cycles, a 64 B one %0d", jumbo, reference));
 
   // SHARE 1:3 WITH JUMBOS IN THE LIGHT CLASS
-  policy_top_up(env, queues[0], 32, MaxPacketBytes);
-  policy_top_up(env, queues[1], 192, PolicyMixed);
-  env.wait_cycles(2000);
-  env.model.window_start();
-  while (env.model.bytes_out(queues[0]) < target_bytes) begin
-    policy_top_up(env, queues[0], 32, MaxPacketBytes);
-    policy_top_up(env, queues[1], 192, PolicyMixed);
-    env.wait_cycles(64);
-  end
-  foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
-  ratio = real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
+  policy_share_window(env, queues, '{MaxPacketBytes, PolicyMixed}, target_bytes, ratio);
   $display("RESULT jumbo_small_quantum_ratio %.4f (target 3.00 within 1%%)", ratio);
   if (ratio < 2.97 || ratio > 3.03)
     env.error($sformatf("class share %.4f is not within 1%% of 3", ratio));
