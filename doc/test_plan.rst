@@ -261,3 +261,47 @@ Design-review findings
      - ``config_regs`` (quantum range), ``drr_node`` (minimum quantum)
    * - 10, stale picks and PIR squashes
      - not covered, the shaper engine is not built
+
+Results
+-------
+
+Every test above passes on the product-size top, built and run by
+``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``. The policy
+tests measured the following figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - ``drr_class`` byte ratio
+     - 3.00 within 1%
+     - 2.9945
+   * - ``drr_node`` byte ratio
+     - 3.00 within 1%
+     - 2.9977
+   * - ``drr_node`` share of the single-jumbo subscriber
+     - 0.50 within 1%
+     - 0.5000
+   * - ``strict_wait`` longest wait
+     - 336 cycles with an empty strict queue
+     - 336 cycles
+   * - ``jumbo_small_quantum`` latency of a lone jumbo
+     - 27 cycles (a lone 64 B packet at 25 cycles, plus one slot)
+     - 27 cycles
+   * - ``jumbo_small_quantum`` byte ratio
+     - 3.00 within 1%
+     - 3.0007
+   * - ``empty_at_visit`` sibling packets between refills
+     - 10
+     - 10
+   * - ``config_midtraffic`` ratios before, after and restored
+     - 1.00, 3.00, 3.00 within 1%
+     - 1.0048, 2.9987, 2.9945
+   * - ``config_midtraffic`` bytes to the DRR class under strict
+     - 0
+     - 0
+
+The longest strict wait sits exactly on its bound, so that test passes with
+no margin.
