@@ -4,7 +4,7 @@ SHELL := /bin/bash
 
 BUILD := build
 TOP_F := rtl/tu_tm.f
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 
 UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port
 TESTS := $(UNIT_TESTS) test-top
@@ -64,3 +64,4 @@ clean:
 -include dv/unit/cfg/cfg.mk
 -include dv/unit/port/port.mk
 -include dv/tb/tb.mk
+-include dv/coverage/coverage.mk
