@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and got only the requirements and the plan. Each finding below was shown with
+a concrete case, and the plan was fixed for it. A second reading of the plan
+later raised six more cases, listed after the first ten. The last column names
+the test or run that covers the case, or says plainly that none does yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A burst lifts the WRED average above its maximum. With the average
+       updated only on admitted packets, every later arrival is dropped even
+       after the queue drains.
+     - high
+     - The average is updated at every arrival that reaches the WRED check and
+       restarts from zero when an arrival finds the queue empty.
+     - none yet (WRED is not in this release)
+   * - 2
+     - Equal node quanta, X sends single 9,216 B packets one at a time and Y is
+       backlogged with 64 B. Clearing X's negative deficit at idle gives 70/30.
+     - high
+     - On idle only a positive deficit is cleared. A negative one is repaid by
+       later quanta.
+     - ``test-node`` case ``single_packet_debt``, top test ``drr_node``
+   * - 3
+     - A PIR-limited child gains a quantum at every wheel return, holds the head
+       after a rate change and wraps its deficit.
+     - high
+     - Only a rotation adds a quantum unconditionally. Every other append adds
+       one only when the deficit is not positive.
+     - ``test-node`` case ``wheel_returns``
+   * - 4
+     - A subscriber in the middle of a 500-entry EX list regains CIR. One shared
+       CM/EX link cut the EX list when it was relinked.
+     - high
+     - Separate HP, CM and EX links and flags. A move appends to the new list
+       and leaves a stale entry, and a move back revives the live entry.
+     - ``test-node`` case ``cir_return``
+   * - 5
+     - Class 2 paused with X and W parked. A class 0 packet of X waited out the
+       pause, or relinking X overwrote its pause link and cut W off.
+     - high
+     - A fourth link for the pause list, a location state per subscriber, and
+       immediate reinsertion on an activation of an unpaused class.
+     - ``test-node`` case ``parked_pair``, top test ``pause_burst``
+   * - 6
+     - Class 7 strict and paused kept X in HP, so X's bulk took every decision
+       of the port for the whole pause.
+     - high
+     - Strict work counts only unpaused strict classes, and parking is per
+       tier.
+     - ``test-node`` case ``paused_strict``
+   * - 7
+     - A port squashed for a 9,216 B class 0 packet waited for credit that a
+       pause of class 0 never let come, and a strict packet waited with it.
+     - high
+     - The hold ends on credit, on a pause of the failing class, or on strict
+       work for the port.
+     - ``test-port`` case ``credit_hold``, ``test-node`` case ``credit_hold``,
+       top test ``pause_burst``
+   * - 8
+     - A 100 Gb/s subscriber with a 64 B class quantum and 9,216 B packets spent
+       143 empty rounds, one per slot, and reached about 53 Gb/s.
+     - high
+     - An empty class decision fast-forwards k rounds at once with k exact from
+       a reciprocal of the quantum.
+     - ``test-class`` case ``jumbo_small_quantum``, top test
+       ``jumbo_small_quantum``
+   * - 9
+     - Node quanta below a maximum packet needed several rotations per
+       9,216 B packet.
+     - medium
+     - A node quantum is at least one maximum packet plus the overhead
+       adjustment, checked at the table write.
+     - ``test-node`` cases ``minimum_quantum_config`` and
+       ``drr_minimum_quantum``, top test ``config_regs``
+   * - 10
+     - When a subscriber reached its PIR the next picks were the same
+       subscriber, and a port-wide squash wasted the slots of every other one.
+     - high
+     - A squash kills only younger decisions through the failed node, and S2
+       and S3 skip a head whose PIR is used up in flight.
+     - squashes under random traffic in ``test-node`` case ``random_traffic``.
+       The mixed-rate port run needs the shaper engine and is not run yet
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - A pause release that falls between S4 and apply finds the pause list
+       empty, and the subscriber parked afterwards is never drained.
+     - high
+     - The apply checks the current pause again before parking, and a release
+       during a drain restarts it.
+     - ``test-node`` case ``release_race``
+   * - 12
+     - An idle subscriber with a stale EX entry in group 1 is remapped to group
+       2, and a later revival links it into group 1's list.
+     - high
+     - A map write is refused while the node has any list entry, live or
+       stale.
+     - ``test-node`` case ``remap_refused`` (parked and backlogged
+       subscribers), top test ``tree_map``. A refusal for a stale entry alone
+       has no directed test yet
+   * - 13
+     - A PIR wait replaces the CIR refill timer, so a node with both buckets
+       spent returns to EX and never regains its committed rate.
+     - high
+     - A PIR return that finds CIR still spent places the node in EX and arms
+       its wheel entry for the CIR refill. This rule is part of the shaper
+       engine, which is not in this release.
+     - none yet (shaper engine)
+   * - 14
+     - Three in-flight picks of one head each added a quantum at apply, so 1:3
+       quanta gave 1:1. Adding one only at the first apply left a negative head
+       that nothing rotated.
+     - high
+     - A quantum is added only when a child leaves the head, later in-flight
+       charges only subtract, and a head that is not positive is rotated
+       instead of served.
+     - ``test-node`` case ``drr_one_to_three``, top test ``drr_node``
+   * - 15
+     - Credit was checked with length plus overhead but returned as length,
+       so every packet leaked 20 B of credit until the port stopped.
+     - high
+     - Credit is checked, charged and returned as the descriptor length only,
+       and the pool rule is 9,216 B.
+     - top test ``credit``
+   * - 16
+     - The MAC grants its pool in the first cycle after reset while the
+       counters are still in synchronized reset, and the grant is lost.
+     - high
+     - ``credit_ready_o`` is low until the counters count, and the MAC holds a
+       return until it is high.
+     - top test ``credit``
