@@ -278,6 +278,13 @@ Node levels
   deficit and keeps a negative one. Until the shaper engine is built every
   child is within its committed rate, so the excess tier stays empty.
 
+Shaping
+  The shaper engine is not in this release. When it is, a node whose PIR
+  bucket turns positive again while its CIR bucket is still spent is placed
+  in the excess tier, and its wheel entry is armed for the CIR refill, so it
+  returns to the committed tier when CIR refills. A PIR wait never cancels the
+  CIR refill.
+
 Port level
   Ports are served round robin, ports with strict work first. A port is
   eligible while it is enabled, it has work, its credit is positive and it is

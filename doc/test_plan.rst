@@ -261,6 +261,23 @@ Design-review findings
      - ``config_regs`` (quantum range), ``drr_node`` (minimum quantum)
    * - 10, stale picks and PIR squashes
      - not covered, the shaper engine is not built
+   * - 11, pause release between S4 and apply
+     - ``test-node`` case ``release_race``; not covered at the top level
+   * - 12, remap of an idle subscriber with a stale entry
+     - ``tree_map`` (refusal while backlogged); a stale entry alone is not
+       covered
+   * - 13, PIR wait replacing the CIR refill
+     - not covered, the shaper engine is not built. The planned test shapes a
+       group to 100 Mb/s with one subscriber at CIR 10 Mb/s and PIR 20 Mb/s
+       among nine at CIR 10 Mb/s and PIR 100 Mb/s, all backlogged with
+       1,500 B packets, and expects the first subscriber to receive at least
+       99% of its committed 10 Mb/s
+   * - 14, node DRR with picks in flight
+     - ``drr_node``; ``test-node`` case ``drr_one_to_three``
+   * - 15, overhead in the credit count
+     - ``credit`` (9,216 B pool with 9,216 B packets)
+   * - 16, credit granted in the first cycle after reset
+     - ``credit``
 
 Results
 -------
