@@ -9,7 +9,7 @@ CLASS_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cells.f rtl/class_sched.f) dv/uni
 # The package has struct fields named queue, which Verilator flags as a C++ word.
 $(CLASS_DIR)/Vtb_class: $(CLASS_SOURCES) rtl/cells.f rtl/class_sched.f dv/unit/class/class.mk
 	mkdir -p $(CLASS_DIR)
-	verilator --binary --timing --assert -j $(JOBS) -O2 -Wno-SYMRSVDWORD \
+	verilator --binary --timing --assert -j $(JOBS) -O2 -Wno-SYMRSVDWORD $(COVERAGE_FLAGS) \
 	  --timescale 1ns/1ps --top-module tb_class \
 	  -Mdir $(CLASS_DIR) -o Vtb_class $(CLASS_SOURCES) > $(CLASS_DIR)/build.log
 

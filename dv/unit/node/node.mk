@@ -9,7 +9,7 @@ NODE_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cells.f rtl/node_sched.f) dv/unit/
 # The package has struct fields named queue, which Verilator flags as a C++ word.
 $(NODE_DIR)/Vnode_tb: $(NODE_SOURCES) rtl/node_sched.f dv/unit/node/node.mk
 	mkdir -p $(NODE_DIR)
-	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_FLAGS) \
 	  -Wno-SYMRSVDWORD --timescale 1ns/1ps --top-module node_tb \
 	  -Mdir $(NODE_DIR) -o Vnode_tb $(NODE_SOURCES) > $(NODE_DIR)/build.log
 

@@ -11,7 +11,7 @@ QM_SEED ?= 5336669
 
 $(QM_BUILD)/%/Vqm_tb: $(QM_SOURCES)
 	mkdir -p $(QM_BUILD)
-	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
+	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD $(COVERAGE_FLAGS) \
 	  --top-module qm_tb $(QM_DEFINE_$*) -Mdir $(QM_BUILD)/$* $(QM_SOURCES) > $(QM_BUILD)/$*.build.log
 
 test-qm: $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb)

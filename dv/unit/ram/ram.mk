@@ -6,7 +6,7 @@ RAM_BENCH := dv/unit/ram/ram_1rw_check.sv dv/unit/ram/ram_1r1w_check.sv \
 RAM_CHECKS := 28
 RAM_SEED := 1
 RAM_VERILATOR := verilator --binary --timing --assert -Wall --no-sched-zero-delay \
-  --x-initial unique --x-assign unique --timescale 1ns/1ps -j $(JOBS) --top-module ram_tb
+  --x-initial unique --x-assign unique --timescale 1ns/1ps -j $(JOBS) --top-module ram_tb $(COVERAGE_FLAGS)
 RAM_RUN := +verilator+rand+reset+2 +verilator+seed+$(RAM_SEED)
 
 .PHONY: test-ram
