@@ -6,9 +6,8 @@ COVERAGE_VERILATOR := --coverage-line --coverage-user
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_JOBS ?= 4
 
-# Every bench and every top-level test is rebuilt and rerun under its own make
-# target with BUILD moved to the coverage folder, so its flags and seeds are
-# those of make test.
+# The benches are built by their own targets with BUILD moved here, and every
+# run takes the plusargs and seeds of make test plus the name of its data file.
 COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) JOBS=$(COVERAGE_JOBS) \
   COVERAGE_BUILD=$(COVERAGE_BUILD) COVERAGE_FLAGS="$(COVERAGE_VERILATOR)"
 

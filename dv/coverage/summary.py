@@ -116,7 +116,11 @@ def read_exclusions(path, root):
 
 # REPORT
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
+
+
+def share(hit, total):
+    return f"{percent(hit, total):6.1f}%" if total else "      -"
 
 
 def is_rtl(source):
@@ -198,8 +202,8 @@ def main():
 
     # PER FILE
     def row(name, line_hit, line_total, branch_hit, branch_total):
-        print(f"{name:28} {line_hit:5} /{line_total:5} {percent(line_hit, line_total):6.1f}%"
-              f" {branch_hit:5} /{branch_total:5} {percent(branch_hit, branch_total):6.1f}%")
+        print(f"{name:28} {line_hit:5} /{line_total:5} {share(line_hit, line_total)}"
+              f" {branch_hit:5} /{branch_total:5} {share(branch_hit, branch_total)}")
 
     print(f"{'file':28} {'lines':>20} {'branches':>21}")
     total = [0, 0, 0, 0]
@@ -251,9 +255,9 @@ def main():
         print(f"exclusion {where} matches no point")
     check(not missing, f"data from {len(options.runs) - len(missing)} of {len(options.runs)} runs"
           + ("" if not missing else ", missing " + " ".join(os.path.basename(m) for m in missing)))
-    check(line_percent >= LINE_THRESHOLD and not stale,
+    check(total[1] > 0 and line_percent >= LINE_THRESHOLD and not stale,
           f"line coverage {line_percent:.1f}% (at least {LINE_THRESHOLD:.0f}%)")
-    check(branch_percent >= BRANCH_THRESHOLD and not stale,
+    check(total[3] > 0 and branch_percent >= BRANCH_THRESHOLD and not stale,
           f"branch coverage {branch_percent:.1f}% (at least {BRANCH_THRESHOLD:.0f}%)")
     unhit = [point for point, count in covers if not count]
     check(not unhit, f"cover points hit {len(covers) - len(unhit)} of {len(covers)}")
