@@ -25,7 +25,9 @@ coverage:
 	-$(COVERAGE_MAKE) -k coverage-build
 	-$(COVERAGE_MAKE) -k -j $(COVERAGE_JOBS) coverage-run
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat
-	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat
+	rm -rf $(COVERAGE_BUILD)/annotated
+	verilator_coverage --annotate $(COVERAGE_BUILD)/annotated $(COVERAGE_BUILD)/merged.dat \
+	  > $(COVERAGE_LOGS)/annotate.log
 	python3 dv/coverage/summary.py --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --merged $(COVERAGE_BUILD)/merged.dat $(COVERAGE_FILES) | tee $(COVERAGE_BUILD)/summary.txt
 

@@ -245,6 +245,8 @@ def main():
     # COVER POINTS
     print()
     print(f"cover points ({len(covers)})")
+    if not covers:
+        print("  none in the RTL or the testbench")
     for point, count in sorted(covers, key=lambda item: (item[0].file, item[0].line, item[0].name)):
         print(f"  {count:10} {point.file}:{point.line} {point.name}")
 
