@@ -46,6 +46,7 @@ module tb_class;
     int request_percent;
     int kill_percent;
     int squash_percent;
+    bit node_sequence;  // squash only sends and kill every younger decision of the port
     int rotate_percent;
     int strict_tier_percent;
     int node_strict_percent;
@@ -535,10 +536,18 @@ module tb_class;
     end
     link_request_q = link_req;
 
-    // A squash also kills the younger decision of the same subscriber
+    // A squash also kills the younger decision of the same subscriber. In the node
+    // scheduler's sequence only a send is squashed, for the credit of its port, and
+    // every younger decision of that port is killed, including the S3 request.
     squash = at_s5.valid && $urandom_range(99) < traffic.squash_percent;
-    kill = at_s4.valid && ($urandom_range(99) < traffic.kill_percent ||
-                           (squash && at_s5.subscriber == at_s4.subscriber));
+    if (traffic.node_sequence) begin
+      squash &= at_s5.expected.kind == DecSend;
+      kill = at_s4.valid && squash && at_s5.request.port == at_s4.request.port;
+      new_request &= !(squash && at_s5.request.port == request.port);
+    end else begin
+      kill = at_s4.valid && ($urandom_range(99) < traffic.kill_percent ||
+                             (squash && at_s5.subscriber == at_s4.subscriber));
+    end
     if (squash) begin
       model_deficit[at_s5.subscriber] = at_s5.saved_deficit;
       model_visit[at_s5.subscriber]   = at_s5.saved_visit;
@@ -662,6 +671,7 @@ module tb_class;
     traffic.request_percent = 100;
     traffic.kill_percent = 0;
     traffic.squash_percent = 0;
+    traffic.node_sequence = 1'b0;
     traffic.rotate_percent = 0;
     traffic.strict_tier_percent = 0;
     traffic.node_strict_percent = 0;
@@ -745,6 +755,24 @@ module tb_class;
     ratio = real'(sent_bytes[5]) / real'(sent_bytes[1]);
     $display("  bytes %0d : %0d, ratio %f", sent_bytes[1], sent_bytes[5], ratio);
     finish_test("drr_share", ratio > 2.97 && ratio < 3.03);
+  endtask
+
+  // The same share with sends squashed for port credit as the node scheduler does it.
+  task automatic test_drr_share_squashed();
+    traffic_t traffic = quiet_traffic(0);
+    real ratio;
+    reset_bench();
+    set_class(0, 1, 1500, 1'b0);
+    set_class(0, 5, 4500, 1'b0);
+    traffic.slots = 60000;
+    traffic.refill = 8'b0010_0010;
+    traffic.depth = 6;
+    traffic.squash_percent = 20;
+    traffic.node_sequence = 1'b1;
+    run_traffic(traffic);
+    ratio = real'(sent_bytes[5]) / real'(sent_bytes[1]);
+    $display("  bytes %0d : %0d, ratio %f, %0d skips", sent_bytes[1], sent_bytes[5], ratio, skips);
+    finish_test("drr_share_squashed", ratio > 2.97 && ratio < 3.03 && skips > 1000);
   endtask
 
   // A 9,216 B head behind a 64 B quantum costs exactly one empty decision.
@@ -944,6 +972,7 @@ module tb_class;
     test_recip_exact();
     test_table_access();
     test_drr_share();
+    test_drr_share_squashed();
     test_jumbo_small_quantum();
     test_strict_priority();
     test_pause();

@@ -25,6 +25,7 @@ module node_tb;
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
   localparam int unsigned SeedResetTraffic = 32'h0de0_0002;
+  localparam int unsigned SeedShareTraffic = 32'h0de0_0003;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -596,15 +597,23 @@ module node_tb;
     finish_test("random_traffic");
   endtask
 
-  // Two backlogged siblings with quanta 1:3 and 9,216 B packets.
-  task automatic share_run(string name, int quantum_a, int quantum_b, int window);
+  // Two backlogged siblings with quanta 1:3, with 9,216 B packets or the mixed sizes.
+  // A port rate below the offered load makes the port run out of credit, so decisions
+  // are squashed and younger ones killed.
+  task automatic share_run(string name, int quantum_a, int quantum_b, int window, bit mixed = 1'b0,
+                           int port_rate = 1 << 19);
+    int sizes[4] = '{64, 500, 1500, 9216};
+    int unsigned seed;
     longint bytes_a;
     longint bytes_b;
     longint sends;
     real ratio;
     reset_dut();
+    seed = SeedShareTraffic;
     set_quantum(0, quantum_a);
     set_quantum(1, quantum_b);
+    credit_pool[0] = port_rate < (1 << 19) ? 65536 : credit_pool[0];
+    credit_rate[0] = port_rate;
     for (int i = 0; i < 8; i++) begin
       enqueue(0, 0, 9216);
       enqueue(1, 0, 9216);
@@ -613,8 +622,12 @@ module node_tb;
       begin : refill
         forever begin
           @(posedge clk);
-          if (queues[0][0].size() < 8) enqueue(0, 0, 9216);
-          if (queues[1][0].size() < 8) enqueue(1, 0, 9216);
+          for (int s = 0; s < 2; s++) begin
+            if (queues[s][0].size() < 8) begin
+              enqueue(s, 0, mixed ? sizes[$urandom(seed)%4] : 9216);
+              seed = seed + 1;
+            end
+          end
         end
       end
       begin
@@ -633,7 +646,8 @@ module node_tb;
     $display("node: %s share %0d : %0d bytes, ratio %f, %0d packets in %0d slots", name, bytes_a,
              bytes_b, ratio, sends, window);
     check(near(ratio, real'(quantum_b) / real'(quantum_a), 0.01), "share off by more than 1%");
-    check(sends > window / 2, "list stalled");
+    if (port_rate >= (1 << 19)) check(sends > window / 2, "list stalled");
+    else check(squashes > 0, "no credit squash in the window");
     for (int c = 0; c < ClassSlots; c++) begin
       queues[0][c].delete();
       queues[1][c].delete();
@@ -970,6 +984,7 @@ module node_tb;
     test_random_traffic();
     share_run("drr_one_to_three", 12000, 36000, 40000);
     share_run("drr_minimum_quantum", MinQuantum, 3 * MinQuantum, 40000);
+    share_run("drr_mixed_credit_squash", MinQuantum, 3 * MinQuantum, 80000, 1'b1, 384);
     test_single_packet_debt();
     test_parked_pair();
     test_release_race();
