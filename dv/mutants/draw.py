@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Draw mutant lines from the RTL units with shuf and append them to the mutant table."""
 
 import argparse
 import pathlib

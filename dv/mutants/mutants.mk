@@ -1,0 +1,34 @@
+# MUTATION CHECK
+MUTANT_BUILD := build/mutants
+MUTANT_JOBS ?= 4
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_WAIVERS := 2
+
+.PHONY: mutants
+
+# Each test also runs once on the unchanged tree, because a kill by a test that
+# already fails there proves nothing.
+# A row passes when its mutant is killed or proved equivalent, or when it survives
+# with a waiver in the table. Every other outcome fails, a time-out included.
+mutants:
+	@mkdir -p $(MUTANT_BUILD)
+	@{ awk -F'\t' '/^m[0-9]/ { print "base", $$8 }' $(MUTANT_TABLE) | sort -u; \
+	  awk -F'\t' '/^m[0-9]/ { print $$1 }' $(MUTANT_TABLE); } \
+	  | xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh | tee $(MUTANT_BUILD)/outcomes.txt
+	@awk -F'\t' -v waivers=$(MUTANT_WAIVERS) ' \
+	  NR == FNR { if ($$1 ~ /^m[0-9]/) { ids[++rows] = $$1; recorded[$$1] = $$9; test[$$1] = $$8 } next } \
+	  { split($$0, field, " "); outcome[field[1]] = field[2] } \
+	  END { \
+	    for (i = 1; i <= rows; i++) { \
+	      id = ids[i]; result = outcome[id]; base = "base-" test[id]; sub(":", "-", base); \
+	      if (outcome[base] != "passed") result = "baseline of " test[id] " not passed"; \
+	      if (result == "killed") killed++; \
+	      if (result == "survived") survived++; \
+	      if (result == "survived" && recorded[id] == "waived") waived++; \
+	      ok = result == "killed" || result == "equivalent" \
+	        || (result == "survived" && recorded[id] == "waived" && waived <= waivers); \
+	      if (ok) passed++; else { failed++; printf "%s: %s\n", id, result == "" ? "no result" : result } \
+	    } \
+	    printf "mutants: %d killed, %d survived\n", killed, survived; \
+	    printf "mutants: %d passed, %d failed\n", passed, failed; \
+	    exit (failed > 0) }' $(MUTANT_TABLE) $(MUTANT_BUILD)/outcomes.txt

@@ -1,0 +1,128 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+limit=${MUTANT_SECONDS:-1500}
+fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+
+# A test named after a row's id replaces the table's, to try a survivor on other tests.
+other_test=""
+if [ "$1" = base ]; then
+  test=$2
+  id=base-${test/:/-}
+else
+  id=$1
+  other_test=${2:-}
+fi
+work=$root/build/mutants/$id${other_test:+-${other_test/:/-}}
+tree=$work/tree
+
+report() {
+  echo "$id $1 ${SECONDS}s $2" | tee "$work/result"
+  exit 0
+}
+
+field() {
+  awk -F'\t' -v id="$id" -v column="$1" '$1 == id { print $column }' "$table"
+}
+
+# COPY OF THE TREE
+rm -rf "$work"
+mkdir -p "$tree"
+(cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' \
+  | tar -cf - --ignore-failed-read -T - 2>/dev/null) | tar -xf - -C "$tree"
+
+# APPLY THE FAULT
+# The old text is looked for on its line first. When the line has moved, the
+# nearest line that holds the old text is used and the move is reported.
+note=""
+if [ "$1" != base ]; then
+  file=$(field 2)
+  line=$(field 3)
+  old=$(field 6)
+  new=$(field 7)
+  test=${other_test:-$(field 8)}
+  recorded=$(field 9)
+  [ -n "$file" ] || { echo "$id: no such row" >&2; exit 1; }
+  target=$tree/$file
+  [ -f "$target" ] || report gone "$file is missing"
+  if ! sed -n "${line}p" "$target" | grep -qF -- "$old"; then
+    moved=$(grep -nF -- "$old" "$target" | cut -d: -f1 \
+      | awk -v line="$line" '{ d = $1 > line ? $1 - line : line - $1 }
+          NR == 1 || d < best { best = d; found = $1 } END { print found }')
+    [ -n "$moved" ] || report gone "line $line of $file no longer holds the old text"
+    note="moved from line $line to $moved, "
+    line=$moved
+  fi
+  mv "$target" "$target.orig"
+  OLD=$old NEW=$new awk -v number="$line" '
+    NR == number {
+      at = index($0, ENVIRON["OLD"])
+      $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
+    }
+    { print }' "$target.orig" > "$target"
+  cmp -s "$target.orig" "$target" && report gone "${note}the fault left $file unchanged"
+  diff "$target.orig" "$target" > "$work/fault.diff"
+  rm "$target.orig"
+
+  # A row recorded as equivalent is proved again with eqy instead of simulated.
+  if [ "$recorded" = equivalent ]; then
+    proof=$root/dv/mutants/$id.eqy
+    [ -f "$proof" ] || report not-proved "${note}no $id.eqy"
+    if (cd "$tree" && timeout "$limit" eqy -f "$proof" -d "$work/eqy" > "$work/eqy.log" 2>&1) \
+        && grep -q 'Successfully proved designs equivalent' "$work/eqy.log"; then
+      report equivalent "${note}eqy proved $file equivalent"
+    fi
+    report not-proved "${note}see $work/eqy.log"
+  fi
+fi
+
+# BUILD AND RUN
+log=$work/test.log
+case $test in
+  top:*)
+    name=${test#top:}
+    binaries=(build/top/obj/Vtb_top)
+    timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" build-top > "$log" 2>&1
+    status=$?
+    if [ $status -eq 0 ]; then
+      flags=$(make -C "$tree" -s --no-print-directory \
+        --eval 'mutant-run-flags: ; @echo $(TOP_RUN_FLAGS)' mutant-run-flags)
+      # shellcheck disable=SC2086 # the flags are separate plusargs
+      timeout "$limit" "$tree/build/top/obj/Vtb_top" +TEST="$name" $flags >> "$log" 2>&1
+      status=$?
+      if [ $status -ne 124 ]; then
+        grep -qx "TEST $name PASSED" "$log" && status=0 || status=1
+      fi
+    fi
+    ;;
+  test-ram) binaries=(build/ram/macros/Vram_tb build/ram/behavioral/Vram_tb) ;;
+  test-qm) binaries=(build/qm/unit/Vqm_tb build/qm/proof/Vqm_tb build/qm/product/Vqm_tb) ;;
+  test-class) binaries=(build/class/Vtb_class) ;;
+  test-node) binaries=(build/node/Vnode_tb) ;;
+  test-cfg) binaries=(build/cfgport/cfg/Vtb_cfg) ;;
+  test-port) binaries=(build/cfgport/port/Vtb_port) ;;
+  *) report not-run "${note}unknown test $test" ;;
+esac
+if [[ $test != top:* ]]; then
+  timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" "$test" > "$log" 2>&1
+  status=$?
+fi
+
+# OUTCOME
+# A build error or a wall-clock time-out is never a kill.
+[ $status -eq 124 ] && report timeout "${note}no result after $limit s, see $log"
+for binary in "${binaries[@]}"; do
+  [ -x "$tree/$binary" ] || report build-error "${note}$binary was not built, see $log"
+done
+find "$tree/build" -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.gch' \) -delete
+first=$(find "$tree/build" -name '*.log' ! -name '*build.log' -print0 \
+  | xargs -0 grep -h -E '^(FAIL|%Error|%Fatal|TEST .* FAILED)|Assertion failed|watchdog' "$log" \
+  | head -n 1)
+if [ "$1" = base ]; then
+  [ $status -eq 0 ] && report passed "$test passed on the unchanged tree"
+  report failed "$test failed on the unchanged tree: ${first:0:160}"
+fi
+[ $status -eq 0 ] && report survived "${note}$test passed"
+report killed "${note}$test failed: ${first:0:160}"
