@@ -19,7 +19,8 @@ package tu_pkg;
     int unsigned InFifoDepth;
   } tu_cfg_t;
 
-  // Each build selects one of these, so the others are unused in it.
+  // Each build selects one configuration and uses a subset of the widths, so the
+  // rest are unused in it.
   /* verilator lint_off UNUSEDPARAM */
   localparam tu_cfg_t TuProductCfg = '{
       NumQueues: 32768,
@@ -59,7 +60,6 @@ package tu_pkg;
       InFifoDepth: 4
   };
 
-  /* verilator lint_on UNUSEDPARAM */
 
   // FIELD WIDTHS
   localparam int unsigned HandleWidth = 32;
@@ -88,6 +88,8 @@ package tu_pkg;
   localparam int unsigned TableDataWidth = 128;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
+
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [HandleWidth-1:0] handle_t;
   typedef logic [LengthWidth-1:0] length_t;
