@@ -142,6 +142,7 @@ module tu_node_sched
   typedef struct packed {
     op_e           kind;
     group_t        group;
+    port_t         port;
     logic [2:0]    tiers;
     shaper_event_t event_info;
     table_req_t    request;
@@ -266,6 +267,7 @@ module tu_node_sched
   endfunction
 
   // S1 PORT
+  logic [MaxPorts-1:0] strict_pending;  // strict group insertion in flight
   logic [MaxPorts-1:0] port_work;
   logic [MaxPorts-1:0] port_strict;
   logic [MaxPorts-1:0] port_eligible;
@@ -278,8 +280,8 @@ module tu_node_sched
   always_comb begin
     for (int p = 0; p < MaxPorts; p++) begin
       if (p < NumPorts) begin
-        port_work[p]   = |port_nonempty[p];
-        port_strict[p] = port_nonempty[p][TierStrict];
+        port_work[p]   = |port_nonempty[p] || strict_pending[p];
+        port_strict[p] = port_nonempty[p][TierStrict] || strict_pending[p];
       end else begin
         port_work[p]   = 1'b0;
         port_strict[p] = 1'b0;
@@ -301,7 +303,7 @@ module tu_node_sched
         s1_port  = candidate;
       end
     end
-    if (port_nonempty[s1_port[PortIndexWidth-1:0]][TierStrict]) begin
+    if (port_strict[s1_port]) begin
       s1_tier = TierStrict;
     end else if (port_nonempty[s1_port[PortIndexWidth-1:0]][TierCommitted]) begin
       s1_tier = TierCommitted;
@@ -483,7 +485,10 @@ module tu_node_sched
 
   assign s5_squash_o = squash;
   assign credit_charge_valid_o = phase_i && s5_send && !squash;
-  assign credit_hold_valid_o = squash && !credit_ok_q;
+  // A bulk packet is not held while strict work waits at its port, since the hold would
+  // end at a strict arrival that has already happened.
+  assign credit_hold_valid_o = squash && !credit_ok_q
+      && (s5_q.tier == TierStrict || !port_strict[s5_q.port]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -737,7 +742,6 @@ module tu_node_sched
   logic sub_table_rsp;
   table_rsp_t sub_table_rsp_data;
   logic [MaxPorts-1:0] arrival;
-  logic [MaxPorts-1:0] arrival_q;
   group_op_t group_op_next;
   logic group_op_next_valid;
 
@@ -848,6 +852,7 @@ module tu_node_sched
     group_op_next = '0;
     group_op_next.kind = op_q.kind;
     group_op_next.group = op_group;
+    group_op_next.port = op_port;
     group_op_next.tiers = sub_ins_became_live;
     group_op_next.event_info = op_q.event_info;
     group_op_next.request = op_q.request;
@@ -944,17 +949,21 @@ module tu_node_sched
 
   assign table_rsp_valid_o = sub_table_rsp || group_table_rsp;
   assign table_rsp_o = sub_table_rsp ? sub_table_rsp_data : group_table_rsp_data;
-  // The pulse waits for the group-level commit, so the port already shows strict work when
-  // its credit hold ends and S1 does not pick the held bulk packet again.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arrival_q <= '0;
-    end else if (!phase_i) begin
-      arrival_q <= arrival;
+
+  // STRICT ARRIVAL
+  // The pulse leaves with the subscriber-level commit, and the group insertion it starts
+  // is counted as strict work of its port from the next cycle. S1 can then pick the port
+  // for the strict tier in the slot where the hold ends, and S2 reads the group list only
+  // after that insertion has committed.
+  assign strict_arrival_o = arrival;
+
+  always_comb begin
+    strict_pending = '0;
+    if (group_op_valid_q && group_op_q.tiers[TierStrict] && group_op_q.kind != OpGroupEvent
+        && group_op_q.kind != OpGroupTable) begin
+      strict_pending[group_op_q.port] = 1'b1;
     end
   end
-
-  assign strict_arrival_o = phase_i ? '0 : arrival_q;
 
   // Subscriber map: intake reads in phase 0, the insertion channel in phase 1.
   assign map_re = phase_i ? sub_ins_read : map_req_valid_i;

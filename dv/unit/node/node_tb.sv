@@ -21,11 +21,15 @@ module node_tb;
   localparam int MinQuantum = 9216 + Overhead;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int Milli = 1000;  // bucket fixed point
+  // Enqueue to commit of a strict packet at a credit-limited port, with one restart after
+  // a squash of the bulk decision ahead of it.
+  localparam int StrictSendCycles = 24;
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
   localparam int unsigned SeedResetTraffic = 32'h0de0_0002;
   localparam int unsigned SeedShareTraffic = 32'h0de0_0003;
+  localparam int unsigned SeedStrictTraffic = 32'h0de0_0004;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -856,6 +860,53 @@ module node_tb;
     finish_test("credit_hold");
   endtask
 
+  // Strict packets arrive while a bulk sibling runs the port out of credit, so bulk
+  // decisions already in flight are squashed after the strict arrival. The port must not
+  // be held for the bulk length then.
+  task automatic test_strict_behind_squash();
+    int unsigned seed;
+    longint worst;
+    int late;
+    reset_dut();
+    seed  = SeedStrictTraffic;
+    worst = 0;
+    late  = 0;
+    set_strict_class(65, 7);
+    credit_pool[1] = 32768;
+    credit_rate[1] = 32;
+    credit[1] = 32768;
+    fork
+      begin : bulk
+        forever begin
+          @(posedge clk);
+          if (queues[64][0].size() < 4) enqueue(64, 0, 9216);
+        end
+      end
+      begin
+        for (int n = 0; n < 300; n++) begin
+          longint start;
+          int sent_before;
+          sent_before = sent_packets[65][7];
+          start = cycle;
+          enqueue(65, 7, 256);
+          while (sent_packets[65][7] == sent_before && cycle < start + 1000) @(posedge clk);
+          if (cycle - start > worst) worst = cycle - start;
+          if (cycle - start > StrictSendCycles) late++;
+          wait_slots(20 + $urandom(seed) % 40);
+          seed = seed + 1;
+        end
+      end
+    join_any
+    disable bulk;
+    $display("node: strict_behind_squash worst %0d cycles, %0d late, %0d squashes, %0d holds",
+             worst, late, squashes, holds_seen);
+    check(late == 0, "strict packet waited on a bulk credit hold");
+    check(squashes > 0 && holds_seen > 0, "no credit squash or hold in the run");
+    queues[64][0].delete();
+    in_flight[64][0] = 0;
+    finish_test("strict_behind_squash");
+  endtask
+
   // A PIR-limited sibling goes through many wheel returns, then its rate rises and the
   // 1:3 share holds in the next window.
   task automatic test_wheel_returns();
@@ -991,6 +1042,7 @@ module node_tb;
     test_remap_refused();
     test_paused_strict();
     test_credit_hold();
+    test_strict_behind_squash();
     test_wheel_returns();
     test_cir_return();
     test_reset_in_traffic();
