@@ -167,6 +167,14 @@ Credit
   the same timing holds a port that was squashed for credit. Credit is counted
   in descriptor length only, and the overhead adjustment is never part of it.
 
+Strict arrival
+  ``strict_arrival_o`` pulses in phase 0 for the port of a subscriber that
+  gains unpaused strict work, in the cycle of its subscriber-level insertion,
+  and ends a credit hold of that port. S1 counts the group-level insertion
+  that follows as strict work of the port from the next cycle. A bulk decision
+  squashed for credit while its port has strict work listed or being linked
+  raises no hold, so the strict packet never waits for the bulk length.
+
 Pause
   ``tu_port`` registers ``pause_i`` once, masks it with each port's pause
   enable and drives the result to the class and node schedulers.
