@@ -30,6 +30,7 @@ module node_tb;
   localparam int unsigned SeedResetTraffic = 32'h0de0_0002;
   localparam int unsigned SeedShareTraffic = 32'h0de0_0003;
   localparam int unsigned SeedStrictTraffic = 32'h0de0_0004;
+  localparam int unsigned SeedMapTraffic = 32'h0de0_0005;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -720,6 +721,83 @@ module node_tb;
     finish_test("minimum_quantum_config");
   endtask
 
+  // Intake map lookups answered while activations of other groups read the same map,
+  // with the answer held until the next lookup.
+  task automatic test_map_lookup();
+    table_status_e status;
+    logic [127:0] data;
+    int unsigned seed;
+    reset_dut();
+    seed = SeedMapTraffic;
+    set_group(300, 9, status);
+    check(status == TableOk, "subscriber map write refused");
+    table_access(TableGroupMap, 9, 1'b1, 128'(3), status, data);
+    check(status == TableOk, "group map write refused");
+    port_of_group[9] = 3;
+    for (int n = 0; n < 40; n++) begin
+      int sub;
+      sub  = (n % 4 == 0) ? 300 : int'($urandom(seed) % SubscriberCount);
+      seed = seed + 1;
+      do @(negedge clk); while (phase_q);
+      map_req = subscriber_t'(sub);
+      map_req_valid = 1'b1;
+      @(negedge clk);
+      map_req_valid = 1'b0;
+      for (int other = 0; other < 3; other++) begin
+        enqueue((sub + 64 * (other + 1)) % SubscriberCount, other, 64);
+      end
+      repeat (24) begin
+        @(negedge clk);
+        check(
+            int'(map_group) == group_of_sub[sub]
+              && int'(map_port) == port_of_group[group_of_sub[sub]],
+            $sformatf("map answer for subscriber %0d not held", sub));
+      end
+    end
+    drain_all(20000);
+    finish_test("map_lookup");
+  endtask
+
+  // A class table write at the first index past the queues changes no strict mask.
+  task automatic test_class_index_bound();
+    table_status_e status;
+    logic [127:0] data;
+    int strict_picks;
+    reset_dut();
+    strict_picks = 0;
+    table_access(TableClass, NodeCfg.NumQueues, 1'b1, 128'(1) << ClassQuantumWidth, status, data);
+    fork
+      begin : watch
+        forever begin
+          @(posedge clk);
+          if (s3_valid && s3_req.subscriber == '0 && s3_req.tier == TierStrict) strict_picks++;
+        end
+      end
+      begin
+        for (int i = 0; i < 4; i++) enqueue(0, 0, 500);
+        drain_all(20000);
+      end
+    join_any
+    disable watch;
+    check(strict_picks == 0, "class write past the last queue set a strict class");
+    finish_test("class_index_bound");
+  endtask
+
+  // A group whose PIR is spent is not served when a new subscriber of it activates.
+  task automatic test_group_wheel();
+    reset_dut();
+    events.push_back('{kind: ShaperPirSpent, level: LevelGroup, node: subscriber_t'(7)});
+    wait_slots(20);
+    enqueue(7 * SubsPerGroup + 3, 1, 700);
+    enqueue(7 * SubsPerGroup + 5, 2, 700);
+    wait_slots(200);
+    check(sent_packets[7*SubsPerGroup+3][1] == 0 && sent_packets[7*SubsPerGroup+5][2] == 0,
+          "group on the wheel served");
+    events.push_back('{kind: ShaperPirReturn, level: LevelGroup, node: subscriber_t'(7)});
+    drain_all(20000);
+    finish_test("group_wheel");
+  endtask
+
   // Two parked subscribers; class 0 and strict class 7 arrive for the first.
   task automatic test_parked_pair();
     reset_dut();
@@ -1037,6 +1115,9 @@ module node_tb;
     share_run("drr_minimum_quantum", MinQuantum, 3 * MinQuantum, 40000);
     share_run("drr_mixed_credit_squash", MinQuantum, 3 * MinQuantum, 80000, 1'b1, 384);
     test_single_packet_debt();
+    test_map_lookup();
+    test_class_index_bound();
+    test_group_wheel();
     test_parked_pair();
     test_release_race();
     test_remap_refused();
