@@ -618,7 +618,7 @@ module node_tb;
     set_quantum(0, quantum_a);
     set_quantum(1, quantum_b);
     credit_pool[0] = port_rate < (1 << 19) ? 65536 : credit_pool[0];
-    credit_rate[0] = port_rate;
+    credit_rate[0] = longint'(port_rate);
     for (int i = 0; i < 8; i++) begin
       enqueue(0, 0, 9216);
       enqueue(1, 0, 9216);
@@ -969,7 +969,7 @@ module node_tb;
           enqueue(65, 7, 256);
           while (sent_packets[65][7] == sent_before && cycle < start + 1000) @(posedge clk);
           if (cycle - start > worst) worst = cycle - start;
-          if (cycle - start > StrictSendCycles) late++;
+          if (cycle - start > longint'(StrictSendCycles)) late++;
           wait_slots(20 + $urandom(seed) % 40);
           seed = seed + 1;
         end
