@@ -214,7 +214,11 @@ module tu_admit
   assign e2_metered = e2_valid_q && e2_q.reason == DropNone && e2_q.profile.enable &&
       e2_q.profile.meter_enable;
   assign meter_req_valid_o = phase0 && e2_metered;
-  assign meter_req_o = '{meter: e2_q.profile.meter, length: length_t'(e2_q.length), color: e2_q.color};
+  assign meter_req_o = '{
+          meter: e2_q.profile.meter,
+          length: length_t'(e2_q.length),
+          color: e2_q.color
+      };
 
   always_comb begin
     e2_record = e2_q;
@@ -410,6 +414,15 @@ module tu_admit
   discard_has_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       discard_valid_o |-> discard_o.reason != DropNone);
+
+  // COVER POINTS
+  c_no_descriptor :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      discard_valid_o && discard_o.reason == DropNoDescriptor);
+
+  c_intake_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && s_axis_tvalid_i && !s_axis_tready_o);
 `endif
 
 endmodule

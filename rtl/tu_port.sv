@@ -370,6 +370,22 @@ module tu_port
   output_conserves :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       taken_q - sent_q == 32'(dequeue_held_q) + 32'(discard_held_q) + 32'(out_valid_q));
+
+  // COVER POINTS
+  logic [MaxPorts-1:0] hold_paused;
+
+  for (genvar p = 0; p < MaxPorts; p++) begin : gen_hold_paused
+    assign hold_paused[p] = hold_q[p] && pause_o[p][hold_class_q[p]];
+  end
+
+  c_credit_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) credit_overflow_o != '0);
+
+  c_hold_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) credit_hold_valid_i);
+
+  c_hold_ended_by_pause :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_paused != '0);
 `endif
 
 endmodule

@@ -634,6 +634,11 @@ module tu_qm
 
   one_output_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dequeue_valid_o |=> !dequeue_valid_o);
+
+  // COVER POINTS
+  c_append_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apply_send && !commit_i.link_valid && record_hit);
 `endif
 `endif
 

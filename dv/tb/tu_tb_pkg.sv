@@ -296,7 +296,10 @@ package tu_tb_pkg;
       apb_slverr_seen = vif.pslverr_o;
 
       if (vif.rst_ni !== 1'b1 || since_release <= longint'(ResetSyncCycles)) begin
-        check_quiet();
+        // A flop whose random initial value matches its reset value sees no falling
+        // reset edge in simulation, so the asynchronous reset acts only from the first
+        // clock edge. The first sample still shows the initial values.
+        if (cycle > 1) check_quiet();
         ->sampled;
         return;
       end
