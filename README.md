@@ -87,7 +87,7 @@ assertions on, from random initial state, on fixed seeds). `make synth` and
 | One queue sending back to back | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`one_queue_line_rate`) |
 | Class DRR share at 1:3, mixed 64/500/1,500/9,216 B | 3.00 within 1% | 2.9945 | `make test-top` (`drr_class`) |
 | Node DRR share at 1:3, mixed sizes | 3.00 within 1% | 2.9977 | `make test-top` (`drr_node`) |
-| Strict-priority wait, strict class at 10% of a 32 B per cycle port, empty strict queue | 336 cycles (one 9,216 B packet at the port rate plus 48) | 336 cycles at most | `make test-top` (`strict_wait`) |
+| Strict-priority wait, strict class at 10% of a 32 B per cycle port, empty strict queue | 336 cycles (one 9,216 B packet at the port rate plus 48) | 30 cycles at most | `make test-top` (`strict_wait`) |
 | 9,216 B packet behind a 64 B quantum, share | 3.00 within 1% | 3.0007 | `make test-top` (`jumbo_small_quantum`) |
 | Shaping accuracy across the rate range | within 1% | not measured, no shaper engine | none |
 
