@@ -33,6 +33,12 @@ Design weaknesses
 - A node rotation costs a decision slot, and picks made before an apply can
   run a head into debt that needs more rotations. With all packets 9,216 B and
   the minimum node quantum, only about 53% of slots send (node bench).
+- ``strict_arrival_o`` of the node scheduler is combinational from its map and
+  configuration RAM outputs into the port unit's hold flop.
+- When the group being added to a port's strict list waits on the shaper
+  wheel, S1's early pick of that port finds an empty list and wastes one slot.
+- Without a credit hold while strict work waits, stale or paused entries in a
+  strict list cost a few extra picks until they are popped.
 - Activations take the node scheduler's insertion channel first, so shaper
   events and pause drains can wait behind a steady stream of activations.
 - The pause drain serves ports in fixed priority, lowest port first.
@@ -47,6 +53,10 @@ Design weaknesses
   be one cycle pessimistic.
 - ``tu_cfg`` has no time-out on a table command. Every built table has an
   owner, so a command always ends.
+- A write to a table data register in the same cycle as a table read ends is
+  lost, and the entry read is kept (stated in the interface specification).
+- The output bus relies on each source sending at most one descriptor per
+  slot, which an assertion checks.
 - No unit sets ``RegisterMux``, so the deep arrays (descriptor RAM on 256
   macros, the one-read one-write arrays on 128-entry macros) have wide
   combinational read muxes, and the free-list and descriptor RAMs fan their
@@ -65,6 +75,19 @@ Verification gaps
   only.
 - The unit benches of the port and configuration units run only at the
   product size.
+- The reference model's DRR share limit is loose (a few quanta plus five
+  maximum packets per child), so it catches gross errors only. The 1%
+  accuracy is checked by the directed share tests.
+- The reference model learns a table write after the block applies it, so
+  tests that change strict or quantum settings under traffic pause the policy
+  checks around the change. Enabling or disabling a queue while its traffic is
+  in flight can give a false drop-reason error.
+- Strict priority across ports, round robin among ports and within the
+  strict tier, and the timing of the port enable are not checked by the
+  model.
+- No top-level test sets meter enable in a queue profile, and the node bench
+  sends no group-level shaper events (coverage gaps listed by
+  ``make coverage``).
 - Timing has not been measured. Full-size synthesis (``make synth``) ran out
   of memory while other builds shared the machine, and ``make pnr`` has not
   been run.
