@@ -8,12 +8,13 @@ JOBS ?= $(shell nproc)
 
 UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port
 TESTS := $(UNIT_TESTS) test-top
+SIGNOFF := formal-qm coverage mutants
 
-.PHONY: all ci lint lint-verilator lint-slang elab test summary clean
+.PHONY: all ci lint lint-verilator lint-slang elab test signoff summary clean
 
 all: lint elab test
 
-ci: lint elab test summary
+ci: lint elab test signoff summary
 
 # LINT
 # Every shipped build: the product top, the layout top, the queue manager at its
@@ -38,19 +39,23 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # TESTS
-test:
+# Every target runs, and the first failure fails the whole list at the end.
+test signoff:
 	mkdir -p $(BUILD)/results
-	status=0; for target in $(TESTS); do \
+	status=0; for target in $(if $(filter test,$@),$(TESTS),$(SIGNOFF)); do \
 	  $(MAKE) --no-print-directory $$target 2>&1 | tee $(BUILD)/results/$$target.txt || status=1; \
 	done; exit $$status
 
+# One closing line from each target's log; a log without one fails the summary.
 summary:
-	@cat $(BUILD)/results/*.txt > $(BUILD)/results/all.log
-	@awk '/: [0-9]+ passed, [0-9]+ failed/ { \
-	  for (i = 1; i <= NF; i++) { \
-	    if ($$(i+1) ~ /^passed/) p += $$i; \
-	    if ($$(i+1) ~ /^failed/) f += $$i } } \
-	  END { printf "%d passed, %d failed\n", p, f; exit (f > 0) }' $(BUILD)/results/all.log
+	@for log in $(BUILD)/results/*.txt; do \
+	  line=$$(grep -E '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	  if [ -z "$$line" ]; then echo "$$log: no closing line" >&2; echo "missing: 0 passed, 1 failed"; \
+	  else echo "$$line"; fi; \
+	done | tee $(BUILD)/results/all.log
+	@awk '{ passed += $$2; failed += $$4 } \
+	  END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0) }' \
+	  $(BUILD)/results/all.log
 
 clean:
 	rm -rf $(BUILD)
