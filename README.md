@@ -72,11 +72,19 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on every shipped build),
-`elab` (Yosys reads the whole design and checks for latches, loops, undriven
-and multiply driven nets) and `test` (unit and top-level tests with
-assertions on, from random initial state, on fixed seeds). `make synth` and
-`make pnr` run the OpenROAD flow outside CI.
+which runs, in order:
+
+| Target | What it checks |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on every shipped build (product, layout size, queue manager at proof size, macro-tiled RAMs) |
+| `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
+| `test` | unit benches and the 17 top-level tests, assertions on, from random initial state, on fixed seeds |
+| `formal-qm` | bounded check of the queue manager's lists and free list at 16 descriptors and 4 queues, depth 20 cycles |
+| `coverage` | line and branch coverage of the RTL over every test, at least 90% each, and every cover point hit |
+| `mutants` | 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each killed by its test or waived with a reason |
+
+`.ci/run` runs `make ci` and ends with one line that sums every target. `make
+synth` and `make pnr` run the OpenROAD flow outside CI.
 
 ## Measured results
 
