@@ -279,6 +279,38 @@ Design-review findings
    * - 16, credit granted in the first cycle after reset
      - ``credit``
 
+Cover points
+------------
+
+The RTL carries these cover properties, and ``make coverage`` fails unless
+every one is hit over the unit and top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Hit by
+   * - ``c_no_descriptor`` (``tu_admit``)
+     - a discard for no free descriptor
+     - ``drops``
+   * - ``c_intake_full`` (``tu_admit``)
+     - a beat waiting on a full intake FIFO
+     - ``throughput`` and every back-to-back source
+   * - ``c_credit_saturated`` (``tu_port``)
+     - a credit return past the counter's range
+     - ``credit``, ``test-port``
+   * - ``c_hold_set`` (``tu_port``)
+     - a port held after a credit squash
+     - ``pause_burst``, ``strict_wait``, ``test-port``
+   * - ``c_hold_ended_by_pause`` (``tu_port``)
+     - a hold whose failing class is paused
+     - ``pause_burst``, ``test-port``
+   * - ``c_append_behind`` (``tu_qm``)
+     - an apply that takes its new head from an enqueue appended after the
+       S4 link read
+     - ``test-qm``, ``random``
+
 Results
 -------
 
