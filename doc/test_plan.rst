@@ -283,7 +283,8 @@ Cover points
 ------------
 
 The RTL carries these cover properties, and ``make coverage`` fails unless
-every one is hit over the unit and top-level tests.
+every one is hit over the unit and top-level tests. The last column gives the
+runs whose coverage data counted the point in one ``make coverage`` run.
 
 .. list-table::
    :header-rows: 1
@@ -296,20 +297,20 @@ every one is hit over the unit and top-level tests.
      - ``drops``
    * - ``c_intake_full`` (``tu_admit``)
      - a beat waiting on a full intake FIFO
-     - ``throughput`` and every back-to-back source
+     - ``drops``, ``drr_node``, ``drr_class`` and most other top-level tests
    * - ``c_credit_saturated`` (``tu_port``)
      - a credit return past the counter's range
      - ``credit``, ``test-port``
    * - ``c_hold_set`` (``tu_port``)
      - a port held after a credit squash
-     - ``pause_burst``, ``strict_wait``, ``test-port``
+     - ``test-port`` and ten of the top-level tests
    * - ``c_hold_ended_by_pause`` (``tu_port``)
      - a hold whose failing class is paused
-     - ``pause_burst``, ``test-port``
+     - ``test-port``, ``random``
    * - ``c_append_behind`` (``tu_qm``)
      - an apply that takes its new head from an enqueue appended after the
        S4 link read
-     - ``test-qm``, ``random``
+     - ``test-qm`` at every size, ``throughput``, ``random``
 
 Results
 -------
