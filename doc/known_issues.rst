@@ -89,5 +89,8 @@ Verification gaps
   sends no group-level shaper events (coverage gaps listed by
   ``make coverage``).
 - Timing has not been measured. Full-size synthesis (``make synth``) ran out
-  of memory while other builds shared the machine, and ``make pnr`` has not
-  been run.
+  of memory while other builds shared the machine. ``make pnr`` at the layout
+  configuration got through synthesis (204,789 cells, 26,859 of them flops,
+  and 41 macros) and was stopped in floorplanning, because at this size the
+  stock flow needs several hours to route. The layout configuration must be
+  cut down further, or the flow run unit by unit, to reach a routed result.
