@@ -8,8 +8,8 @@ MUTANT_WAIVERS := 2
 
 # Each test also runs once on the unchanged tree, because a kill by a test that
 # already fails there proves nothing.
-# A row passes when its mutant is killed or proved equivalent, or when it survives
-# with a waiver in the table. Every other outcome fails, a time-out included.
+# A row passes when its mutant is killed, or when it survives with a waiver in the
+# table. Every other outcome fails, a time-out included.
 mutants:
 	@mkdir -p $(MUTANT_BUILD)
 	@{ awk -F'\t' '/^m[0-9]/ { print "base", $$8 }' $(MUTANT_TABLE) | sort -u; \
@@ -25,7 +25,7 @@ mutants:
 	      if (result == "killed") killed++; \
 	      if (result == "survived") survived++; \
 	      if (result == "survived" && recorded[id] == "waived") waived++; \
-	      ok = result == "killed" || result == "equivalent" \
+	      ok = result == "killed" \
 	        || (result == "survived" && recorded[id] == "waived" && waived <= waivers); \
 	      if (ok) passed++; else { failed++; printf "%s: %s\n", id, result == "" ? "no result" : result } \
 	    } \

@@ -4,6 +4,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 limit=${MUTANT_SECONDS:-1500}
+# The C++ compile takes far longer than the runs, so mutant builds skip optimization.
 fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 
 # A test named after a row's id replaces the table's, to try a survivor on other tests.
@@ -43,7 +44,6 @@ if [ "$1" != base ]; then
   old=$(field 6)
   new=$(field 7)
   test=${other_test:-$(field 8)}
-  recorded=$(field 9)
   [ -n "$file" ] || { echo "$id: no such row" >&2; exit 1; }
   target=$tree/$file
   [ -f "$target" ] || report gone "$file is missing"
@@ -65,17 +65,6 @@ if [ "$1" != base ]; then
   cmp -s "$target.orig" "$target" && report gone "${note}the fault left $file unchanged"
   diff "$target.orig" "$target" > "$work/fault.diff"
   rm "$target.orig"
-
-  # A row recorded as equivalent is proved again with eqy instead of simulated.
-  if [ "$recorded" = equivalent ]; then
-    proof=$root/dv/mutants/$id.eqy
-    [ -f "$proof" ] || report not-proved "${note}no $id.eqy"
-    if (cd "$tree" && timeout "$limit" eqy -f "$proof" -d "$work/eqy" > "$work/eqy.log" 2>&1) \
-        && grep -q 'Successfully proved designs equivalent' "$work/eqy.log"; then
-      report equivalent "${note}eqy proved $file equivalent"
-    fi
-    report not-proved "${note}see $work/eqy.log"
-  fi
 fi
 
 # BUILD AND RUN
