@@ -60,13 +60,14 @@ summary:
 clean:
 	rm -rf $(BUILD)
 
--include syn/syn.mk
--include dv/unit/ram/ram.mk
--include dv/unit/qm/qm.mk
--include dv/formal/qm/formal.mk
--include dv/unit/class/class.mk
--include dv/unit/node/node.mk
--include dv/unit/cfg/cfg.mk
--include dv/unit/port/port.mk
--include dv/tb/tb.mk
--include dv/coverage/coverage.mk
+include syn/syn.mk
+include dv/unit/ram/ram.mk
+include dv/unit/qm/qm.mk
+include dv/formal/qm/formal.mk
+include dv/unit/class/class.mk
+include dv/unit/node/node.mk
+include dv/unit/cfg/cfg.mk
+include dv/unit/port/port.mk
+include dv/tb/tb.mk
+include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
