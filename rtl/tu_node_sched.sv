@@ -1,4 +1,4 @@
-// Node scheduler: port, group and subscriber choice, commit, apply and the tree map.
+// Node scheduler: port, group and subscriber choice, commit and apply.
 module tu_node_sched
   import tu_pkg::*;
 #(
@@ -80,7 +80,6 @@ module tu_node_sched
   localparam int unsigned SubWidth = (NumSubscribers > 1) ? $clog2(NumSubscribers) : 1;
   localparam int unsigned GroupIndexWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned PortIndexWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned GroupShift = $clog2(NumSubscribers / NumGroups);
   localparam int unsigned InitCount = (NumSubscribers > NumGroups) ? NumSubscribers : NumGroups;
   localparam int unsigned InitWidth = $clog2(InitCount + 1);
   localparam int unsigned DeficitWidth = NodeQuantumWidth + 4;
@@ -93,7 +92,6 @@ module tu_node_sched
   localparam logic [NodeQuantumWidth-1:0] QuantumReset = NodeQuantumWidth'(16384);
   localparam logic [SubConfigWidth-1:0] SubConfigReset = SubConfigWidth'(QuantumReset);
   localparam logic [GroupConfigWidth-1:0] GroupConfigReset = GroupConfigWidth'(QuantumReset);
-  localparam int unsigned ClassStrictBit = ClassQuantumWidth;  // strict bit of a class entry
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
 
@@ -121,32 +119,6 @@ module tu_node_sched
     class_mask_t late;     // activations seen after the class response
     deficit_t    charge;
   } record_t;
-
-  typedef enum logic [2:0] {
-    OpActivation = 3'd0,
-    OpSubEvent   = 3'd1,
-    OpGroupEvent = 3'd2,
-    OpDrain      = 3'd3,
-    OpSubTable   = 3'd4,
-    OpGroupTable = 3'd5
-  } op_e;
-
-  typedef struct packed {
-    op_e           kind;
-    subscriber_t   subscriber;
-    class_t        class_id;
-    shaper_event_t event_info;
-    table_req_t    request;
-  } op_t;
-
-  typedef struct packed {
-    op_e           kind;
-    group_t        group;
-    port_t         port;
-    logic [2:0]    tiers;
-    shaper_event_t event_info;
-    table_req_t    request;
-  } group_op_t;
 
   function automatic logic same_bulk(tier_e a, tier_e b);
     return (a == TierStrict) == (b == TierStrict);
@@ -225,7 +197,6 @@ module tu_node_sched
   logic group_unused_second_strict;
   logic [GroupConfigWidth-1:0] group_unused_config;
   logic [2:0] group_unused_nonempty;
-  logic [2:0] act_count;
 
   // PIPELINE REGISTERS
   logic s2_valid_q;
@@ -242,18 +213,7 @@ module tu_node_sched
   logic apply_valid_q;
   record_t apply_q;
 
-  // TREE MAP
-  group_t group_port_index;
-  port_t [NumGroups-1:0] group_port_q;
-  logic map_re;
-  subscriber_t map_raddr;
-  logic [GroupIndexWidth-1:0] map_rdata;
-  logic map_we;
-  logic [SubWidth-1:0] map_waddr;
-  logic [GroupIndexWidth-1:0] map_wdata;
-  logic map_pending_q;
-  group_t map_group_q;
-  port_t map_port_q;
+  logic [GroupIndexWidth-1:0] map_rdata;  // group of the subscriber in insertion
 
   // SQUASH
   logic squash;
@@ -619,393 +579,98 @@ module tu_node_sched
   end
 
   // INSERTION CHANNEL
-  // One insertion per slot: activations first, then table commands, shaper events and
-  // pause drains. An op reads in phase 1, commits at subscriber level in the next phase 0
-  // and at group level one slot later. A map write goes behind the activations already
-  // queued, so it sees their subscribers listed and is refused.
-  logic table_pending_q;
-  table_req_t table_q;
-  logic table_ours;
-  logic act_valid;
-  activation_t act_head;
-  logic act_pop;
-  logic act_push_ready;
+  logic [GroupIndexWidth-1:0] group_index;
+  port_t group_ins_port;
+  logic [2:0] group_ins_set_listed;
+  logic [SubWidth-1:0] op_child;
+  logic [1:0] op_parked;
+  logic op_on_pause_list;
+  logic unpark_valid;
+  logic [1:0] unpark_tiers;
+  logic add_class_valid;
+  class_t add_class;
   logic drain_valid;
   port_t drain_port;
   logic [SubWidth-1:0] drain_child;
   class_mask_t drain_classes;
   port_t drain_taken_port;
-  logic take_table;
-  logic take_activation;
-  logic take_event;
-  logic take_drain;
-  logic op_take;
-  op_t op_next;
-  logic op_valid_q;
-  op_t op_q;
-  logic group_op_valid_q;
-  group_op_t group_op_q;
-
-  assign table_ours = table_req_i.table_id inside {TableSubscriberNode, TableGroupNode,
-      TableSubscriberMap, TableGroupMap} || (table_req_i.table_id == TableClass
-      && table_req_i.write);
-
-  tu_fifo #(
-      .Depth (4),
-      .data_t(activation_t)
-  ) u_activation_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(activation_valid_i),
-      .push_ready_o(act_push_ready),
-      .push_data_i (activation_i),
-      .pop_valid_o (act_valid),
-      .pop_ready_i (act_pop),
-      .pop_data_o  (act_head),
-      .count_o     (act_count)
-  );
-
-  assign take_activation = phase_i && init_done_q && act_valid;
-  assign take_table = phase_i && init_done_q && !act_valid && table_pending_q;
-  assign shaper_event_ready_o = phase_i && init_done_q && !take_table && !act_valid;
-  assign take_event = shaper_event_ready_o && shaper_event_valid_i;
-  assign take_drain = phase_i && init_done_q && !take_table && !act_valid
-      && !shaper_event_valid_i && drain_valid;
-  assign act_pop = take_activation;
-  assign op_take = take_table || take_activation || take_event || take_drain;
-
-  always_comb begin
-    op_next = '0;
-    if (take_table) begin
-      op_next.request = table_q;
-      if (table_q.table_id == TableGroupNode || table_q.table_id == TableGroupMap) begin
-        op_next.kind = OpGroupTable;
-      end else begin
-        op_next.kind = OpSubTable;
-        op_next.subscriber = (table_q.table_id == TableClass) ?
-            subscriber_of(queue_t'(table_q.index)) : subscriber_t'(table_q.index);
-      end
-    end else if (take_activation) begin
-      op_next.kind = OpActivation;
-      op_next.subscriber = subscriber_of(act_head.queue);
-      op_next.class_id = class_of(act_head.queue);
-    end else if (take_event) begin
-      op_next.event_info = shaper_event_i;
-      if (shaper_event_i.level == LevelSubscriber) begin
-        op_next.kind = OpSubEvent;
-        op_next.subscriber = shaper_event_i.node;
-      end else begin
-        op_next.kind = OpGroupEvent;
-      end
-    end else begin
-      op_next.kind = OpDrain;
-      op_next.subscriber = subscriber_t'(drain_child);
-    end
-  end
-
-  assign sub_ins_read  = op_take && op_next.kind != OpGroupEvent && op_next.kind != OpGroupTable;
-  assign sub_ins_child = op_next.subscriber;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_pending_q <= 1'b0;
-      table_q <= '0;
-      op_valid_q <= 1'b0;
-      op_q <= '0;
-    end else begin
-      if (table_req_valid_i && table_ours) begin
-        table_pending_q <= 1'b1;
-        table_q <= table_req_i;
-      end else if (take_table) begin
-        table_pending_q <= 1'b0;
-      end
-      if (phase_i) begin
-        op_valid_q <= op_take;
-        op_q <= op_next;
-      end
-    end
-  end
-
-  // SUBSCRIBER-LEVEL COMMIT
-  group_t op_group;
-  port_t op_port;
-  class_mask_t op_strict_classes;
-  class_mask_t op_pause;
-  logic [1:0] op_parked;
-  logic op_on_pause_list;
-  logic op_class_strict;
-  logic op_class_paused;
-  logic act_park;
-  logic [1:0] act_unpark;
+  logic drain_take;
+  logic drain_commit;
   logic [1:0] drain_unpark;
-  logic sub_table_index_bad;
-  logic sub_table_rsp;
-  table_rsp_t sub_table_rsp_data;
-  logic [MaxPorts-1:0] arrival;
-  group_op_t group_op_next;
-  logic group_op_next_valid;
 
-  assign op_group = group_t'(map_rdata);
-  assign group_port_index = op_group;
-  assign op_port = group_port_q[group_port_index[GroupIndexWidth-1:0]];
-  assign op_strict_classes = sub_ins_config[StrictBit] ? '1 : sub_ins_config[MaskLsb+:ClassSlots];
-  assign op_pause = pause_i[op_port];
-  assign op_class_strict = op_strict_classes[op_q.class_id];
-  assign op_class_paused = op_pause[op_q.class_id];
-  assign sub_table_index_bad = op_q.request.table_id == TableClass
-      ? 32'(op_q.request.index) >= Cfg.NumQueues
-      : 32'(op_q.request.index) >= NumSubscribers;
-
-  assign act_park = op_parked[op_class_strict?0 : 1] && op_class_paused;
-  assign act_unpark = op_class_strict ? 2'b01 : 2'b10;
-  assign drain_unpark[0] = op_parked[0] && |(drain_classes & op_strict_classes & ~op_pause);
-  assign drain_unpark[1] = op_parked[1] && |(drain_classes & ~op_strict_classes & ~op_pause);
-
-  always_comb begin
-    deficit_t quantum;
-    deficit_t quantum_floor;
-    quantum = deficit_t'({1'b0, op_q.request.data[NodeQuantumWidth-1:0]});
-    quantum_floor = deficit_t'(Cfg.MaxPacketBytes) + deficit_t'(control_i.overhead);
-
-    sub_ins_commit = 1'b0;
-    sub_ins_set_listed = '0;
-    sub_ins_set_bulk = 1'b0;
-    sub_ins_to_excess = 1'b0;
-    sub_ins_to_committed = 1'b0;
-    sub_ins_wheel_set = 1'b0;
-    sub_ins_wheel_clear = 1'b0;
-    sub_ins_config_we = 1'b0;
-    sub_ins_config_data = '0;
-    sub_ins_config_mask = '0;
-    map_we = 1'b0;
-    map_waddr = op_q.subscriber[SubWidth-1:0];
-    map_wdata = op_q.request.data[GroupIndexWidth-1:0];
-    sub_table_rsp = 1'b0;
-    sub_table_rsp_data = '0;
-    arrival = '0;
-
-    if (!phase_i && op_valid_q) begin
-      case (op_q.kind)
-        OpActivation: begin
-          sub_ins_commit = 1'b1;
-          if (!act_park) begin
-            sub_ins_set_listed[TierStrict] = op_class_strict;
-            sub_ins_set_bulk = !op_class_strict;
-            arrival[op_port] = op_class_strict && !op_class_paused;
-          end
-        end
-        OpSubEvent: begin
-          sub_ins_commit = 1'b1;
-          case (op_q.event_info.kind)
-            ShaperPirSpent: sub_ins_wheel_set = 1'b1;
-            ShaperPirReturn: sub_ins_wheel_clear = 1'b1;
-            ShaperCirSpent: sub_ins_to_excess = 1'b1;
-            default: sub_ins_to_committed = 1'b1;
-          endcase
-        end
-        OpDrain: begin
-          sub_ins_commit = 1'b1;
-          sub_ins_set_listed[TierStrict] = drain_unpark[0];
-          sub_ins_set_bulk = drain_unpark[1];
-          arrival[op_port] = drain_unpark[0];
-        end
-        OpSubTable: begin
-          sub_ins_commit = 1'b1;
-          sub_table_rsp = op_q.request.table_id != TableClass;
-          sub_table_rsp_data.status = TableOk;
-          if (sub_table_index_bad) begin
-            sub_table_rsp_data.status = TableBadIndex;
-          end else if (op_q.request.table_id == TableClass) begin
-            sub_ins_config_we = 1'b1;
-            sub_ins_config_mask[MaskLsb+int'(class_of(queue_t'(op_q.request.index)))] = 1'b1;
-            sub_ins_config_data[MaskLsb+int'(class_of(queue_t'(op_q.request.index)))] =
-                op_q.request.data[ClassStrictBit];
-          end else if (op_q.request.table_id == TableSubscriberNode) begin
-            if (!op_q.request.write) begin
-              sub_table_rsp_data.data = TableDataWidth'(sub_ins_config[StrictBit:0]);
-            end else if (quantum < quantum_floor) begin
-              sub_table_rsp_data.status = TableBadValue;
-            end else begin
-              sub_ins_config_we = 1'b1;
-              sub_ins_config_mask[StrictBit:0] = '1;
-              sub_ins_config_data[StrictBit:0] = op_q.request.data[StrictBit:0];
-            end
-          end else begin
-            if (!op_q.request.write) begin
-              sub_table_rsp_data.data = TableDataWidth'(map_rdata);
-            end else if (32'(op_q.request.data[GroupWidth-1:0]) >= NumGroups) begin
-              sub_table_rsp_data.status = TableBadValue;
-            end else if (sub_ins_busy || |op_parked || op_on_pause_list) begin
-              sub_table_rsp_data.status = TableBusy;
-            end else begin
-              map_we = 1'b1;
-            end
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Group-level work of the op, one slot later.
-  always_comb begin
-    group_op_next = '0;
-    group_op_next.kind = op_q.kind;
-    group_op_next.group = op_group;
-    group_op_next.port = op_port;
-    group_op_next.tiers = sub_ins_became_live;
-    group_op_next.event_info = op_q.event_info;
-    group_op_next.request = op_q.request;
-    group_op_next_valid = 1'b0;
-    if (op_valid_q) begin
-      case (op_q.kind)
-        OpGroupEvent: begin
-          group_op_next.group = group_t'(op_q.event_info.node);
-          group_op_next_valid = op_q.event_info.level == LevelGroup;
-        end
-        OpGroupTable: begin
-          group_op_next.group = group_t'(op_q.request.index);
-          group_op_next_valid = 1'b1;
-        end
-        OpSubTable: group_op_next_valid = 1'b0;
-        default: group_op_next_valid = |sub_ins_became_live;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_op_valid_q <= 1'b0;
-      group_op_q <= '0;
-    end else if (!phase_i) begin
-      group_op_valid_q <= group_op_next_valid;
-      group_op_q <= group_op_next;
-    end
-  end
-
-  // GROUP-LEVEL COMMIT
-  logic group_table_rsp;
-  table_rsp_t group_table_rsp_data;
-  logic group_map_we;
-  logic group_index_bad;
-  logic [GroupIndexWidth-1:0] group_index;
-
-  assign group_index = group_op_q.group[GroupIndexWidth-1:0];
-  assign group_ins_read = phase_i && group_op_valid_q;
-  assign group_index_bad = 32'(group_op_q.request.index) >= NumGroups;
-
-  always_comb begin
-    deficit_t quantum;
-    deficit_t quantum_floor;
-    quantum = deficit_t'({1'b0, group_op_q.request.data[NodeQuantumWidth-1:0]});
-    quantum_floor = deficit_t'(Cfg.MaxPacketBytes) + deficit_t'(control_i.overhead);
-
-    group_ins_commit = 1'b0;
-    group_ins_wheel_set = 1'b0;
-    group_ins_wheel_clear = 1'b0;
-    group_ins_config_we = 1'b0;
-    group_ins_config_data = group_op_q.request.data[GroupConfigWidth-1:0];
-    group_map_we = 1'b0;
-    group_table_rsp = 1'b0;
-    group_table_rsp_data = '0;
-
-    if (!phase_i && group_op_valid_q) begin
-      case (group_op_q.kind)
-        OpGroupEvent: begin
-          group_ins_commit = 1'b1;
-          group_ins_wheel_set = group_op_q.event_info.kind == ShaperPirSpent;
-          group_ins_wheel_clear = group_op_q.event_info.kind == ShaperPirReturn;
-        end
-        OpGroupTable: begin
-          group_table_rsp = 1'b1;
-          group_table_rsp_data.status = TableOk;
-          if (group_index_bad) begin
-            group_table_rsp_data.status = TableBadIndex;
-          end else if (group_op_q.request.table_id == TableGroupNode) begin
-            if (!group_op_q.request.write) begin
-              group_table_rsp_data.data = TableDataWidth'(group_ins_config);
-            end else if (quantum < quantum_floor) begin
-              group_table_rsp_data.status = TableBadValue;
-            end else begin
-              group_ins_commit = 1'b1;
-              group_ins_config_we = 1'b1;
-            end
-          end else begin
-            if (!group_op_q.request.write) begin
-              group_table_rsp_data.data = TableDataWidth'(group_port_q[group_index]);
-            end else if (32'(group_op_q.request.data[PortWidth-1:0]) >= NumPorts) begin
-              group_table_rsp_data.status = TableBadValue;
-            end else if (group_ins_busy || |sub_parent_nonempty[group_index]) begin
-              group_table_rsp_data.status = TableBusy;
-            end else begin
-              group_map_we = 1'b1;
-            end
-          end
-        end
-        default: group_ins_commit = 1'b1;
-      endcase
-    end
-  end
-
-  assign table_rsp_valid_o = sub_table_rsp || group_table_rsp;
-  assign table_rsp_o = sub_table_rsp ? sub_table_rsp_data : group_table_rsp_data;
-
-  // STRICT ARRIVAL
-  // The pulse leaves with the subscriber-level commit, and the group insertion it starts
-  // is counted as strict work of its port from the next cycle. S1 can then pick the port
-  // for the strict tier in the slot where the hold ends, and S2 reads the group list only
-  // after that insertion has committed.
-  assign strict_arrival_o = arrival;
-
-  always_comb begin
-    strict_pending = '0;
-    if (group_op_valid_q && group_op_q.tiers[TierStrict] && group_op_q.kind != OpGroupEvent
-        && group_op_q.kind != OpGroupTable) begin
-      strict_pending[group_op_q.port] = 1'b1;
-    end
-  end
-
-  // Subscriber map: intake reads in phase 0, the insertion channel in phase 1.
-  assign map_re = phase_i ? sub_ins_read : map_req_valid_i;
-  assign map_raddr = phase_i ? sub_ins_child : map_req_i;
-
-  tu_node_ram #(
-      .Depth(NumSubscribers),
-      .Width(GroupIndexWidth)
-  ) u_map_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (map_re),
-      .raddr_i(map_raddr[SubWidth-1:0]),
-      .rdata_o(map_rdata),
-      .we_i   (init_valid ? init_index_q < InitWidth'(NumSubscribers) : map_we),
-      .waddr_i(init_valid ? init_index_q[SubWidth-1:0] : map_waddr),
-      .wdata_i(init_valid ? GroupIndexWidth'(init_index_q >> GroupShift) : map_wdata),
-      .wmask_i('1)
+  tu_node_insert #(
+      .Cfg(Cfg),
+      .activation_t(activation_t),
+      .shaper_event_t(shaper_event_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
+  ) u_insert (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .phase_i(phase_i),
+      .control_i(control_i),
+      .init_done_i(init_done_q),
+      .init_valid_i(init_valid),
+      .init_index_i(init_index_q),
+      .table_req_valid_i(table_req_valid_i),
+      .table_req_i(table_req_i),
+      .table_rsp_valid_o(table_rsp_valid_o),
+      .table_rsp_o(table_rsp_o),
+      .map_req_valid_i(map_req_valid_i),
+      .map_req_i(map_req_i),
+      .map_group_o(map_group_o),
+      .map_port_o(map_port_o),
+      .activation_valid_i(activation_valid_i),
+      .activation_i(activation_i),
+      .shaper_event_valid_i(shaper_event_valid_i),
+      .shaper_event_i(shaper_event_i),
+      .shaper_event_ready_o(shaper_event_ready_o),
+      .pause_i(pause_i),
+      .strict_arrival_o(strict_arrival_o),
+      .strict_pending_o(strict_pending),
+      .sub_ins_read_o(sub_ins_read),
+      .sub_ins_child_o(sub_ins_child),
+      .sub_ins_parent_o(map_rdata),
+      .sub_ins_config_i(sub_ins_config),
+      .sub_ins_busy_i(sub_ins_busy),
+      .sub_ins_commit_o(sub_ins_commit),
+      .sub_ins_set_listed_o(sub_ins_set_listed),
+      .sub_ins_set_bulk_o(sub_ins_set_bulk),
+      .sub_ins_to_excess_o(sub_ins_to_excess),
+      .sub_ins_to_committed_o(sub_ins_to_committed),
+      .sub_ins_wheel_set_o(sub_ins_wheel_set),
+      .sub_ins_wheel_clear_o(sub_ins_wheel_clear),
+      .sub_ins_config_we_o(sub_ins_config_we),
+      .sub_ins_config_data_o(sub_ins_config_data),
+      .sub_ins_config_mask_o(sub_ins_config_mask),
+      .sub_ins_became_live_i(sub_ins_became_live),
+      .sub_parent_nonempty_i(sub_parent_nonempty),
+      .group_ins_read_o(group_ins_read),
+      .group_ins_child_o(group_index),
+      .group_ins_port_o(group_ins_port),
+      .group_ins_set_listed_o(group_ins_set_listed),
+      .group_ins_config_i(group_ins_config),
+      .group_ins_busy_i(group_ins_busy),
+      .group_ins_commit_o(group_ins_commit),
+      .group_ins_wheel_set_o(group_ins_wheel_set),
+      .group_ins_wheel_clear_o(group_ins_wheel_clear),
+      .group_ins_config_we_o(group_ins_config_we),
+      .group_ins_config_data_o(group_ins_config_data),
+      .op_child_o(op_child),
+      .op_parked_i(op_parked),
+      .op_on_pause_list_i(op_on_pause_list),
+      .unpark_valid_o(unpark_valid),
+      .unpark_tiers_o(unpark_tiers),
+      .add_class_valid_o(add_class_valid),
+      .add_class_o(add_class),
+      .drain_valid_i(drain_valid),
+      .drain_child_i(drain_child),
+      .drain_classes_i(drain_classes),
+      .drain_taken_port_i(drain_taken_port),
+      .drain_take_o(drain_take),
+      .drain_commit_o(drain_commit),
+      .drain_unpark_o(drain_unpark)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int g = 0; g < NumGroups; g++) begin
-        group_port_q[g] <= port_t'(g % NumPorts);
-      end
-      map_pending_q <= 1'b0;
-      map_group_q <= '0;
-      map_port_q <= '0;
-    end else begin
-      if (group_map_we) begin
-        group_port_q[group_index] <= group_op_q.request.data[PortWidth-1:0];
-      end
-      map_pending_q <= !phase_i && map_req_valid_i;
-      if (map_pending_q) begin
-        map_group_q <= group_t'(map_rdata);
-        map_port_q  <= group_port_q[map_rdata];
-      end
-    end
-  end
-
-  assign map_group_o = map_group_q;
-  assign map_port_o  = map_port_q;
 
   // ENGINES
   tu_node_list #(
@@ -1099,9 +764,8 @@ module tu_node_sched
       .ins_config_o(group_ins_config),
       .ins_busy_o(group_ins_busy),
       .ins_commit_i(group_ins_commit),
-      .ins_parent_i(group_port_q[group_index][PortIndexWidth-1:0]),
-      .ins_set_listed_i       (group_op_q.kind == OpGroupEvent || group_op_q.kind == OpGroupTable
-                               ? 3'b000 : group_op_q.tiers),
+      .ins_parent_i(group_ins_port[PortIndexWidth-1:0]),
+      .ins_set_listed_i(group_ins_set_listed),
       .ins_set_bulk_i(1'b0),
       .ins_to_excess_i(1'b0),
       .ins_to_committed_i(1'b0),
@@ -1145,30 +809,29 @@ module tu_node_sched
       .park_port_i(apply_q.pick.port),
       .park_strict_i(apply_q.pick.tier == TierStrict),
       .park_classes_i(apply_backlog & apply_tier_classes & apply_pause),
-      .query_child_i(op_q.subscriber[SubWidth-1:0]),
+      .query_child_i(op_child),
       .query_parked_o(op_parked),
       .query_listed_o(op_on_pause_list),
-      .unpark_valid_i(!phase_i && op_valid_q && op_q.kind == OpActivation && !act_park),
-      .activate_child_i(op_q.subscriber[SubWidth-1:0]),
-      .unpark_tiers_i(act_unpark),
-      .add_class_valid_i(!phase_i && op_valid_q && op_q.kind == OpActivation && act_park),
-      .add_class_i(op_q.class_id),
+      .unpark_valid_i(unpark_valid),
+      .activate_child_i(op_child),
+      .unpark_tiers_i(unpark_tiers),
+      .add_class_valid_i(add_class_valid),
+      .add_class_i(add_class),
       .drain_valid_o(drain_valid),
       .drain_port_o(drain_port),
       .drain_child_o(drain_child),
-      .drain_take_i(take_drain),
+      .drain_take_i(drain_take),
       .drain_classes_o(drain_classes),
       .drain_taken_port_o(drain_taken_port),
-      .drain_commit_i(!phase_i && op_valid_q && op_q.kind == OpDrain),
+      .drain_commit_i(drain_commit),
       .drain_unpark_i(drain_unpark)
   );
 
   // The group level needs no second entry, and the drain port also follows from the map.
   logic unused;
-  assign unused = ^{control_i.enqueue_enable, shaper_port_i.cir_ok, map_raddr, group_port_index,
-                    drain_port, drain_taken_port, group_ins_became_live, act_count,
-                    group_unused_strict, group_unused_second_strict, group_unused_config,
-                    group_unused_nonempty};
+  assign unused = ^{control_i.enqueue_enable, shaper_port_i.cir_ok, drain_port, sub_ins_child,
+                    group_ins_became_live, group_unused_strict, group_unused_second_strict,
+                    group_unused_config, group_unused_nonempty};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -1210,20 +873,6 @@ module tu_node_sched
   a_apply_response_subscriber :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s6_valid_q && apply_rsp_valid_i |-> apply_rsp_i.subscriber == s6_q.pick.subscriber);
-
-  a_activation_fifo :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) activation_valid_i |-> act_push_ready);
-
-  a_one_table_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_req_valid_i && table_ours |-> !table_pending_q);
-
-  a_table_rsp_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sub_table_rsp && group_table_rsp));
-
-  a_map_port_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !phase_i && op_valid_q && op_q.kind == OpDrain |-> drain_taken_port == op_port);
 `endif
 
 endmodule

@@ -1,0 +1,611 @@
+// Insertion channel, table commands and tree map of the node scheduler.
+module tu_node_insert
+  import tu_pkg::*;
+#(
+    parameter tu_cfg_t Cfg = TuProductCfg,
+    parameter type activation_t = tu_pkg::activation_t,
+    parameter type shaper_event_t = tu_pkg::shaper_event_t,
+    parameter type table_req_t = tu_pkg::table_req_t,
+    parameter type table_rsp_t = tu_pkg::table_rsp_t,
+    localparam int unsigned SubWidth = (Cfg.NumSubscribers > 1) ? $clog2(Cfg.NumSubscribers) : 1,
+    localparam int unsigned GroupIndexWidth = (Cfg.NumGroups > 1) ? $clog2(Cfg.NumGroups) : 1,
+    localparam int unsigned InitWidth = $clog2(
+        ((Cfg.NumSubscribers > Cfg.NumGroups) ? Cfg.NumSubscribers : Cfg.NumGroups) + 1
+    ),
+    localparam int unsigned GroupConfigWidth = NodeQuantumWidth + 1,
+    localparam int unsigned SubConfigWidth = GroupConfigWidth + ClassSlots
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic phase_i,
+    input control_t control_i,
+    input logic init_done_i,
+    input logic init_valid_i,
+    input logic [InitWidth-1:0] init_index_i,
+
+    // TABLES
+    input logic table_req_valid_i,
+    input table_req_t table_req_i,
+    output logic table_rsp_valid_o,
+    output table_rsp_t table_rsp_o,
+
+    // TREE MAP LOOKUP
+    input logic map_req_valid_i,
+    input subscriber_t map_req_i,
+    output group_t map_group_o,
+    output port_t map_port_o,
+
+    // ACTIVATIONS, EVENTS AND PAUSE
+    input logic activation_valid_i,
+    input activation_t activation_i,
+    input logic shaper_event_valid_i,
+    input shaper_event_t shaper_event_i,
+    output logic shaper_event_ready_o,
+    input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
+    output logic [MaxPorts-1:0] strict_arrival_o,
+    output logic [MaxPorts-1:0] strict_pending_o,
+
+    // SUBSCRIBER LIST INSERTION
+    output logic sub_ins_read_o,
+    output subscriber_t sub_ins_child_o,
+    output logic [GroupIndexWidth-1:0] sub_ins_parent_o,
+    input logic [SubConfigWidth-1:0] sub_ins_config_i,
+    input logic sub_ins_busy_i,
+    output logic sub_ins_commit_o,
+    output logic [2:0] sub_ins_set_listed_o,
+    output logic sub_ins_set_bulk_o,
+    output logic sub_ins_to_excess_o,
+    output logic sub_ins_to_committed_o,
+    output logic sub_ins_wheel_set_o,
+    output logic sub_ins_wheel_clear_o,
+    output logic sub_ins_config_we_o,
+    output logic [SubConfigWidth-1:0] sub_ins_config_data_o,
+    output logic [SubConfigWidth-1:0] sub_ins_config_mask_o,
+    input logic [2:0] sub_ins_became_live_i,
+    input logic [Cfg.NumGroups-1:0][2:0] sub_parent_nonempty_i,
+
+    // GROUP LIST INSERTION
+    output logic group_ins_read_o,
+    output logic [GroupIndexWidth-1:0] group_ins_child_o,
+    output port_t group_ins_port_o,
+    output logic [2:0] group_ins_set_listed_o,
+    input logic [GroupConfigWidth-1:0] group_ins_config_i,
+    input logic group_ins_busy_i,
+    output logic group_ins_commit_o,
+    output logic group_ins_wheel_set_o,
+    output logic group_ins_wheel_clear_o,
+    output logic group_ins_config_we_o,
+    output logic [GroupConfigWidth-1:0] group_ins_config_data_o,
+
+    // PAUSE LISTS
+    output logic [SubWidth-1:0] op_child_o,
+    input logic [1:0] op_parked_i,
+    input logic op_on_pause_list_i,
+    output logic unpark_valid_o,
+    output logic [1:0] unpark_tiers_o,
+    output logic add_class_valid_o,
+    output class_t add_class_o,
+    input logic drain_valid_i,
+    input logic [SubWidth-1:0] drain_child_i,
+    input class_mask_t drain_classes_i,
+    input port_t drain_taken_port_i,
+    output logic drain_take_o,
+    output logic drain_commit_o,
+    output logic [1:0] drain_unpark_o
+);
+
+  // SIZES
+  localparam int unsigned NumSubscribers = Cfg.NumSubscribers;
+  localparam int unsigned NumGroups = Cfg.NumGroups;
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned GroupShift = $clog2(NumSubscribers / NumGroups);
+  localparam int unsigned DeficitWidth = NodeQuantumWidth + 4;
+  localparam int unsigned StrictBit = NodeQuantumWidth;
+  localparam int unsigned MaskLsb = NodeQuantumWidth + 1;
+  localparam int unsigned ClassStrictBit = ClassQuantumWidth;  // strict bit of a class entry
+
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+
+  typedef enum logic [2:0] {
+    OpActivation = 3'd0,
+    OpSubEvent   = 3'd1,
+    OpGroupEvent = 3'd2,
+    OpDrain      = 3'd3,
+    OpSubTable   = 3'd4,
+    OpGroupTable = 3'd5
+  } op_e;
+
+  typedef struct packed {
+    op_e           kind;
+    subscriber_t   subscriber;
+    class_t        class_id;
+    shaper_event_t event_info;
+    table_req_t    request;
+  } op_t;
+
+  typedef struct packed {
+    op_e           kind;
+    group_t        group;
+    port_t         port;
+    logic [2:0]    tiers;
+    shaper_event_t event_info;
+    table_req_t    request;
+  } group_op_t;
+
+  // LIST ENGINE CONTROLS
+  logic sub_ins_read;
+  subscriber_t sub_ins_child;
+  logic sub_ins_commit;
+  logic [2:0] sub_ins_set_listed;
+  logic sub_ins_set_bulk;
+  logic sub_ins_to_excess;
+  logic sub_ins_to_committed;
+  logic sub_ins_wheel_set;
+  logic sub_ins_wheel_clear;
+  logic sub_ins_config_we;
+  logic [SubConfigWidth-1:0] sub_ins_config_data;
+  logic [SubConfigWidth-1:0] sub_ins_config_mask;
+  logic group_ins_read;
+  logic group_ins_commit;
+  logic group_ins_wheel_set;
+  logic group_ins_wheel_clear;
+  logic group_ins_config_we;
+  logic [GroupConfigWidth-1:0] group_ins_config_data;
+  logic [2:0] act_count;
+  logic [MaxPorts-1:0] strict_pending;  // strict group insertion in flight
+
+  // TREE MAP
+  group_t group_port_index;
+  port_t [NumGroups-1:0] group_port_q;
+  logic map_re;
+  subscriber_t map_raddr;
+  logic [GroupIndexWidth-1:0] map_rdata;
+  logic map_we;
+  logic [SubWidth-1:0] map_waddr;
+  logic [GroupIndexWidth-1:0] map_wdata;
+  logic map_pending_q;
+  group_t map_group_q;
+  port_t map_port_q;
+
+  // INSERTION CHANNEL
+  // One insertion per slot: activations first, then table commands, shaper events and
+  // pause drains. An op reads in phase 1, commits at subscriber level in the next phase 0
+  // and at group level one slot later. A map write goes behind the activations already
+  // queued, so it sees their subscribers listed and is refused.
+  logic table_pending_q;
+  table_req_t table_q;
+  logic table_ours;
+  logic act_valid;
+  activation_t act_head;
+  logic act_pop;
+  logic act_push_ready;
+  logic take_table;
+  logic take_activation;
+  logic take_event;
+  logic take_drain;
+  logic op_take;
+  op_t op_next;
+  logic op_valid_q;
+  op_t op_q;
+  logic group_op_valid_q;
+  group_op_t group_op_q;
+
+  assign table_ours = table_req_i.table_id inside {TableSubscriberNode, TableGroupNode,
+      TableSubscriberMap, TableGroupMap} || (table_req_i.table_id == TableClass
+      && table_req_i.write);
+
+  tu_fifo #(
+      .Depth (4),
+      .data_t(activation_t)
+  ) u_activation_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(activation_valid_i),
+      .push_ready_o(act_push_ready),
+      .push_data_i (activation_i),
+      .pop_valid_o (act_valid),
+      .pop_ready_i (act_pop),
+      .pop_data_o  (act_head),
+      .count_o     (act_count)
+  );
+
+  assign take_activation = phase_i && init_done_i && act_valid;
+  assign take_table = phase_i && init_done_i && !act_valid && table_pending_q;
+  assign shaper_event_ready_o = phase_i && init_done_i && !take_table && !act_valid;
+  assign take_event = shaper_event_ready_o && shaper_event_valid_i;
+  assign take_drain = phase_i && init_done_i && !take_table && !act_valid
+      && !shaper_event_valid_i && drain_valid_i;
+  assign act_pop = take_activation;
+  assign op_take = take_table || take_activation || take_event || take_drain;
+
+  always_comb begin
+    op_next = '0;
+    if (take_table) begin
+      op_next.request = table_q;
+      if (table_q.table_id == TableGroupNode || table_q.table_id == TableGroupMap) begin
+        op_next.kind = OpGroupTable;
+      end else begin
+        op_next.kind = OpSubTable;
+        op_next.subscriber = (table_q.table_id == TableClass) ?
+            subscriber_of(queue_t'(table_q.index)) : subscriber_t'(table_q.index);
+      end
+    end else if (take_activation) begin
+      op_next.kind = OpActivation;
+      op_next.subscriber = subscriber_of(act_head.queue);
+      op_next.class_id = class_of(act_head.queue);
+    end else if (take_event) begin
+      op_next.event_info = shaper_event_i;
+      if (shaper_event_i.level == LevelSubscriber) begin
+        op_next.kind = OpSubEvent;
+        op_next.subscriber = shaper_event_i.node;
+      end else begin
+        op_next.kind = OpGroupEvent;
+      end
+    end else begin
+      op_next.kind = OpDrain;
+      op_next.subscriber = subscriber_t'(drain_child_i);
+    end
+  end
+
+  assign sub_ins_read  = op_take && op_next.kind != OpGroupEvent && op_next.kind != OpGroupTable;
+  assign sub_ins_child = op_next.subscriber;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_pending_q <= 1'b0;
+      table_q <= '0;
+      op_valid_q <= 1'b0;
+      op_q <= '0;
+    end else begin
+      if (table_req_valid_i && table_ours) begin
+        table_pending_q <= 1'b1;
+        table_q <= table_req_i;
+      end else if (take_table) begin
+        table_pending_q <= 1'b0;
+      end
+      if (phase_i) begin
+        op_valid_q <= op_take;
+        op_q <= op_next;
+      end
+    end
+  end
+
+  // SUBSCRIBER-LEVEL COMMIT
+  group_t op_group;
+  port_t op_port;
+  class_mask_t op_strict_classes;
+  class_mask_t op_pause;
+  logic op_class_strict;
+  logic op_class_paused;
+  logic act_park;
+  logic [1:0] act_unpark;
+  logic [1:0] drain_unpark;
+  logic sub_table_index_bad;
+  logic sub_table_rsp;
+  table_rsp_t sub_table_rsp_data;
+  logic [MaxPorts-1:0] arrival;
+  group_op_t group_op_next;
+  logic group_op_next_valid;
+
+  assign op_group = group_t'(map_rdata);
+  assign group_port_index = op_group;
+  assign op_port = group_port_q[group_port_index[GroupIndexWidth-1:0]];
+  assign op_strict_classes = sub_ins_config_i[StrictBit] ? '1 : sub_ins_config_i[MaskLsb+:ClassSlots];
+  assign op_pause = pause_i[op_port];
+  assign op_class_strict = op_strict_classes[op_q.class_id];
+  assign op_class_paused = op_pause[op_q.class_id];
+  assign sub_table_index_bad = op_q.request.table_id == TableClass
+      ? 32'(op_q.request.index) >= Cfg.NumQueues
+      : 32'(op_q.request.index) >= NumSubscribers;
+
+  assign act_park = op_parked_i[op_class_strict?0 : 1] && op_class_paused;
+  assign act_unpark = op_class_strict ? 2'b01 : 2'b10;
+  assign drain_unpark[0] = op_parked_i[0] && |(drain_classes_i & op_strict_classes & ~op_pause);
+  assign drain_unpark[1] = op_parked_i[1] && |(drain_classes_i & ~op_strict_classes & ~op_pause);
+
+  always_comb begin
+    deficit_t quantum;
+    deficit_t quantum_floor;
+    quantum = deficit_t'({1'b0, op_q.request.data[NodeQuantumWidth-1:0]});
+    quantum_floor = deficit_t'(Cfg.MaxPacketBytes) + deficit_t'(control_i.overhead);
+
+    sub_ins_commit = 1'b0;
+    sub_ins_set_listed = '0;
+    sub_ins_set_bulk = 1'b0;
+    sub_ins_to_excess = 1'b0;
+    sub_ins_to_committed = 1'b0;
+    sub_ins_wheel_set = 1'b0;
+    sub_ins_wheel_clear = 1'b0;
+    sub_ins_config_we = 1'b0;
+    sub_ins_config_data = '0;
+    sub_ins_config_mask = '0;
+    map_we = 1'b0;
+    map_waddr = op_q.subscriber[SubWidth-1:0];
+    map_wdata = op_q.request.data[GroupIndexWidth-1:0];
+    sub_table_rsp = 1'b0;
+    sub_table_rsp_data = '0;
+    arrival = '0;
+
+    if (!phase_i && op_valid_q) begin
+      case (op_q.kind)
+        OpActivation: begin
+          sub_ins_commit = 1'b1;
+          if (!act_park) begin
+            sub_ins_set_listed[TierStrict] = op_class_strict;
+            sub_ins_set_bulk = !op_class_strict;
+            arrival[op_port] = op_class_strict && !op_class_paused;
+          end
+        end
+        OpSubEvent: begin
+          sub_ins_commit = 1'b1;
+          case (op_q.event_info.kind)
+            ShaperPirSpent: sub_ins_wheel_set = 1'b1;
+            ShaperPirReturn: sub_ins_wheel_clear = 1'b1;
+            ShaperCirSpent: sub_ins_to_excess = 1'b1;
+            default: sub_ins_to_committed = 1'b1;
+          endcase
+        end
+        OpDrain: begin
+          sub_ins_commit = 1'b1;
+          sub_ins_set_listed[TierStrict] = drain_unpark[0];
+          sub_ins_set_bulk = drain_unpark[1];
+          arrival[op_port] = drain_unpark[0];
+        end
+        OpSubTable: begin
+          sub_ins_commit = 1'b1;
+          sub_table_rsp = op_q.request.table_id != TableClass;
+          sub_table_rsp_data.status = TableOk;
+          if (sub_table_index_bad) begin
+            sub_table_rsp_data.status = TableBadIndex;
+          end else if (op_q.request.table_id == TableClass) begin
+            sub_ins_config_we = 1'b1;
+            sub_ins_config_mask[MaskLsb+int'(class_of(queue_t'(op_q.request.index)))] = 1'b1;
+            sub_ins_config_data[MaskLsb+int'(class_of(queue_t'(op_q.request.index)))] =
+                op_q.request.data[ClassStrictBit];
+          end else if (op_q.request.table_id == TableSubscriberNode) begin
+            if (!op_q.request.write) begin
+              sub_table_rsp_data.data = TableDataWidth'(sub_ins_config_i[StrictBit:0]);
+            end else if (quantum < quantum_floor) begin
+              sub_table_rsp_data.status = TableBadValue;
+            end else begin
+              sub_ins_config_we = 1'b1;
+              sub_ins_config_mask[StrictBit:0] = '1;
+              sub_ins_config_data[StrictBit:0] = op_q.request.data[StrictBit:0];
+            end
+          end else begin
+            if (!op_q.request.write) begin
+              sub_table_rsp_data.data = TableDataWidth'(map_rdata);
+            end else if (32'(op_q.request.data[GroupWidth-1:0]) >= NumGroups) begin
+              sub_table_rsp_data.status = TableBadValue;
+            end else if (sub_ins_busy_i || |op_parked_i || op_on_pause_list_i) begin
+              sub_table_rsp_data.status = TableBusy;
+            end else begin
+              map_we = 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Group-level work of the op, one slot later.
+  always_comb begin
+    group_op_next = '0;
+    group_op_next.kind = op_q.kind;
+    group_op_next.group = op_group;
+    group_op_next.port = op_port;
+    group_op_next.tiers = sub_ins_became_live_i;
+    group_op_next.event_info = op_q.event_info;
+    group_op_next.request = op_q.request;
+    group_op_next_valid = 1'b0;
+    if (op_valid_q) begin
+      case (op_q.kind)
+        OpGroupEvent: begin
+          group_op_next.group = group_t'(op_q.event_info.node);
+          group_op_next_valid = op_q.event_info.level == LevelGroup;
+        end
+        OpGroupTable: begin
+          group_op_next.group = group_t'(op_q.request.index);
+          group_op_next_valid = 1'b1;
+        end
+        OpSubTable: group_op_next_valid = 1'b0;
+        default: group_op_next_valid = |sub_ins_became_live_i;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_op_valid_q <= 1'b0;
+      group_op_q <= '0;
+    end else if (!phase_i) begin
+      group_op_valid_q <= group_op_next_valid;
+      group_op_q <= group_op_next;
+    end
+  end
+
+  // GROUP-LEVEL COMMIT
+  logic group_table_rsp;
+  table_rsp_t group_table_rsp_data;
+  logic group_map_we;
+  logic group_index_bad;
+  logic [GroupIndexWidth-1:0] group_index;
+
+  assign group_index = group_op_q.group[GroupIndexWidth-1:0];
+  assign group_ins_read = phase_i && group_op_valid_q;
+  assign group_index_bad = 32'(group_op_q.request.index) >= NumGroups;
+
+  always_comb begin
+    deficit_t quantum;
+    deficit_t quantum_floor;
+    quantum = deficit_t'({1'b0, group_op_q.request.data[NodeQuantumWidth-1:0]});
+    quantum_floor = deficit_t'(Cfg.MaxPacketBytes) + deficit_t'(control_i.overhead);
+
+    group_ins_commit = 1'b0;
+    group_ins_wheel_set = 1'b0;
+    group_ins_wheel_clear = 1'b0;
+    group_ins_config_we = 1'b0;
+    group_ins_config_data = group_op_q.request.data[GroupConfigWidth-1:0];
+    group_map_we = 1'b0;
+    group_table_rsp = 1'b0;
+    group_table_rsp_data = '0;
+
+    if (!phase_i && group_op_valid_q) begin
+      case (group_op_q.kind)
+        OpGroupEvent: begin
+          group_ins_commit = 1'b1;
+          group_ins_wheel_set = group_op_q.event_info.kind == ShaperPirSpent;
+          group_ins_wheel_clear = group_op_q.event_info.kind == ShaperPirReturn;
+        end
+        OpGroupTable: begin
+          group_table_rsp = 1'b1;
+          group_table_rsp_data.status = TableOk;
+          if (group_index_bad) begin
+            group_table_rsp_data.status = TableBadIndex;
+          end else if (group_op_q.request.table_id == TableGroupNode) begin
+            if (!group_op_q.request.write) begin
+              group_table_rsp_data.data = TableDataWidth'(group_ins_config_i);
+            end else if (quantum < quantum_floor) begin
+              group_table_rsp_data.status = TableBadValue;
+            end else begin
+              group_ins_commit = 1'b1;
+              group_ins_config_we = 1'b1;
+            end
+          end else begin
+            if (!group_op_q.request.write) begin
+              group_table_rsp_data.data = TableDataWidth'(group_port_q[group_index]);
+            end else if (32'(group_op_q.request.data[PortWidth-1:0]) >= NumPorts) begin
+              group_table_rsp_data.status = TableBadValue;
+            end else if (group_ins_busy_i || |sub_parent_nonempty_i[group_index]) begin
+              group_table_rsp_data.status = TableBusy;
+            end else begin
+              group_map_we = 1'b1;
+            end
+          end
+        end
+        default: group_ins_commit = 1'b1;
+      endcase
+    end
+  end
+
+  assign table_rsp_valid_o = sub_table_rsp || group_table_rsp;
+  assign table_rsp_o = sub_table_rsp ? sub_table_rsp_data : group_table_rsp_data;
+
+  // STRICT ARRIVAL
+  // The pulse leaves with the subscriber-level commit, and the group insertion it starts
+  // is counted as strict work of its port from the next cycle. S1 can then pick the port
+  // for the strict tier in the slot where the hold ends, and S2 reads the group list only
+  // after that insertion has committed.
+  assign strict_arrival_o = arrival;
+
+  always_comb begin
+    strict_pending = '0;
+    if (group_op_valid_q && group_op_q.tiers[TierStrict] && group_op_q.kind != OpGroupEvent
+        && group_op_q.kind != OpGroupTable) begin
+      strict_pending[group_op_q.port] = 1'b1;
+    end
+  end
+
+  // Subscriber map: intake reads in phase 0, the insertion channel in phase 1.
+  assign map_re = phase_i ? sub_ins_read : map_req_valid_i;
+  assign map_raddr = phase_i ? sub_ins_child : map_req_i;
+
+  tu_node_ram #(
+      .Depth(NumSubscribers),
+      .Width(GroupIndexWidth)
+  ) u_map_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (map_re),
+      .raddr_i(map_raddr[SubWidth-1:0]),
+      .rdata_o(map_rdata),
+      .we_i   (init_valid_i ? init_index_i < InitWidth'(NumSubscribers) : map_we),
+      .waddr_i(init_valid_i ? init_index_i[SubWidth-1:0] : map_waddr),
+      .wdata_i(init_valid_i ? GroupIndexWidth'(init_index_i >> GroupShift) : map_wdata),
+      .wmask_i('1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int g = 0; g < NumGroups; g++) begin
+        group_port_q[g] <= port_t'(g % NumPorts);
+      end
+      map_pending_q <= 1'b0;
+      map_group_q <= '0;
+      map_port_q <= '0;
+    end else begin
+      if (group_map_we) begin
+        group_port_q[group_index] <= group_op_q.request.data[PortWidth-1:0];
+      end
+      map_pending_q <= !phase_i && map_req_valid_i;
+      if (map_pending_q) begin
+        map_group_q <= group_t'(map_rdata);
+        map_port_q  <= group_port_q[map_rdata];
+      end
+    end
+  end
+
+  assign map_group_o = map_group_q;
+  assign map_port_o = map_port_q;
+
+  // LIST AND PAUSE OUTPUTS
+  assign sub_ins_read_o = sub_ins_read;
+  assign sub_ins_child_o = sub_ins_child;
+  assign sub_ins_parent_o = map_rdata;
+  assign sub_ins_commit_o = sub_ins_commit;
+  assign sub_ins_set_listed_o = sub_ins_set_listed;
+  assign sub_ins_set_bulk_o = sub_ins_set_bulk;
+  assign sub_ins_to_excess_o = sub_ins_to_excess;
+  assign sub_ins_to_committed_o = sub_ins_to_committed;
+  assign sub_ins_wheel_set_o = sub_ins_wheel_set;
+  assign sub_ins_wheel_clear_o = sub_ins_wheel_clear;
+  assign sub_ins_config_we_o = sub_ins_config_we;
+  assign sub_ins_config_data_o = sub_ins_config_data;
+  assign sub_ins_config_mask_o = sub_ins_config_mask;
+
+  assign group_ins_read_o = group_ins_read;
+  assign group_ins_child_o = group_index;
+  assign group_ins_port_o = group_port_q[group_index];
+  assign group_ins_set_listed_o = group_op_q.kind == OpGroupEvent || group_op_q.kind == OpGroupTable
+      ? 3'b000 : group_op_q.tiers;
+  assign group_ins_commit_o = group_ins_commit;
+  assign group_ins_wheel_set_o = group_ins_wheel_set;
+  assign group_ins_wheel_clear_o = group_ins_wheel_clear;
+  assign group_ins_config_we_o = group_ins_config_we;
+  assign group_ins_config_data_o = group_ins_config_data;
+
+  assign strict_pending_o = strict_pending;
+  assign op_child_o = op_q.subscriber[SubWidth-1:0];
+  assign unpark_valid_o = !phase_i && op_valid_q && op_q.kind == OpActivation && !act_park;
+  assign unpark_tiers_o = act_unpark;
+  assign add_class_valid_o = !phase_i && op_valid_q && op_q.kind == OpActivation && act_park;
+  assign add_class_o = op_q.class_id;
+  assign drain_take_o = take_drain;
+  assign drain_commit_o = !phase_i && op_valid_q && op_q.kind == OpDrain;
+  assign drain_unpark_o = drain_unpark;
+
+  // The drain port also follows from the map, and only the overhead of the controls is used.
+  logic unused;
+  assign unused = ^{control_i.enqueue_enable, control_i.dequeue_enable, map_raddr,
+                    group_port_index, drain_taken_port_i, act_count};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  a_activation_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) activation_valid_i |-> act_push_ready);
+
+  a_one_table_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_req_valid_i && table_ours |-> !table_pending_q);
+
+  a_table_rsp_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sub_table_rsp && group_table_rsp));
+
+  a_map_port_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !phase_i && op_valid_q && op_q.kind == OpDrain |-> drain_taken_port_i == op_port);
+`endif
+
+endmodule
