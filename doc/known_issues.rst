@@ -28,8 +28,10 @@ Design weaknesses
 - The node scheduler keeps its list heads, second entries and tails (512
   groups × 3 lists) and the per-subscriber list flags in flops, about 110,000
   of them, instead of RAM as planned. These arrays are cleared by the
-  initialization sweep and have no reset. They also make the Verilator model
-  large, so the top-level testbench takes several minutes to compile.
+  initialization sweep and have no reset.
+- The node scheduler was split into ``tu_node_sched`` and ``tu_node_insert``
+  by moving code unchanged. The split was checked by the node bench, the
+  top-level tests and the mutants that moved, not by an equivalence proof.
 - A node rotation costs a decision slot, and picks made before an apply can
   run a head into debt that needs more rotations. With all packets 9,216 B and
   the minimum node quantum, only about 53% of slots send (node bench).
