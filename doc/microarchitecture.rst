@@ -30,7 +30,8 @@ Units
    * - ``tu_class_sched``
      - class configuration and state per subscriber, the S4 class choice
    * - ``tu_node_sched``
-     - tree map, S1 to S3, S5 commit, S6 apply, node lists and node DRR
+     - S1 to S3, S5 commit, S6 apply, node lists and node DRR, with the
+       insertion channel, table commands and tree map in ``tu_node_insert``
    * - ``tu_port``
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_ram_1rw``, ``tu_ram_1r1w``, ``tu_fifo``, ``tu_rst_sync``
