@@ -124,8 +124,9 @@ module tu_class_sched
   );
 
   // INITIALIZATION SWEEP
-  logic         init_done_q;
-  address_t     init_address_q;
+  logic         init_valid;
+  address_t     init_address;
+  logic         init_done;
   state_entry_t init_entry;
 
   always_comb begin
@@ -136,17 +137,17 @@ module tu_class_sched
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q    <= 1'b0;
-      init_address_q <= '0;
-    end else if (!init_done_q) begin
-      init_address_q <= init_address_q + 1'b1;
-      if (32'(init_address_q) == Cfg.NumSubscribers - 1) init_done_q <= 1'b1;
-    end
-  end
+  tu_init_sweep #(
+      .Entries(Cfg.NumSubscribers)
+  ) u_init (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_address),
+      .done_o (init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // TABLE REQUESTS
   logic           table_busy_q;
@@ -195,9 +196,9 @@ module tu_class_sched
   // A table write waits while a skip of its subscriber is in S4, because the next
   // decision takes that skip's rounds as known and must see the same quanta.
   assign table_hold = s4_valid_q && s4_kind_q == DecSkip && s4_req_q.subscriber == table_subscriber;
-  assign table_read = table_busy_q && init_done_q && !table_bad && !table_q.write
+  assign table_read = table_busy_q && init_done && !table_bad && !table_q.write
       && !phase_i && !s3_valid_i;
-  assign table_write = table_busy_q && init_done_q && !table_bad && table_q.write
+  assign table_write = table_busy_q && init_done && !table_bad && table_q.write
       && phase_i && !table_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,7 +220,7 @@ module tu_class_sched
         table_q      <= table_req_i;
       end
 
-      if (table_busy_q && init_done_q && table_bad) begin
+      if (table_busy_q && init_done && table_bad) begin
         table_busy_q      <= 1'b0;
         table_rsp_valid_q <= 1'b1;
         table_rsp_q       <= '{status: TableBadIndex, data: '0};
@@ -638,9 +639,9 @@ module tu_class_sched
     ram_waddr = '0;
     ram_wdata = '0;
     ram_wmask = '0;
-    if (!init_done_q) begin
+    if (init_valid) begin
       ram_we    = 1'b1;
-      ram_waddr = init_address_q;
+      ram_waddr = init_address;
       ram_wdata = init_entry;
       ram_wmask = '1;
     end else if (commit_write) begin
@@ -661,13 +662,13 @@ module tu_class_sched
   // The commit is matched to its record by position. Request fields that the
   // class level has no use for are collected here.
   logic unused;
-  assign unused = ^{commit_i, table_q.table_id, table_entry.reserved, s4_req_q.group};
+  assign unused = ^{commit_i, table_q.table_id, table_q.clear, table_q.check, table_entry.reserved, s4_req_q.group};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
   a_s3_in_phase_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> phase_i && init_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> phase_i && init_done);
 
   a_commit_in_phase_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |-> !phase_i);

@@ -6,6 +6,7 @@ module tu_qm
     parameter type qm_enq_t = tu_pkg::qm_enq_t,
     parameter type activation_t = tu_pkg::activation_t,
     parameter type class_req_t = tu_pkg::class_req_t,
+    parameter type class_rsp_t = tu_pkg::class_rsp_t,
     parameter type queue_row_t = tu_pkg::queue_row_t,
     parameter type link_t = tu_pkg::link_t,
     parameter type commit_t = tu_pkg::commit_t,
@@ -31,6 +32,10 @@ module tu_qm
     input  logic       link_req_valid_i,
     input  pointer_t   link_req_i,
     output link_t      link_o,
+
+    // S5 DESCRIPTOR READ
+    input logic       s5_valid_i,
+    input class_rsp_t s5_rsp_i,
 
     // S6 APPLY
     input  logic       commit_valid_i,
@@ -110,23 +115,21 @@ module tu_qm
   assign phase1 = phase_i;
 
   // INITIALIZATION
-  logic      init_done_q;
-  row_addr_t init_addr_q;
+  logic      init_valid;
+  row_addr_t init_addr;
+  logic      init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (!init_done_q) begin
-      if (init_addr_q == row_addr_t'(NumSubscribers - 1)) begin
-        init_done_q <= 1'b1;
-      end else begin
-        init_addr_q <= init_addr_q + 1'b1;
-      end
-    end
-  end
+  tu_init_sweep #(
+      .Entries(NumSubscribers)
+  ) u_init (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_addr),
+      .done_o (init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // DECLARATIONS
   logic         enq_start;
@@ -304,13 +307,13 @@ module tu_qm
   assign row_re = enq_start || (phase1 && s3_valid_i);
   assign row_raddr = phase0 ? row_addr_t'(enq_i.queue[QueueWidth-1:ClassWidth])
                             : row_addr_t'(s3_req_i.subscriber);
-  assign row_we = !init_done_q || row_write.valid;
-  assign row_waddr = init_done_q ? row_addr_t'(row_write.subscriber) : init_addr_q;
-  assign row_wdata = init_done_q ? {NumClasses{row_write.entry}} : '0;
+  assign row_we = init_valid || row_write.valid;
+  assign row_waddr = init_done ? row_addr_t'(row_write.subscriber) : init_addr;
+  assign row_wdata = init_done ? {NumClasses{row_write.entry}} : '0;
 
   always_comb begin
     row_wmask = '1;
-    if (init_done_q) begin
+    if (init_done) begin
       for (int c = 0; c < NumClasses; c++) begin
         row_wmask[c*EntryWidth+:EntryWidth] = {EntryWidth{row_write.class_id == class_t'(c)}};
       end
@@ -440,14 +443,20 @@ module tu_qm
   end
 
   // DESCRIPTOR RAM
-  // Apply reads in phase 0, enqueue writes in phase 1.
-  assign desc_req   = apply_send || enq_write.valid;
-  assign desc_addr  = phase0 ? desc_addr_t'(commit_i.pointer) : desc_addr_t'(enq_pointer);
+  // The descriptor of a send is read in phase 0 of S5, before the decision is known to
+  // commit, so that the read mux can be registered and the descriptor is still ready in
+  // phase 1 of S6. A squashed read is simply never used. Enqueues write in phase 1.
+  logic desc_read;
+
+  assign desc_read  = phase0 && s5_valid_i && s5_rsp_i.kind == DecSend;
+  assign desc_req   = desc_read || enq_write.valid;
+  assign desc_addr  = phase0 ? desc_addr_t'(s5_rsp_i.pointer) : desc_addr_t'(enq_pointer);
   assign desc_wdata = '{handle: enq_q.handle, length: enq_q.length, color: enq_q.color};
 
   tu_ram_1rw #(
       .Depth(NumDescriptors),
-      .Width(DescWidth)
+      .Width(DescWidth),
+      .RegisterMux(1'b1)
   ) u_desc_ram (
       .clk_i  (clk_i),
       .req_i  (desc_req),
@@ -518,11 +527,11 @@ module tu_qm
           color: desc_rdata.color
       };
   assign release_valid_o = out_pending_q;
-  assign release_o = '{queue: out_queue_q, length: out_length_q};
+  assign release_o = '{queue: out_queue_q, port: out_port_q, length: out_length_q};
 
   logic unused;
   assign unused = ^{
-      s3_req_i, commit_i.tier, commit_i.group, commit_i.strict, link_req_i, enq_last_q.valid,
+      s3_req_i, s5_rsp_i, commit_i.tier, commit_i.group, commit_i.strict, link_req_i, enq_last_q.valid,
       apply_last_q.valid
   };
 
@@ -547,8 +556,27 @@ module tu_qm
     end
   end
 
+  // Descriptor read of the decision now in S6
+  logic     desc_read_last_q;
+  pointer_t desc_read_pointer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_read_last_q <= 1'b0;
+    end else if (phase0) begin
+      desc_read_last_q <= desc_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_read) begin
+      desc_read_pointer_q <= s5_rsp_i.pointer;
+    end
+  end
+
   logic enq_pointer_free;
   logic commit_pointer_owned;
+  logic send_was_read;
   logic commit_matches_copy;
   logic send_is_head;
   logic new_head_known;
@@ -561,6 +589,7 @@ module tu_qm
   assign send_is_head = apply_old.count != '0 && apply_old.head == commit_i.pointer &&
       apply_old.head_length == commit_i.length;
   assign new_head_known = apply_new.count == '0 || commit_i.link_valid || record_hit;
+  assign send_was_read = desc_read_last_q && desc_read_pointer_q == commit_i.pointer;
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
@@ -573,6 +602,7 @@ module tu_qm
         send_pointer_owned : assert (commit_pointer_owned);
         send_true_head : assert (send_is_head);
         send_new_head : assert (new_head_known);
+        send_descriptor_read : assert (send_was_read);
       end
       if (apply_start) begin
         commit_has_copy : assert (commit_matches_copy);
@@ -581,7 +611,7 @@ module tu_qm
       commit_in_phase0 : assert (!commit_valid_i || phase0);
       link_req_in_phase0 : assert (!link_req_valid_i || phase0);
       s3_in_phase1 : assert (!s3_valid_i || phase1);
-      quiet_during_init : assert (init_done_q || !(enq_valid_i || s3_valid_i || commit_valid_i));
+      quiet_during_init : assert (init_done || !(enq_valid_i || s3_valid_i || commit_valid_i));
     end
   end
 `else
@@ -600,6 +630,9 @@ module tu_qm
   send_new_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_send |-> new_head_known);
 
+  send_descriptor_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_send |-> send_was_read);
+
   commit_has_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_start |-> commit_matches_copy);
 
@@ -617,7 +650,7 @@ module tu_qm
 
   quiet_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !init_done_q |-> !enq_valid_i && !s3_valid_i && !commit_valid_i);
+      !init_done |-> !enq_valid_i && !s3_valid_i && !commit_valid_i);
 
   enq_queue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

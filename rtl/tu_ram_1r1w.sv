@@ -1,8 +1,10 @@
-// One-read one-write RAM with a one-cycle read and a per-bit write mask.
-module tu_ram_1r1w #(
+// One-read one-write RAM with a per-bit write mask and a read latency of one cycle, or two with RegisterMux.
+module tu_ram_1r1w
+  import tu_macro_pkg::*;
+#(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
-    parameter bit RegisterMux = 1'b0,  // adds a cycle of read latency
+    parameter bit RegisterMux = 1'b0,  // registers the read mux, adding a cycle of latency
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -17,82 +19,66 @@ module tu_ram_1r1w #(
     input logic [    Width-1:0] wmask_i
 );
 
-  // MACRO TABLE
-  // Footprints are in units of 10 nm and include the 2 um placement halo on every side.
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned x_size;
-    int unsigned y_size;
-  } macro_t;
-
-  localparam int unsigned NumMacros = 3;
-  localparam int unsigned Halo = 400;
-
-  localparam macro_t Macros[NumMacros] = '{
-      '{depth: 128, width: 64, x_size: 836, y_size: 3360},
-      '{depth: 64, width: 64, x_size: 836, y_size: 2800},
-      '{depth: 32, width: 46, x_size: 608, y_size: 1680}
-  };
-
-  // The smallest total footprint wins, and the fewer tiles on a tie.
-  function automatic int unsigned choose_macro();
-    longint unsigned best_cost = '1;
-    int unsigned best_tiles = '1;
-    int unsigned best_index = 0;
-    for (int unsigned index = 0; index < NumMacros; index++) begin
-      int unsigned tiles;
-      int unsigned placed_x;
-      int unsigned placed_y;
-      longint unsigned cost;
-      tiles = ((Depth + Macros[index].depth - 1) / Macros[index].depth) *
-          ((Width + Macros[index].width - 1) / Macros[index].width);
-      placed_x = Macros[index].x_size + 2 * Halo;
-      placed_y = Macros[index].y_size + 2 * Halo;
-      cost = 64'(tiles) * 64'(placed_x) * 64'(placed_y);
-      if (cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
-        best_cost  = cost;
-        best_tiles = tiles;
-        best_index = index;
-      end
-    end
-    return best_index;
-  endfunction
-
   // A read and a write of the same address in one cycle return the old data.
   logic [Width-1:0] read_data;
 
-`ifdef TU_ASAP7_MACROS
-  localparam bit UseMacros = Depth * Width > 4096;
-`else
-  localparam bit UseMacros = 1'b0;
-`endif
-
-  if (UseMacros) begin : gen_macros
-    localparam int unsigned Chosen = choose_macro();
-    localparam int unsigned MacroDepth = Macros[Chosen].depth;
-    localparam int unsigned MacroWidth = Macros[Chosen].width;
+  if (use_macros(Depth, Width)) begin : gen_macros
+    localparam tiling_t Tiling = choose_tiling(1'b1, Depth, Width);
+    localparam int unsigned MacroDepth = TwoPortMacros[Tiling.macro].depth;
+    localparam int unsigned MacroWidth = TwoPortMacros[Tiling.macro].width;
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned Lanes = Tiling.lanes;
+    localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned Columns = Tiling.columns;
+    localparam int unsigned LaneWidth = (Lanes > 1) ? $clog2(Lanes) : 1;
+    localparam int unsigned LaneBits = $clog2(Lanes);
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned FullWidth = LaneBits + MacroAddrWidth + RowWidth;
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
 
-    logic [MacroAddrWidth+RowWidth-1:0] read_address;
-    logic [MacroAddrWidth+RowWidth-1:0] write_address;
+    typedef logic [FullWidth-1:0] full_address_t;
+
+    full_address_t read_address;
+    full_address_t write_address;
+    logic [MacroAddrWidth-1:0] read_word;
+    logic [MacroAddrWidth-1:0] write_word;
     logic [RowWidth-1:0] read_row;
     logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] read_row_q;
+    logic [LaneWidth-1:0] read_lane;
+    logic [LaneWidth-1:0] write_lane;
+    logic [Rows-1:0] read_row_q;  // one-hot
+    logic [LaneWidth-1:0] read_lane_q;
     logic [PaddedWidth-1:0] write_data;
     logic [PaddedWidth-1:0] write_mask;
     logic [PaddedWidth-1:0] row_data[Rows];
+    logic [PaddedWidth-1:0] word_data;
 
-    assign read_address = (MacroAddrWidth + RowWidth)'(raddr_i);
-    assign write_address = (MacroAddrWidth + RowWidth)'(waddr_i);
-    assign read_row = read_address[MacroAddrWidth+:RowWidth];
-    assign write_row = write_address[MacroAddrWidth+:RowWidth];
-    assign write_data = PaddedWidth'(wdata_i);
-    assign write_mask = PaddedWidth'(wmask_i);
+    assign read_address = FullWidth'(raddr_i);
+    assign write_address = FullWidth'(waddr_i);
+    assign read_word = read_address[LaneBits+:MacroAddrWidth];
+    assign write_word = write_address[LaneBits+:MacroAddrWidth];
+    assign read_row = read_address[LaneBits+MacroAddrWidth+:RowWidth];
+    assign write_row = write_address[LaneBits+MacroAddrWidth+:RowWidth];
+
+    if (Lanes > 1) begin : gen_lanes
+      assign read_lane  = read_address[LaneWidth-1:0];
+      assign write_lane = write_address[LaneWidth-1:0];
+    end else begin : gen_one_lane
+      assign read_lane  = '0;
+      assign write_lane = '0;
+    end
+
+    // An entry is written into its own lane of the macro word, under the mask.
+    always_comb begin
+      write_data = '0;
+      write_mask = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (write_lane == LaneWidth'(lane)) begin
+          write_data[lane*Width+:Width] = wdata_i;
+          write_mask[lane*Width+:Width] = wmask_i;
+        end
+      end
+    end
 
     // TILES
     for (genvar r = 0; r < Rows; r++) begin : gen_row
@@ -109,24 +95,42 @@ module tu_ram_1r1w #(
         ) u_macro (
             .clk_i  (clk_i),
             .re_i   (read_select),
-            .raddr_i(read_address[MacroAddrWidth-1:0]),
+            .raddr_i(read_word),
             .rdata_o(row_data[r][c*MacroWidth+:MacroWidth]),
             .we_i   (write_select),
-            .waddr_i(write_address[MacroAddrWidth-1:0]),
+            .waddr_i(write_word),
             .wdata_i(write_data[c*MacroWidth+:MacroWidth]),
             .wmask_i(write_mask[c*MacroWidth+:MacroWidth])
         );
       end
-    end
 
-    // READ MUX
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q <= read_row;
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_row_q[r] <= read_select;
+        end
       end
     end
 
-    assign read_data = row_data[read_row_q][Width-1:0];
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_lane_q <= read_lane;
+      end
+    end
+
+    // READ MUX
+    // The row is kept one-hot so that the mux is an AND-OR tree behind the macro outputs.
+    always_comb begin
+      word_data = '0;
+      for (int r = 0; r < Rows; r++) begin
+        word_data |= row_data[r] & {PaddedWidth{read_row_q[r]}};
+      end
+      read_data = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (read_lane_q == LaneWidth'(lane)) begin
+          read_data = word_data[lane*Width+:Width];
+        end
+      end
+    end
   end else begin : gen_behavioral
     logic [Width-1:0] memory_q[Depth];
     logic [Width-1:0] read_q;
@@ -144,11 +148,17 @@ module tu_ram_1r1w #(
   end
 
   // OUTPUT STAGE
+  // The register loads only after a read, so the data stays put until the next read
+  // lands, whatever the macros drive during writes and idle cycles.
   if (RegisterMux) begin : gen_output_register
+    logic             read_done_q;
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
-      rdata_q <= read_data;
+      read_done_q <= re_i;
+      if (read_done_q) begin
+        rdata_q <= read_data;
+      end
     end
 
     assign rdata_o = rdata_q;

@@ -2,6 +2,7 @@
 module tu_ram_1rw #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
+    parameter bit RegisterMux = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -13,15 +14,24 @@ module tu_ram_1rw #(
 );
 
   logic [Width-1:0] memory_q[Depth];
+  logic [Width-1:0] read_q;
 
   always_ff @(posedge clk_i) begin
     if (req_i) begin
       if (we_i) begin
         memory_q[addr_i] <= wdata_i;
       end else begin
-        rdata_o <= memory_q[addr_i];
+        read_q <= memory_q[addr_i];
       end
     end
+  end
+
+  if (RegisterMux) begin : gen_output_register
+    always_ff @(posedge clk_i) begin
+      rdata_o <= read_q;
+    end
+  end else begin : gen_output_direct
+    assign rdata_o = read_q;
   end
 
 endmodule

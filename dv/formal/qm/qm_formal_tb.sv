@@ -68,6 +68,8 @@ module qm_formal_tb
   class_req_t s3_req;
   queue_row_t row;
   logic link_req_valid;
+  logic s5_valid;
+  class_rsp_t s5_rsp;
   pointer_t link_req;
   link_t link;
   logic commit_valid;
@@ -84,6 +86,7 @@ module qm_formal_tb
       .qm_enq_t(qm_enq_t),
       .activation_t(activation_t),
       .class_req_t(class_req_t),
+      .class_rsp_t(class_rsp_t),
       .queue_row_t(queue_row_t),
       .link_t(link_t),
       .commit_t(commit_t),
@@ -105,6 +108,8 @@ module qm_formal_tb
       .link_req_valid_i  (link_req_valid),
       .link_req_i        (link_req),
       .link_o            (link),
+      .s5_valid_i        (s5_valid),
+      .s5_rsp_i          (s5_rsp),
       .commit_valid_i    (commit_valid),
       .commit_i          (commit),
       .apply_rsp_valid_o (apply_rsp_valid),
@@ -192,6 +197,14 @@ module qm_formal_tb
 
   assign link_req_valid = live && phase0 && s4_request_q && s4_choice.send;
   assign link_req = s4_choice.pointer;
+
+  assign s5_valid = live && phase0 && s5_q.valid;
+
+  always_comb begin
+    s5_rsp = '0;
+    s5_rsp.kind = s5_q.send ? DecSend : DecSkip;
+    s5_rsp.pointer = s5_q.pointer;
+  end
 
   assign commit_valid = live && phase0 && s6_q.valid;
   assign commit = '{

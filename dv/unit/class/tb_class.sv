@@ -431,6 +431,8 @@ module tb_class;
         table_id: TableClass,
         index: TableIndexWidth'(index),
         write: write,
+        clear: 1'b0,
+        check: 1'b0,
         data: TableDataWidth'(entry)
     };
     table_req_valid = 1'b1;

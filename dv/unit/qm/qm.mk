@@ -1,6 +1,6 @@
 # Queue manager testbench at the unit size, the proof size and the product size.
 QM_BUILD := $(BUILD)/qm
-QM_SOURCES := rtl/tu_pkg.sv rtl/tu_ram_1rw.sv rtl/tu_ram_1r1w.sv $(shell cat rtl/qm.f) dv/unit/qm/qm_tb.sv
+QM_SOURCES := rtl/tu_pkg.sv rtl/tu_macro_pkg.sv rtl/tu_init_sweep.sv rtl/tu_ram_1rw.sv rtl/tu_ram_1r1w.sv $(shell cat rtl/qm.f) dv/unit/qm/qm_tb.sv
 QM_CONFIGS := unit proof product
 QM_DEFINE_unit :=
 QM_DEFINE_proof := +define+QM_PROOF_SIZE

@@ -57,6 +57,8 @@ module qm_tb
   class_req_t s3_req;
   queue_row_t row;
   logic link_req_valid;
+  logic s5_valid;
+  class_rsp_t s5_rsp;
   pointer_t link_req;
   link_t link;
   logic commit_valid;
@@ -73,6 +75,7 @@ module qm_tb
       .qm_enq_t(qm_enq_t),
       .activation_t(activation_t),
       .class_req_t(class_req_t),
+      .class_rsp_t(class_rsp_t),
       .queue_row_t(queue_row_t),
       .link_t(link_t),
       .commit_t(commit_t),
@@ -94,6 +97,8 @@ module qm_tb
       .link_req_valid_i  (link_req_valid),
       .link_req_i        (link_req),
       .link_o            (link),
+      .s5_valid_i        (s5_valid),
+      .s5_rsp_i          (s5_rsp),
       .commit_valid_i    (commit_valid),
       .commit_i          (commit),
       .apply_rsp_valid_o (apply_rsp_valid),
@@ -225,6 +230,8 @@ module qm_tb
     s3_req = '0;
     link_req_valid = 1'b0;
     link_req = '0;
+    s5_valid = 1'b0;
+    s5_rsp = '0;
     commit_valid = 1'b0;
     commit = '0;
   endtask
@@ -250,10 +257,14 @@ module qm_tb
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     clear_model();
-    while (!init_done) begin
+    for (int unsigned waited = 0; !init_done; waited++) begin
       @(posedge clk);
       #1;
       if (enq_valid || s3_valid || commit_valid) fail("drive during initialization");
+      // The sweep visits each queue row once, so twice the rows is a generous bound.
+      if (waited > 2 * QmCfg.NumQueues + 100) begin
+        $fatal(1, "qm_tb watchdog: initialization did not end after %0d cycles", waited);
+      end
     end
     // Start on a slot boundary so phase 0 comes next.
     while (phase != 1'b1) begin
@@ -349,6 +360,13 @@ module qm_tb
           back_to_back++;
         end
       end
+    end
+
+    // S5: the descriptor of a send is read before the commit.
+    if (s5_decision.valid) begin
+      s5_valid = 1'b1;
+      s5_rsp.kind = s5_decision.kind;
+      s5_rsp.pointer = s5_decision.pointer;
     end
 
     // S6: commit the oldest decision.

@@ -3,7 +3,7 @@
 RAM_BUILD := $(BUILD)/ram
 RAM_BENCH := dv/unit/ram/ram_1rw_check.sv dv/unit/ram/ram_1r1w_check.sv \
   dv/unit/ram/fifo_check.sv dv/unit/ram/rst_sync_check.sv dv/unit/ram/ram_tb.sv
-RAM_CHECKS := 28
+RAM_CHECKS := 30
 RAM_SEED := 1
 RAM_VERILATOR := verilator --binary --timing --assert -Wall --no-sched-zero-delay \
   --x-initial unique --x-assign unique --timescale 1ns/1ps -j $(JOBS) --top-module ram_tb $(COVERAGE_FLAGS)

@@ -1,7 +1,7 @@
 // Unit bench of the shared cells.
 module ram_tb;
 
-  localparam int unsigned NumChecks = 14;
+  localparam int unsigned NumChecks = 15;
   localparam int unsigned WatchdogCycles = 100000;
   localparam real HalfPeriod = 1.0;
 
@@ -16,6 +16,7 @@ module ram_tb;
   localparam int unsigned SeedMaskedNarrow = 32'h5eed_0203;
   localparam int unsigned SeedMaskedDeep = 32'h5eed_0204;
   localparam int unsigned SeedMaskedFlops = 32'h5eed_0205;
+  localparam int unsigned SeedMaskedLanes = 32'h5eed_0206;
   localparam int unsigned SeedFifoFour = 32'h5eed_0301;
   localparam int unsigned SeedFifoFive = 32'h5eed_0302;
   localparam int unsigned SeedFifoOne = 32'h5eed_0303;
@@ -146,6 +147,18 @@ module ram_tb;
       .passed_o(passed[9])
   );
 
+  ram_1r1w_check #(
+      .Name("ram_1r1w_600x12_registered"),
+      .Depth(600),
+      .Width(12),
+      .RegisterMux(1'b1),
+      .Seed(SeedMaskedLanes)
+  ) u_1r1w_lanes (
+      .clk_i   (clk),
+      .done_o  (done[14]),
+      .passed_o(passed[14])
+  );
+
   // FIFOS AND RESET
   fifo_check #(
       .Name ("fifo_depth4"),
@@ -202,7 +215,8 @@ module ram_tb;
         "fifo_depth4",
         "fifo_depth5",
         "fifo_depth1",
-        "rst_sync"
+        "rst_sync",
+        "ram_1r1w_600x12_registered"
     };
 
     fork
