@@ -49,13 +49,13 @@ package tu_pkg;
 
   // layout size
   localparam tu_cfg_t TuLayoutCfg = '{
-      NumQueues: 1024,
+      NumQueues: 256,
       NumClasses: 8,
-      NumSubscribers: 128,
-      NumGroups: 32,
+      NumSubscribers: 32,
+      NumGroups: 8,
       NumPorts: 16,
-      NumDescriptors: 2048,
-      NumMeters: 128,
+      NumDescriptors: 512,
+      NumMeters: 32,
       MaxPacketBytes: 9216,
       InFifoDepth: 4
   };
@@ -84,7 +84,8 @@ package tu_pkg;
   localparam int unsigned CreditWidth = 20;  // per-port byte credit
   localparam int unsigned CreditReturnWidth = 16;
   localparam int unsigned TableIdWidth = 4;
-  localparam int unsigned TableIndexWidth = 16;
+  localparam int unsigned TableIndexWidth = 20;
+  localparam int unsigned TickWidth = 16;  // cycles per shaper and meter tick
   localparam int unsigned TableDataWidth = 128;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
@@ -208,6 +209,7 @@ package tu_pkg;
   // Descriptor released back to admission at apply.
   typedef struct packed {
     queue_t  queue;
+    port_t   port;
     length_t length;
   } release_t;
 
@@ -330,10 +332,21 @@ package tu_pkg;
     length_t     length;
   } shaper_check_t;
 
+  // Margins count the minimum packets plus overhead left in the PIR bucket after the
+  // checked packet, saturated at the decisions in flight.
+  localparam int unsigned MarginWidth = 3;
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned MarginSlots = 1 << MarginWidth;
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef logic [MarginWidth-1:0] margin_t;
+
   typedef struct packed {
-    logic subscriber_ok;
-    logic group_ok;
-    logic port_ok;
+    logic    subscriber_ok;
+    logic    group_ok;
+    logic    port_ok;
+    margin_t subscriber_margin;
+    margin_t group_margin;
   } shaper_ok_t;
 
   typedef enum logic [1:0] {
@@ -346,7 +359,8 @@ package tu_pkg;
   typedef struct packed {
     shaper_event_e kind;
     level_e        level;
-    subscriber_t   node;   // group or port numbers use the low bits
+    subscriber_t   node;    // group or port numbers use the low bits
+    margin_t       margin;  // PIR margin at a return
   } shaper_event_t;
 
   // Per-port state summarised for S1.
@@ -355,6 +369,46 @@ package tu_pkg;
     logic [MaxPorts-1:0] cir_ok;
   } shaper_port_t;
 
+  // Shaper rates are M x 2^(E - 24) bytes per tick, bursts are in bytes. Builds
+  // without the shaper leave some of these unused.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned ShaperMantissaWidth = 12;
+  localparam int unsigned ShaperExponentWidth = 5;
+  localparam int unsigned ShaperRateShift = 8;  // rate in 2^-32 B per tick is M << (E + 8)
+  localparam int unsigned ShaperBurstWidth = 21;  // 1,500 B to 1 MB
+  localparam int unsigned ShaperBucketBytesWidth = 22;  // signed whole bytes
+  localparam int unsigned ShaperRecipWidth = 14;  // floor(2^24 / mantissa)
+  localparam int unsigned ShaperTimeWidth = 20;  // timestamp in ticks
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef struct packed {
+    logic [ShaperExponentWidth-1:0] exponent;
+    logic [ShaperMantissaWidth-1:0] mantissa;
+  } shaper_rate_t;
+
+  // Table 11 entry. Buckets and flags are read only.
+  typedef struct packed {
+    logic [5:0]                               reserved;
+    logic                                     excess;
+    logic                                     pir_wait;
+    logic signed [ShaperBucketBytesWidth-1:0] pir_bucket;
+    logic signed [ShaperBucketBytesWidth-1:0] cir_bucket;
+    logic [ShaperBurstWidth-1:0]              pbs;
+    logic [ShaperBurstWidth-1:0]              cbs;
+    shaper_rate_t                             pir;
+    shaper_rate_t                             cir;
+  } shaper_entry_t;
+
+  // Configuration held per shaper, with the reciprocals computed at the write.
+  typedef struct packed {
+    shaper_rate_t                cir;
+    shaper_rate_t                pir;
+    logic [ShaperBurstWidth-1:0] cbs;
+    logic [ShaperBurstWidth-1:0] pbs;
+    logic [ShaperRecipWidth-1:0] cir_recip;
+    logic [ShaperRecipWidth-1:0] pir_recip;
+  } shaper_config_t;
+
   // STATISTICS
   typedef enum logic [1:0] {
     StatEnqueue = 2'd0,
@@ -362,11 +416,13 @@ package tu_pkg;
     StatDrop    = 2'd2
   } stat_kind_e;
 
+  // A drop with a bad queue number counts in the reason counters only.
   typedef struct packed {
-    stat_kind_e   kind;
-    queue_t       queue;
-    length_t      length;
-    drop_reason_e reason;
+    stat_kind_e                 kind;
+    logic                       queue_valid;
+    queue_t                     queue;
+    logic [WireLengthWidth-1:0] length;
+    drop_reason_e               reason;
   } stat_event_t;
 
   // CONFIGURATION
@@ -398,6 +454,8 @@ package tu_pkg;
     table_e                     table_id;
     logic [TableIndexWidth-1:0] index;
     logic                       write;
+    logic                       clear;  // counter read that clears the entry
+    logic                       check;  // tree-map write answered without being applied
     logic [TableDataWidth-1:0]  data;
   } table_req_t;
 
@@ -426,9 +484,11 @@ package tu_pkg;
 
   // Global registers seen by the units.
   typedef struct packed {
-    overhead_t overhead;
-    logic      enqueue_enable;
-    logic      dequeue_enable;
+    logic [TickWidth-1:0] tick;        // cycles per tick
+    logic                 batch_hold;  // intake and S1 held while a shadow batch applies
+    overhead_t            overhead;
+    logic                 enqueue_enable;
+    logic                 dequeue_enable;
   } control_t;
 
   // FUNCTIONS
