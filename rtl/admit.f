@@ -1,1 +1,2 @@
+rtl/tu_admit_check.sv
 rtl/tu_admit.sv

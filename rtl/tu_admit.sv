@@ -41,6 +41,7 @@ module tu_admit
     // METER
     output logic       meter_req_valid_o,
     output meter_req_t meter_req_o,
+    input  logic       meter_rsp_valid_i,
     input  meter_rsp_t meter_rsp_i,
 
     // QUEUE MANAGER, STATISTICS AND DISCARDS
@@ -56,17 +57,13 @@ module tu_admit
 
   localparam int unsigned NumSubscribers = Cfg.NumSubscribers;
   localparam int unsigned NumClasses = Cfg.NumClasses;
-  localparam int unsigned NumDescriptors = Cfg.NumDescriptors;
   localparam int unsigned ProfileDepth = NumSubscribers * ClassSlots;
   localparam int unsigned ProfileAddrWidth = width_of(ProfileDepth);
   localparam int unsigned ProfileWidth = $bits(queue_profile_t);
-  localparam int unsigned InUseWidth = $clog2(NumDescriptors + 1);
 
   typedef logic [ProfileAddrWidth-1:0] profile_addr_t;
-  typedef logic [InUseWidth-1:0] in_use_t;
 
   localparam queue_profile_t ProfileReset = '{enable: 1'b1, default: '0};
-  localparam in_use_t AllDescriptors = in_use_t'(NumDescriptors);
 
   // FUNCTIONS
   // Queue numbers on the wire are 16 bits, and only configured subscribers and classes exist.
@@ -107,7 +104,9 @@ module tu_admit
     end
   end
 
-  assign init_done_o = init_done_q;
+  logic check_init_done;
+
+  assign init_done_o = init_done_q && check_init_done;
 
   // INTAKE FIFO
   logic                                         intake_open;
@@ -150,14 +149,19 @@ module tu_admit
 
   logic           e3_valid_q;
   record_t        e3_q;
-  record_t        e3_record;
-  logic           e3_admit;
-  in_use_t        in_use_q;
+  logic           e3_metered_q;
 
   logic           e4_valid_q;
   record_t        e4_q;
+  logic           e4_metered_q;
+  record_t        e4_record;
+  color_e         e4_color;
+  drop_reason_e   check_reason;
+
   logic           e5_valid_q;
   record_t        e5_q;
+  logic           e6_valid_q;
+  record_t        e6_q;
 
   logic           table_pending_q;
   table_req_t     table_q;
@@ -166,6 +170,8 @@ module tu_admit
   logic           table_read_q;
   logic           table_rsp_q;
   table_rsp_t     table_rsp_data_q;
+  logic           check_table_rsp_valid;
+  table_rsp_t     check_table_rsp;
 
   logic           profile_re;
   profile_addr_t  profile_raddr;
@@ -174,8 +180,9 @@ module tu_admit
   queue_profile_t profile_wdata;
 
   // E1 INTAKE
-  // One beat leaves the FIFO in phase 0. The profile is read then and arrives in phase 1.
-  assign beat_take = phase0 && beat_valid;
+  // One beat leaves the FIFO in phase 0, none while a shadow batch holds intake. The
+  // profile is read then and arrives in phase 1.
+  assign beat_take = phase0 && beat_valid && !control_i.batch_hold;
   assign beat_good = queue_exists(
       beat.queue
   ) && beat.length != '0 && 32'(beat.length) <= Cfg.MaxPacketBytes;
@@ -209,8 +216,8 @@ module tu_admit
   end
 
   // E2 METER
-  // The tree map answers from phase 0 and the meter within the slot. A queue that is
-  // already dropped is not metered, so its packet never charges a bucket.
+  // The tree map answers from phase 0 and the meter two slots later, in phase 1 of E4. A
+  // descriptor that is already dropped is not metered, so it never charges a bucket.
   assign e2_metered = e2_valid_q && e2_q.reason == DropNone && e2_q.profile.enable &&
       e2_q.profile.meter_enable;
   assign meter_req_valid_o = phase0 && e2_metered;
@@ -224,52 +231,77 @@ module tu_admit
     e2_record = e2_q;
     e2_record.group = map_group_i;
     e2_record.port = queue_exists(e2_q.queue) ? map_port_i : '0;
-    if (e2_metered) begin
-      e2_record.color = meter_rsp_i.color;
+    if (e2_q.reason == DropNone && !e2_q.profile.enable) begin
+      e2_record.reason = DropQueueOff;
     end
-    if (e2_q.reason == DropNone) begin
-      if (!e2_q.profile.enable) begin
-        e2_record.reason = DropQueueOff;
-      end else if (e2_metered && meter_rsp_i.police) begin
-        e2_record.reason = DropPoliced;
+  end
+
+  // E4 ADMISSION
+  // The meter's color and police flag arrive in phase 1, together with the checks of
+  // reasons 4 to 9.
+  assign e4_color = e4_metered_q ? meter_rsp_i.color : e4_q.color;
+
+  always_comb begin
+    e4_record = e4_q;
+    e4_record.color = e4_color;
+    if (e4_q.reason == DropNone) begin
+      if (e4_metered_q && meter_rsp_i.police) begin
+        e4_record.reason = DropPoliced;
+      end else begin
+        e4_record.reason = check_reason;
       end
     end
   end
 
-  // E3 ADMISSION
-  // The shared-buffer, port, queue static, dynamic and WRED checks follow the descriptor check,
-  // in that order, once the occupancy and threshold tables are built.
-  always_comb begin
-    e3_record = e3_q;
-    if (e3_q.reason == DropNone && in_use_q == AllDescriptors) begin
-      e3_record.reason = DropNoDescriptor;
-    end
-  end
-
-  assign e3_admit = phase1 && e3_valid_q && e3_record.reason == DropNone;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_use_q <= '0;
-    end else if (e3_admit && !release_valid_i) begin
-      in_use_q <= in_use_q + 1'b1;
-    end else if (release_valid_i && !e3_admit) begin
-      in_use_q <= in_use_q - 1'b1;
-    end
-  end
+  tu_admit_check #(
+      .Cfg(Cfg),
+      .release_t(release_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
+  ) u_check (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .phase_i               (phase_i),
+      .init_done_o           (check_init_done),
+      .table_req_valid_i     (table_req_valid_i),
+      .table_req_i           (table_req_i),
+      .table_rsp_valid_o     (check_table_rsp_valid),
+      .table_rsp_o           (check_table_rsp),
+      .step_i                (beat_take),
+      .e2_threshold_profile_i(e2_q.profile.threshold_profile),
+      .e2_wred_profile_i     (e2_q.profile.wred_profile),
+      .e2_port_i             (e2_record.port),
+      .e3_read_i             (e3_valid_q && e3_q.reason == DropNone),
+      .e3_queue_i            (queue_t'(e3_q.queue)),
+      .e4_valid_i            (e4_valid_q && e4_q.reason == DropNone),
+      .e4_policed_i          (e4_metered_q && meter_rsp_i.police),
+      .e4_queue_i            (queue_t'(e4_q.queue)),
+      .e4_port_i             (e4_q.port),
+      .e4_length_i           (length_t'(e4_q.length)),
+      .e4_color_i            (e4_color),
+      .e4_reason_o           (check_reason),
+      .release_valid_i       (release_valid_i),
+      .release_i             (release_i)
+  );
 
   // STAGE REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e2_valid_q <= 1'b0;
-      e3_valid_q <= 1'b0;
-      e4_valid_q <= 1'b0;
-      e5_valid_q <= 1'b0;
+      e2_valid_q   <= 1'b0;
+      e3_valid_q   <= 1'b0;
+      e4_valid_q   <= 1'b0;
+      e5_valid_q   <= 1'b0;
+      e6_valid_q   <= 1'b0;
+      e3_metered_q <= 1'b0;
+      e4_metered_q <= 1'b0;
     end else if (phase1) begin
-      e2_valid_q <= e1_valid_q;
-      e3_valid_q <= e2_valid_q;
-      e4_valid_q <= e3_valid_q;
-      e5_valid_q <= e4_valid_q;
+      e2_valid_q   <= e1_valid_q;
+      e3_valid_q   <= e2_valid_q;
+      e4_valid_q   <= e3_valid_q;
+      e5_valid_q   <= e4_valid_q;
+      e6_valid_q   <= e5_valid_q;
+      e3_metered_q <= e2_metered;
+      e4_metered_q <= e3_metered_q;
     end
   end
 
@@ -277,36 +309,38 @@ module tu_admit
     if (phase1) begin
       e2_q <= e1_record;
       e3_q <= e2_record;
-      e4_q <= e3_record;
-      e5_q <= e4_q;
+      e4_q <= e3_q;
+      e5_q <= e4_record;
+      e6_q <= e5_q;
     end
   end
 
-  // E4 AND E5 OUTPUTS
-  assign enq_valid_o = phase0 && e4_valid_q && e4_q.reason == DropNone;
+  // E5 AND E6 OUTPUTS
+  assign enq_valid_o = phase0 && e5_valid_q && e5_q.reason == DropNone;
   assign enq_o = '{
-          handle: e4_q.handle,
-          length: length_t'(e4_q.length),
-          queue: queue_t'(e4_q.queue),
-          color: e4_q.color
-      };
-
-  assign stat_valid_o = phase0 && e5_valid_q;
-  assign stat_o = '{
-          kind: (e5_q.reason == DropNone) ? StatEnqueue : StatDrop,
-          queue: queue_t'(e5_q.queue),
-          length: length_t'(e5_q.length),
-          reason: e5_q.reason
-      };
-
-  assign discard_valid_o = phase0 && e5_valid_q && e5_q.reason != DropNone;
-  assign discard_o = '{
           handle: e5_q.handle,
-          length: e5_q.length,
-          queue: e5_q.queue,
-          color: e5_q.color,
-          port: e5_q.port,
-          reason: e5_q.reason
+          length: length_t'(e5_q.length),
+          queue: queue_t'(e5_q.queue),
+          color: e5_q.color
+      };
+
+  assign stat_valid_o = phase0 && e6_valid_q;
+  assign stat_o = '{
+          kind: (e6_q.reason == DropNone) ? StatEnqueue : StatDrop,
+          queue_valid: queue_exists(e6_q.queue),
+          queue: queue_t'(e6_q.queue),
+          length: e6_q.length,
+          reason: e6_q.reason
+      };
+
+  assign discard_valid_o = phase0 && e6_valid_q && e6_q.reason != DropNone;
+  assign discard_o = '{
+          handle: e6_q.handle,
+          length: e6_q.length,
+          queue: e6_q.queue,
+          color: e6_q.color,
+          port: e6_q.port,
+          reason: e6_q.reason
       };
 
   // PROFILE TABLE
@@ -341,11 +375,16 @@ module tu_admit
     end
   end
 
-  assign table_rsp_valid_o = table_rsp_q;
+  // The profile table and the threshold and WRED tables never answer in one cycle, as
+  // the configuration unit sends one request at a time.
+  assign table_rsp_valid_o = table_rsp_q || check_table_rsp_valid;
   always_comb begin
     table_rsp_o = table_rsp_data_q;
     if (table_read_q) begin
       table_rsp_o.data = TableDataWidth'(profile_rdata);
+    end
+    if (check_table_rsp_valid) begin
+      table_rsp_o = check_table_rsp;
     end
   end
 
@@ -373,8 +412,8 @@ module tu_admit
 
   logic unused;
   assign unused = ^{
-      release_i, control_i.overhead, control_i.dequeue_enable, beat.reserved, e1_beat_q.reserved,
-      table_q, e5_q, fifo_count
+      control_i.overhead, control_i.dequeue_enable, control_i.tick, beat.reserved,
+      e1_beat_q.reserved, table_q, e6_q, fifo_count
   };
 
 `ifndef SYNTHESIS
@@ -382,16 +421,6 @@ module tu_admit
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
   no_intake_before_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i |-> !s_axis_tready_o);
-
-  in_use_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_use_q <= AllDescriptors);
-
-  no_release_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid_i |-> in_use_q != '0 || e3_admit);
-
-  admit_only_below_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e3_admit |-> in_use_q < AllDescriptors);
 
   enqueue_once_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enq_valid_o |=> !enq_valid_o);
@@ -410,6 +439,13 @@ module tu_admit
   table_response_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_serve |=> table_rsp_valid_o ##1 !table_rsp_valid_o);
+
+  meter_answer_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase1 && e4_valid_q && e4_metered_q |-> meter_rsp_valid_i);
+
+  no_pop_under_batch_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) control_i.batch_hold |-> !beat_take);
 
   discard_has_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,0 +1,1 @@
+rtl/tu_meter.sv
