@@ -58,6 +58,8 @@ module tu_node_insert
     output logic sub_ins_to_committed_o,
     output logic sub_ins_wheel_set_o,
     output logic sub_ins_wheel_clear_o,
+    output logic sub_ins_margin_we_o,
+    output margin_t sub_ins_margin_o,
     output logic sub_ins_config_we_o,
     output logic [SubConfigWidth-1:0] sub_ins_config_data_o,
     output logic [SubConfigWidth-1:0] sub_ins_config_mask_o,
@@ -74,6 +76,10 @@ module tu_node_insert
     output logic group_ins_commit_o,
     output logic group_ins_wheel_set_o,
     output logic group_ins_wheel_clear_o,
+    output logic group_ins_to_excess_o,
+    output logic group_ins_to_committed_o,
+    output logic group_ins_margin_we_o,
+    output margin_t group_ins_margin_o,
     output logic group_ins_config_we_o,
     output logic [GroupConfigWidth-1:0] group_ins_config_data_o,
 
@@ -142,6 +148,7 @@ module tu_node_insert
   logic sub_ins_to_committed;
   logic sub_ins_wheel_set;
   logic sub_ins_wheel_clear;
+  logic sub_ins_margin_we;
   logic sub_ins_config_we;
   logic [SubConfigWidth-1:0] sub_ins_config_data;
   logic [SubConfigWidth-1:0] sub_ins_config_mask;
@@ -149,6 +156,8 @@ module tu_node_insert
   logic group_ins_commit;
   logic group_ins_wheel_set;
   logic group_ins_wheel_clear;
+  logic group_ins_to_excess;
+  logic group_ins_to_committed;
   logic group_ins_config_we;
   logic [GroupConfigWidth-1:0] group_ins_config_data;
   logic [2:0] act_count;
@@ -192,7 +201,7 @@ module tu_node_insert
 
   assign table_ours = table_req_i.table_id inside {TableSubscriberNode, TableGroupNode,
       TableSubscriberMap, TableGroupMap} || (table_req_i.table_id == TableClass
-      && table_req_i.write);
+      && table_req_i.write && !table_req_i.check);
 
   tu_fifo #(
       .Depth (4),
@@ -281,6 +290,7 @@ module tu_node_insert
   logic [1:0] act_unpark;
   logic [1:0] drain_unpark;
   logic sub_table_index_bad;
+  logic sub_table_write;
   logic sub_table_rsp;
   table_rsp_t sub_table_rsp_data;
   logic [MaxPorts-1:0] arrival;
@@ -294,6 +304,8 @@ module tu_node_insert
   assign op_pause = pause_i[op_port];
   assign op_class_strict = op_strict_classes[op_q.class_id];
   assign op_class_paused = op_pause[op_q.class_id];
+  // A check is answered as a write would be and applies nothing.
+  assign sub_table_write = op_q.request.write || op_q.request.check;
   assign sub_table_index_bad = op_q.request.table_id == TableClass
       ? 32'(op_q.request.index) >= Cfg.NumQueues
       : 32'(op_q.request.index) >= NumSubscribers;
@@ -316,6 +328,7 @@ module tu_node_insert
     sub_ins_to_committed = 1'b0;
     sub_ins_wheel_set = 1'b0;
     sub_ins_wheel_clear = 1'b0;
+    sub_ins_margin_we = 1'b0;
     sub_ins_config_we = 1'b0;
     sub_ins_config_data = '0;
     sub_ins_config_mask = '0;
@@ -340,7 +353,10 @@ module tu_node_insert
           sub_ins_commit = 1'b1;
           case (op_q.event_info.kind)
             ShaperPirSpent: sub_ins_wheel_set = 1'b1;
-            ShaperPirReturn: sub_ins_wheel_clear = 1'b1;
+            ShaperPirReturn: begin
+              sub_ins_wheel_clear = 1'b1;
+              sub_ins_margin_we   = 1'b1;
+            end
             ShaperCirSpent: sub_ins_to_excess = 1'b1;
             default: sub_ins_to_committed = 1'b1;
           endcase
@@ -363,23 +379,23 @@ module tu_node_insert
             sub_ins_config_data[MaskLsb+int'(class_of(queue_t'(op_q.request.index)))] =
                 op_q.request.data[ClassStrictBit];
           end else if (op_q.request.table_id == TableSubscriberNode) begin
-            if (!op_q.request.write) begin
+            if (!sub_table_write) begin
               sub_table_rsp_data.data = TableDataWidth'(sub_ins_config_i[StrictBit:0]);
             end else if (quantum < quantum_floor) begin
               sub_table_rsp_data.status = TableBadValue;
-            end else begin
+            end else if (!op_q.request.check) begin
               sub_ins_config_we = 1'b1;
               sub_ins_config_mask[StrictBit:0] = '1;
               sub_ins_config_data[StrictBit:0] = op_q.request.data[StrictBit:0];
             end
           end else begin
-            if (!op_q.request.write) begin
+            if (!sub_table_write) begin
               sub_table_rsp_data.data = TableDataWidth'(map_rdata);
             end else if (32'(op_q.request.data[GroupWidth-1:0]) >= NumGroups) begin
               sub_table_rsp_data.status = TableBadValue;
             end else if (sub_ins_busy_i || |op_parked_i || op_on_pause_list_i) begin
               sub_table_rsp_data.status = TableBusy;
-            end else begin
+            end else if (!op_q.request.check) begin
               map_we = 1'b1;
             end
           end
@@ -430,11 +446,13 @@ module tu_node_insert
   table_rsp_t group_table_rsp_data;
   logic group_map_we;
   logic group_index_bad;
+  logic group_table_write;
   logic [GroupIndexWidth-1:0] group_index;
 
   assign group_index = group_op_q.group[GroupIndexWidth-1:0];
   assign group_ins_read = phase_i && group_op_valid_q;
   assign group_index_bad = 32'(group_op_q.request.index) >= NumGroups;
+  assign group_table_write = group_op_q.request.write || group_op_q.request.check;
 
   always_comb begin
     deficit_t quantum;
@@ -445,6 +463,8 @@ module tu_node_insert
     group_ins_commit = 1'b0;
     group_ins_wheel_set = 1'b0;
     group_ins_wheel_clear = 1'b0;
+    group_ins_to_excess = 1'b0;
+    group_ins_to_committed = 1'b0;
     group_ins_config_we = 1'b0;
     group_ins_config_data = group_op_q.request.data[GroupConfigWidth-1:0];
     group_map_we = 1'b0;
@@ -457,6 +477,8 @@ module tu_node_insert
           group_ins_commit = 1'b1;
           group_ins_wheel_set = group_op_q.event_info.kind == ShaperPirSpent;
           group_ins_wheel_clear = group_op_q.event_info.kind == ShaperPirReturn;
+          group_ins_to_excess = group_op_q.event_info.kind == ShaperCirSpent;
+          group_ins_to_committed = group_op_q.event_info.kind == ShaperCirReturn;
         end
         OpGroupTable: begin
           group_table_rsp = 1'b1;
@@ -464,22 +486,22 @@ module tu_node_insert
           if (group_index_bad) begin
             group_table_rsp_data.status = TableBadIndex;
           end else if (group_op_q.request.table_id == TableGroupNode) begin
-            if (!group_op_q.request.write) begin
+            if (!group_table_write) begin
               group_table_rsp_data.data = TableDataWidth'(group_ins_config_i);
             end else if (quantum < quantum_floor) begin
               group_table_rsp_data.status = TableBadValue;
-            end else begin
+            end else if (!group_op_q.request.check) begin
               group_ins_commit = 1'b1;
               group_ins_config_we = 1'b1;
             end
           end else begin
-            if (!group_op_q.request.write) begin
+            if (!group_table_write) begin
               group_table_rsp_data.data = TableDataWidth'(group_port_q[group_index]);
             end else if (32'(group_op_q.request.data[PortWidth-1:0]) >= NumPorts) begin
               group_table_rsp_data.status = TableBadValue;
             end else if (group_ins_busy_i || |sub_parent_nonempty_i[group_index]) begin
               group_table_rsp_data.status = TableBusy;
-            end else begin
+            end else if (!group_op_q.request.check) begin
               group_map_we = 1'b1;
             end
           end
@@ -493,11 +515,20 @@ module tu_node_insert
   assign table_rsp_o = sub_table_rsp ? sub_table_rsp_data : group_table_rsp_data;
 
   // STRICT ARRIVAL
-  // The pulse leaves with the subscriber-level commit, and the group insertion it starts
-  // is counted as strict work of its port from the next cycle. S1 can then pick the port
-  // for the strict tier in the slot where the hold ends, and S2 reads the group list only
-  // after that insertion has committed.
-  assign strict_arrival_o = arrival;
+  // The pulse is registered, so it leaves in phase 1 after the subscriber-level commit,
+  // together with the first cycle in which the group insertion counts as strict work of
+  // its port. The port's hold ends at that edge and S1 takes the port one slot later.
+  logic [MaxPorts-1:0] arrival_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_q <= '0;
+    end else begin
+      arrival_q <= arrival;
+    end
+  end
+
+  assign strict_arrival_o = arrival_q;
 
   always_comb begin
     strict_pending = '0;
@@ -560,6 +591,8 @@ module tu_node_insert
   assign sub_ins_to_committed_o = sub_ins_to_committed;
   assign sub_ins_wheel_set_o = sub_ins_wheel_set;
   assign sub_ins_wheel_clear_o = sub_ins_wheel_clear;
+  assign sub_ins_margin_we_o = sub_ins_margin_we;
+  assign sub_ins_margin_o = op_q.event_info.margin;
   assign sub_ins_config_we_o = sub_ins_config_we;
   assign sub_ins_config_data_o = sub_ins_config_data;
   assign sub_ins_config_mask_o = sub_ins_config_mask;
@@ -572,6 +605,10 @@ module tu_node_insert
   assign group_ins_commit_o = group_ins_commit;
   assign group_ins_wheel_set_o = group_ins_wheel_set;
   assign group_ins_wheel_clear_o = group_ins_wheel_clear;
+  assign group_ins_to_excess_o = group_ins_to_excess;
+  assign group_ins_to_committed_o = group_ins_to_committed;
+  assign group_ins_margin_we_o = group_ins_wheel_clear;
+  assign group_ins_margin_o = group_op_q.event_info.margin;
   assign group_ins_config_we_o = group_ins_config_we;
   assign group_ins_config_data_o = group_ins_config_data;
 
@@ -587,7 +624,8 @@ module tu_node_insert
 
   // The drain port also follows from the map, and only the overhead of the controls is used.
   logic unused;
-  assign unused = ^{control_i.enqueue_enable, control_i.dequeue_enable, map_raddr,
+  assign unused = ^{control_i.enqueue_enable, control_i.dequeue_enable, control_i.tick,
+                    control_i.batch_hold, map_raddr,
                     group_port_index, drain_taken_port_i, act_count};
 
   // ASSERTIONS

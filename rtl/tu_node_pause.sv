@@ -25,8 +25,10 @@ module tu_node_pause
     input class_mask_t                  park_classes_i,
 
     // STATE OF THE INSERTION CHILD
-    input  logic [ChildWidth-1:0] query_child_i,
-    output logic [           1:0] query_parked_o,  // strict, bulk
+    input  logic                  query_read_i,        // phase 1
+    input  logic [ChildWidth-1:0] query_read_child_i,
+    input  logic [ChildWidth-1:0] query_child_i,       // next phase 0
+    output logic [           1:0] query_parked_o,      // strict, bulk
     output logic                  query_listed_o,
 
     // ACTIVATION OF A PAUSED CLASS (phase 0)
@@ -50,19 +52,17 @@ module tu_node_pause
   typedef logic [ChildWidth-1:0] child_t;
 
   // STATE
-  logic   [         1:0]                 parked_q      [NumSubscribers];
-  logic                                  on_list_q     [NumSubscribers];
-  logic                                  nonempty_q    [      NumPorts];
-  child_t                                head_q        [      NumPorts];
-  child_t                                tail_q        [      NumPorts];
-  logic                                  drain_q       [      NumPorts];
-  child_t                                last_q        [      NumPorts];
-  logic   [MaxPorts-1:0][ClassSlots-1:0] pause_q;
-  logic                                  taken_q;
-  port_t                                 taken_port_q;
-  child_t                                taken_child_q;
+  logic   [NumSubscribers-1:0]                 on_list_q;
+  logic                                        nonempty_q    [NumPorts];
+  child_t                                      head_q        [NumPorts];
+  child_t                                      tail_q        [NumPorts];
+  logic                                        drain_q       [NumPorts];
+  child_t                                      last_q        [NumPorts];
+  logic   [      MaxPorts-1:0][ClassSlots-1:0] pause_q;
+  logic                                        taken_q;
+  port_t                                       taken_port_q;
+  child_t                                      taken_child_q;
 
-  assign query_parked_o = parked_q[query_child_i];
   assign query_listed_o = on_list_q[query_child_i];
 
   // RAMS
@@ -75,6 +75,29 @@ module tu_node_pause
   child_t mask_waddr;
   class_mask_t mask_wdata;
   class_mask_t mask_wmask;
+  logic [1:0] parked_rdata;
+  logic parked_we;
+  child_t parked_waddr;
+  logic [1:0] parked_wdata;
+  logic [1:0] parked_wmask;
+
+  // Parked tiers (strict, bulk) are set and cleared bit by bit, so no write needs a read.
+  tu_node_ram #(
+      .Depth(NumSubscribers),
+      .Width(2)
+  ) u_parked_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (phase_i && query_read_i),
+      .raddr_i(query_read_child_i),
+      .rdata_o(parked_rdata),
+      .we_i   (parked_we),
+      .waddr_i(parked_waddr),
+      .wdata_i(parked_wdata),
+      .wmask_i(parked_wmask)
+  );
+
+  assign query_parked_o = parked_rdata;
 
   tu_node_ram #(
       .Depth(NumSubscribers),
@@ -128,7 +151,7 @@ module tu_node_pause
   logic requeue;
   logic [1:0] still_parked;
 
-  assign still_parked = parked_q[taken_child_q] & ~drain_unpark_i;
+  assign still_parked = parked_rdata & ~drain_unpark_i;
   assign requeue = drain_commit_i && |still_parked;
 
   // RAM WRITES
@@ -141,11 +164,25 @@ module tu_node_pause
     mask_waddr = '0;
     mask_wdata = '0;
     mask_wmask = '0;
+    parked_we = 1'b0;
+    parked_waddr = taken_child_q;
+    parked_wdata = '0;
+    parked_wmask = drain_unpark_i;
     if (init_valid_i) begin
       mask_we = 1'b1;
       mask_waddr = init_child_i;
       mask_wmask = '1;
+      parked_we = 1'b1;
+      parked_waddr = init_child_i;
+      parked_wmask = '1;
     end else if (!phase_i) begin
+      if (unpark_valid_i) begin
+        parked_we = 1'b1;
+        parked_waddr = activate_child_i;
+        parked_wmask = unpark_tiers_i;
+      end else begin
+        parked_we = drain_commit_i;
+      end
       link_we = requeue;
       link_waddr = tail_q[taken_port_q];
       link_wdata = taken_child_q;
@@ -161,6 +198,10 @@ module tu_node_pause
       mask_waddr = park_child_i;
       mask_wdata = '1;
       mask_wmask = park_classes_i;
+      parked_we = park_valid_i;
+      parked_waddr = park_child_i;
+      parked_wdata = '1;
+      parked_wmask = park_strict_i ? 2'b01 : 2'b10;
     end
   end
 
@@ -223,22 +264,15 @@ module tu_node_pause
     end
   end
 
-  // PER-SUBSCRIBER FLAGS
-  // Cleared by the initialization sweep, like the RAMs.
-  always_ff @(posedge clk_i) begin
-    if (init_valid_i) begin
-      parked_q[init_child_i]  <= '0;
-      on_list_q[init_child_i] <= 1'b0;
+  // PAUSE LIST MEMBERSHIP
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_list_q <= '0;
     end else if (!phase_i) begin
-      if (unpark_valid_i) begin
-        parked_q[activate_child_i] <= parked_q[activate_child_i] & ~unpark_tiers_i;
-      end
       if (drain_commit_i) begin
-        parked_q[taken_child_q]  <= still_parked;
         on_list_q[taken_child_q] <= |still_parked;
       end
     end else if (park_valid_i) begin
-      parked_q[park_child_i]  <= parked_q[park_child_i] | (park_strict_i ? 2'b01 : 2'b10);
       on_list_q[park_child_i] <= 1'b1;
     end
   end
@@ -256,6 +290,29 @@ module tu_node_pause
   a_drain_head_unchanged :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       drain_commit_i |-> head_q[taken_port_q] == taken_child_q);
+
+  a_drain_child_queried :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      drain_commit_i |-> query_child_i == taken_child_q);
+
+  a_one_parked_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      !(unpark_valid_i && drain_commit_i));
+
+  // Parked flags as written, for the bench and the checks.
+  logic [1:0] parked_model[NumSubscribers];
+
+  always_ff @(posedge clk_i) begin
+    if (parked_we) begin
+      parked_model[parked_waddr] <= (parked_model[parked_waddr] & ~parked_wmask)
+          | (parked_wdata & parked_wmask);
+    end
+  end
+
+  a_query_parked_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      (unpark_valid_i || add_class_valid_i || drain_commit_i)
+      |-> query_parked_o == parked_model[query_child_i]);
 
   a_park_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) park_valid_i |-> phase_i);

@@ -105,7 +105,8 @@ module tu_node_sched
 
   typedef struct packed {
     port_t       port;
-    tier_e       tier;
+    tier_e       port_tier;    // list of the port the group was taken from
+    tier_e       tier;         // list of the group the subscriber is taken from
     group_t      group;
     subscriber_t subscriber;
     action_e     action;
@@ -116,8 +117,10 @@ module tu_node_sched
     pick_t       pick;
     class_rsp_t  rsp;
     class_mask_t backlog;
-    class_mask_t late;     // activations seen after the class response
+    class_mask_t late;               // activations seen after the class response
     deficit_t    charge;
+    margin_t     subscriber_margin;
+    margin_t     group_margin;
   } record_t;
 
   function automatic logic same_bulk(tier_e a, tier_e b);
@@ -155,6 +158,10 @@ module tu_node_sched
   logic sub_pick_second_live;
   logic sub_pick_second_positive;
   logic sub_pick_second_strict;
+  margin_t sub_pick_head_margin;
+  margin_t sub_pick_second_margin;
+  logic sub_unused_excess;
+  logic sub_unused_second_excess;
   logic [NumGroups-1:0][2:0] sub_parent_nonempty;
   logic sub_ins_read;
   subscriber_t sub_ins_child;
@@ -167,6 +174,7 @@ module tu_node_sched
   logic sub_ins_to_committed;
   logic sub_ins_wheel_set;
   logic sub_ins_wheel_clear;
+  logic sub_ins_margin_we;
   logic sub_ins_config_we;
   logic [SubConfigWidth-1:0] sub_ins_config_data;
   logic [SubConfigWidth-1:0] sub_ins_config_mask;
@@ -179,6 +187,10 @@ module tu_node_sched
   logic [GroupIndexWidth-1:0] group_pick_head;
   logic group_pick_head_live;
   logic group_pick_head_positive;
+  logic group_pick_head_excess;
+  logic group_pick_second_excess;
+  margin_t group_pick_head_margin;
+  margin_t group_pick_second_margin;
   logic [NumPorts-1:0][2:0] port_nonempty;
   logic group_ins_read;
   logic [GroupConfigWidth-1:0] group_ins_config;
@@ -186,6 +198,11 @@ module tu_node_sched
   logic group_ins_commit;
   logic group_ins_wheel_set;
   logic group_ins_wheel_clear;
+  logic group_ins_to_excess;
+  logic group_ins_to_committed;
+  logic group_ins_margin_we;
+  margin_t sub_ins_margin;
+  margin_t group_ins_margin;
   logic group_ins_config_we;
   logic [GroupConfigWidth-1:0] group_ins_config_data;
   logic [2:0] group_ins_became_live;
@@ -230,8 +247,10 @@ module tu_node_sched
   logic [MaxPorts-1:0] strict_pending;  // strict group insertion in flight
   logic [MaxPorts-1:0] port_work;
   logic [MaxPorts-1:0] port_strict;
+  logic [MaxPorts-1:0] port_candidate;
   logic [MaxPorts-1:0] port_eligible;
   logic [MaxPorts-1:0] port_request;
+  logic s1_enable;
   logic s1_valid;
   port_t s1_port;
   tier_e s1_tier;
@@ -247,8 +266,11 @@ module tu_node_sched
         port_strict[p] = 1'b0;
       end
     end
-    port_eligible = port_work & port_ready_i & shaper_port_i.pir_ok
-        & {MaxPorts{control_i.dequeue_enable && init_done_q}};
+    s1_enable = control_i.dequeue_enable && !control_i.batch_hold && init_done_q;
+    port_candidate = port_work & port_ready_i & shaper_port_i.pir_ok & {MaxPorts{s1_enable}};
+    // Bulk ports within CIR shut out those within PIR only, and strict ports go first.
+    port_eligible = |(port_candidate & ~port_strict & shaper_port_i.cir_ok)
+        ? port_candidate & (port_strict | shaper_port_i.cir_ok) : port_candidate;
     port_request = |(port_eligible & port_strict) ? port_eligible & port_strict : port_eligible;
   end
 
@@ -272,36 +294,85 @@ module tu_node_sched
     end
   end
 
+  // PICKS IN FLIGHT
+  // Decisions picked through a node and not yet applied, for the margin rule at S2 and S3.
+  function automatic logic [2:0] serving_through(logic valid, action_e action, logic hit);
+    return 3'(valid && action == ActServe && hit);
+  endfunction
+
+  function automatic logic [2:0] group_in_flight(group_t group);
+    logic [2:0] count;
+    count = serving_through(s3_valid_q, s3_q.action, s3_q.group == group);
+    count += serving_through(s4_valid_q, s4_q.action, s4_q.group == group);
+    count += serving_through(s5_valid_q, s5_q.action, s5_q.group == group);
+    count += serving_through(s6_valid_q, s6_q.pick.action, s6_q.pick.group == group);
+    count += serving_through(apply_valid_q, apply_q.pick.action, apply_q.pick.group == group);
+    return count;
+  endfunction
+
+  function automatic logic [2:0] subscriber_in_flight(subscriber_t subscriber);
+    logic [2:0] count;
+    count = serving_through(s4_valid_q, s4_q.action, s4_q.subscriber == subscriber);
+    count += serving_through(s5_valid_q, s5_q.action, s5_q.subscriber == subscriber);
+    count += serving_through(s6_valid_q, s6_q.pick.action, s6_q.pick.subscriber == subscriber);
+    count += serving_through(
+        apply_valid_q, apply_q.pick.action, apply_q.pick.subscriber == subscriber
+    );
+    return count;
+  endfunction
+
   // S2 GROUP
-  // A head with a rotation or pop already in flight gives way to the second entry.
+  // A head with a rotation or pop already in flight, or with more picks in flight than its
+  // PIR margin, gives way to the second entry.
   logic  s2_ok;
   pick_t s2_pick;
+  logic  s2_excess;
 
   function automatic logic stage_turns(
-      logic valid, action_e action, group_t group, subscriber_t subscriber, tier_e stage_tier,
-      logic group_level, logic [SubscriberWidth-1:0] node, tier_e tier);
+      logic valid, action_e action, group_t group, subscriber_t subscriber, tier_e port_tier,
+      tier_e tier, logic group_level, logic [SubscriberWidth-1:0] node, tier_e node_tier);
     logic hit;
     if (group_level) begin
-      hit = (action == ActGroupRotate || action == ActGroupPop) && group == group_t'(node);
+      hit = (action == ActGroupRotate || action == ActGroupPop) && group == group_t'(node)
+          && port_tier == node_tier;
     end else begin
-      hit = (action == ActSubRotate || action == ActSubPop) && subscriber == subscriber_t'(node);
+      hit = (action == ActSubRotate || action == ActSubPop) && subscriber == subscriber_t'(node)
+          && tier == node_tier;
     end
-    return valid && hit && stage_tier == tier;
+    return valid && hit;
   endfunction
 
   function automatic logic turning(logic group_level, logic [SubscriberWidth-1:0] node,
                                    tier_e tier);
     logic hit;
-    hit = stage_turns(s4_valid_q, s4_q.action, s4_q.group, s4_q.subscriber, s4_q.tier, group_level,
-                      node, tier);
+    hit = stage_turns(
+        s4_valid_q,
+        s4_q.action,
+        s4_q.group,
+        s4_q.subscriber,
+        s4_q.port_tier,
+        s4_q.tier,
+        group_level,
+        node,
+        tier
+    );
     hit |= stage_turns(
-        s5_valid_q, s5_q.action, s5_q.group, s5_q.subscriber, s5_q.tier, group_level, node, tier
+        s5_valid_q,
+        s5_q.action,
+        s5_q.group,
+        s5_q.subscriber,
+        s5_q.port_tier,
+        s5_q.tier,
+        group_level,
+        node,
+        tier
     );
     hit |= stage_turns(
         s6_valid_q,
         s6_q.pick.action,
         s6_q.pick.group,
         s6_q.pick.subscriber,
+        s6_q.pick.port_tier,
         s6_q.pick.tier,
         group_level,
         node,
@@ -312,37 +383,70 @@ module tu_node_sched
         apply_q.pick.action,
         apply_q.pick.group,
         apply_q.pick.subscriber,
+        apply_q.pick.port_tier,
         apply_q.pick.tier,
         group_level,
         node,
         tier
     );
     if (group_level) begin
-      hit |= stage_turns(s3_valid_q, s3_q.action, s3_q.group, s3_q.subscriber, s3_q.tier,
-                         group_level, node, tier);
+      hit |= stage_turns(
+          s3_valid_q,
+          s3_q.action,
+          s3_q.group,
+          s3_q.subscriber,
+          s3_q.port_tier,
+          s3_q.tier,
+          group_level,
+          node,
+          tier
+      );
     end
     return hit;
+  endfunction
+
+  // A margin taken at a wheel return is stale by the time the node reaches the head, so
+  // when both entries are short the one with fewer picks in flight goes.
+  function automatic logic margin_allows(logic [2:0] second_count, margin_t second_margin,
+                                         logic [2:0] head_count);
+    return second_count <= second_margin || second_count < head_count;
   endfunction
 
   always_comb begin
     logic head_turning;
     logic second_ready;
+    logic head_short;
+    logic [2:0] head_count;
+    logic [2:0] second_count;
+    head_count = group_in_flight(group_t'(group_pick_head));
+    second_count = group_in_flight(group_t'(group_pick_second));
     head_turning = turning(1'b1, SubscriberWidth'(group_pick_head), s2_tier_q);
+    head_short = head_count > group_pick_head_margin;
     second_ready = group_pick_has_second && group_pick_second_live
         && (s2_tier_q == TierStrict || group_pick_second_positive)
-        && !turning(1'b1, SubscriberWidth'(group_pick_second), s2_tier_q);
+        && !turning(1'b1, SubscriberWidth'(group_pick_second), s2_tier_q) &&
+        margin_allows(second_count, group_pick_second_margin, head_count);
     s2_pick = '0;
     s2_pick.port = s2_port_q;
+    s2_pick.port_tier = s2_tier_q;
     s2_pick.tier = s2_tier_q;
     s2_pick.group = group_t'(group_pick_head);
     s2_pick.action = ActServe;
+    s2_excess = group_pick_head_excess;
     s2_ok = s2_valid_q && group_pick_nonempty;
-    if (head_turning && second_ready) begin
+    if ((head_turning || head_short) && second_ready) begin
       s2_pick.group = group_t'(group_pick_second);
+      s2_excess = group_pick_second_excess;
     end else if (!group_pick_head_live) begin
       s2_pick.action = ActGroupPop;
     end else if (s2_tier_q != TierStrict && !group_pick_head_positive) begin
       s2_pick.action = ActGroupRotate;
+    end
+    // A group taken from the excess list for its own spent CIR serves its committed
+    // subscribers first.
+    if (s2_tier_q == TierExcess && s2_excess
+        && sub_parent_nonempty[s2_pick.group[GroupIndexWidth-1:0]][TierCommitted]) begin
+      s2_pick.tier = TierCommitted;
     end
   end
 
@@ -371,14 +475,20 @@ module tu_node_sched
     logic head_ready;
     logic head_busy;
     logic second_ready;
+    logic [2:0] head_count;
+    logic [2:0] second_count;
     head = subscriber_t'(sub_pick_head);
     second = subscriber_t'(sub_pick_second);
-    head_busy = draining(head, s3_q.tier) || turning(1'b0, head, s3_q.tier);
+    head_count = subscriber_in_flight(head);
+    second_count = subscriber_in_flight(second);
+    head_busy = draining(head, s3_q.tier) || turning(1'b0, head, s3_q.tier) ||
+        head_count > sub_pick_head_margin;
     head_ready = sub_pick_head_live && !head_busy
         && (s3_q.tier == TierStrict || sub_pick_head_positive);
     second_ready = sub_pick_has_second && sub_pick_second_live
         && (s3_q.tier == TierStrict || sub_pick_second_positive)
-        && !draining(second, s3_q.tier) && !turning(1'b0, second, s3_q.tier);
+        && !draining(second, s3_q.tier) && !turning(1'b0, second, s3_q.tier) &&
+        margin_allows(second_count, sub_pick_second_margin, head_count);
     s3_pick = s3_q;
     s3_pick.subscriber = head;
     s3_pick.node_strict = sub_pick_head_strict;
@@ -540,6 +650,8 @@ module tu_node_sched
         s6_q.late <= '0;
         s6_q.charge <= s4_rsp_i.kind == DecSend
             ? deficit_t'(s4_rsp_i.length) + deficit_t'(control_i.overhead) : '0;
+        s6_q.subscriber_margin <= shaper_ok_q.subscriber_margin;
+        s6_q.group_margin <= shaper_ok_q.group_margin;
 
         apply_valid_q <= s6_valid_q;
         apply_q <= s6_q;
@@ -640,6 +752,8 @@ module tu_node_sched
       .sub_ins_to_committed_o(sub_ins_to_committed),
       .sub_ins_wheel_set_o(sub_ins_wheel_set),
       .sub_ins_wheel_clear_o(sub_ins_wheel_clear),
+      .sub_ins_margin_we_o(sub_ins_margin_we),
+      .sub_ins_margin_o(sub_ins_margin),
       .sub_ins_config_we_o(sub_ins_config_we),
       .sub_ins_config_data_o(sub_ins_config_data),
       .sub_ins_config_mask_o(sub_ins_config_mask),
@@ -654,6 +768,10 @@ module tu_node_sched
       .group_ins_commit_o(group_ins_commit),
       .group_ins_wheel_set_o(group_ins_wheel_set),
       .group_ins_wheel_clear_o(group_ins_wheel_clear),
+      .group_ins_to_excess_o(group_ins_to_excess),
+      .group_ins_to_committed_o(group_ins_to_committed),
+      .group_ins_margin_we_o(group_ins_margin_we),
+      .group_ins_margin_o(group_ins_margin),
       .group_ins_config_we_o(group_ins_config_we),
       .group_ins_config_data_o(group_ins_config_data),
       .op_child_o(op_child),
@@ -687,6 +805,7 @@ module tu_node_sched
       .init_done_i            (init_done_q),
       .init_valid_i           (init_valid && init_index_q < InitWidth'(NumSubscribers)),
       .init_child_i           (init_index_q[SubWidth-1:0]),
+      .pick_read_parent_i     (s2_pick.group[GroupIndexWidth-1:0]),
       .pick_parent_i          (s3_q.group[GroupIndexWidth-1:0]),
       .pick_tier_i            (s3_q.tier),
       .pick_nonempty_o        (sub_pick_nonempty),
@@ -699,6 +818,10 @@ module tu_node_sched
       .pick_second_live_o     (sub_pick_second_live),
       .pick_second_positive_o (sub_pick_second_positive),
       .pick_second_strict_o   (sub_pick_second_strict),
+      .pick_head_margin_o     (sub_pick_head_margin),
+      .pick_second_margin_o   (sub_pick_second_margin),
+      .pick_head_excess_o     (sub_unused_excess),
+      .pick_second_excess_o   (sub_unused_second_excess),
       .parent_nonempty_o      (sub_parent_nonempty),
       .ins_read_i             (sub_ins_read),
       .ins_child_i            (sub_ins_child[SubWidth-1:0]),
@@ -712,10 +835,14 @@ module tu_node_sched
       .ins_to_committed_i     (sub_ins_to_committed),
       .ins_wheel_set_i        (sub_ins_wheel_set),
       .ins_wheel_clear_i      (sub_ins_wheel_clear),
+      .ins_margin_we_i        (sub_ins_margin_we),
+      .ins_margin_i           (sub_ins_margin),
       .ins_config_we_i        (sub_ins_config_we),
       .ins_config_data_i      (sub_ins_config_data),
       .ins_config_mask_i      (sub_ins_config_mask),
       .ins_became_live_o      (sub_ins_became_live),
+      .apply_read_valid_i     (s6_valid_q),
+      .apply_read_parent_i    (s6_q.pick.group[GroupIndexWidth-1:0]),
       .apply_valid_i          (sub_apply_valid),
       .apply_child_i          (apply_q.pick.subscriber[SubWidth-1:0]),
       .apply_parent_i         (apply_q.pick.group[GroupIndexWidth-1:0]),
@@ -724,8 +851,9 @@ module tu_node_sched
       .apply_pop_i            (apply_q.pick.action == ActSubPop),
       .apply_sent_i           (apply_sent),
       .apply_charge_i         (apply_charge),
-      .apply_work_left_i      (apply_work_left),
+      .apply_work_i           ({3{apply_work_left}}),
       .apply_keep_deficit_i   (apply_paused_only),
+      .apply_margin_i         (apply_q.subscriber_margin),
       .apply_config_o         (sub_apply_config),
       .apply_parent_nonempty_o(sub_apply_nonempty),
       .wheel_set_i            (squash && fail_subscriber),
@@ -746,6 +874,7 @@ module tu_node_sched
       .init_done_i(init_done_q),
       .init_valid_i(init_valid && init_index_q < InitWidth'(NumGroups)),
       .init_child_i(init_index_q[GroupIndexWidth-1:0]),
+      .pick_read_parent_i(s1_port[PortIndexWidth-1:0]),
       .pick_parent_i(s2_port_q[PortIndexWidth-1:0]),
       .pick_tier_i(s2_tier_q),
       .pick_nonempty_o(group_pick_nonempty),
@@ -758,6 +887,10 @@ module tu_node_sched
       .pick_second_live_o(group_pick_second_live),
       .pick_second_positive_o(group_pick_second_positive),
       .pick_second_strict_o(group_unused_second_strict),
+      .pick_head_margin_o(group_pick_head_margin),
+      .pick_second_margin_o(group_pick_second_margin),
+      .pick_head_excess_o(group_pick_head_excess),
+      .pick_second_excess_o(group_pick_second_excess),
       .parent_nonempty_o(port_nonempty),
       .ins_read_i(group_ins_read),
       .ins_child_i(group_index),
@@ -767,24 +900,29 @@ module tu_node_sched
       .ins_parent_i(group_ins_port[PortIndexWidth-1:0]),
       .ins_set_listed_i(group_ins_set_listed),
       .ins_set_bulk_i(1'b0),
-      .ins_to_excess_i(1'b0),
-      .ins_to_committed_i(1'b0),
+      .ins_to_excess_i(group_ins_to_excess),
+      .ins_to_committed_i(group_ins_to_committed),
       .ins_wheel_set_i(group_ins_wheel_set),
       .ins_wheel_clear_i(group_ins_wheel_clear),
+      .ins_margin_we_i(group_ins_margin_we),
+      .ins_margin_i(group_ins_margin),
       .ins_config_we_i(group_ins_config_we),
       .ins_config_data_i(group_ins_config_data),
       .ins_config_mask_i('1),
       .ins_became_live_o(group_ins_became_live),
+      .apply_read_valid_i(s6_valid_q),
+      .apply_read_parent_i(s6_q.pick.port[PortIndexWidth-1:0]),
       .apply_valid_i(apply_valid_q),
       .apply_child_i(apply_q.pick.group[GroupIndexWidth-1:0]),
       .apply_parent_i(apply_q.pick.port[PortIndexWidth-1:0]),
-      .apply_tier_i(apply_q.pick.tier),
+      .apply_tier_i(apply_q.pick.port_tier),
       .apply_rotate_i(apply_q.pick.action == ActGroupRotate),
       .apply_pop_i(apply_q.pick.action == ActGroupPop),
       .apply_sent_i(apply_sent),
       .apply_charge_i(apply_charge),
-      .apply_work_left_i(sub_apply_nonempty[apply_q.pick.tier]),
+      .apply_work_i(sub_apply_nonempty),
       .apply_keep_deficit_i(1'b0),
+      .apply_margin_i(apply_q.group_margin),
       .apply_config_o(group_unused_config),
       .apply_parent_nonempty_o(group_unused_nonempty),
       .wheel_set_i(squash && fail_group),
@@ -809,6 +947,8 @@ module tu_node_sched
       .park_port_i(apply_q.pick.port),
       .park_strict_i(apply_q.pick.tier == TierStrict),
       .park_classes_i(apply_backlog & apply_tier_classes & apply_pause),
+      .query_read_i(sub_ins_read),
+      .query_read_child_i(sub_ins_child[SubWidth-1:0]),
       .query_child_i(op_child),
       .query_parked_o(op_parked),
       .query_listed_o(op_on_pause_list),
@@ -827,9 +967,11 @@ module tu_node_sched
       .drain_unpark_i(drain_unpark)
   );
 
-  // The group level needs no second entry, and the drain port also follows from the map.
+  // Strict flags of groups, excess flags of subscribers and the drain port (which also
+  // follows from the map) are not needed here.
   logic unused;
-  assign unused = ^{control_i.enqueue_enable, shaper_port_i.cir_ok, drain_port, sub_ins_child,
+  assign unused = ^{control_i.enqueue_enable, control_i.tick, drain_port, sub_ins_child,
+                    sub_unused_excess, sub_unused_second_excess,
                     group_ins_became_live, group_unused_strict, group_unused_second_strict,
                     group_unused_config, group_unused_nonempty};
 

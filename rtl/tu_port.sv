@@ -313,7 +313,8 @@ module tu_port
 
   // Only the port entry bits of the table data are read.
   logic unused;
-  assign unused = ^{table_req_i.data[TableDataWidth-1:EntryWidth]};
+  assign unused = ^{table_req_i.data[TableDataWidth-1:EntryWidth], table_req_i.clear,
+                    table_req_i.check};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

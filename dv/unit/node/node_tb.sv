@@ -31,6 +31,7 @@ module node_tb;
   localparam int unsigned SeedShareTraffic = 32'h0de0_0003;
   localparam int unsigned SeedStrictTraffic = 32'h0de0_0004;
   localparam int unsigned SeedMapTraffic = 32'h0de0_0005;
+  localparam int unsigned SeedGroupEvents = 32'h0de0_0006;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -169,24 +170,73 @@ module node_tb;
   credit_hold_t last_hold;
   int arrivals_seen[PortCount];
 
-  // Shaper model (subscriber buckets in thousandths of a byte)
+  // Shaper model. Buckets are in thousandths of a byte and indexed by node, subscribers
+  // first and then groups.
+  localparam int NodeCount = SubscriberCount + NodeCfg.NumGroups;
   int shaped[$];
-  logic pir_on[SubscriberCount];
-  longint pir_bucket[SubscriberCount];
-  longint pir_rate[SubscriberCount];
-  longint pir_burst[SubscriberCount];
-  logic on_wheel[SubscriberCount];
-  logic cir_on[SubscriberCount];
-  longint cir_bucket[SubscriberCount];
-  longint cir_rate[SubscriberCount];
-  longint cir_burst[SubscriberCount];
-  logic cir_spent[SubscriberCount];
+  logic pir_on[NodeCount];
+  longint pir_bucket[NodeCount];
+  longint pir_rate[NodeCount];
+  longint pir_burst[NodeCount];
+  logic on_wheel[NodeCount];
+  logic cir_on[NodeCount];
+  longint cir_bucket[NodeCount];
+  longint cir_rate[NodeCount];
+  longint cir_burst[NodeCount];
+  logic cir_spent[NodeCount];
+  logic [MaxPorts-1:0] port_pir_ok;
+  logic [MaxPorts-1:0] port_cir_ok;
+  logic margins_on;  // margins from the buckets, or always the largest
+  shaper_ok_t shaper_ok_seen;
   shaper_event_t events[$];
+  longint pir_turns;
+  longint killed;
 
   function automatic void check(bit condition, string message);
     if (!condition) begin
       errors++;
       $display("node: error at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int group_node(int group);
+    return SubscriberCount + group;
+  endfunction
+
+  function automatic shaper_event_t shaper_event_of(shaper_event_e kind, int node,
+                                                    margin_t margin = '1);
+    shaper_event_t result;
+    result.kind   = kind;
+    result.level  = node < SubscriberCount ? LevelSubscriber : LevelGroup;
+    result.node   = subscriber_t'(node < SubscriberCount ? node : node - SubscriberCount);
+    result.margin = margin;
+    return result;
+  endfunction
+
+  // Minimum packets plus overhead that still fit in a PIR bucket, as the shaper answers.
+  function automatic margin_t margin_of(longint room);
+    if (!margins_on) return '1;
+    for (int m = 7; m >= 0; m--) begin
+      if (room - longint'(m) * (64 + Overhead) * Milli > 0) return margin_t'(m);
+    end
+    return '0;
+  endfunction
+
+  function automatic void charge_node(int node, int length);
+    if (pir_on[node]) begin
+      pir_bucket[node] -= longint'(length + Overhead) * Milli;
+    end
+    if (cir_on[node]) begin
+      cir_bucket[node] -= longint'(length + Overhead) * Milli;
+      if (cir_bucket[node] <= 0 && !cir_spent[node]) begin
+        cir_spent[node] = 1'b1;
+        events.push_back(shaper_event_of(ShaperCirSpent, node));
+      end
+    end
+    if (pir_on[node] && pir_bucket[node] <= 0 && !on_wheel[node]) begin
+      on_wheel[node] = 1'b1;
+      pir_turns++;
+      events.push_back(shaper_event_of(ShaperPirSpent, node));
     end
   endfunction
 
@@ -243,9 +293,9 @@ module node_tb;
   class_req_t s4_request;
   logic s4_request_valid;
   int s5_sub;
+  int s5_group;
   int s5_class;
   logic s5_send;
-  logic s5_sub_fail;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -261,8 +311,16 @@ module node_tb;
       if (s4_valid && s5_send && s5_squash) begin
         in_flight[s5_sub][s5_class]--;
         squashes++;
-        if (s5_sub_fail) on_wheel[s5_sub] = 1'b1;
+        if (!shaper_ok_seen.subscriber_ok && !on_wheel[s5_sub]) begin
+          on_wheel[s5_sub] = 1'b1;
+          pir_turns++;
+        end
+        if (!shaper_ok_seen.group_ok && !on_wheel[group_node(s5_group)]) begin
+          on_wheel[group_node(s5_group)] = 1'b1;
+          pir_turns++;
+        end
       end
+      if (s4_request_valid && s4_kill) killed++;
 
       // S4 to S5
       s5_send = 1'b0;
@@ -296,6 +354,7 @@ module node_tb;
           rsp.tier_drained = eligible(sub, s4_request.tier, s4_request.node_strict) == '0;
           s5_send = 1'b1;
           s5_sub = sub;
+          s5_group = int'(s4_request.group);
           s5_class = chosen;
         end
         s4_valid <= 1'b1;
@@ -328,22 +387,8 @@ module node_tb;
           sent_packets[sub][commit.class_id]++;
           last_send_cycle[sub][commit.class_id] = cycle;
           sent_total++;
-          if (pir_on[sub]) begin
-            pir_bucket[sub] -= longint'(length + Overhead) * Milli;
-            if (pir_bucket[sub] <= 0 && !on_wheel[sub]) begin
-              on_wheel[sub] = 1'b1;
-              events.push_back('{kind: ShaperPirSpent, level: LevelSubscriber,
-                               node: subscriber_t'(sub)});
-            end
-          end
-          if (cir_on[sub]) begin
-            cir_bucket[sub] -= longint'(length + Overhead) * Milli;
-            if (cir_bucket[sub] <= 0 && !cir_spent[sub]) begin
-              cir_spent[sub] = 1'b1;
-              events.push_back('{kind: ShaperCirSpent, level: LevelSubscriber,
-                               node: subscriber_t'(sub)});
-            end
-          end
+          charge_node(sub, length);
+          charge_node(group_node(int'(commit.group)), length);
         end
         apply_rsp_valid <= 1'b1;
         apply_rsp.subscriber <= commit.subscriber;
@@ -382,24 +427,42 @@ module node_tb;
   end
 
   // SHAPER
+  // The check sees the charge of the decision in S6, which has passed S5 and is not yet
+  // in the bucket.
+  function automatic longint pir_room(int node);
+    longint room;
+    room = pir_bucket[node];
+    if (commit_valid && commit.kind == DecSend && (node < SubscriberCount
+        ? node == int'(commit.subscriber) : node == group_node(
+            int'(commit.group)
+        ))) begin
+      room -= longint'(int'(commit.length) + Overhead) * Milli;
+    end
+    return room;
+  endfunction
+
   always_comb begin
     int sub;
+    int group;
+    longint packet;
     sub = int'(shaper_check.subscriber);
-    shaper_ok = '{
-        subscriber_ok: !pir_on[sub] || pir_bucket[sub] > 0,
-        group_ok: 1'b1,
-        port_ok: 1'b1
-    };
-    shaper_port = '{pir_ok: '1, cir_ok: '1};
+    group = group_node(int'(shaper_check.group) % NodeCfg.NumGroups);
+    packet = longint'(int'(shaper_check.length) + Overhead) * Milli;
+    shaper_ok = '0;
+    shaper_ok.subscriber_ok = !pir_on[sub] || pir_room(sub) > 0;
+    shaper_ok.group_ok = !pir_on[group] || pir_room(group) > 0;
+    shaper_ok.port_ok = 1'b1;
+    shaper_ok.subscriber_margin = pir_on[sub] ? margin_of(pir_room(sub) - packet) : '1;
+    shaper_ok.group_margin = pir_on[group] ? margin_of(pir_room(group) - packet) : '1;
+    shaper_port = '{pir_ok: port_pir_ok, cir_ok: port_cir_ok};
     shaper_event_valid = events.size() != 0;
     shaper_event = events.size() != 0 ? events[0] : '0;
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (!phase_q) shaper_ok_seen <= shaper_ok;
       if (shaper_event_valid && shaper_event_ready) void'(events.pop_front());
-      if (phase_q && s5_send && s5_squash && !shaper_ok.subscriber_ok) s5_sub_fail = 1'b1;
-      else if (phase_q) s5_sub_fail = 1'b0;
       foreach (shaped[i]) begin
         int s;
         s = shaped[i];
@@ -408,8 +471,7 @@ module node_tb;
           if (pir_bucket[s] > pir_burst[s]) pir_bucket[s] = pir_burst[s];
           if (on_wheel[s] && pir_bucket[s] > 0) begin
             on_wheel[s] = 1'b0;
-            events.push_back('{kind: ShaperPirReturn, level: LevelSubscriber,
-                             node: subscriber_t'(s)});
+            events.push_back(shaper_event_of(ShaperPirReturn, s, margin_of(pir_bucket[s])));
           end
         end
         if (cir_on[s]) begin
@@ -417,8 +479,7 @@ module node_tb;
           if (cir_bucket[s] > cir_burst[s]) cir_bucket[s] = cir_burst[s];
           if (cir_spent[s] && cir_bucket[s] > 0) begin
             cir_spent[s] = 1'b0;
-            events.push_back('{kind: ShaperCirReturn, level: LevelSubscriber,
-                             node: subscriber_t'(s)});
+            if (!on_wheel[s]) events.push_back(shaper_event_of(ShaperCirReturn, s));
           end
         end
       end
@@ -428,7 +489,13 @@ module node_tb;
   // TASKS
   task automatic reset_dut();
     rst_n = 1'b0;
-    control = '{overhead: overhead_t'(Overhead), enqueue_enable: 1'b1, dequeue_enable: 1'b1};
+    control = '{
+        tick: 16'(64),
+        batch_hold: 1'b0,
+        overhead: overhead_t'(Overhead),
+        enqueue_enable: 1'b1,
+        dequeue_enable: 1'b1
+    };
     table_req_valid = 1'b0;
     table_req = '0;
     map_req_valid = 1'b0;
@@ -436,6 +503,17 @@ module node_tb;
     pause = '0;
     events.delete();
     shaped.delete();
+    port_pir_ok = '1;
+    port_cir_ok = '1;
+    margins_on = 1'b1;
+    pir_turns = 0;
+    killed = 0;
+    for (int n = SubscriberCount; n < NodeCount; n++) begin
+      pir_on[n] = 1'b0;
+      cir_on[n] = 1'b0;
+      on_wheel[n] = 1'b0;
+      cir_spent[n] = 1'b0;
+    end
     pending_activations.delete();
     for (int s = 0; s < SubscriberCount; s++) begin
       for (int c = 0; c < ClassSlots; c++) begin
@@ -472,10 +550,18 @@ module node_tb;
   endtask
 
   task automatic table_access(table_e id, int index, bit write, logic [127:0] data,
-                              output table_status_e status, output logic [127:0] read_data);
+                              output table_status_e status, output logic [127:0] read_data,
+                              input bit check_only = 1'b0);
     @(posedge clk);
     table_req_valid <= 1'b1;
-    table_req <= '{table_id: id, index: 16'(index), write: write, data: data};
+    table_req <= '{
+        table_id: id,
+        index: 20'(index),
+        write: write,
+        clear: 1'b0,
+        check: check_only,
+        data: data
+    };
     @(posedge clk);
     table_req_valid <= 1'b0;
     status = TableOk;
@@ -786,14 +872,16 @@ module node_tb;
   // A group whose PIR is spent is not served when a new subscriber of it activates.
   task automatic test_group_wheel();
     reset_dut();
-    events.push_back('{kind: ShaperPirSpent, level: LevelGroup, node: subscriber_t'(7)});
+    events.push_back('{kind: ShaperPirSpent, level: LevelGroup, node: subscriber_t'(7),
+                     margin: '1});
     wait_slots(20);
     enqueue(7 * SubsPerGroup + 3, 1, 700);
     enqueue(7 * SubsPerGroup + 5, 2, 700);
     wait_slots(200);
     check(sent_packets[7*SubsPerGroup+3][1] == 0 && sent_packets[7*SubsPerGroup+5][2] == 0,
           "group on the wheel served");
-    events.push_back('{kind: ShaperPirReturn, level: LevelGroup, node: subscriber_t'(7)});
+    events.push_back('{kind: ShaperPirReturn, level: LevelGroup, node: subscriber_t'(7),
+                     margin: '1});
     drain_all(20000);
     finish_test("group_wheel");
   endtask
@@ -809,7 +897,7 @@ module node_tb;
     end
     wait_slots(200);
     check(sent_packets[4][2] == 0 && sent_packets[5][2] == 0, "paused class sent");
-    check(dut.u_pause_lists.parked_q[4] == 2'b10 && dut.u_pause_lists.parked_q[5] == 2'b10,
+    check(dut.u_pause_lists.parked_model[4] == 2'b10 && dut.u_pause_lists.parked_model[5] == 2'b10,
           "subscribers not parked");
     enqueue(4, 0, 300);
     enqueue(4, 0, 300);
@@ -1051,7 +1139,8 @@ module node_tb;
       cir_rate[s] = (s == middle) ? 2 * Milli : 0;
       cir_bucket[s] = 0;
       cir_spent[s] = 1'b1;
-      events.push_back('{kind: ShaperCirSpent, level: LevelSubscriber, node: subscriber_t'(s)});
+      events.push_back('{kind: ShaperCirSpent, level: LevelSubscriber, node: subscriber_t'(s),
+                       margin: '1});
     end
     while (events.size() != 0) @(posedge clk);
     fork
@@ -1104,6 +1193,407 @@ module node_tb;
     finish_test("reset_in_traffic");
   endtask
 
+
+  // TESTS OF THE SHAPER EVENTS, TIERS AND MARGINS
+  function automatic longint group_bytes(int group);
+    longint total = 0;
+    for (int s = 0; s < SubscriberCount; s++)
+    if (group_of_sub[s] == group) total += charged_bytes[s];
+    return total;
+  endfunction
+
+  task automatic clear_queues(int subs[]);
+    foreach (subs[i]) begin
+      for (int c = 0; c < ClassSlots; c++) begin
+        queues[subs[i]][c].delete();
+        in_flight[subs[i]][c] = 0;
+      end
+    end
+  endtask
+
+  // Group CIR spent and returned: the group leaves its port's committed list for the excess
+  // list and comes back, through stale entries and their revival.
+  task automatic test_group_cir_tiers();
+    int sub_a;
+    int sub_b;
+    bit refill_a;
+    longint bytes_a;
+    longint bytes_b;
+    real ratio;
+    int unsigned seed;
+    reset_dut();
+    seed = SeedGroupEvents;
+    sub_a = 0;
+    sub_b = 4 * SubsPerGroup;
+    refill_a = 1'b1;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (refill_a && queues[sub_a][0].size() < 8) enqueue(sub_a, 0, 1500);
+          if (queues[sub_b][0].size() < 8) enqueue(sub_b, 0, 1500);
+        end
+      end
+      begin
+        events.push_back(shaper_event_of(ShaperCirSpent, group_node(4)));
+        wait_slots(200);
+        bytes_b = charged_bytes[sub_b];
+        wait_slots(2000);
+        check(charged_bytes[sub_b] == bytes_b,
+              "group with spent CIR served ahead of a committed one");
+
+        events.push_back(shaper_event_of(ShaperCirReturn, group_node(4)));
+        wait_slots(200);
+        bytes_a = charged_bytes[sub_a];
+        bytes_b = charged_bytes[sub_b];
+        wait_slots(8000);
+        ratio = real'(charged_bytes[sub_b] - bytes_b) / real'(charged_bytes[sub_a] - bytes_a);
+        $display("node: group_cir_tiers share after the CIR return %f", ratio);
+        check(near(ratio, 1.0, 0.02), "share of equal groups after the CIR return");
+
+        for (int n = 0; n < 40; n++) begin
+          events.push_back(shaper_event_of(ShaperCirSpent, group_node(4)));
+          wait_slots($urandom(seed) % 6);
+          seed = seed + 1;
+          events.push_back(shaper_event_of(ShaperCirReturn, group_node(4)));
+          wait_slots($urandom(seed) % 30);
+          seed = seed + 1;
+        end
+        wait_slots(200);
+        bytes_a = charged_bytes[sub_a];
+        bytes_b = charged_bytes[sub_b];
+        wait_slots(8000);
+        ratio = real'(charged_bytes[sub_b] - bytes_b) / real'(charged_bytes[sub_a] - bytes_a);
+        $display("node: group_cir_tiers share after the revivals %f", ratio);
+        check(near(ratio, 1.0, 0.02), "share of equal groups after stale entries and revivals");
+
+        // The excess group serves its committed subscriber once the committed group is idle.
+        events.push_back(shaper_event_of(ShaperCirSpent, group_node(4)));
+        wait_slots(200);
+        refill_a = 1'b0;
+        wait_slots(200);
+        bytes_b = charged_bytes[sub_b];
+        wait_slots(1000);
+        check(charged_bytes[sub_b] - bytes_b > 1000 * 1500 / 2,
+              "excess group not served on an idle port");
+      end
+    join_any
+    disable refill;
+    clear_queues('{sub_a, sub_b});
+    finish_test("group_cir_tiers");
+  endtask
+
+  // A group back from the wheel with its CIR still spent goes to the excess list.
+  task automatic test_group_pir_return_excess();
+    int sub_a;
+    int sub_b;
+    bit refill_a;
+    longint bytes_b;
+    reset_dut();
+    sub_a = 0;
+    sub_b = 4 * SubsPerGroup;
+    refill_a = 1'b1;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (refill_a && queues[sub_a][0].size() < 8) enqueue(sub_a, 0, 1500);
+          if (queues[sub_b][0].size() < 8) enqueue(sub_b, 0, 1500);
+        end
+      end
+      begin
+        wait_slots(200);
+        events.push_back(shaper_event_of(ShaperCirSpent, group_node(4)));
+        events.push_back(shaper_event_of(ShaperPirSpent, group_node(4)));
+        wait_slots(100);
+        bytes_b = charged_bytes[sub_b];
+        wait_slots(1000);
+        check(charged_bytes[sub_b] == bytes_b, "group on the wheel served");
+        events.push_back(shaper_event_of(ShaperPirReturn, group_node(4), margin_t'(5)));
+        wait_slots(100);
+        check(dut.u_group_list.flags_model[4].entry[TierExcess] && !dut.u_group_list.wheel_q[4],
+              "group back from the wheel not in the excess list");
+        check(dut.u_group_list.flags_model[4].margin == 5, "margin of the PIR return not kept");
+        bytes_b = charged_bytes[sub_b];
+        wait_slots(1000);
+        check(charged_bytes[sub_b] == bytes_b, "group back in excess served ahead of committed");
+        refill_a = 1'b0;
+        wait_slots(300);
+        bytes_b = charged_bytes[sub_b];
+        wait_slots(1000);
+        check(charged_bytes[sub_b] > bytes_b, "group back in excess not served on an idle port");
+        events.push_back(shaper_event_of(ShaperCirReturn, group_node(4)));
+        wait_slots(100);
+        check(dut.u_group_list.flags_model[4].entry[TierCommitted],
+              "group not back in the committed list");
+
+        // Both buckets back at once, with the CIR return first: the group goes straight
+        // back to the committed list.
+        events.push_back(shaper_event_of(ShaperCirSpent, group_node(4)));
+        events.push_back(shaper_event_of(ShaperPirSpent, group_node(4)));
+        wait_slots(400);
+        events.push_back(shaper_event_of(ShaperCirReturn, group_node(4)));
+        events.push_back(shaper_event_of(ShaperPirReturn, group_node(4)));
+        wait_slots(100);
+        check(
+            dut.u_group_list.flags_model[4].entry[TierCommitted]
+              && !dut.u_group_list.flags_model[4].listed[TierExcess]
+              && !dut.u_group_list.flags_model[4].excess && !dut.u_group_list.wheel_q[4],
+            "CIR return on the wheel did not bring the group back committed");
+      end
+    join_any
+    disable refill;
+    clear_queues('{sub_a, sub_b});
+    finish_test("group_pir_return_excess");
+  endtask
+
+  // S1 serves strict ports, then ports within CIR, then ports within PIR only.
+  task automatic test_port_tiers();
+    int subs[4];
+    longint bytes[4];
+    longint start;
+    reset_dut();
+    for (int p = 0; p < 4; p++) subs[p] = p * SubsPerGroup;  // group p, port p
+    set_strict_class(4, 7);  // port 0
+    port_cir_ok[0] = 1'b0;
+    port_pir_ok[2] = 1'b0;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          for (int p = 0; p < 4; p++) if (queues[subs[p]][0].size() < 8) enqueue(subs[p], 0, 1500);
+        end
+      end
+      begin
+        wait_slots(200);
+        for (int p = 0; p < 4; p++) bytes[p] = charged_bytes[subs[p]];
+        wait_slots(4000);
+        for (int p = 0; p < 4; p++) bytes[p] = charged_bytes[subs[p]] - bytes[p];
+        $display("node: port_tiers bytes %0d %0d %0d %0d", bytes[0], bytes[1], bytes[2], bytes[3]);
+        check(bytes[0] == 0, "port within PIR only served ahead of ports within CIR");
+        check(bytes[2] == 0, "port with its PIR spent served");
+        check(near(real'(bytes[1]) / real'(bytes[3]), 1.0, 0.02), "ports within CIR not shared");
+
+        start = cycle;
+        enqueue(4, 7, 64);
+        while (sent_packets[4][7] == 0 && cycle < start + 400) @(posedge clk);
+        check(cycle < start + 40, "strict work of a port within PIR only waited");
+
+        port_cir_ok = '0;
+        wait_slots(100);
+        for (int p = 0; p < 4; p++) bytes[p] = charged_bytes[subs[p]];
+        wait_slots(3000);
+        for (int p = 0; p < 4; p++) bytes[p] = charged_bytes[subs[p]] - bytes[p];
+        check(bytes[2] == 0, "port with its PIR spent served");
+        check(near(real'(bytes[0]) / real'(bytes[1]), 1.0, 0.02) && near(
+              real'(bytes[3]) / real'(bytes[1]), 1.0, 0.02), "ports within PIR only not shared");
+        port_pir_ok[2] = 1'b1;
+        wait_slots(100);
+        bytes[2] = charged_bytes[subs[2]];
+        wait_slots(1000);
+        check(charged_bytes[subs[2]] > bytes[2], "port back within PIR not served");
+      end
+    join_any
+    disable refill;
+    clear_queues(subs);
+    finish_test("port_tiers");
+  endtask
+
+  // No decision starts while the batch hold is high.
+  task automatic test_batch_hold();
+    int starts;
+    longint sent_before;
+    reset_dut();
+    for (int i = 0; i < 400; i++) enqueue(i % 8, i % ClassSlots, 64);
+    wait_slots(50);
+    control.batch_hold = 1'b1;
+    wait_slots(8);
+    sent_before = sent_total;
+    starts = 0;
+    fork
+      begin : watch
+        forever begin
+          @(posedge clk);
+          if (s3_valid) starts++;
+        end
+      end
+      wait_slots(300);
+    join_any
+    disable watch;
+    check(starts == 0, "decision started under the batch hold");
+    check(sent_total == sent_before, "packet sent under the batch hold");
+    check(sent_before > 0 && !all_empty(), "batch hold test without work on both sides");
+    control.batch_hold = 1'b0;
+    drain_all(20000);
+    finish_test("batch_hold");
+  endtask
+
+  // A tree-map check answers as a write would and changes nothing.
+  task automatic test_table_check();
+    table_status_e status;
+    logic [127:0] data;
+    reset_dut();
+    table_access(TableSubscriberMap, 20, 1'b1, 128'(3), status, data, 1'b1);
+    check(status == TableOk, "check of an idle subscriber refused");
+    table_access(TableSubscriberMap, 20, 1'b0, '0, status, data);
+    check(data[8:0] == 20 / SubsPerGroup, "subscriber map changed by a check");
+    table_access(TableSubscriberMap, 20, 1'b1, 128'(NodeCfg.NumGroups), status, data, 1'b1);
+    check(status == TableBadValue, "check of a group past the last accepted");
+    table_access(TableSubscriberMap, SubscriberCount, 1'b1, 128'(1), status, data, 1'b1);
+    check(status == TableBadIndex, "check of a subscriber past the last accepted");
+    table_access(TableGroupMap, 5, 1'b1, 128'(2), status, data, 1'b1);
+    check(status == TableOk, "check of an idle group refused");
+    table_access(TableGroupMap, 5, 1'b0, '0, status, data);
+    check(data[3:0] == 5 % PortCount, "group map changed by a check");
+    control.dequeue_enable = 1'b0;
+    enqueue(21, 0, 200);
+    wait_slots(20);
+    table_access(TableSubscriberMap, 21, 1'b1, 128'(3), status, data, 1'b1);
+    check(status == TableBusy, "check of a backlogged subscriber accepted");
+    table_access(TableGroupMap, 0, 1'b1, 128'(2), status, data, 1'b1);
+    check(status == TableBusy, "check of a backlogged group accepted");
+    table_access(TableGroupMap, 0, 1'b0, '0, status, data);
+    check(data[3:0] == 0, "group map changed by a refused check");
+    control.dequeue_enable = 1'b1;
+    drain_all(4000);
+    table_access(TableSubscriberMap, 21, 1'b0, '0, status, data);
+    check(data[8:0] == 21 / SubsPerGroup, "subscriber map changed by a check");
+    finish_test("table_check");
+  endtask
+
+  // PIR-limited nodes of one parent sending 64 B packets: the subscribers of group 0, or
+  // every group moved to port 0 with one subscriber each, their PIR summed to 93% of the
+  // slot rate. Gives the squashes and the kills per
+  // wheel turn and the share of the summed PIR carried.
+  task automatic margin_run(bit group_level, bit use_margins, output real squash_per_turn,
+                            output real kill_per_turn, output real carried);
+    int count;
+    int nodes[];
+    int subs[];
+    longint bytes;
+    longint squashed;
+    longint kills;
+    longint turns;
+    longint start;
+    longint rate_sum;
+    reset_dut();
+    margins_on = use_margins;
+    rate_sum = 0;
+    count = group_level ? NodeCfg.NumGroups : SubsPerGroup;
+    if (group_level) begin
+      for (int g = 0; g < NodeCfg.NumGroups; g++) begin
+        table_status_e status;
+        logic [127:0] data;
+        table_access(TableGroupMap, g, 1'b1, 128'(0), status, data);
+        check(status == TableOk, "group map write refused");
+        port_of_group[g] = 0;
+      end
+    end
+    nodes = new[count];
+    subs  = new[count];
+    for (int i = 0; i < count; i++) begin
+      subs[i]  = group_level ? i * SubsPerGroup : i;
+      nodes[i] = group_level ? group_node(i) : subs[i];
+      shaped.push_back(nodes[i]);
+      pir_on[nodes[i]] = 1'b1;
+      pir_rate[nodes[i]] = group_level ? 2300 + 10 * i : 550 + 2 * i;
+      pir_burst[nodes[i]] = 1500 * Milli;
+      pir_bucket[nodes[i]] = pir_burst[nodes[i]];
+      rate_sum += pir_rate[nodes[i]];
+    end
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (subs[i]) if (queues[subs[i]][0].size() < 8) enqueue(subs[i], 0, 64);
+        end
+      end
+      begin
+        wait_slots(2000);
+        bytes = 0;
+        foreach (subs[i]) bytes -= charged_bytes[subs[i]];
+        squashed = squashes;
+        kills = killed;
+        turns = pir_turns;
+        start = cycle;
+        wait_slots(30000);
+        foreach (subs[i]) bytes += charged_bytes[subs[i]];
+        squashed = squashes - squashed;
+        kills = killed - kills;
+        turns = pir_turns - turns;
+      end
+    join_any
+    disable refill;
+    squash_per_turn = real'(squashed) / real'(turns);
+    kill_per_turn = real'(kills) / real'(turns);
+    carried = real'(bytes) * Milli / (real'(rate_sum) * real'(cycle - start));
+    clear_queues(subs);
+  endtask
+
+  // The margin rule at S3 (subscribers) and S2 (groups): at most one squash per PIR turn
+  // at both levels, and at least 99% of the summed PIR carried by the subscribers of one
+  // group. The groups' figure is printed and not checked (see the known issues).
+  task automatic test_margin_skip();
+    real squash_per_turn;
+    real kill_per_turn;
+    real carried;
+    string level_name[2] = '{"subscriber", "group"};
+    for (int level = 0; level < 2; level++) begin
+      for (int use_margins = 0; use_margins < 2; use_margins++) begin
+        margin_run(level == 1, use_margins == 1, squash_per_turn, kill_per_turn, carried);
+        $display(
+            "node: margin_skip %s level %s margins: %f squashes and %f kills per turn, %f carried",
+            level_name[level], use_margins ? "with" : "without", squash_per_turn, kill_per_turn,
+            carried);
+      end
+      check(squash_per_turn <= 1.0, "more than one squash per PIR turn");
+      if (level == 0) check(carried >= 0.99, "summed PIR not carried");
+    end
+    finish_test("margin_skip");
+  endtask
+
+
+  // A quantum lowered while its subscriber holds a deficit earned under the old one.
+  task automatic test_quantum_lowered();
+    longint bytes_a;
+    longint bytes_b;
+    real ratio;
+    reset_dut();
+    set_quantum(2, 8 * MinQuantum);
+    set_quantum(3, 8 * MinQuantum);
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[2][0].size() < 8) enqueue(2, 0, 1500);
+          if (queues[3][0].size() < 8) enqueue(3, 0, 1500);
+        end
+      end
+      begin
+        for (int n = 0; n < 8; n++) begin
+          wait_slots(97 + 31 * n);
+          set_quantum(2 + n % 2, MinQuantum);
+          wait_slots(59 + 17 * n);
+          set_quantum(2 + n % 2, 8 * MinQuantum);
+        end
+        set_quantum(2, MinQuantum);
+        set_quantum(3, 3 * MinQuantum);
+        wait_slots(2000);
+        bytes_a = charged_bytes[2];
+        bytes_b = charged_bytes[3];
+        wait_slots(40000);
+        bytes_a = charged_bytes[2] - bytes_a;
+        bytes_b = charged_bytes[3] - bytes_b;
+      end
+    join_any
+    disable refill;
+    ratio = real'(bytes_b) / real'(bytes_a);
+    $display("node: quantum_lowered share after the changes %f", ratio);
+    check(near(ratio, 3.0, 0.01), "1:3 share after quanta lowered under traffic");
+    clear_queues('{2, 3});
+    finish_test("quantum_lowered");
+  endtask
+
   initial begin
     errors = 0;
     passed = 0;
@@ -1127,6 +1617,13 @@ module node_tb;
     test_wheel_returns();
     test_cir_return();
     test_reset_in_traffic();
+    test_group_cir_tiers();
+    test_group_pir_return_excess();
+    test_port_tiers();
+    test_batch_hold();
+    test_table_check();
+    test_margin_skip();
+    test_quantum_lowered();
     $display("node: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

@@ -1,0 +1,318 @@
+// Shaper buckets of every subscriber, group and port, kept in exact time.
+localparam real ClockHz = 400.0e6;
+localparam real OpenRateBps = 100.0e9;  // the highest rate a write sets
+localparam int OpenBurstBytes = 1 << 20;
+localparam int ResetMantissa = 4095;  // top of the format, never shaped
+localparam int ResetExponent = 31;
+localparam longint ShaperTickReset = 64;
+localparam longint ShaperTickMin = 8;  // a smaller TICK counts as this
+localparam real CirFloor = -1048576.0;
+localparam longint SettleCycles = 32;  // S5 check to the dequeue bus
+localparam longint CommandCycles = 256;  // a table write from TABLE_CMD to done
+localparam longint ArmCycles = 100_000;
+
+// Table 11 entry fields
+localparam int ShaperCirMantissaBit = 0;
+localparam int ShaperCirExponentBit = 12;
+localparam int ShaperPirMantissaBit = 17;
+localparam int ShaperPirExponentBit = 29;
+localparam int ShaperCbsBit = 34;
+localparam int ShaperPbsBit = 55;
+localparam int ShaperMantissaBits = 12;
+localparam int ShaperExponentBits = 5;
+localparam int ShaperBurstBits = 21;
+
+function automatic real bytes_per_cycle(real bits_per_second);
+  return bits_per_second / 8.0 / ClockHz;
+endfunction
+
+// verilator lint_off DECLFILENAME
+class tu_model_shaper;
+  // verilator lint_on DECLFILENAME
+  int     num_subscribers;
+  int     num_groups;
+  int     num_nodes;
+  longint tick;  // cycles per tick in effect
+
+  // CONFIGURATION
+  real    cir_rate   [];  // bytes per tick
+  real    pir_rate   [];
+  real    cir_burst  [];  // bytes
+  real    pir_burst  [];
+  bit     shaped     [];  // entry differs from its reset value
+
+  // BUCKETS
+  real    cir_level  [];
+  real    pir_level  [];
+  longint stamp      [];  // cycle of the last settle
+  longint pir_positive[];  // cycle from which the PIR bucket stays positive
+  longint charges;
+  longint overdrawn;
+  real    worst_margin;  // lowest PIR level seen before a charge, in bytes
+
+  // DEPARTURE MEASUREMENT
+  // A node is measured from the first departure after a charge has left its
+  // PIR bucket spent behind a measure_start, so the burst is left out and the
+  // first departure finds a nearly empty bucket.
+  // A node that never gets there because it sends below its rate is measured
+  // from ArmCycles plus one cycle per byte of its burst. The rate is the bytes
+  // charged from that departure up to the last one, over the time between
+  // the two.
+  bit     armed      [];
+  longint arm_cycle  [];
+  int     skip_left  [];
+  longint first_cycle[];
+  longint last_cycle [];
+  longint last_charge[];
+  longint span_bytes [];
+  longint span_packets[];
+  longint sent_bytes [];  // every charge since measure_start
+  longint sent_packets[];
+
+  function new(int subscribers, int groups, int ports);
+    num_subscribers = subscribers;
+    num_groups = groups;
+    num_nodes = subscribers + groups + ports;
+    cir_rate = new[num_nodes];
+    pir_rate = new[num_nodes];
+    cir_burst = new[num_nodes];
+    pir_burst = new[num_nodes];
+    shaped = new[num_nodes];
+    cir_level = new[num_nodes];
+    pir_level = new[num_nodes];
+    stamp = new[num_nodes];
+    pir_positive = new[num_nodes];
+    armed = new[num_nodes];
+    arm_cycle = new[num_nodes];
+    skip_left = new[num_nodes];
+    first_cycle = new[num_nodes];
+    last_cycle = new[num_nodes];
+    last_charge = new[num_nodes];
+    span_bytes = new[num_nodes];
+    span_packets = new[num_nodes];
+    sent_bytes = new[num_nodes];
+    sent_packets = new[num_nodes];
+    reset(0);
+  endfunction
+
+  // NODE NUMBERS
+  function int subscriber_node(int subscriber);
+    return subscriber;
+  endfunction
+
+  function int group_node(int group);
+    return num_subscribers + group;
+  endfunction
+
+  function int port_node(int port);
+    return num_subscribers + num_groups + port;
+  endfunction
+
+  function string node_name(int node);
+    if (node < num_subscribers) return $sformatf("subscriber %0d", node);
+    if (node < num_subscribers + num_groups)
+      return $sformatf("group %0d", node - num_subscribers);
+    return $sformatf("port %0d", node - num_subscribers - num_groups);
+  endfunction
+
+  // RESET
+  function void reset(longint cycle);
+    tick = ShaperTickReset;
+    charges = 0;
+    overdrawn = 0;
+    worst_margin = 1.0e30;
+    for (int n = 0; n < num_nodes; n++) begin
+      cir_rate[n] = field_rate(ResetMantissa, ResetExponent);
+      pir_rate[n] = field_rate(ResetMantissa, ResetExponent);
+      cir_burst[n] = real'(OpenBurstBytes);
+      pir_burst[n] = real'(OpenBurstBytes);
+      shaped[n] = 1'b0;
+      cir_level[n] = cir_burst[n];
+      pir_level[n] = pir_burst[n];
+      stamp[n] = cycle;
+      pir_positive[n] = cycle;
+    end
+    measure_start(cycle, 0);
+  endfunction
+
+  // BUCKETS
+  // The model refills in exact time. The block refills in whole ticks, so it
+  // can be up to one tick's refill ahead of the model.
+  function real pir_per_cycle(int node);
+    return pir_rate[node] / real'(tick);
+  endfunction
+
+  function void settle(int node, longint cycle);
+    real elapsed;
+    if (cycle <= stamp[node]) return;
+    elapsed = real'(cycle - stamp[node]) / real'(tick);
+    cir_level[node] += elapsed * cir_rate[node];
+    pir_level[node] += elapsed * pir_rate[node];
+    if (cir_level[node] > cir_burst[node]) cir_level[node] = cir_burst[node];
+    if (pir_level[node] > pir_burst[node]) pir_level[node] = pir_burst[node];
+    stamp[node] = cycle;
+  endfunction
+
+  function real pir_now(int node, longint cycle);
+    settle(node, cycle);
+    return pir_level[node];
+  endfunction
+
+  function real cir_now(int node, longint cycle);
+    settle(node, cycle);
+    return cir_level[node];
+  endfunction
+
+  // Refill of one tick plus the refill over the decision pipeline, which the
+  // block may credit ahead of the exact time.
+  function real allowance(int node);
+    return pir_per_cycle(node) * real'(2 * tick + SettleCycles);
+  endfunction
+
+  // Charges one departure and returns a message when the node sent with its
+  // PIR bucket spent.
+  function string charge(int node, longint cycle, longint bytes);
+    real level;
+    string message = "";
+
+    settle(node, cycle);
+    level = pir_level[node];
+    charges++;
+    if (level < worst_margin) worst_margin = level;
+    if (level + allowance(node) <= 0.0) begin
+      overdrawn++;
+      message = $sformatf(
+          "%s sent %0d B with its PIR bucket at %.1f B (allowance %.1f B, rate %.6f B per cycle)",
+          node_name(node),
+          bytes,
+          level,
+          allowance(node),
+          pir_per_cycle(node)
+      );
+    end
+    cir_level[node] -= real'(bytes);
+    pir_level[node] -= real'(bytes);
+    if (cir_level[node] < CirFloor) cir_level[node] = CirFloor;
+    update_positive(node, cycle);
+    record(node, cycle, bytes);
+    return message;
+  endfunction
+
+  // CONFIGURATION
+  function real field_rate(int mantissa, int exponent);
+    return real'(mantissa) * (2.0 ** real'(exponent - 24));
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The buckets and flags of an entry are read only and ignored by a write.
+  function void write_entry(int node, longint cycle, bit [127:0] data);
+    // verilator lint_on UNUSEDSIGNAL
+    int cir_mantissa = int'(data[ShaperCirMantissaBit+:ShaperMantissaBits]);
+    int cir_exponent = int'(data[ShaperCirExponentBit+:ShaperExponentBits]);
+    int pir_mantissa = int'(data[ShaperPirMantissaBit+:ShaperMantissaBits]);
+    int pir_exponent = int'(data[ShaperPirExponentBit+:ShaperExponentBits]);
+    int cbs = int'(data[ShaperCbsBit+:ShaperBurstBits]);
+    int pbs = int'(data[ShaperPbsBit+:ShaperBurstBits]);
+    write(node, cycle, field_rate(cir_mantissa, cir_exponent),
+          field_rate(pir_mantissa, pir_exponent), real'(cbs), real'(pbs),
+          cir_mantissa == ResetMantissa && cir_exponent == ResetExponent &&
+          pir_mantissa == ResetMantissa && pir_exponent == ResetExponent &&
+          cbs == OpenBurstBytes && pbs == OpenBurstBytes);
+  endfunction
+
+  // Rates are per tick and are not rescaled, so a change of TICK changes
+  // every rate per cycle from the time of the write.
+  function void set_tick(longint cycle, longint value);
+    for (int n = 0; n < num_nodes; n++) settle(n, cycle);
+    tick = value < ShaperTickMin ? ShaperTickMin : value;
+    for (int n = 0; n < num_nodes; n++) update_positive(n, cycle);
+  endfunction
+
+  // A rate change settles the bucket at the old rate up to the change. The
+  // block takes the entry somewhere between the command and its completion,
+  // so a rate increase is granted over that time as well.
+  function void write(int node, longint cycle, real new_cir, real new_pir, real new_cir_burst,
+                      real new_pir_burst, bit is_reset_value);
+    settle(node, cycle);
+    if (new_pir > pir_rate[node])
+      pir_level[node] += (new_pir - pir_rate[node]) * real'(CommandCycles) / real'(tick);
+    if (new_cir > cir_rate[node])
+      cir_level[node] += (new_cir - cir_rate[node]) * real'(CommandCycles) / real'(tick);
+    cir_rate[node] = new_cir;
+    pir_rate[node] = new_pir;
+    cir_burst[node] = new_cir_burst;
+    pir_burst[node] = new_pir_burst;
+    if (cir_level[node] > cir_burst[node]) cir_level[node] = cir_burst[node];
+    if (pir_level[node] > pir_burst[node]) pir_level[node] = pir_burst[node];
+    shaped[node] = !is_reset_value;
+    if (pir_level[node] > 0.0) pir_positive[node] = cycle;
+    else update_positive(node, cycle);
+  endfunction
+
+  function void update_positive(int node, longint cycle);
+    if (pir_level[node] > 0.0) return;
+    pir_positive[node] = cycle + longint'($ceil(-pir_level[node] / pir_per_cycle(node)));
+  endfunction
+
+  // A strict packet is eligible once every PIR bucket on its path has been
+  // positive for the given time.
+  function bit path_open(int subscriber, int group, int port, longint cycle, longint window);
+    longint since = pir_positive[subscriber_node(subscriber)];
+    if (pir_positive[group_node(group)] > since) since = pir_positive[group_node(group)];
+    if (pir_positive[port_node(port)] > since) since = pir_positive[port_node(port)];
+    return since + window <= cycle;
+  endfunction
+
+  // MEASUREMENT
+  function void measure_start(longint cycle, int skip_departures);
+    for (int n = 0; n < num_nodes; n++) measure_node(n, cycle, skip_departures);
+  endfunction
+
+  // With arm_now set, the measurement starts after the skipped departures
+  // whether or not the bucket has emptied, for a node that another limit holds
+  // below its own rate.
+  function void measure_node(int node, longint cycle, int skip_departures, bit arm_now = 1'b0);
+    armed[node] = arm_now;
+    arm_cycle[node] = cycle + ArmCycles + longint'(pir_burst[node]);
+    skip_left[node] = skip_departures;
+    first_cycle[node] = -1;
+    last_cycle[node] = -1;
+    last_charge[node] = 0;
+    span_bytes[node] = 0;
+    span_packets[node] = 0;
+    sent_bytes[node] = 0;
+    sent_packets[node] = 0;
+  endfunction
+
+  function void record(int node, longint cycle, longint bytes);
+    sent_bytes[node] += bytes;
+    sent_packets[node]++;
+    if (first_cycle[node] >= 0) begin
+      span_bytes[node] += last_charge[node];
+      span_packets[node]++;
+      last_cycle[node] = cycle;
+    end else if (armed[node]) begin
+      if (skip_left[node] > 0) skip_left[node]--;
+      else begin
+        first_cycle[node] = cycle;
+        last_cycle[node] = cycle;
+      end
+    end
+    last_charge[node] = bytes;
+    if (pir_level[node] <= 0.0 || cycle >= arm_cycle[node]) armed[node] = 1'b1;
+  endfunction
+
+  // Measured rate in bytes per cycle, or -1 with fewer than two departures.
+  function real rate(int node);
+    if (span_packets[node] == 0 || last_cycle[node] <= first_cycle[node]) return -1.0;
+    return real'(span_bytes[node]) / real'(last_cycle[node] - first_cycle[node]);
+  endfunction
+
+  function longint intervals(int node);
+    return span_packets[node];
+  endfunction
+
+  function longint span_cycles(int node);
+    return first_cycle[node] < 0 ? 0 : last_cycle[node] - first_cycle[node];
+  endfunction
+endclass

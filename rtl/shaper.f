@@ -1,0 +1,7 @@
+rtl/tu_shaper_recip.sv
+rtl/tu_shaper_arm.sv
+rtl/tu_shaper_check.sv
+rtl/tu_shaper_events.sv
+rtl/tu_shaper_wheel.sv
+rtl/tu_shaper_level.sv
+rtl/tu_shaper.sv

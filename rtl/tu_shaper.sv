@@ -1,0 +1,484 @@
+// Shaper engine with the CIR and PIR buckets of every subscriber, group and port.
+module tu_shaper
+  import tu_pkg::*;
+#(
+    parameter tu_cfg_t Cfg = TuProductCfg,
+    parameter type class_req_t = tu_pkg::class_req_t,
+    parameter type commit_t = tu_pkg::commit_t,
+    parameter type shaper_check_t = tu_pkg::shaper_check_t,
+    parameter type shaper_ok_t = tu_pkg::shaper_ok_t,
+    parameter type shaper_event_t = tu_pkg::shaper_event_t,
+    parameter type shaper_port_t = tu_pkg::shaper_port_t,
+    parameter type table_req_t = tu_pkg::table_req_t,
+    parameter type table_rsp_t = tu_pkg::table_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     phase_i,
+    output logic     init_done_o,
+    input  control_t control_i,
+
+    // TABLE
+    input  logic       table_req_valid_i,
+    input  table_req_t table_req_i,
+    output logic       table_rsp_valid_o,
+    output table_rsp_t table_rsp_o,
+
+    // DECISIONS
+    input  logic          s3_valid_i,
+    input  class_req_t    s3_req_i,
+    input  logic          check_valid_i,
+    input  shaper_check_t check_i,
+    output shaper_ok_t    ok_o,
+    input  logic          s5_squash_i,
+    input  logic          commit_valid_i,
+    input  commit_t       commit_i,
+
+    // EVENTS AND PORT LEVELS
+    output logic          event_valid_o,
+    output shaper_event_t event_o,
+    input  logic          event_ready_i,
+    output shaper_port_t  port_o
+);
+
+  localparam int unsigned ByteWidth = 24;
+  localparam int unsigned MinTick = 8;
+  localparam int unsigned NumShapers = Cfg.NumSubscribers + Cfg.NumGroups + Cfg.NumPorts;
+  localparam int unsigned SubscriberNodeWidth = width_of(Cfg.NumSubscribers);
+  localparam int unsigned GroupNodeWidth = width_of(Cfg.NumGroups);
+  localparam int unsigned PortNodeWidth = width_of(Cfg.NumPorts);
+  localparam int unsigned MinBurst = 1500;
+  localparam int unsigned MaxBurst = 1 << 20;
+  // Rate limits in 2^-32 B per tick for each cycle of the tick: 64 kb/s less 0.05%
+  // and 100 Gb/s plus 0.05%, at 400 MHz.
+  localparam logic [36:0] MinRatePerTick = 37'd85856;
+  localparam logic [36:0] MaxRatePerTick = 37'd134284836864;
+
+  typedef logic [ShaperTimeWidth-1:0] stamp_t;
+  typedef logic signed [ByteWidth-1:0] bytes_t;
+
+  // TIME BASE
+  logic [TickWidth-1:0] tick_length;
+  logic [TickWidth-1:0] tick_count_q;
+  stamp_t now_q;
+
+  assign tick_length = (32'(control_i.tick) < MinTick) ? TickWidth'(MinTick) : control_i.tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_count_q <= '0;
+      now_q <= '0;
+    end else if (tick_count_q >= tick_length - 1'b1) begin
+      tick_count_q <= '0;
+      now_q <= now_q + 1'b1;
+    end else begin
+      tick_count_q <= tick_count_q + 1'b1;
+    end
+  end
+
+  // MARGIN THRESHOLDS
+  // The check needs bucket - (length + overhead) - m x (64 + overhead) > 0, and a
+  // return the same without the packet.
+  logic [MarginSlots-1:0][ByteWidth-1:0] check_threshold_q;
+  logic [MarginSlots-1:0][ByteWidth-1:0] return_threshold_q;
+  logic [TickWidth+36:0] rate_min_q;
+  logic [TickWidth+36:0] rate_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_threshold_q <= '0;
+      return_threshold_q <= '0;
+      rate_min_q <= '0;
+      rate_max_q <= '0;
+    end else begin
+      for (int m = 0; m < MarginSlots; m++) begin
+        return_threshold_q[m] <= ByteWidth'(bytes_t'(m) * (bytes_t'(64) + bytes_t'(control_i.overhead)));
+        check_threshold_q[m] <= ByteWidth'(bytes_t'(control_i.overhead)
+            + bytes_t'(m) * (bytes_t'(64) + bytes_t'(control_i.overhead)));
+      end
+      rate_min_q <= (TickWidth + 37)'(tick_length) * (TickWidth + 37)'(MinRatePerTick);
+      rate_max_q <= (TickWidth + 37)'(tick_length) * (TickWidth + 37)'(MaxRatePerTick);
+    end
+  end
+
+  // TABLE COMMANDS
+  typedef enum logic [2:0] {
+    TableIdle,
+    TableCheck,
+    TableDivide,
+    TableApply,
+    TableWait,
+    TableAnswer
+  } table_state_e;
+
+  table_state_e table_state_q;
+  table_req_t request_q;
+  level_e request_level_q;
+  logic [TableIndexWidth-1:0] request_node_q;
+  table_status_e status_q;
+  shaper_entry_t entry_q;
+  shaper_entry_t request_entry;
+  shaper_config_t config_q;
+  logic entry_valid;
+  logic index_valid;
+  logic cir_recip_done;
+  logic pir_recip_done;
+  logic cir_recip_seen_q;
+  logic pir_recip_seen_q;
+  logic [ShaperRecipWidth-1:0] cir_recip;
+  logic [ShaperRecipWidth-1:0] pir_recip;
+  logic cir_recip_busy;
+  logic pir_recip_busy;
+  logic apply_subscriber;
+  logic apply_group;
+  logic apply_port;
+  logic subscriber_done;
+  logic group_done;
+  logic port_done;
+  shaper_entry_t subscriber_entry;
+  shaper_entry_t group_entry;
+  shaper_entry_t port_entry;
+
+  function automatic logic rate_valid(shaper_rate_t rate, logic [TickWidth+36:0] low,
+                                      logic [TickWidth+36:0] high);
+    logic [TickWidth+36:0] value;
+    value = (TickWidth + 37)'(rate.mantissa) << (6'(rate.exponent) + 6'(ShaperRateShift));
+    return rate.mantissa[ShaperMantissaWidth-1] && value >= low && value <= high;
+  endfunction
+
+  function automatic logic burst_valid(logic [ShaperBurstWidth-1:0] burst);
+    return 32'(burst) >= MinBurst && 32'(burst) <= MaxBurst;
+  endfunction
+
+  assign request_entry = shaper_entry_t'(request_q.data);
+  assign index_valid = 32'(request_q.index) < NumShapers;
+  assign entry_valid = rate_valid(
+      request_entry.cir, rate_min_q, rate_max_q
+  ) && rate_valid(
+      request_entry.pir, rate_min_q, rate_max_q
+  ) && burst_valid(
+      request_entry.cbs
+  ) && burst_valid(
+      request_entry.pbs
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_state_q <= TableIdle;
+      request_q <= '0;
+      request_level_q <= LevelSubscriber;
+      request_node_q <= '0;
+      status_q <= TableOk;
+      entry_q <= '0;
+      config_q <= '0;
+      cir_recip_seen_q <= 1'b0;
+      pir_recip_seen_q <= 1'b0;
+    end else begin
+      unique case (table_state_q)
+        TableIdle: begin
+          if (table_req_valid_i && table_req_i.table_id == TableShaper) begin
+            request_q <= table_req_i;
+            table_state_q <= TableCheck;
+          end
+        end
+        TableCheck: begin
+          status_q <= TableOk;
+          entry_q <= '0;
+          cir_recip_seen_q <= 1'b0;
+          pir_recip_seen_q <= 1'b0;
+          config_q.cir <= request_entry.cir;
+          config_q.pir <= request_entry.pir;
+          config_q.cbs <= request_entry.cbs;
+          config_q.pbs <= request_entry.pbs;
+          if (32'(request_q.index) < Cfg.NumSubscribers) begin
+            request_level_q <= LevelSubscriber;
+            request_node_q  <= request_q.index;
+          end else if (32'(request_q.index) < Cfg.NumSubscribers + Cfg.NumGroups) begin
+            request_level_q <= LevelGroup;
+            request_node_q  <= request_q.index - TableIndexWidth'(Cfg.NumSubscribers);
+          end else begin
+            request_level_q <= LevelPort;
+            request_node_q  <= request_q.index - TableIndexWidth'(Cfg.NumSubscribers + Cfg.NumGroups);
+          end
+          if (!index_valid) begin
+            status_q <= TableBadIndex;
+            table_state_q <= TableAnswer;
+          end else if (request_q.write && !entry_valid) begin
+            status_q <= TableBadValue;
+            table_state_q <= TableAnswer;
+          end else if (request_q.write) begin
+            table_state_q <= TableDivide;
+          end else begin
+            table_state_q <= TableApply;
+          end
+        end
+        TableDivide: begin
+          if (cir_recip_done) begin
+            config_q.cir_recip <= cir_recip;
+            cir_recip_seen_q   <= 1'b1;
+          end
+          if (pir_recip_done) begin
+            config_q.pir_recip <= pir_recip;
+            pir_recip_seen_q   <= 1'b1;
+          end
+          if (cir_recip_seen_q && pir_recip_seen_q) table_state_q <= TableApply;
+        end
+        TableApply: table_state_q <= TableWait;
+        TableWait: begin
+          if (subscriber_done || group_done || port_done) begin
+            entry_q <= subscriber_done ? subscriber_entry : group_done ? group_entry : port_entry;
+            table_state_q <= TableAnswer;
+          end
+        end
+        TableAnswer: table_state_q <= TableIdle;
+        default: table_state_q <= TableIdle;
+      endcase
+    end
+  end
+
+  assign apply_subscriber = table_state_q == TableApply && request_level_q == LevelSubscriber;
+  assign apply_group = table_state_q == TableApply && request_level_q == LevelGroup;
+  assign apply_port = table_state_q == TableApply && request_level_q == LevelPort;
+
+  assign table_rsp_valid_o = table_state_q == TableAnswer;
+  always_comb begin
+    table_rsp_o = '0;
+    table_rsp_o.status = status_q;
+    table_rsp_o.data = TableDataWidth'(entry_q);
+  end
+
+  tu_shaper_recip u_cir_recip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (table_state_q == TableCheck && request_q.write && index_valid && entry_valid),
+      .mantissa_i(request_entry.cir.mantissa),
+      .busy_o    (cir_recip_busy),
+      .done_o    (cir_recip_done),
+      .recip_o   (cir_recip)
+  );
+
+  tu_shaper_recip u_pir_recip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (table_state_q == TableCheck && request_q.write && index_valid && entry_valid),
+      .mantissa_i(request_entry.pir.mantissa),
+      .busy_o    (pir_recip_busy),
+      .done_o    (pir_recip_done),
+      .recip_o   (pir_recip)
+  );
+
+  // LEVELS
+  logic subscriber_init_done;
+  logic group_init_done;
+  logic port_init_done;
+  logic charge_valid;
+  logic subscriber_event_valid;
+  logic group_event_valid;
+  logic port_event_valid;
+  shaper_event_t subscriber_event;
+  shaper_event_t group_event;
+  shaper_event_t port_event;
+  logic subscriber_event_ready;
+  logic group_event_ready;
+  logic [Cfg.NumPorts-1:0] port_pir_ok;
+  logic [Cfg.NumPorts-1:0] port_cir_ok;
+  margin_t port_margin;
+  logic port_ok;
+  logic subscriber_hold;
+  logic group_hold;
+  logic port_hold;
+  logic [1:0] unused_subscriber_flags;
+  logic [1:0] unused_group_flags;
+
+  assign charge_valid = commit_valid_i && commit_i.kind == DecSend;
+
+  tu_shaper_level #(
+      .Entries(Cfg.NumSubscribers),
+      .HasWheel(1'b1),
+      .Level(LevelSubscriber),
+      .shaper_event_t(shaper_event_t)
+  ) u_subscriber (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .init_done_o       (subscriber_init_done),
+      .now_i             (now_q),
+      .overhead_i        (control_i.overhead),
+      .check_threshold_i (check_threshold_q),
+      .return_threshold_i(return_threshold_q),
+      .dec_valid_i       (s3_valid_i),
+      .dec_node_i        (SubscriberNodeWidth'(s3_req_i.subscriber)),
+      .check_valid_i     (check_valid_i),
+      .check_length_i    (check_i.length),
+      .ok_o              (ok_o.subscriber_ok),
+      .hold_o            (subscriber_hold),
+      .margin_o          (ok_o.subscriber_margin),
+      .squash_i          (s5_squash_i),
+      .commit_valid_i    (charge_valid),
+      .commit_node_i     (SubscriberNodeWidth'(commit_i.subscriber)),
+      .table_valid_i     (apply_subscriber),
+      .table_write_i     (request_q.write),
+      .table_node_i      (SubscriberNodeWidth'(request_node_q)),
+      .table_config_i    (config_q),
+      .table_done_o      (subscriber_done),
+      .table_entry_o     (subscriber_entry),
+      .event_valid_o     (subscriber_event_valid),
+      .event_ready_i     (subscriber_event_ready),
+      .event_o           (subscriber_event),
+      .pir_ok_o          (unused_subscriber_flags[0]),
+      .cir_ok_o          (unused_subscriber_flags[1])
+  );
+
+  tu_shaper_level #(
+      .Entries(Cfg.NumGroups),
+      .HasWheel(1'b1),
+      .Level(LevelGroup),
+      .shaper_event_t(shaper_event_t)
+  ) u_group (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .init_done_o       (group_init_done),
+      .now_i             (now_q),
+      .overhead_i        (control_i.overhead),
+      .check_threshold_i (check_threshold_q),
+      .return_threshold_i(return_threshold_q),
+      .dec_valid_i       (s3_valid_i),
+      .dec_node_i        (GroupNodeWidth'(s3_req_i.group)),
+      .check_valid_i     (check_valid_i),
+      .check_length_i    (check_i.length),
+      .ok_o              (ok_o.group_ok),
+      .hold_o            (group_hold),
+      .margin_o          (ok_o.group_margin),
+      .squash_i          (s5_squash_i),
+      .commit_valid_i    (charge_valid),
+      .commit_node_i     (GroupNodeWidth'(commit_i.group)),
+      .table_valid_i     (apply_group),
+      .table_write_i     (request_q.write),
+      .table_node_i      (GroupNodeWidth'(request_node_q)),
+      .table_config_i    (config_q),
+      .table_done_o      (group_done),
+      .table_entry_o     (group_entry),
+      .event_valid_o     (group_event_valid),
+      .event_ready_i     (group_event_ready),
+      .event_o           (group_event),
+      .pir_ok_o          (unused_group_flags[0]),
+      .cir_ok_o          (unused_group_flags[1])
+  );
+
+  tu_shaper_level #(
+      .Entries(Cfg.NumPorts),
+      .HasWheel(1'b0),
+      .Level(LevelPort),
+      .shaper_event_t(shaper_event_t)
+  ) u_port (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .init_done_o       (port_init_done),
+      .now_i             (now_q),
+      .overhead_i        (control_i.overhead),
+      .check_threshold_i (check_threshold_q),
+      .return_threshold_i(return_threshold_q),
+      .dec_valid_i       (s3_valid_i),
+      .dec_node_i        (PortNodeWidth'(s3_req_i.port)),
+      .check_valid_i     (check_valid_i),
+      .check_length_i    (check_i.length),
+      .ok_o              (port_ok),
+      .hold_o            (port_hold),
+      .margin_o          (port_margin),
+      .squash_i          (s5_squash_i),
+      .commit_valid_i    (charge_valid),
+      .commit_node_i     (PortNodeWidth'(commit_i.port)),
+      .table_valid_i     (apply_port),
+      .table_write_i     (request_q.write),
+      .table_node_i      (PortNodeWidth'(request_node_q)),
+      .table_config_i    (config_q),
+      .table_done_o      (port_done),
+      .table_entry_o     (port_entry),
+      .event_valid_o     (port_event_valid),
+      .event_ready_i     (1'b1),
+      .event_o           (port_event),
+      .pir_ok_o          (port_pir_ok),
+      .cir_ok_o          (port_cir_ok)
+  );
+
+  assign init_done_o  = subscriber_init_done && group_init_done && port_init_done;
+
+  // A decision through a node held by a table command fails at port level.
+  assign ok_o.port_ok = port_ok && !subscriber_hold && !group_hold && !port_hold;
+
+  always_comb begin
+    port_o = '0;
+    port_o.pir_ok = MaxPorts'(port_pir_ok);
+    port_o.cir_ok = MaxPorts'(port_cir_ok);
+  end
+
+  // EVENT CHANNEL
+  // The two levels take turns when both have an event waiting, and an offered
+  // event is held until it is taken.
+  logic group_turn_q;
+  logic held_q;
+  logic held_group_q;
+  logic pick_group;
+
+  assign pick_group = held_q ? held_group_q
+                             : group_event_valid && (!subscriber_event_valid || group_turn_q);
+  assign event_valid_o = subscriber_event_valid || group_event_valid;
+  assign event_o = pick_group ? group_event : subscriber_event;
+  assign subscriber_event_ready = event_ready_i && !pick_group;
+  assign group_event_ready = event_ready_i && pick_group;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_turn_q <= 1'b0;
+      held_q <= 1'b0;
+      held_group_q <= 1'b0;
+    end else begin
+      held_q <= event_valid_o && !event_ready_i;
+      held_group_q <= pick_group;
+      if (event_valid_o && event_ready_i) group_turn_q <= !pick_group;
+    end
+  end
+
+  // The check names the same nodes as the S3 request, which an assertion compares.
+  // The tier bits of the request, the read-only entry fields, the enables and the
+  // high index bits of a shaper number play no part here.
+  logic unused;
+  assign unused = ^{port_margin, port_event_valid, port_event, unused_subscriber_flags, unused_group_flags,
+                    check_i, commit_i, cir_recip_busy, pir_recip_busy, request_q.clear,
+                    request_q.check, request_q.table_id, s3_req_i, control_i, request_node_q,
+                    request_entry};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  logic [1:0][SubscriberWidth+GroupWidth+PortWidth-1:0] s3_nodes_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i) begin
+      s3_nodes_q[0] <= {s3_req_i.subscriber, s3_req_i.group, s3_req_i.port};
+      s3_nodes_q[1] <= s3_nodes_q[0];
+    end
+  end
+
+  check_names_prefetched_nodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_i |-> s3_nodes_q[1] == {check_i.subscriber, check_i.group, check_i.port});
+
+  ports_raise_no_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_event_valid);
+
+  event_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o && !event_ready_i |=> event_valid_o && $stable(
+      event_o
+  ));
+
+  one_table_level_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {subscriber_done, group_done, port_done}
+  ));
+`endif
+
+endmodule
