@@ -1,2 +1,3 @@
 rtl/tu_cfg_recip.sv
+rtl/tu_cfg_batch.sv
 rtl/tu_cfg.sv

@@ -3,6 +3,7 @@ module tu_cfg
   import tu_pkg::*;
 #(
     parameter tu_cfg_t Cfg = TuProductCfg,
+    parameter logic [15:0] BuiltTables = 16'h3F7F,  // tables with a unit to answer them
     parameter type table_req_t = tu_pkg::table_req_t,
     parameter type table_rsp_t = tu_pkg::table_rsp_t
 ) (
@@ -35,6 +36,10 @@ module tu_cfg
   localparam int unsigned ClassEntryWidth = $bits(class_entry_t);
   localparam int unsigned MinClassQuantum = 64;
   localparam int unsigned MaxClassQuantum = 65536;
+  localparam int unsigned BatchEntries = 8;
+  localparam int unsigned BatchDrainCycles = 32;
+  localparam int unsigned StagedWidth = $clog2(BatchEntries + 1);
+  localparam int unsigned BatchPositionWidth = $clog2(BatchEntries);
 
   typedef logic [ApbDataWidth-1:0] word_t;
 
@@ -46,6 +51,7 @@ module tu_cfg
   localparam logic [ApbAddrWidth-1:0] AddrOverhead = 12'h014;
   localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h018;
   localparam logic [ApbAddrWidth-1:0] AddrError = 12'h01C;
+  localparam logic [ApbAddrWidth-1:0] AddrTick = 12'h020;
   localparam logic [ApbAddrWidth-1:0] AddrTableIndex = 12'h040;
   localparam logic [ApbAddrWidth-1:0] AddrTableCmd = 12'h044;
   localparam logic [ApbAddrWidth-1:0] AddrTableStatus = 12'h048;
@@ -53,6 +59,8 @@ module tu_cfg
   localparam logic [ApbAddrWidth-1:0] AddrTableData1 = 12'h054;
   localparam logic [ApbAddrWidth-1:0] AddrTableData2 = 12'h058;
   localparam logic [ApbAddrWidth-1:0] AddrTableData3 = 12'h05C;
+  localparam logic [ApbAddrWidth-1:0] AddrBatchCmd = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrBatchStatus = 12'h064;
 
   localparam word_t IdValue = 32'h5475_0001;
   localparam word_t Size0Value = {8'(Cfg.NumClasses), 8'(Cfg.NumPorts), 16'(Cfg.NumSubscribers)};
@@ -60,8 +68,9 @@ module tu_cfg
 
   localparam logic [1:0] ControlReset = 2'b11;
   localparam overhead_t OverheadReset = 8'sd20;
+  localparam logic [TickWidth-1:0] TickReset = TickWidth'(64);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     RegNone,
     RegId,
     RegSize0,
@@ -70,17 +79,21 @@ module tu_cfg
     RegOverhead,
     RegStatus,
     RegError,
+    RegTick,
     RegTableIndex,
     RegTableCmd,
     RegTableStatus,
-    RegTableData
+    RegTableData,
+    RegBatchCmd,
+    RegBatchStatus
   } reg_e;
 
   typedef enum logic [2:0] {
     CmdIdle,
     CmdDivide,
     CmdWait,
-    CmdResponse
+    CmdResponse,
+    CmdStage
   } cmd_state_e;
 
   // APB PHASES
@@ -99,6 +112,7 @@ module tu_cfg
   word_t prdata_q;
   logic read_only;
   logic command_error;
+  logic batch_error;
   logic access_error;
 
   // Ready follows the synchronized reset, which comes straight from a flop.
@@ -119,10 +133,13 @@ module tu_cfg
       AddrOverhead: select = RegOverhead;
       AddrStatus: select = RegStatus;
       AddrError: select = RegError;
+      AddrTick: select = RegTick;
       AddrTableIndex: select = RegTableIndex;
       AddrTableCmd: select = RegTableCmd;
       AddrTableStatus: select = RegTableStatus;
       AddrTableData0, AddrTableData1, AddrTableData2, AddrTableData3: select = RegTableData;
+      AddrBatchCmd: select = RegBatchCmd;
+      AddrBatchStatus: select = RegBatchStatus;
       default: select = RegNone;
     endcase
   end
@@ -135,9 +152,11 @@ module tu_cfg
     end
   end
 
-  assign read_only = select_q inside {RegId, RegSize0, RegSize1, RegStatus, RegTableStatus};
+  assign read_only = select_q inside {RegId, RegSize0, RegSize1, RegStatus, RegTableStatus,
+      RegBatchStatus};
   assign access_error = select_q == RegNone || (pwrite_i && read_only)
-      || (pwrite_i && select_q == RegTableCmd && command_error);
+      || (pwrite_i && select_q == RegTableCmd && command_error)
+      || (pwrite_i && select_q == RegBatchCmd && batch_error);
   assign write_access = access && pwrite_i && !access_error;
 
   assign prdata_o = prdata_q;
@@ -146,9 +165,11 @@ module tu_cfg
   // CONTROL REGISTERS
   logic [1:0] control_q;
   overhead_t overhead_q;
+  logic [TickWidth-1:0] tick_q;
   logic [MaxPorts-1:0] error_q;
   logic [TableIndexWidth-1:0] table_index_q;
   logic [MaxPorts-1:0] error_clear;
+  logic batch_hold;
 
   assign error_clear = {
     pwdata_i[15:8] & {8{pstrb_i[1]}}, pwdata_i[7:0] & {8{pstrb_i[0]}}
@@ -158,6 +179,7 @@ module tu_cfg
     if (!rst_ni) begin
       control_q <= ControlReset;
       overhead_q <= OverheadReset;
+      tick_q <= TickReset;
       error_q <= '0;
       table_index_q <= '0;
     end else begin
@@ -167,9 +189,14 @@ module tu_cfg
       if (write_access && select_q == RegOverhead && pstrb_i[0]) begin
         overhead_q <= overhead_t'(pwdata_i[OverheadWidth-1:0]);
       end
+      if (write_access && select_q == RegTick) begin
+        if (pstrb_i[0]) tick_q[7:0] <= pwdata_i[7:0];
+        if (pstrb_i[1]) tick_q[15:8] <= pwdata_i[15:8];
+      end
       if (write_access && select_q == RegTableIndex) begin
         if (pstrb_i[0]) table_index_q[7:0] <= pwdata_i[7:0];
         if (pstrb_i[1]) table_index_q[15:8] <= pwdata_i[15:8];
+        if (pstrb_i[2]) table_index_q[19:16] <= pwdata_i[19:16];
       end
 
       // An overflow in the cycle of a clear is kept.
@@ -178,6 +205,8 @@ module tu_cfg
   end
 
   assign control_o = '{
+          tick: tick_q,
+          batch_hold: batch_hold,
           overhead: overhead_q,
           enqueue_enable: control_q[0],
           dequeue_enable: control_q[1]
@@ -186,29 +215,65 @@ module tu_cfg
   // TABLE COMMAND CHECKS
   table_e command_table;
   logic command_write;
+  logic command_clear;
+  logic command_stage;
+  logic stage_error;
   logic [31:0] table_size;
+  logic [31:0] entries;
   logic busy;
+  logic batch_busy;
+  logic [StagedWidth-1:0] batch_staged;
 
   assign command_table = table_e'(pwdata_i[TableIdWidth-1:0]);
   assign command_write = pwdata_i[8];
+  assign command_clear = pwdata_i[9];
+  assign command_stage = pwdata_i[10];
 
   always_comb begin
     unique case (command_table)
-      TableQueueProfile, TableClass: table_size = Cfg.NumQueues;
-      TableSubscriberNode, TableSubscriberMap: table_size = Cfg.NumSubscribers;
-      TableGroupNode, TableGroupMap: table_size = Cfg.NumGroups;
-      TablePort: table_size = Cfg.NumPorts;
-      default: table_size = '0;
+      TableQueueProfile, TableClass: entries = Cfg.NumQueues;
+      TableSubscriberNode, TableSubscriberMap: entries = Cfg.NumSubscribers;
+      TableGroupNode, TableGroupMap: entries = Cfg.NumGroups;
+      TablePort: entries = Cfg.NumPorts;
+      TableMeter: entries = Cfg.NumMeters;
+      TableThreshold: entries = 16 + MaxPorts + 1;
+      TableWred: entries = 64;
+      TableShaper: entries = Cfg.NumSubscribers + Cfg.NumGroups + Cfg.NumPorts;
+      TableQueueCounter: entries = 3 * Cfg.NumQueues;
+      TableDropCounter: entries = 16;
+      default: entries = '0;
     endcase
   end
 
-  // Tables 7 to 15 are reserved or not built, and their size of zero refuses them.
-  assign command_error = busy || pstrb_i != 4'hF || 32'(table_index_q) >= table_size;
+  // A table that no unit of the build answers is refused like a reserved one,
+  // because a command on it would never end.
+  assign table_size = BuiltTables[command_table] ? entries : '0;
+
+  // Tables 7, 14 and 15 are reserved, and their size of zero refuses them. Only
+  // configuration tables can be staged.
+  assign stage_error = command_stage && (!command_write
+      || command_table inside {TableQueueCounter, TableDropCounter}
+      || 32'(batch_staged) >= BatchEntries);
+  assign command_error = busy || batch_busy || pstrb_i != 4'hF
+      || 32'(table_index_q) >= table_size || stage_error;
+
+  // BATCH COMMAND CHECKS
+  logic batch_write;
+  logic batch_commit;
+  logic batch_discard;
+
+  assign batch_write = write_access && select_q == RegBatchCmd && pstrb_i[0];
+  assign batch_error = pstrb_i[0] && (pwdata_i[0] || pwdata_i[1]) && (busy || batch_busy
+      || (pwdata_i[0] && pwdata_i[1]) || (pwdata_i[0] && batch_staged == '0));
+  assign batch_commit = batch_write && pwdata_i[0];
+  assign batch_discard = batch_write && pwdata_i[1];
 
   // TABLE WINDOW
   cmd_state_e state_q;
   logic [TableIdWidth-1:0] command_table_q;
   logic command_write_q;
+  logic command_clear_q;
+  logic command_stage_q;
   logic done_q;
   table_status_e result_q;
   logic [DataWords-1:0][ApbDataWidth-1:0] data_q;
@@ -223,6 +288,7 @@ module tu_cfg
   logic recip_done;
   logic [ClassRecipWidth-1:0] recip;
   logic response;
+  logic stage_valid;
 
   assign busy = state_q != CmdIdle;
   assign start = write_access && select_q == RegTableCmd;
@@ -238,6 +304,8 @@ module tu_cfg
       state_q <= CmdIdle;
       command_table_q <= '0;
       command_write_q <= 1'b0;
+      command_clear_q <= 1'b0;
+      command_stage_q <= 1'b0;
       done_q <= 1'b0;
       result_q <= TableOk;
       request_q <= '0;
@@ -249,9 +317,13 @@ module tu_cfg
           if (start) begin
             command_table_q <= command_table;
             command_write_q <= command_write;
+            command_clear_q <= command_clear && !command_write;
+            command_stage_q <= command_stage;
             request_q.table_id <= command_table;
             request_q.index <= table_index_q;
             request_q.write <= command_write;
+            request_q.clear <= command_clear && !command_write;
+            request_q.check <= 1'b0;
             request_q.data <= data_flat;
             done_q <= 1'b0;
             result_q <= TableOk;
@@ -260,6 +332,8 @@ module tu_cfg
               result_q <= TableBadValue;
             end else if (start_class_write) begin
               state_q <= CmdDivide;
+            end else if (command_stage) begin
+              state_q <= CmdStage;
             end else begin
               state_q <= CmdWait;
             end
@@ -268,8 +342,13 @@ module tu_cfg
         CmdDivide: begin
           if (recip_done) begin
             request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] <= recip;
-            state_q <= CmdWait;
+            state_q <= command_stage_q ? CmdStage : CmdWait;
           end
+        end
+        // The entry goes into the batch and the command ends without a request.
+        CmdStage: begin
+          done_q  <= 1'b1;
+          state_q <= CmdIdle;
         end
         CmdWait: begin
           if (init_done_i) begin
@@ -289,8 +368,46 @@ module tu_cfg
     end
   end
 
-  assign table_req_valid_o = request_valid_q;
-  assign table_req_o = request_q;
+  assign stage_valid = state_q == CmdStage;
+
+  // SHADOW BATCH
+  logic batch_done;
+  logic [1:0] batch_result;
+  logic [BatchPositionWidth-1:0] batch_failed_entry;
+  table_status_e batch_failed_code;
+  logic batch_req_valid;
+  table_req_t batch_req;
+
+  tu_cfg_batch #(
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t),
+      .Entries(BatchEntries),
+      .DrainCycles(BatchDrainCycles)
+  ) u_batch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done_i),
+      .stage_valid_i    (stage_valid),
+      .stage_i          (request_q),
+      .commit_i         (batch_commit),
+      .discard_i        (batch_discard),
+      .staged_o         (batch_staged),
+      .busy_o           (batch_busy),
+      .done_o           (batch_done),
+      .result_o         (batch_result),
+      .failed_entry_o   (batch_failed_entry),
+      .failed_code_o    (batch_failed_code),
+      .hold_o           (batch_hold),
+      .table_req_valid_o(batch_req_valid),
+      .table_req_o      (batch_req),
+      .table_rsp_valid_i(table_rsp_valid_i),
+      .table_rsp_i      (table_rsp_i)
+  );
+
+  // The single command and the batch never run together, so their requests are
+  // merged without a priority.
+  assign table_req_valid_o = request_valid_q || batch_req_valid;
+  assign table_req_o = batch_req_valid ? batch_req : request_q;
 
   tu_cfg_recip u_recip (
       .clk_i    (clk_i),
@@ -329,10 +446,23 @@ module tu_cfg
       RegOverhead: read_value[OverheadWidth-1:0] = overhead_q;
       RegStatus: read_value[0] = init_done_i;
       RegError: read_value[MaxPorts-1:0] = error_q;
+      RegTick: read_value[TickWidth-1:0] = tick_q;
       RegTableIndex: read_value[TableIndexWidth-1:0] = table_index_q;
-      RegTableCmd: read_value = {23'd0, command_write_q, 4'd0, command_table_q};
+      RegTableCmd: begin
+        read_value = {
+          21'd0, command_stage_q, command_clear_q, command_write_q, 4'd0, command_table_q
+        };
+      end
       RegTableStatus: read_value[3:0] = {result_q, done_q, busy};
       RegTableData: read_value = data_q[word_select];
+      RegBatchStatus: begin
+        read_value[StagedWidth-1:0] = batch_staged;
+        read_value[4] = batch_busy;
+        read_value[5] = batch_done;
+        read_value[7:6] = batch_result;
+        read_value[8+:BatchPositionWidth] = batch_failed_entry;
+        read_value[13:12] = batch_failed_code;
+      end
       default: read_value = '0;
     endcase
   end
@@ -347,7 +477,13 @@ module tu_cfg
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
   response_only_when_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_rsp_valid_i |-> state_q == CmdResponse);
+      table_rsp_valid_i |-> state_q == CmdResponse || batch_busy);
+
+  command_and_batch_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy && batch_busy));
+
+  one_request_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_valid_q && batch_req_valid));
 
   request_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_req_valid_o |-> init_done_i);

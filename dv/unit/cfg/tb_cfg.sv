@@ -7,6 +7,7 @@ module tb_cfg;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned PollLimit = 200;
   localparam int unsigned MaxCycleCommand = 60;
+  localparam int unsigned ReservedTables[3] = '{7, 14, 15};
 
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrSize0 = 12'h004;
@@ -15,10 +16,15 @@ module tb_cfg;
   localparam logic [11:0] AddrOverhead = 12'h014;
   localparam logic [11:0] AddrStatus = 12'h018;
   localparam logic [11:0] AddrError = 12'h01C;
+  localparam logic [11:0] AddrTick = 12'h020;
   localparam logic [11:0] AddrTableIndex = 12'h040;
   localparam logic [11:0] AddrTableCmd = 12'h044;
   localparam logic [11:0] AddrTableStatus = 12'h048;
   localparam logic [11:0] AddrTableData0 = 12'h050;
+  localparam logic [11:0] AddrBatchCmd = 12'h060;
+  localparam logic [11:0] AddrBatchStatus = 12'h064;
+  localparam int unsigned BatchEntries = 8;
+  localparam int unsigned DrainCycles = 32;
 
   // REGISTER HEADER
   import "DPI-C" function int unsigned tu_regs_value(input string name);
@@ -112,17 +118,21 @@ module tb_cfg;
   // TABLE RESPONDER
   // Stands for the unit that owns each table. It keeps every entry written and
   // answers once per request after a random delay.
-  logic [TableDataWidth-1:0] table_memory[bit [19:0]];
+  logic [TableDataWidth-1:0] table_memory[bit [23:0]];
   table_req_t requests[$];
+  logic [TableDataWidth-1:0] read_entries[$];
   int unsigned responder_delay_max = 6;
   table_status_e responder_status = TableOk;
+  table_status_e check_answers[bit [23:0]];  // answer to a check, TableOk if absent
+  table_status_e write_answers[bit [23:0]];  // answer to a write that is refused
+  int unsigned request_cycles[$];
   bit responder_pending;
   int unsigned responder_countdown;
   table_req_t responder_request;
   bit previous_request_valid;
 
   function automatic logic [TableDataWidth-1:0] stored_entry(table_req_t request);
-    bit [19:0] key = {request.table_id, request.index};
+    bit [23:0] key = {request.table_id, request.index};
     if (table_memory.exists(key)) return table_memory[key];
     return {4{32'(key) * 32'h9E37_79B9}};
   endfunction
@@ -138,12 +148,23 @@ module tb_cfg;
         responder_pending = 1'b0;
         table_rsp_valid   = 1'b1;
         table_rsp.status  = responder_status;
-        if (responder_request.write) begin
+        if (responder_request.check) begin
+          automatic bit [23:0] key = {responder_request.table_id, responder_request.index};
+          table_rsp.status = check_answers.exists(key) ? check_answers[key] : TableOk;
+        end else if (responder_request.write
+                     && write_answers.exists({responder_request.table_id, responder_request.index}))
+            begin
+          table_rsp.status = write_answers[{responder_request.table_id, responder_request.index}];
+        end else if (responder_request.write) begin
           table_memory[{
             responder_request.table_id, responder_request.index
           }] = responder_request.data;
         end else begin
           table_rsp.data = stored_entry(responder_request);
+          read_entries.push_back(table_rsp.data);
+          if (responder_request.clear) begin
+            table_memory[{responder_request.table_id, responder_request.index}] = '0;
+          end
         end
       end else if (responder_pending) begin
         responder_countdown--;
@@ -154,6 +175,7 @@ module tb_cfg;
         if (previous_request_valid) fail("table request longer than one cycle");
         if (!init_done) fail("table request before initialization");
         requests.push_back(table_req);
+        request_cycles.push_back(cycle_count);
         responder_request   = table_req;
         responder_pending   = 1'b1;
         responder_countdown = $urandom_range(responder_delay_max);
@@ -168,9 +190,17 @@ module tb_cfg;
   logic [1:0] model_control;
   logic [7:0] model_overhead;
   logic [15:0] model_error;
-  logic [15:0] model_index;
+  logic [15:0] model_tick;
+  logic [19:0] model_index;
   logic [3:0] model_command_table;
   logic model_command_write;
+  logic model_command_clear;
+  logic model_command_stage;
+  table_req_t model_staged[$];
+  logic model_batch_done;
+  logic [1:0] model_batch_result;
+  logic [2:0] model_batch_entry;
+  logic [1:0] model_batch_code;
   logic [31:0] model_data[4];
   logic model_done;
   logic [1:0] model_result;
@@ -179,9 +209,17 @@ module tb_cfg;
     model_control = 2'b11;
     model_overhead = 8'h14;
     model_error = '0;
+    model_tick = 16'd64;
     model_index = '0;
     model_command_table = '0;
     model_command_write = 1'b0;
+    model_command_clear = 1'b0;
+    model_command_stage = 1'b0;
+    model_staged.delete();
+    model_batch_done = 1'b0;
+    model_batch_result = '0;
+    model_batch_entry = '0;
+    model_batch_code = '0;
     model_done = 1'b0;
     model_result = '0;
     for (int w = 0; w < 4; w++) model_data[w] = '0;
@@ -193,6 +231,12 @@ module tb_cfg;
       2, 4: return Cfg.NumSubscribers;
       3, 5: return Cfg.NumGroups;
       6: return Cfg.NumPorts;
+      8: return Cfg.NumMeters;
+      9: return 33;
+      10: return 64;
+      11: return Cfg.NumSubscribers + Cfg.NumGroups + Cfg.NumPorts;
+      12: return 3 * Cfg.NumQueues;
+      13: return 16;
       default: return 0;
     endcase
   endfunction
@@ -202,6 +246,11 @@ module tb_cfg;
     logic [31:0] result = old_value;
     for (int b = 0; b < 4; b++) if (strobe[b]) result[b*8+:8] = value[b*8+:8];
     return result;
+  endfunction
+
+  function automatic logic [19:0] index_merge(logic [19:0] old_value, logic [31:0] value,
+                                              logic [3:0] strobe);
+    return 20'(strobe_merge({12'd0, old_value}, value, strobe));
   endfunction
 
   // APB MASTER
@@ -266,6 +315,19 @@ module tb_cfg;
     return {28'd0, model_result, model_done, 1'b0};
   endfunction
 
+  function automatic logic [31:0] expected_batch_word();
+    return {
+      18'd0,
+      model_batch_code,
+      1'b0,
+      model_batch_entry,
+      model_batch_result,
+      model_batch_done,
+      1'b0,
+      4'(model_staged.size())
+    };
+  endfunction
+
   // Reads every register and compares it with the model while no command runs.
   task automatic check_all_registers();
     expect_register(AddrId, 32'h5475_0001);
@@ -275,13 +337,24 @@ module tb_cfg;
     expect_register(AddrOverhead, {24'd0, model_overhead});
     expect_register(AddrStatus, {31'd0, init_done});
     expect_register(AddrError, {16'd0, model_error});
-    expect_register(AddrTableIndex, {16'd0, model_index});
-    expect_register(AddrTableCmd, {23'd0, model_command_write, 4'd0, model_command_table});
+    expect_register(AddrTick, {16'd0, model_tick});
+    expect_register(AddrTableIndex, {12'd0, model_index});
+    expect_register(AddrTableCmd, {
+                    21'd0,
+                    model_command_stage,
+                    model_command_clear,
+                    model_command_write,
+                    4'd0,
+                    model_command_table
+                    });
+    expect_register(AddrBatchStatus, expected_batch_word());
+    expect_register(AddrBatchCmd, 32'd0);
     expect_register(AddrTableStatus, expected_status_word());
     for (int w = 0; w < 4; w++) expect_register(AddrTableData0 + 12'(4 * w), model_data[w]);
     if (control.enqueue_enable !== model_control[0]) fail("control_o enqueue enable");
     if (control.dequeue_enable !== model_control[1]) fail("control_o dequeue enable");
     if (control.overhead !== model_overhead) fail("control_o overhead");
+    if (control.tick !== model_tick) fail("control_o tick");
   endtask
 
   // TABLE COMMANDS
@@ -311,7 +384,7 @@ module tb_cfg;
 
   // One command from software's view, checked against the model and the responder.
   task automatic run_command(table_e table_id, int unsigned index, bit write,
-                             logic [TableDataWidth-1:0] entry);
+                             logic [TableDataWidth-1:0] entry, bit clear = 1'b0);
     int unsigned cycles;
     int unsigned request_count = requests.size();
     bit bad_quantum;
@@ -319,12 +392,14 @@ module tb_cfg;
     table_req_t request;
     logic [31:0] word;
 
-    write_register(AddrTableIndex, 32'(index), 4'h3, 1'b0);
-    model_index = 16'(index);
+    write_register(AddrTableIndex, 32'(index), 4'h7, 1'b0);
+    model_index = 20'(index);
     if (write) set_data(entry);
-    write_register(AddrTableCmd, {23'd0, write, 4'd0, 4'(table_id)}, 4'hF, 1'b0);
+    write_register(AddrTableCmd, {22'd0, clear, write, 4'd0, 4'(table_id)}, 4'hF, 1'b0);
     model_command_table = 4'(table_id);
     model_command_write = write;
+    model_command_clear = clear && !write;
+    model_command_stage = 1'b0;
     wait_command(cycles);
 
     bad_quantum = write && table_id == TableClass && (entry[16:0] < 64 || entry[16:0] > 65536);
@@ -340,8 +415,9 @@ module tb_cfg;
       if (write && table_id == TableClass) begin
         expected_data[49:24] = 26'(reference_recip(64'(entry[16:0])));
       end
-      if (request.table_id !== table_id || request.index !== 16'(index)
-          || request.write !== write) begin
+      if (request.table_id !== table_id || request.index !== 20'(index)
+          || request.write !== write || request.clear !== (clear && !write)
+          || request.check !== 1'b0) begin
         fail($sformatf("request %p", request));
       end
       if (write && request.data !== expected_data) begin
@@ -349,7 +425,7 @@ module tb_cfg;
       end
       model_result = responder_status;
       if (!write) begin
-        for (int w = 0; w < 4; w++) model_data[w] = stored_entry(request) [w*32+:32];
+        for (int w = 0; w < 4; w++) model_data[w] = read_entries[$][w*32+:32];
       end
     end
     model_done = 1'b1;
@@ -433,6 +509,7 @@ module tb_cfg;
     header_is("TU_REG_OVERHEAD", 32'(AddrOverhead));
     header_is("TU_REG_STATUS", 32'(AddrStatus));
     header_is("TU_REG_ERROR", 32'(AddrError));
+    header_is("TU_REG_TICK", 32'(AddrTick));
     header_is("TU_REG_TABLE_INDEX", 32'(AddrTableIndex));
     header_is("TU_REG_TABLE_CMD", 32'(AddrTableCmd));
     header_is("TU_REG_TABLE_STATUS", 32'(AddrTableStatus));
@@ -446,6 +523,7 @@ module tb_cfg;
     expect_register(12'(tu_regs_value("TU_REG_ID")), tu_regs_value("TU_ID_VALUE"));
     expect_register(12'(tu_regs_value("TU_REG_CONTROL")), tu_regs_value("TU_CONTROL_RESET"));
     expect_register(12'(tu_regs_value("TU_REG_OVERHEAD")), tu_regs_value("TU_OVERHEAD_RESET"));
+    expect_register(12'(tu_regs_value("TU_REG_TICK")), tu_regs_value("TU_TICK_RESET"));
     read_register(12'(tu_regs_value("TU_REG_SIZE0")), word, 1'b0);
     if ((word & tu_regs_value(
             "TU_SIZE0_SUBSCRIBERS_MASK"
@@ -475,9 +553,30 @@ module tb_cfg;
     header_is("TU_OVERHEAD_MASK", 32'hFF);
     header_is("TU_STATUS_INIT_DONE", 1);
     header_is("TU_ERROR_CREDIT_OVERFLOW_MASK", 32'hFFFF);
-    header_is("TU_TABLE_INDEX_MASK", 32'hFFFF);
+    header_is("TU_TICK_MASK", 32'hFFFF);
+    header_is("TU_TABLE_INDEX_MASK", 32'hFFFFF);
     header_is("TU_TABLE_CMD_TABLE_MASK", 32'hF);
     header_is("TU_TABLE_CMD_WRITE", 32'h100);
+    header_is("TU_TABLE_CMD_CLEAR", 32'h200);
+    header_is("TU_TABLE_CMD_STAGE", 32'h400);
+    header_is("TU_REG_BATCH_CMD", 32'(AddrBatchCmd));
+    header_is("TU_REG_BATCH_STATUS", 32'(AddrBatchStatus));
+    header_is("TU_BATCH_CMD_COMMIT", 1);
+    header_is("TU_BATCH_CMD_DISCARD", 2);
+    header_is("TU_BATCH_STATUS_STAGED_MASK", 32'hF);
+    header_is("TU_BATCH_STATUS_BUSY", 32'h10);
+    header_is("TU_BATCH_STATUS_DONE", 32'h20);
+    header_is("TU_BATCH_STATUS_RESULT_SHIFT", 6);
+    header_is("TU_BATCH_STATUS_RESULT_MASK", 32'hC0);
+    header_is("TU_BATCH_STATUS_ENTRY_SHIFT", 8);
+    header_is("TU_BATCH_STATUS_ENTRY_MASK", 32'h700);
+    header_is("TU_BATCH_STATUS_CODE_SHIFT", 12);
+    header_is("TU_BATCH_STATUS_CODE_MASK", 32'h3000);
+    header_is("TU_BATCH_ENTRIES", BatchEntries);
+    header_is("TU_COUNTER_DROP", StatDrop);
+    header_is("TU_COUNTER_DEQUEUE", StatDequeue);
+    header_is("TU_COUNTER_ENQUEUE", StatEnqueue);
+    header_is("TU_DROP_COUNTERS", 16);
     header_is("TU_TABLE_STATUS_BUSY", 1);
     header_is("TU_TABLE_STATUS_DONE", 2);
     header_is("TU_TABLE_STATUS_RESULT_SHIFT", 2);
@@ -579,26 +678,28 @@ module tb_cfg;
 
   task automatic test_register_access();
     int unsigned errors_at_start = errors;
-    logic [11:0] writable[6] = '{
+    logic [11:0] writable[7] = '{
         AddrControl,
         AddrOverhead,
         AddrTableIndex,
         AddrTableData0,
         AddrTableData0 + 12'h8,
-        AddrTableData0 + 12'hC
+        AddrTableData0 + 12'hC,
+        AddrTick
     };
     repeat (300) begin
-      int unsigned pick = $urandom_range(5);
+      int unsigned pick = $urandom_range(6);
       logic [31:0] value = $urandom();
       logic [3:0] strobe = 4'($urandom_range(15));
       write_register(writable[pick], value, strobe, 1'b0);
       case (pick)
         0: if (strobe[0]) model_control = value[1:0];
         1: if (strobe[0]) model_overhead = value[7:0];
-        2: model_index = 16'(strobe_merge({16'd0, model_index}, value, strobe));
+        2: model_index = index_merge(model_index, value, strobe);
         3: model_data[0] = strobe_merge(model_data[0], value, strobe);
         4: model_data[2] = strobe_merge(model_data[2], value, strobe);
-        default: model_data[3] = strobe_merge(model_data[3], value, strobe);
+        5: model_data[3] = strobe_merge(model_data[3], value, strobe);
+        default: model_tick = 16'(strobe_merge({16'd0, model_tick}, value, strobe));
       endcase
       if ($urandom_range(7) == 0) check_all_registers();
     end
@@ -609,13 +710,16 @@ module tb_cfg;
   task automatic test_access_errors();
     int unsigned errors_at_start = errors;
     logic [31:0] data;
-    logic [11:0] read_only[5] = '{AddrId, AddrSize0, AddrSize1, AddrStatus, AddrTableStatus};
+    logic [11:0] read_only[6] = '{
+        AddrId, AddrSize0, AddrSize1, AddrStatus, AddrTableStatus, AddrBatchStatus
+    };
     foreach (read_only[i]) write_register(read_only[i], $urandom(), 4'hF, 1'b1);
     repeat (200) begin
       logic [11:0] address = 12'($urandom_range(12'hFFF));
       bit mapped = address inside {AddrId, AddrSize0, AddrSize1, AddrControl, AddrOverhead,
-          AddrStatus, AddrError, AddrTableIndex, AddrTableCmd, AddrTableStatus, AddrTableData0,
-          AddrTableData0 + 12'h4, AddrTableData0 + 12'h8, AddrTableData0 + 12'hC};
+          AddrStatus, AddrError, AddrTick, AddrTableIndex, AddrTableCmd, AddrTableStatus, AddrTableData0,
+          AddrTableData0 + 12'h4, AddrTableData0 + 12'h8, AddrTableData0 + 12'hC, AddrBatchCmd,
+          AddrBatchStatus};
       if (!mapped) begin
         if ($urandom_range(1) != 0) begin
           write_register(address, $urandom(), 4'hF, 1'b1);
@@ -673,7 +777,8 @@ module tb_cfg;
   task automatic test_table_commands();
     int unsigned errors_at_start = errors;
     init_done = 1'b1;
-    for (int table_id = 0; table_id <= 6; table_id++) begin
+    for (int table_id = 0; table_id <= 13; table_id++) begin
+      if (table_size(table_id) == 0) continue;
       repeat (6) begin
         int unsigned index = $urandom_range(table_size(table_id) - 1);
         logic [TableDataWidth-1:0] entry = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -682,6 +787,14 @@ module tb_cfg;
         run_command(table_e'(table_id), index, 1'b0, '0);
       end
       run_command(table_e'(table_id), table_size(table_id) - 1, 1'b0, '0);
+    end
+    // Counter reads with clear, and the clear bit of a write ignored
+    for (int table_id = 12; table_id <= 13; table_id++) begin
+      int unsigned index = $urandom_range(table_size(table_id) - 1);
+      logic [TableDataWidth-1:0] entry = {$urandom(), $urandom(), $urandom(), $urandom()};
+      run_command(table_e'(table_id), index, 1'b1, entry, 1'b1);
+      run_command(table_e'(table_id), index, 1'b0, '0, 1'b1);
+      run_command(table_e'(table_id), index, 1'b0, '0);
     end
     // Results from the owning unit reach TABLE_STATUS.
     for (int status = 1; status < 4; status++) begin
@@ -703,23 +816,25 @@ module tb_cfg;
 
     // Bad table numbers and indices
     request_count = requests.size();
-    for (int table_id = 7; table_id < 16; table_id++) begin
-      write_register(AddrTableIndex, 32'd0, 4'h3, 1'b0);
+    foreach (ReservedTables[i]) begin
+      write_register(AddrTableIndex, 32'd0, 4'h7, 1'b0);
       model_index = '0;
-      write_register(AddrTableCmd, 32'(table_id), 4'hF, 1'b1);
+      write_register(AddrTableCmd, 32'(ReservedTables[i]), 4'hF, 1'b1);
+      write_register(AddrTableCmd, 32'h100 | 32'(ReservedTables[i]), 4'hF, 1'b1);
     end
-    for (int table_id = 0; table_id <= 6; table_id++) begin
-      write_register(AddrTableIndex, 32'(table_size(table_id)), 4'h3, 1'b0);
-      model_index = 16'(table_size(table_id));
+    for (int table_id = 0; table_id <= 13; table_id++) begin
+      if (table_size(table_id) == 0) continue;
+      write_register(AddrTableIndex, 32'(table_size(table_id)), 4'h7, 1'b0);
+      model_index = 20'(table_size(table_id));
       write_register(AddrTableCmd, 32'h100 | 32'(table_id), 4'hF, 1'b1);
-      write_register(AddrTableIndex, 32'hFFFF, 4'h3, 1'b0);
-      model_index = 16'hFFFF;
+      write_register(AddrTableIndex, 32'hFFFFF, 4'h7, 1'b0);
+      model_index = 20'hFFFFF;
       write_register(AddrTableCmd, 32'(table_id), 4'hF, 1'b1);
     end
 
     // Partial strobes
-    write_register(AddrTableIndex, 32'd1, 4'h3, 1'b0);
-    model_index = 16'd1;
+    write_register(AddrTableIndex, 32'd1, 4'h7, 1'b0);
+    model_index = 20'd1;
     write_register(AddrTableCmd, 32'h106, 4'h7, 1'b1);
     write_register(AddrTableCmd, 32'h106, 4'h1, 1'b1);
     if (requests.size() != request_count) fail("refused command was sent");
@@ -772,7 +887,7 @@ module tb_cfg;
     init_done = 1'b0;
     request_count = requests.size();
     write_register(AddrTableIndex, 32'd9, 4'h3, 1'b0);
-    model_index = 16'd9;
+    model_index = 20'd9;
     write_register(AddrTableCmd, 32'h004, 4'hF, 1'b0);
     model_command_table = 4'd4;
     model_command_write = 1'b0;
@@ -828,6 +943,331 @@ module tb_cfg;
     finish_test("reset_in_command", errors_at_start);
   endtask
 
+  // SHADOW BATCH
+  int unsigned hold_rise_cycle;
+  int unsigned hold_fall_cycle;
+  int unsigned hold_rises;
+
+  initial begin
+    automatic bit previous_hold = 1'b0;
+    forever begin
+      @(negedge clk);
+      sample_point();
+      if (control.batch_hold === 1'b1 && !previous_hold) begin
+        hold_rise_cycle = cycle_count;
+        hold_rises++;
+      end
+      if (control.batch_hold !== 1'b1 && previous_hold) hold_fall_cycle = cycle_count;
+      if (rst_n && control.batch_hold === 1'b1 && !init_done) fail("batch hold before initialization");
+      previous_hold = control.batch_hold === 1'b1;
+    end
+  end
+
+  function automatic bit tree_map_table(logic [3:0] table_id);
+    return table_id == TableSubscriberMap || table_id == TableGroupMap;
+  endfunction
+
+  // One stage command from software's view. A class entry carries its reciprocal
+  // in the batch, and a bad quantum is not staged.
+  task automatic stage_entry(table_e table_id, int unsigned index, logic [TableDataWidth-1:0] entry);
+    int unsigned cycles;
+    int unsigned request_count = requests.size();
+    bit bad_quantum = table_id == TableClass && (entry[16:0] < 64 || entry[16:0] > 65536);
+    table_req_t staged = '0;
+
+    write_register(AddrTableIndex, 32'(index), 4'h7, 1'b0);
+    model_index = 20'(index);
+    set_data(entry);
+    write_register(AddrTableCmd, 32'h500 | 32'(table_id), 4'hF, 1'b0);
+    model_command_table = 4'(table_id);
+    model_command_write = 1'b1;
+    model_command_clear = 1'b0;
+    model_command_stage = 1'b1;
+    wait_command(cycles);
+    if (requests.size() != request_count) fail("a stage command sent a request");
+    model_done = 1'b1;
+    model_result = bad_quantum ? TableBadValue : TableOk;
+    if (!bad_quantum) begin
+      staged.table_id = table_id;
+      staged.index = 20'(index);
+      staged.write = 1'b1;
+      staged.data = entry;
+      if (table_id == TableClass) staged.data[49:24] = 26'(reference_recip(64'(entry[16:0])));
+      model_staged.push_back(staged);
+    end
+    expect_register(AddrTableStatus, expected_status_word());
+    expect_register(AddrBatchStatus, expected_batch_word());
+  endtask
+
+  function automatic logic [TableDataWidth-1:0] random_entry(table_e table_id);
+    logic [TableDataWidth-1:0] entry = {$urandom(), $urandom(), $urandom(), $urandom()};
+    if (table_id == TableClass) entry[16:0] = 17'($urandom_range(65536, 64));
+    return entry;
+  endfunction
+
+  task automatic stage_random(int unsigned count);
+    int unsigned tables[8] = '{0, 1, 2, 3, 4, 5, 6, 11};
+    repeat (count) begin
+      table_e table_id = table_e'(tables[$urandom_range(7)]);
+      stage_entry(table_id, $urandom_range(table_size(table_id) - 1), random_entry(table_id));
+    end
+  endtask
+
+  // Commits the batch and checks the requests against the staged entries: the
+  // tree-map checks in order up to the first refusal, then every write in order,
+  // all under the hold and after the drain.
+  task automatic commit_batch();
+    int unsigned request_count = requests.size();
+    int unsigned rises = hold_rises;
+    int unsigned commit_cycle;
+    int unsigned polls = 0;
+    int unsigned next;
+    logic [31:0] status;
+    bit refused = 1'b0;
+
+    write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b0);
+    commit_cycle = cycle_count;
+    do begin
+      read_register(AddrBatchStatus, status, 1'b0);
+      if (++polls > PollLimit) begin
+        fail("batch commit never ended");
+        return;
+      end
+    end while (status[4]);
+    if (hold_rises != rises + 1) fail($sformatf("%0d hold pulses for one commit", hold_rises - rises));
+    if (control.batch_hold !== 1'b0) fail("hold still high after the commit");
+
+    model_batch_result = 2'd0;
+    model_batch_entry = '0;
+    model_batch_code = '0;
+    next = request_count;
+    foreach (model_staged[i]) begin
+      bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
+      if (!tree_map_table(model_staged[i].table_id)) continue;
+      if (next >= requests.size()) begin
+        fail($sformatf("no check for staged entry %0d", i));
+        break;
+      end
+      if (requests[next] !== {model_staged[i].table_id, model_staged[i].index, 1'b1, 1'b0, 1'b1,
+                              model_staged[i].data}) begin
+        fail($sformatf("check %0d is %p, expected entry %0d", next - request_count,
+                       requests[next], i));
+      end
+      next++;
+      if (check_answers.exists(key) && check_answers[key] != TableOk) begin
+        refused = 1'b1;
+        model_batch_result = 2'd1;
+        model_batch_entry = 3'(i);
+        model_batch_code = check_answers[key];
+        break;
+      end
+    end
+    if (!refused) begin
+      foreach (model_staged[i]) begin
+        bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
+        if (next >= requests.size()) begin
+          fail($sformatf("no write for staged entry %0d", i));
+          break;
+        end
+        if (requests[next] !== model_staged[i]) begin
+          fail($sformatf("write %0d is %p, expected %p", i, requests[next], model_staged[i]));
+        end
+        next++;
+        if (write_answers.exists(key) && model_batch_result == 2'd0) begin
+          model_batch_result = 2'd2;
+          model_batch_entry = 3'(i);
+          model_batch_code = write_answers[key];
+        end
+      end
+    end
+    if (requests.size() != next) fail($sformatf("%0d requests beyond the batch", requests.size() - next));
+    for (int i = request_count; i < requests.size(); i++) begin
+      if (request_cycles[i] < hold_rise_cycle + DrainCycles || request_cycles[i] >= hold_fall_cycle) begin
+        fail($sformatf("batch request at cycle %0d, hold %0d to %0d", request_cycles[i],
+                       hold_rise_cycle, hold_fall_cycle));
+      end
+    end
+    if (hold_rise_cycle > commit_cycle + 2) fail("hold late after the commit");
+    model_staged.delete();
+    model_batch_done = 1'b1;
+    expect_register(AddrBatchStatus, expected_batch_word());
+  endtask
+
+  task automatic test_batch_commit();
+    int unsigned errors_at_start = errors;
+    init_done = 1'b1;
+    responder_status = TableOk;
+
+    // A batch right after reset, before any single command has been answered
+    apply_reset();
+    stage_entry(TableSubscriberMap, 3, 128'd1);
+    stage_entry(TableClass, 7, 128'd128);
+    commit_batch();
+
+    // Eight entries with every kind of table, then batches of every size
+    stage_entry(TableSubscriberMap, 17, 128'd3);
+    stage_entry(TableClass, 100, 128'd2500);
+    stage_entry(TableGroupMap, 9, 128'd5);
+    stage_entry(TableSubscriberNode, 4095, 128'd20000);
+    stage_entry(TableQueueProfile, 32767, 128'h20_0000);
+    stage_entry(TableClass, 100, 128'd64);
+    stage_entry(TablePort, 15, 128'h1FF);
+    stage_entry(TableShaper, 4623, random_entry(TableShaper));
+    commit_batch();
+    for (int size = 1; size <= BatchEntries; size++) begin
+      stage_random(size);
+      commit_batch();
+    end
+
+    // Refused tree-map checks and entries refused while writing
+    repeat (40) begin
+      check_answers.delete();
+      write_answers.delete();
+      stage_random($urandom_range(BatchEntries, 1));
+      foreach (model_staged[i]) begin
+        bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
+        if (tree_map_table(model_staged[i].table_id) && $urandom_range(3) == 0) begin
+          check_answers[key] = table_status_e'($urandom_range(3, 1));
+        end
+        if ($urandom_range(5) == 0) write_answers[key] = table_status_e'($urandom_range(3, 1));
+      end
+      commit_batch();
+    end
+    check_answers.delete();
+    write_answers.delete();
+
+    // A class entry with a bad quantum is not staged.
+    stage_entry(TableClass, 5, 128'd63);
+    stage_entry(TableClass, 6, 128'd1000);
+    commit_batch();
+    check_all_registers();
+    finish_test("batch_commit", errors_at_start);
+  endtask
+
+  task automatic test_batch_errors();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count;
+    int unsigned cycles;
+    logic [31:0] status;
+    init_done = 1'b1;
+    request_count = requests.size();
+
+    // Empty commit, both bits, a strobe without byte 0, writes to BATCH_STATUS
+    write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b1);
+    write_register(AddrBatchCmd, 32'h3, 4'hF, 1'b1);
+    write_register(AddrBatchCmd, 32'h1, 4'hE, 1'b0);
+    write_register(AddrBatchStatus, 32'h0, 4'hF, 1'b1);
+    write_register(AddrBatchCmd, 32'h0, 4'hF, 1'b0);
+
+    // Commands that cannot be staged
+    write_register(AddrTableIndex, 32'd3, 4'h7, 1'b0);
+    model_index = 20'd3;
+    write_register(AddrTableCmd, 32'h500 | 32'(TableQueueCounter), 4'hF, 1'b1);
+    write_register(AddrTableCmd, 32'h500 | 32'(TableDropCounter), 4'hF, 1'b1);
+    write_register(AddrTableCmd, 32'h507, 4'hF, 1'b1);
+    write_register(AddrTableCmd, 32'h400 | 32'(TablePort), 4'hF, 1'b1);
+    write_register(AddrTableIndex, 32'd16, 4'h7, 1'b0);
+    model_index = 20'd16;
+    write_register(AddrTableCmd, 32'h500 | 32'(TablePort), 4'hF, 1'b1);
+    check_all_registers();
+
+    // A ninth staged write
+    stage_random(BatchEntries);
+    write_register(AddrTableCmd, 32'h500 | 32'(TableGroupMap), 4'hF, 1'b1);
+    check_all_registers();
+
+    // Discard empties the batch without a request.
+    write_register(AddrBatchCmd, 32'h2, 4'h1, 1'b0);
+    model_staged.delete();
+    if (requests.size() != request_count) fail("discard sent a request");
+    check_all_registers();
+
+    // Batch commands while a table command runs
+    stage_random(2);
+    set_data(128'(1536));
+    write_register(AddrTableCmd, 32'h101, 4'hF, 1'b0);
+    model_command_table = 4'd1;
+    model_command_write = 1'b1;
+    model_command_stage = 1'b0;
+    write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b1);
+    write_register(AddrBatchCmd, 32'h2, 4'h1, 1'b1);
+    wait_command(cycles);
+    model_done = 1'b1;
+    model_result = TableOk;
+    request_count = requests.size();
+
+    // Commands while a commit runs
+    write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b0);
+    read_register(AddrBatchStatus, status, 1'b0);
+    if (status[5:4] !== 2'b01) fail("commit not busy");
+    write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b1);
+    write_register(AddrBatchCmd, 32'h2, 4'h1, 1'b1);
+    write_register(AddrTableCmd, 32'h500 | 32'(TablePort), 4'hF, 1'b1);
+    write_register(AddrTableCmd, 32'h006, 4'hF, 1'b1);
+    read_register(AddrTableStatus, status, 1'b0);
+    if (status[0] !== 1'b0) fail("TABLE_STATUS busy during a commit");
+    do read_register(AddrBatchStatus, status, 1'b0); while (status[4]);
+    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) request_count++;
+    if (requests.size() != request_count + 2) begin
+      fail($sformatf("%0d requests for a batch of two", requests.size() - request_count));
+    end
+    model_staged.delete();
+    model_batch_done = 1'b1;
+    model_batch_result = 2'd0;
+    model_batch_entry = '0;
+    model_batch_code = '0;
+    check_all_registers();
+    finish_test("batch_errors", errors_at_start);
+  endtask
+
+  task automatic test_batch_init_wait();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count = requests.size();
+    init_done = 1'b0;
+    stage_random(3);
+    write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b0);
+    repeat (100) next_cycle();
+    if (requests.size() != request_count) fail("batch request before initialization");
+    if (control.batch_hold !== 1'b0) fail("hold raised before initialization");
+    expect_register(AddrBatchStatus, 32'h13);
+    init_done = 1'b1;
+    begin
+      logic [31:0] status;
+      do read_register(AddrBatchStatus, status, 1'b0); while (status[4]);
+    end
+    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) request_count++;
+    if (requests.size() != request_count + 3) fail("batch not written after initialization");
+    model_staged.delete();
+    model_batch_done = 1'b1;
+    model_batch_result = 2'd0;
+    model_batch_entry = '0;
+    model_batch_code = '0;
+    check_all_registers();
+    finish_test("batch_init_wait", errors_at_start);
+  endtask
+
+  // A reset while entries are staged, and in each step of a commit, leaves no
+  // trace in the registers and drops the hold.
+  task automatic test_batch_reset();
+    int unsigned errors_at_start = errors;
+    for (int round = 0; round < 8; round++) begin
+      init_done = 1'b1;
+      responder_delay_max = 6;
+      stage_random(1 + round % BatchEntries);
+      if (round > 0) begin
+        write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b0);
+        repeat (round * 9) next_cycle();
+      end
+      init_done = 1'b0;
+      apply_reset();
+      sample_point();
+      if (control.batch_hold !== 1'b0) fail("hold after reset");
+      check_all_registers();
+    end
+    init_done = 1'b1;
+    finish_test("batch_reset", errors_at_start);
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -847,6 +1287,10 @@ module tb_cfg;
     test_command_errors();
     test_class_reciprocal();
     test_init_wait();
+    test_batch_commit();
+    test_batch_errors();
+    test_batch_init_wait();
+    test_batch_reset();
     test_reset_in_command();
 
     $display("cfg: %0d passed, %0d failed", passed, failed);

@@ -1,0 +1,363 @@
+// STATISTICS AND SHADOW BATCH
+typedef class tu_model;
+
+localparam longint CountWindow = 32;  // a beat taken this long before a counter command precedes it
+localparam longint CommitSlack = 8;  // commit end to the first admission of a held beat, at most
+
+typedef struct {
+  longint first;
+  longint last;
+} cycle_span_t;
+
+// An event must be counted before a command that starts after its last
+// cycle and after one that ends before its first cycle.
+typedef struct {
+  longint first;
+  longint last;
+  longint bytes;
+} count_event_t;
+
+typedef struct {
+  longint    first;    // TABLE_CMD write
+  longint    last;     // done seen in TABLE_STATUS
+  bit [63:0] packets;
+  bit [63:0] bytes;
+  bit        clear;
+  bit        write;    // a write command, with the value written
+} count_read_t;
+
+typedef struct {
+  int         table_id;
+  int         index;
+  bit [127:0] data;
+} staged_entry_t;
+
+typedef enum int {
+  BatchApplied = 0,
+  BatchRefused = 1,  // a tree-map check failed, nothing written
+  BatchPartial = 2   // an entry refused while writing, the others written
+} batch_result_e;
+
+typedef count_event_t count_event_q_t[$];
+typedef count_read_t count_read_q_t[$];
+
+class tu_model_stats;
+  tu_model model;
+  int num_queues;
+
+  // Rows of the counter tables, keyed by table number times 2^20 plus index.
+  count_event_q_t row_events[int];
+  count_read_q_t row_reads[int];
+  bit [63:0] row_base_packets[int];
+  bit [63:0] row_base_bytes[int];
+  bit row_touched[int];
+  longint edge_events;  // events one cycle outside a read, where the side is fixed
+
+  // Shadow batch
+  staged_entry_t staged[$];
+  cycle_span_t commits[$];
+
+  function new(tu_model owner, int queues);
+    model = owner;
+    num_queues = queues;
+  endfunction
+
+  function void on_reset();
+    row_events.delete();
+    row_reads.delete();
+    row_base_packets.delete();
+    row_base_bytes.delete();
+    row_touched.delete();
+    edge_events = 0;
+    staged.delete();
+    commits.delete();
+  endfunction
+
+  // ROWS
+  function int key_of(int table_id, int index);
+    return (table_id << TableIndexWidth) + index;
+  endfunction
+
+  function int queue_row(int queue_id, stat_kind_e kind);
+    return int'(kind) * num_queues + queue_id;
+  endfunction
+
+  function void add_event(int table_id, int index, longint first, longint last, longint bytes);
+    int key = key_of(table_id, index);
+    row_events[key].push_back('{first: first, last: last, bytes: bytes});
+    row_touched[key] = 1'b1;
+  endfunction
+
+  // EVENTS
+  // Each event gets the last cycle of a command it must precede and the
+  // first cycle after a command it must follow. A beat taken CountWindow
+  // cycles before the command is counted before it, unless a batch commit
+  // held it in between, and a descriptor on the bus is counted by then too.
+  function longint counted_by(longint accepted);
+    longint last = accepted + CountWindow - 1;
+    foreach (commits[i])
+    if (commits[i].first <= last && commits[i].last >= accepted)
+      last = commits[i].last + CountWindow - 1;
+    return last;
+  endfunction
+
+  function void on_outcome(longint accepted, longint cycle, int queue_id, longint length,
+                           bit discard, int reason);
+    longint last = counted_by(accepted);
+    if (discard) begin
+      if (cycle < last) last = cycle;
+      add_event(int'(TableDropCounter), reason, cycle, last, length);
+      if (queue_id < num_queues)
+        add_event(int'(TableQueueCounter), queue_row(queue_id, StatDrop), cycle, last, length);
+      return;
+    end
+    add_event(int'(TableQueueCounter), queue_row(queue_id, StatEnqueue), accepted, last, length);
+    add_event(int'(TableQueueCounter), queue_row(queue_id, StatDequeue), cycle, cycle, length);
+  endfunction
+
+  // A commit holds intake, so every beat whose admission slot was predicted
+  // after the commit began is admitted up to the length of the commit later.
+  // The admission model's latest slots and discard times are moved by that
+  // much, and its earliest ones are kept.
+  function void note_commit(longint first, longint last);
+    longint shift = last - first + CommitSlack;
+    commits.push_back('{first: first, last: last});
+    foreach (model.admit.slot[seq])
+    if (model.admit.slot[seq][1] >= first) model.admit.slot[seq][1] += shift;
+    if (model.admit.last_admit_hi >= first) model.admit.last_admit_hi += shift;
+  endfunction
+
+  // A write through table_write sets the row, and the test makes it only on
+  // rows with no event in flight, so the history before it is dropped. A
+  // write through counter_write may meet events and is placed like a read.
+  function void on_timed_write(int table_id, int index, longint first, longint last,
+                               bit [127:0] data);
+    int key = key_of(table_id, index);
+    row_reads[key].push_back('{first: first, last: last, packets: data[63:0],
+                             bytes: data[127:64], clear: 1'b0, write: 1'b1});
+    row_touched[key] = 1'b1;
+  endfunction
+
+  function void on_write(int table_id, int index, bit [127:0] data);
+    int key = key_of(table_id, index);
+    row_events.delete(key);
+    row_reads.delete(key);
+    row_base_packets[key] = data[63:0];
+    row_base_bytes[key] = data[127:64];
+    row_touched[key] = 1'b1;
+  endfunction
+
+  function void on_read(int table_id, int index, longint first, longint last, bit [127:0] data,
+                        bit clear);
+    int key = key_of(table_id, index);
+    row_reads[key].push_back('{first: first, last: last, packets: data[63:0],
+                             bytes: data[127:64], clear: clear, write: 1'b0});
+  endfunction
+
+  // CHECK
+  // Every read of a row is checked against the events that must and may have
+  // been counted since the last clear or write, on top of the value it left.
+  // After the final read, which the test makes once traffic is over, the
+  // values read with clear since the last write plus the final value must add
+  // up exactly to the written value and the events after it. That sum is
+  // skipped when an event may have fallen on either side of the last write.
+  function void check_row(int table_id, int index);
+    int key = key_of(table_id, index);
+    bit [63:0] base_packets = row_base_packets.exists(key) ? row_base_packets[key] : '0;
+    bit [63:0] base_bytes = row_base_bytes.exists(key) ? row_base_bytes[key] : '0;
+    bit [63:0] period_packets = base_packets;
+    bit [63:0] period_bytes = base_bytes;
+    bit [63:0] cleared_packets = '0;
+    bit [63:0] cleared_bytes = '0;
+    bit [63:0] total_packets = '0;
+    bit [63:0] total_bytes = '0;
+    longint boundary_first = -Never;
+    longint boundary_last = -Never;
+    longint write_first = -Never;
+    longint write_last = -Never;
+    longint events_last = -Never;
+    bit straddled = 1'b0;
+    count_read_t final_read;
+    string name = row_name(table_id, index);
+
+    if (!row_reads.exists(key) || row_reads[key].size() == 0) begin
+      model.fail("stats", $sformatf("%s was never read", name));
+      return;
+    end
+
+    foreach (row_reads[key][k]) begin
+      count_read_t read = row_reads[key][k];
+      longint low_packets = 0;
+      longint low_bytes = 0;
+      longint high_packets = 0;
+      longint high_bytes = 0;
+      longint seen_packets = longint'(read.packets - period_packets);
+      longint seen_bytes = longint'(read.bytes - period_bytes);
+
+      if (read.write) begin
+        period_packets = read.packets;
+        period_bytes = read.bytes;
+        base_packets = read.packets;
+        base_bytes = read.bytes;
+        cleared_packets = '0;
+        cleared_bytes = '0;
+        boundary_first = read.first;
+        boundary_last = read.last;
+        write_first = read.first;
+        write_last = read.last;
+        continue;
+      end
+
+      if (row_events.exists(key))
+        foreach (row_events[key][i]) begin
+          count_event_t event_entry = row_events[key][i];
+          if (event_entry.last == read.first - 1 || event_entry.first == read.last + 1)
+            edge_events++;
+          if (event_entry.last < read.first && event_entry.first > boundary_last) begin
+            low_packets++;
+            low_bytes += event_entry.bytes;
+          end
+          if (event_entry.first <= read.last && event_entry.last >= boundary_first) begin
+            high_packets++;
+            high_bytes += event_entry.bytes;
+          end
+        end
+      model.checks++;
+      if (seen_packets < low_packets || seen_packets > high_packets ||
+          seen_bytes < low_bytes || seen_bytes > high_bytes)
+        model.fail("stats", $sformatf(
+                   "%s read %0d (cycles %0d to %0d%s): %0d packets and %0d bytes counted, expected %0d to %0d packets and %0d to %0d bytes",
+                   name,
+                   k,
+                   read.first,
+                   read.last,
+                   read.clear ? ", with clear" : "",
+                   seen_packets,
+                   seen_bytes,
+                   low_packets,
+                   high_packets,
+                   low_bytes,
+                   high_bytes
+                   ));
+      if (read.clear) begin
+        cleared_packets += read.packets;
+        cleared_bytes += read.bytes;
+        period_packets = '0;
+        period_bytes   = '0;
+        boundary_first = read.first;
+        boundary_last  = read.last;
+      end
+    end
+
+    if (row_events.exists(key))
+      foreach (row_events[key][i]) begin
+        count_event_t event_entry = row_events[key][i];
+        if (event_entry.last > events_last) events_last = event_entry.last;
+        if (event_entry.first <= write_last && event_entry.last >= write_first) straddled = 1'b1;
+        else if (event_entry.first > write_last) begin
+          total_packets += 1;
+          total_bytes += 64'(event_entry.bytes);
+        end
+      end
+    final_read = row_reads[key][row_reads[key].size()-1];
+    if (final_read.clear || final_read.write || final_read.first <= events_last) begin
+      model.fail("stats", $sformatf("%s has no read after its last event", name));
+      return;
+    end
+    if (straddled) return;
+    model.checks++;
+    if (cleared_packets + final_read.packets != base_packets + total_packets ||
+        cleared_bytes + final_read.bytes != base_bytes + total_bytes)
+      model.fail("stats", $sformatf(
+                 "%s: %0d packets and %0d bytes read with clear, then %0d and %0d, for %0d and %0d counted from %0d and %0d",
+                 name,
+                 cleared_packets,
+                 cleared_bytes,
+                 final_read.packets,
+                 final_read.bytes,
+                 total_packets,
+                 total_bytes,
+                 base_packets,
+                 base_bytes
+                 ));
+  endfunction
+
+  function string row_name(int table_id, int index);
+    if (table_id == int'(TableDropCounter)) return $sformatf("drop counter of reason %0d", index);
+    return $sformatf(
+        "%s counter of queue %0d",
+        index < num_queues ? "enqueue" : index < 2 * num_queues ? "dequeue" : "drop",
+        index % num_queues
+    );
+  endfunction
+
+  // SHADOW BATCH
+  function void stage(int table_id, int index, bit [127:0] data);
+    staged.push_back('{table_id: table_id, index: index, data: data});
+  endfunction
+
+  function void discard_batch();
+    staged.delete();
+  endfunction
+
+  // Outcome of a commit from what the model knows. A tree-map entry for a
+  // node with work fails the check, and a node quantum under one maximum
+  // packet plus overhead is refused while writing. Stale list entries of an
+  // idle node are not visible here, so tests commit tree-map entries only
+  // for nodes that are backlogged or long idle.
+  function void predict_commit(output int result, output int position, output int code);
+    result = int'(BatchApplied);
+    position = 0;
+    code = 0;
+    foreach (staged[i]) begin
+      if (!tree_map_busy(staged[i].table_id, staged[i].index)) continue;
+      result = int'(BatchRefused);
+      position = i;
+      code = int'(TableBusy);
+      return;
+    end
+    foreach (staged[i]) begin
+      if (!node_quantum_bad(staged[i].table_id, staged[i].data[NodeQuantumWidth-1:0])) continue;
+      result = int'(BatchPartial);
+      position = i;
+      code = int'(TableBadValue);
+      return;
+    end
+  endfunction
+
+  function bit tree_map_busy(int table_id, int index);
+    int depth = 0;
+    if (table_id == int'(TableSubscriberMap)) begin
+      for (int c = 0; c < model.num_classes; c++)
+      depth += model.fifo[index*model.num_classes+c].size();
+      return depth > 0;
+    end
+    if (table_id == int'(TableGroupMap)) begin
+      for (int c = 0; c < ClassSlots; c++) depth += model.group_backlog[index*ClassSlots+c];
+      return depth > 0;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit node_quantum_bad(int table_id, bit [NodeQuantumWidth-1:0] quantum);
+    if (table_id != int'(TableSubscriberNode) && table_id != int'(TableGroupNode)) return 1'b0;
+    return longint'(quantum) < model.max_length + model.overhead;
+  endfunction
+
+  // Called when BATCH_STATUS shows the commit ended. Entries are written in
+  // staging order, so a later entry for the same table entry wins.
+  function void commit(int result, int position);
+    if (result != int'(BatchRefused))
+      foreach (staged[i])
+      if (!(result == int'(BatchPartial) && i == position))
+        model.table_write(staged[i].table_id, staged[i].index, staged[i].data);
+    staged.delete();
+  endfunction
+
+  // Rows that saw an event, a write or a read.
+  function void touched_rows(int table_id, ref int rows[$]);
+    rows.delete();
+    foreach (row_touched[key])
+    if ((key >> TableIndexWidth) == table_id) rows.push_back(key & ((1 << TableIndexWidth) - 1));
+  endfunction
+endclass

@@ -1,0 +1,2 @@
+rtl/tu_stats_bank.sv
+rtl/tu_stats.sv
