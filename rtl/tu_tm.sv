@@ -70,10 +70,13 @@ module tu_tm
 
   // INTERCONNECT
   logic                                         admit_init_done;
+  logic                                         meter_init_done;
   logic                                         qm_init_done;
   logic                                         class_init_done;
   logic                                         node_init_done;
   logic                                         port_init_done;
+  logic                                         stats_init_done;
+  logic                                         shaper_init_done;
   logic                                         init_done;
 
   control_t                                     control;
@@ -82,12 +85,18 @@ module tu_tm
   table_req_t                                   table_req;
   logic                                         admit_table_rsp_valid;
   table_rsp_t                                   admit_table_rsp;
+  logic                                         meter_table_rsp_valid;
+  table_rsp_t                                   meter_table_rsp;
   logic                                         class_table_rsp_valid;
   table_rsp_t                                   class_table_rsp;
   logic                                         node_table_rsp_valid;
   table_rsp_t                                   node_table_rsp;
   logic                                         port_table_rsp_valid;
   table_rsp_t                                   port_table_rsp;
+  logic                                         stats_table_rsp_valid;
+  table_rsp_t                                   stats_table_rsp;
+  logic                                         shaper_table_rsp_valid;
+  table_rsp_t                                   shaper_table_rsp;
   logic                                         table_rsp_valid;
   table_rsp_t                                   table_rsp;
 
@@ -98,6 +107,7 @@ module tu_tm
 
   logic                                         meter_req_valid;
   meter_req_t                                   meter_req;
+  logic                                         meter_rsp_valid;
   meter_rsp_t                                   meter_rsp;
 
   logic                                         qm_enq_valid;
@@ -148,33 +158,32 @@ module tu_tm
 
   out_desc_t                                    out_desc;
 
-  assign init_done = admit_init_done & qm_init_done & class_init_done
-      & node_init_done & port_init_done;
+  assign init_done = admit_init_done & meter_init_done & qm_init_done & class_init_done
+      & node_init_done & port_init_done & stats_init_done & shaper_init_done;
 
   // Exactly one unit answers each table request.
-  assign table_rsp_valid = admit_table_rsp_valid | class_table_rsp_valid
-      | node_table_rsp_valid | port_table_rsp_valid;
+  assign table_rsp_valid = admit_table_rsp_valid | meter_table_rsp_valid | class_table_rsp_valid
+      | node_table_rsp_valid | port_table_rsp_valid | stats_table_rsp_valid
+      | shaper_table_rsp_valid;
   always_comb begin
     table_rsp = '0;
     if (admit_table_rsp_valid) table_rsp = admit_table_rsp;
+    if (meter_table_rsp_valid) table_rsp = meter_table_rsp;
     if (class_table_rsp_valid) table_rsp = class_table_rsp;
     if (node_table_rsp_valid) table_rsp = node_table_rsp;
     if (port_table_rsp_valid) table_rsp = port_table_rsp;
+    if (stats_table_rsp_valid) table_rsp = stats_table_rsp;
+    if (shaper_table_rsp_valid) table_rsp = shaper_table_rsp;
   end
 
-  // UNITS NOT IN THIS RELEASE
-  // Meter bank: the color passes through and nothing is policed.
-  assign meter_rsp = '{color: meter_req.color, police: 1'b0};
+  // Every table but the reserved 7, 14 and 15 has a unit to answer it.
+  localparam logic [15:0] BuiltTables = 16'h3F7F;
 
-  // Shaper engine: every node is within CIR and PIR.
-  assign shaper_ok = '{subscriber_ok: 1'b1, group_ok: 1'b1, port_ok: 1'b1};
-  assign shaper_event_valid = 1'b0;
-  assign shaper_event = '0;
-  assign shaper_port = '{pir_ok: '1, cir_ok: '1};
 
   // CONFIGURATION
   tu_cfg #(
       .Cfg(Cfg),
+      .BuiltTables(BuiltTables),
       .table_req_t(table_req_t),
       .table_rsp_t(table_rsp_t)
   ) u_cfg (
@@ -197,6 +206,29 @@ module tu_tm
       .table_rsp_valid_i(table_rsp_valid),
       .table_rsp_i      (table_rsp),
       .credit_overflow_i(credit_overflow)
+  );
+
+  // METER BANK
+  tu_meter #(
+      .Cfg(Cfg),
+      .meter_req_t(meter_req_t),
+      .meter_rsp_t(meter_rsp_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
+  ) u_meter (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .phase_i          (phase_q),
+      .init_done_o      (meter_init_done),
+      .control_i        (control),
+      .req_valid_i      (meter_req_valid),
+      .req_i            (meter_req),
+      .rsp_valid_o      (meter_rsp_valid),
+      .rsp_o            (meter_rsp),
+      .table_req_valid_i(table_req_valid),
+      .table_req_i      (table_req),
+      .table_rsp_valid_o(meter_table_rsp_valid),
+      .table_rsp_o      (meter_table_rsp)
   );
 
   // INTAKE AND ADMISSION
@@ -232,6 +264,7 @@ module tu_tm
       .map_port_i       (map_port),
       .meter_req_valid_o(meter_req_valid),
       .meter_req_o      (meter_req),
+      .meter_rsp_valid_i(meter_rsp_valid),
       .meter_rsp_i      (meter_rsp),
       .enq_valid_o      (qm_enq_valid),
       .enq_o            (qm_enq),
@@ -249,6 +282,7 @@ module tu_tm
       .qm_enq_t(qm_enq_t),
       .activation_t(activation_t),
       .class_req_t(class_req_t),
+      .class_rsp_t(class_rsp_t),
       .queue_row_t(queue_row_t),
       .link_t(link_t),
       .commit_t(commit_t),
@@ -270,6 +304,8 @@ module tu_tm
       .link_req_valid_i  (link_req_valid),
       .link_req_i        (link_req),
       .link_o            (link_rsp),
+      .s5_valid_i        (s4_valid),
+      .s5_rsp_i          (s4_rsp),
       .commit_valid_i    (commit_valid),
       .commit_i          (commit),
       .apply_rsp_valid_o (apply_rsp_valid),
@@ -373,6 +409,41 @@ module tu_tm
       .apply_rsp_i          (apply_rsp)
   );
 
+  // SHAPER ENGINE
+  tu_shaper #(
+      .Cfg(Cfg),
+      .class_req_t(class_req_t),
+      .commit_t(commit_t),
+      .shaper_check_t(shaper_check_t),
+      .shaper_ok_t(shaper_ok_t),
+      .shaper_event_t(shaper_event_t),
+      .shaper_port_t(shaper_port_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
+  ) u_shaper (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .phase_i          (phase_q),
+      .init_done_o      (shaper_init_done),
+      .control_i        (control),
+      .table_req_valid_i(table_req_valid),
+      .table_req_i      (table_req),
+      .table_rsp_valid_o(shaper_table_rsp_valid),
+      .table_rsp_o      (shaper_table_rsp),
+      .s3_valid_i       (s3_valid),
+      .s3_req_i         (s3_req),
+      .check_valid_i    (shaper_check_valid),
+      .check_i          (shaper_check),
+      .ok_o             (shaper_ok),
+      .s5_squash_i      (s5_squash),
+      .commit_valid_i   (commit_valid),
+      .commit_i         (commit),
+      .event_valid_o    (shaper_event_valid),
+      .event_o          (shaper_event),
+      .event_ready_i    (shaper_event_ready),
+      .port_o           (shaper_port)
+  );
+
   // PORT DEQUEUE
   tu_port #(
       .Cfg(Cfg),
@@ -414,6 +485,27 @@ module tu_tm
       .out_o                (out_desc)
   );
 
+  // STATISTICS
+  tu_stats #(
+      .Cfg(Cfg),
+      .stat_event_t(stat_event_t),
+      .dequeue_t(dequeue_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
+  ) u_stats (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .init_done_o      (stats_init_done),
+      .stat_valid_i     (enq_stat_valid),
+      .stat_i           (enq_stat),
+      .dequeue_valid_i  (dequeue_valid),
+      .dequeue_i        (dequeue),
+      .table_req_valid_i(table_req_valid),
+      .table_req_i      (table_req),
+      .table_rsp_valid_o(stats_table_rsp_valid),
+      .table_rsp_o      (stats_table_rsp)
+  );
+
   // OUTPUT BUS
   assign deq_port_o    = out_desc.port;
   assign deq_handle_o  = out_desc.handle;
@@ -423,16 +515,23 @@ module tu_tm
   assign deq_discard_o = out_desc.discard;
   assign deq_reason_o  = out_desc.reason;
 
-  // Statistics and the later shaper events are not connected in this release.
+  // The enqueue port carries no packet boundaries.
   logic unused;
-  assign unused = ^{s_axis_tlast, enq_stat_valid, enq_stat, meter_req_valid, meter_req, shaper_check_valid,
-                    shaper_check, shaper_event_ready};
+  assign unused = ^{s_axis_tlast};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_table_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
-      {admit_table_rsp_valid, class_table_rsp_valid, node_table_rsp_valid, port_table_rsp_valid}
+      {
+        admit_table_rsp_valid,
+        meter_table_rsp_valid,
+        class_table_rsp_valid,
+        node_table_rsp_valid,
+        port_table_rsp_valid,
+        stats_table_rsp_valid,
+        shaper_table_rsp_valid
+      }
   ));
   a_no_output_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_n) !init_done |-> !deq_valid_o);

@@ -14,6 +14,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export VERILOG_FILES = $(addprefix $(TU_ROOT)/,$(TU_RTL)) $(TU_ROOT)/syn/tu_tm_layout.sv
 export SDC_FILE = $(TU_ROOT)/syn/constraint.sdc
+export POST_SYNTH_TCL = $(TU_ROOT)/syn/synth_timing.tcl
 export VERILOG_DEFINES = -D TU_ASAP7_MACROS -D SYNTHESIS
 
 export SYNTH_HDL_FRONTEND = slang

@@ -11,8 +11,11 @@ COVERAGE_JOBS ?= 4
 COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) JOBS=$(COVERAGE_JOBS) \
   COVERAGE_BUILD=$(COVERAGE_BUILD) COVERAGE_FLAGS="$(COVERAGE_VERILATOR)"
 
-COVERAGE_UNIT_RUNS = cfg class node port $(addprefix qm-,$(QM_CONFIGS))
-COVERAGE_RUNS = ram-macros ram-behavioral $(COVERAGE_UNIT_RUNS) $(addprefix top-,$(TOP_TESTS))
+COVERAGE_UNIT_RUNS = cfg class node port admit shaper $(addprefix qm-,$(QM_CONFIGS)) $(addprefix stats-,$(STATS_SIZES))
+# A known-failing test stops early and leaves no data, so coverage takes the
+# top-level tests that pass. The known-issues list names the others.
+COVERAGE_TOP_TESTS = $(filter-out $(shell awk '{ print $$1 }' dv/tests/known_failing.txt),$(TOP_TESTS))
+COVERAGE_RUNS = ram-macros ram-behavioral $(COVERAGE_UNIT_RUNS) $(addprefix top-,$(COVERAGE_TOP_TESTS))
 COVERAGE_FILES = $(foreach run,$(COVERAGE_RUNS),$(COVERAGE_DATA)/$(run).dat)
 
 .PHONY: coverage coverage-build coverage-ram coverage-run
@@ -33,8 +36,9 @@ coverage:
 
 # BUILDS
 # The shared cell bench builds and runs in one recipe, so it runs here.
-coverage-build: $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class $(NODE_DIR)/Vnode_tb $(PORT_DIR)/Vtb_port \
-  $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) build-top coverage-ram
+coverage-build: $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class $(NODE_DIR)/Vnode_tb $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit $(SHAPER_DIR)/Vtb_shaper \
+  $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) \
+  $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats) build-top coverage-ram
 
 coverage-ram: RAM_RUN += +verilator+coverage+file+$(COVERAGE_DATA)/ram-$$mode.dat
 coverage-ram: test-ram
@@ -53,6 +57,15 @@ $(COVERAGE_DATA)/node.dat:
 
 $(COVERAGE_DATA)/port.dat:
 	-$(PORT_DIR)/Vtb_port +verilator+quiet +verilator+coverage+file+$@ > $(COVERAGE_LOGS)/port.log 2>&1
+
+$(COVERAGE_DATA)/admit.dat:
+	-$(ADMIT_DIR)/Vtb_admit +verilator+quiet +verilator+coverage+file+$@ > $(COVERAGE_LOGS)/admit.log 2>&1
+
+$(COVERAGE_DATA)/shaper.dat:
+	-$(SHAPER_DIR)/Vtb_shaper +verilator+quiet +verilator+coverage+file+$@ > $(COVERAGE_LOGS)/shaper.log 2>&1
+
+$(COVERAGE_DATA)/stats-%.dat:
+	-$(STATS_DIR)/$*/Vtb_stats +verilator+quiet +verilator+coverage+file+$@ > $(COVERAGE_LOGS)/stats-$*.log 2>&1
 
 $(COVERAGE_DATA)/qm-%.dat:
 	-$(QM_BUILD)/$*/Vqm_tb +seed=$(QM_SEED) +verilator+coverage+file+$@ > $(COVERAGE_LOGS)/qm-$*.log 2>&1

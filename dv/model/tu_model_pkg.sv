@@ -27,9 +27,6 @@ package tu_model_pkg;
     int        reason;           // predicted at accept: none, bad format or queue off
     longint    accepted;
     int        profile_version;
-    longint    in_use;           // descriptors held when it was taken
-    longint    dequeue_mark;
-    longint    drop_mark;
     longint    bytes_ahead;      // bytes of its own queue ahead of it
   } desc_t;
 
@@ -166,6 +163,10 @@ package tu_model_pkg;
     endfunction
   endclass
 
+  `include "tu_model_stats.svh"
+  `include "tu_model_shaper.svh"
+  `include "tu_model_admit.svh"
+
   // REFERENCE MODEL
   class tu_model;
     int errors;
@@ -184,6 +185,9 @@ package tu_model_pkg;
     // register offsets
     int reg_control;
     int reg_overhead;
+    int reg_tick;
+
+    tu_admit_model admit;
 
     // CONFIGURATION MIRROR
     bit     enqueue_enable;
@@ -236,6 +240,7 @@ package tu_model_pkg;
     tu_drr_check class_check[int];
     tu_drr_check subscriber_check[int];
     tu_drr_check group_check[int];
+    tu_model_shaper shaper;
     bit          expect_drain;
 
     // MEASUREMENT
@@ -253,6 +258,7 @@ package tu_model_pkg;
     longint      dequeued_total;
     longint      discarded_total;
     longint      reason_count[16];
+    tu_model_stats stats;
     bit          trace_enable;
     trace_t      trace[$];
     bit          wait_watch[int];
@@ -275,6 +281,9 @@ package tu_model_pkg;
       max_length = longint'(cfg.MaxPacketBytes);
       reg_control = int'(tu_regs_value("CONTROL"));
       reg_overhead = int'(tu_regs_value("OVERHEAD"));
+      reg_tick = int'(tu_regs_value("TICK"));
+      shaper = new(num_subscribers, num_groups, num_ports);
+      admit = new(num_queues, num_ports, NumMeters, num_descriptors);
 
       queue_enable = new[num_queues];
       profile_version = new[num_queues];
@@ -319,6 +328,7 @@ package tu_model_pkg;
       policy_enable = 1'b1;
       global_epoch = 0;
       next_seq = 0;
+      stats = new(this, num_queues);
       on_reset(0);
     endfunction
 
@@ -387,6 +397,7 @@ package tu_model_pkg;
 
     function void settle(longint cycle);
       now_cycle = cycle;
+      admit.advance(cycle);
       if (control_settle) begin
         control_since  = cycle;
         control_settle = 1'b0;
@@ -423,8 +434,13 @@ package tu_model_pkg;
     endfunction
 
     // RESET
+    function void on_release(longint cycle);
+      admit.release_reset(cycle);
+    endfunction
+
     function void on_reset(longint cycle);
       now_cycle = cycle;
+      if (admit != null) admit.reset(cycle);
       enqueue_enable = 1'b1;
       dequeue_enable = 1'b1;
       control_since = cycle;
@@ -443,6 +459,7 @@ package tu_model_pkg;
         subscriber_strict[s] = 1'b0;
         subscriber_group[s] = s / 8;
       end
+      shaper.reset(cycle);
       for (int g = 0; g < num_groups; g++) begin
         group_quantum[g] = 16384;
         group_strict[g] = 1'b0;
@@ -476,6 +493,7 @@ package tu_model_pkg;
       global_epoch++;
       policy_settle = 1'b0;
       policy_since = cycle;
+      stats.on_reset();
       window_start();
     endfunction
 
@@ -492,17 +510,26 @@ package tu_model_pkg;
       end else if (addr == reg_overhead) begin
         overhead = longint'($signed(data[7:0]));
         policy_changed();
+      end else if (addr == reg_tick) begin
+        shaper.set_tick(now_cycle, longint'(data[15:0]));
+        admit.settle_before_write(now_cycle);
+        admit.set_tick(now_cycle, int'(data[15:0]));
       end
     endfunction
 
     // verilator lint_off UNUSEDSIGNAL
     function void table_write(int table_id, int index, bit [127:0] data);
       // verilator lint_on UNUSEDSIGNAL
+      admit.settle_before_write(now_cycle);
       case (table_id)
         int'(TableQueueProfile): begin
           queue_enable[index] = data[21];
           profile_version[index]++;
+          admit.queue_profile(index, data);
         end
+        TableMeterId: admit.meter_write(now_cycle, index, data);
+        TableThresholdId: admit.threshold_write(index, data);
+        TableWredId: admit.wred_write(index, data);
         int'(TableClass): begin
           int subscriber = subscriber_of_queue(index);
           class_quantum[index] = int'(data[16:0]);
@@ -530,6 +557,10 @@ package tu_model_pkg;
           group_port[index] = int'(data[3:0]);
           policy_changed();
         end
+        int'(TableShaper): begin
+          shaper.write_entry(index, now_cycle, data);
+          policy_changed();
+        end
         int'(TablePort): begin
           pause_enable[index] = data[7:0];
           port_enable[index] = data[8];
@@ -537,6 +568,7 @@ package tu_model_pkg;
           port_epoch[index]++;
           policy_changed();
         end
+        int'(TableQueueCounter), int'(TableDropCounter): stats.on_write(table_id, index, data);
         default: ;
       endcase
     endfunction
@@ -594,7 +626,26 @@ package tu_model_pkg;
     // may not be charged to a node deficit, so subtrees with any strict
     // setting are left out of the node-level checks.
     function bit node_checked(int subscriber);
-      return !subscriber_has_strict(subscriber) && !group_strict[subscriber_group[subscriber]];
+      return !subscriber_has_strict(subscriber) && !group_strict[subscriber_group[subscriber]] &&
+          !shaper.shaped[shaper.subscriber_node(subscriber)];
+    endfunction
+
+    // A shaped group is left out of its port's share check.
+    function bit group_checked(int group);
+      return strict_configs == 0 && !shaper.shaped[shaper.group_node(group)];
+    endfunction
+
+    function void check_shapers(desc_t record);
+      longint bytes = record.length + overhead;
+      int subscriber = subscriber_of_queue(record.queue_id);
+      string message;
+      checks += 3;
+      message = shaper.charge(shaper.subscriber_node(subscriber), now_cycle, bytes);
+      if (message != "") fail("shaper", message);
+      message = shaper.charge(shaper.group_node(record.group), now_cycle, bytes);
+      if (message != "") fail("shaper", message);
+      message = shaper.charge(shaper.port_node(record.port), now_cycle, bytes);
+      if (message != "") fail("shaper", message);
     endfunction
 
     function void track_entries(desc_t record);
@@ -615,7 +666,7 @@ package tu_model_pkg;
         share.note_length(subscriber, record.length + overhead);
         if (subscriber_deep(subscriber, port))
           share.enter(subscriber, subscriber_quantum[subscriber]);
-        if (strict_configs == 0) begin
+        if (group_checked(record.group)) begin
           share = group_share(port);
           share.note_length(record.group, record.length + overhead);
           if (group_deep(record.group, port))
@@ -650,14 +701,13 @@ package tu_model_pkg;
       record.group = bad_queue ? 0 : group_of_queue(queue_id);
       record.port = bad_queue ? 0 : port_of_queue(queue_id);
       record.profile_version = bad_queue ? 0 : profile_version[queue_id];
-      record.in_use = held;
-      record.dequeue_mark = dequeues_total;
-      record.drop_mark = drops_total;
       record.bytes_ahead = bad_queue ? 0 : queue_bytes[queue_id];
 
       if (bad_queue || record.length == 0 || record.length > max_length) record.reason = 1;
       else if (!queue_enable[queue_id]) record.reason = 2;
       else record.reason = 0;
+      admit.on_taken(cycle, record.seq, queue_id, record.port, record.length, int'(tdata[65:64]),
+                     record.reason == 0);
 
       if (record.reason != 0) begin
         expected_drops.push_back(record);
@@ -768,14 +818,17 @@ package tu_model_pkg;
              ));
         return;
       end
-      if (was_queued) release_record(record);
+      if (was_queued) begin
+        release_record(record);
+        admit.decide_through(cycle, record.seq);
+      end
 
       // Fields as received
       checks += 3;
       if (longint'(length) != record.length)
         fail("field",
              $sformatf("handle %0h: length %0d, expected %0d", handle, length, record.length));
-      if (color != record.color)
+      if (admit.known(record.seq) ? !admit.color_possible(record.seq, color) : color != record.color)
         fail("field",
              $sformatf("handle %0h: color %0d, expected %0d", handle, color, record.color));
       if (port != record.port && !(queue_id < num_queues && port == port_of_queue(queue_id)))
@@ -783,11 +836,20 @@ package tu_model_pkg;
              $sformatf("handle %0h queue %0d: port %0d, expected %0d", handle, queue_id, port,
                        record.port));
 
-      if (discard) on_discard(record, reason, was_queued);
-      else on_dequeue(record, reason, was_queued);
+      stats.on_outcome(record.accepted, cycle, queue_id, record.length, discard, reason);
+      checks++;
+      if (!discard) admit.forget_slot(record.seq);
+      else if (!admit.discard_on_time(record.seq, cycle))
+        fail("timing", $sformatf("handle %0h: discard not five cycles after its admission slot",
+                                 handle));
+      if (discard) on_discard(record, color, reason, was_queued);
+      else on_dequeue(record, color, reason, was_queued);
+      if (was_queued && !admit.on_out(cycle, record.seq, discard, color))
+        fail("meter", $sformatf("handle %0h queue %0d: color %0d fits no tick of the earlier colors",
+                                handle, queue_id, color));
     endfunction
 
-    function void on_discard(desc_t record, int reason, bit was_queued);
+    function void on_discard(desc_t record, int color, int reason, bit was_queued);
       bit profile_moved;
       discarded_total++;
       reason_count[reason[3:0]]++;
@@ -798,20 +860,20 @@ package tu_model_pkg;
         drops_total++;
         forget_idle(record);
         checks++;
-        if (reason == 4) begin
-          if (record.in_use < num_descriptors)
-            fail("admission",
-                 $sformatf("handle %0h: dropped for no descriptor with at most %0d of %0d in use",
-                           record.handle, record.in_use, num_descriptors));
-        end else if (reason == 2) begin
+        if (reason == 2) begin
           if (!profile_moved)
             fail("admission",
                  $sformatf("handle %0h: dropped as queue %0d disabled, which is enabled",
                            record.handle, record.queue_id));
-        end else begin
-          fail("admission",
-               $sformatf("handle %0h: dropped with reason %0d, expected admission", record.handle,
-                         reason));
+        end else if (!admit.outcome_ok(record.seq, color, reason)) begin
+          fail("admission", $sformatf(
+               "handle %0h queue %0d: dropped with reason %0d and color %0d, expected %s",
+               record.handle,
+               record.queue_id,
+               reason,
+               color,
+               admit.describe(record.seq)
+               ));
         end
       end else begin
         checks++;
@@ -822,9 +884,8 @@ package tu_model_pkg;
       end
     endfunction
 
-    function void on_dequeue(desc_t record, int reason, bit was_queued);
+    function void on_dequeue(desc_t record, int color, int reason, bit was_queued);
       longint wait_cycles = now_cycle - record.accepted;
-      longint low_in_use;
       int     port = record.port;
       int     queue_id = record.queue_id;
       int     subscriber;
@@ -849,14 +910,16 @@ package tu_model_pkg;
         return;
       end
 
-      // Admission with every descriptor in use
-      low_in_use = record.in_use - (dequeues_total - 1 - record.dequeue_mark) -
-          (drops_total - record.drop_mark);
+      // Admission and meter color
       checks++;
-      if (low_in_use >= num_descriptors)
-        fail("admission",
-             $sformatf("handle %0h: admitted with %0d of %0d descriptors in use", record.handle,
-                       low_in_use, num_descriptors));
+      if (!admit.outcome_ok(record.seq, color, 0))
+        fail("admission", $sformatf(
+             "handle %0h queue %0d: admitted with color %0d, expected %s",
+             record.handle,
+             queue_id,
+             color,
+             admit.describe(record.seq)
+             ));
 
       // Credit
       checks++;
@@ -865,6 +928,9 @@ package tu_model_pkg;
              $sformatf("port %0d: dequeue of %0d B with %0d B of credit", port, record.length,
                        credit[port]));
       credit[port] -= record.length;
+
+      // Shapers on the path
+      check_shapers(record);
 
       // Pause
       subscriber = subscriber_of_queue(queue_id);
@@ -901,10 +967,17 @@ package tu_model_pkg;
       while (strict_list[index].size() > 0) begin
         entry = strict_list[index][0];
         if (held_seq.exists(entry.seq) && strict_work(entry.queue_id))
-          return entry.accepted + StrictWindow < cycle;
+          return entry.accepted + StrictWindow < cycle && strict_unshaped(entry, index, cycle);
         void'(strict_list[index].pop_front());
       end
       return 1'b0;
+    endfunction
+
+    // A strict packet waiting for a PIR bucket on its path is not yet due.
+    function bit strict_unshaped(strict_entry_t entry, int index, longint cycle);
+      int subscriber = subscriber_of_queue(entry.queue_id);
+      return shaper.path_open(subscriber, subscriber_group[subscriber], index / ClassSlots, cycle,
+                              StrictWindow);
     endfunction
 
     function void check_strict(desc_t record);
@@ -1002,7 +1075,7 @@ package tu_model_pkg;
         share.enter(subscriber, subscriber_quantum[subscriber]);
       else share.depart(subscriber);
 
-      if (strict_configs != 0) return;
+      if (!group_checked(group)) return;
 
       share = group_share(port);
       checks++;
@@ -1128,6 +1201,11 @@ package tu_model_pkg;
       $display("MODEL %s: %0d taken, %0d dequeued, %0d discarded, %0d inside", name,
                accepted_total, dequeued_total, discarded_total, queued());
       $display("MODEL %s: %0d checks, %0d errors", name, checks, errors);
+      $display("MODEL %s: %0d admission decisions, %0d of them open to more than one outcome", name,
+               admit.decided_total, admit.ambiguous);
+      if (admit.dropped_guesses != 0)
+        $display("MODEL %s: %0d meter states dropped past the limit of %0d", name,
+                 admit.dropped_guesses, MaxGuesses);
       foreach (error_kinds[kind])
         $display("MODEL %s: %0d %s errors", name, error_kinds[kind], kind);
       for (int r = 1; r < 16; r++)

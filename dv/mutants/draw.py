@@ -13,7 +13,6 @@ EXCLUDED = {"rtl/tu_pkg.sv", "rtl/tu_tm.sv"}
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "result", "note"]
 
 # UNIT TESTS
-# The admission unit has no bench of its own, so its mutants run one top-level test.
 TESTS = [
     (r"rtl/tu_(ram_|fifo|rst_sync)", "test-ram"),
     (r"rtl/tu_qm", "test-qm"),
@@ -21,7 +20,11 @@ TESTS = [
     (r"rtl/tu_node_", "test-node"),
     (r"rtl/tu_cfg", "test-cfg"),
     (r"rtl/tu_port", "test-port"),
-    (r"rtl/tu_admit", "top:drops"),
+    (r"rtl/tu_shaper", "test-shaper"),
+    (r"rtl/tu_admit", "test-admit"),
+    (r"rtl/tu_meter", "test-admit"),
+    (r"rtl/tu_stats", "test-stats"),
+    (r"rtl/tu_init_sweep", "test-qm"),
 ]
 
 # CONTROL NAMES
@@ -260,6 +263,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
+    parser.add_argument("--files", default=r"rtl/tu_\w+\.sv",
+                        help="pattern of the files to draw from, so a new unit adds rows of its own")
     arguments = parser.parse_args()
 
     header, rows = read_table()
@@ -278,7 +283,8 @@ def main():
     listing = subprocess.run(["git", "-C", str(ROOT), "ls-tree", "--name-only", "HEAD", "rtl/"],
                              capture_output=True, text=True, check=True).stdout.split()
     sources = sorted(path for path in listing
-                     if re.fullmatch(r"rtl/tu_\w+\.sv", path) and path not in EXCLUDED)
+                     if re.fullmatch(r"rtl/tu_\w+\.sv", path) and path not in EXCLUDED
+                     and re.fullmatch(arguments.files, path))
     pool = {}
     for source in sources:
         for candidate in candidates(source):

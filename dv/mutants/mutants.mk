@@ -23,12 +23,13 @@ mutants:
 	      id = ids[i]; result = outcome[id]; base = "base-" test[id]; sub(":", "-", base); \
 	      if (outcome[base] != "passed") result = "baseline of " test[id] " not passed"; \
 	      if (result == "killed") killed++; \
+	      if (result == "equivalent") equivalent++; \
 	      if (result == "survived") survived++; \
 	      if (result == "survived" && recorded[id] == "waived") waived++; \
-	      ok = result == "killed" \
+	      ok = result == "killed" || result == "equivalent" \
 	        || (result == "survived" && recorded[id] == "waived" && waived <= waivers); \
 	      if (ok) passed++; else { failed++; printf "%s: %s\n", id, result == "" ? "no result" : result } \
 	    } \
-	    printf "mutants: %d killed, %d survived\n", killed, survived; \
+	    printf "mutants: %d killed, %d proved equivalent, %d survived\n", killed, equivalent, survived; \
 	    printf "mutants: %d passed, %d failed\n", passed, failed; \
 	    exit (failed > 0) }' $(MUTANT_TABLE) $(MUTANT_BUILD)/outcomes.txt

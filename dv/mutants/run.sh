@@ -5,6 +5,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 limit=${MUTANT_SECONDS:-1500}
 # The C++ compile takes far longer than the runs, so mutant builds skip optimization.
+# The shaper bench measures rates over long runs, which take longer than its build.
 fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 
 # A test named after a row's id replaces the table's, to try a survivor on other tests.
@@ -64,6 +65,21 @@ if [ "$1" != base ]; then
     { print }' "$target.orig" > "$target"
   cmp -s "$target.orig" "$target" && report gone "${note}the fault left $file unchanged"
   diff "$target.orig" "$target" > "$work/fault.diff"
+
+  # EQUIVALENCE
+  # A row with an eqy script of its own is proved equivalent instead of run. The
+  # script reads @GOLD@ and @GATE@ with the shared cells in @CELLS@.
+  proof=$root/dv/mutants/$id.eqy
+  if [ -f "$proof" ] && [ -z "$other_test" ]; then
+    cells="$tree/rtl/tu_pkg.sv $(sed "s|^|$tree/|" "$tree/rtl/cells.f" | tr '\n' ' ')"
+    sed -e "s|@CELLS@|$cells|" -e "s|@GOLD@|$target.orig|" -e "s|@GATE@|$target|" "$proof" \
+      > "$work/$id.eqy"
+    (cd "$work" && timeout "$limit" eqy -f "$id.eqy" > "$work/eqy.log" 2>&1)
+    status=$?
+    [ $status -eq 0 ] && grep -q 'DONE (PASS' "$work/eqy.log" \
+      && report equivalent "${note}eqy proved the fault equivalent, see $work/eqy.log"
+    report survived "${note}eqy did not prove the fault equivalent (status $status), see $work/eqy.log"
+  fi
   rm "$target.orig"
 fi
 
@@ -92,8 +108,12 @@ case $test in
   test-node) binaries=(build/node/Vnode_tb) ;;
   test-cfg) binaries=(build/cfgport/cfg/Vtb_cfg) ;;
   test-port) binaries=(build/cfgport/port/Vtb_port) ;;
+  test-stats) binaries=(build/stats/8/Vtb_stats build/stats/1024/Vtb_stats) ;;
+  test-admit) binaries=(build/admit/Vtb_admit) ;;
+  test-shaper) binaries=(build/shaper/Vtb_shaper) ;;
   *) report not-run "${note}unknown test $test" ;;
 esac
+[ "$test" = test-shaper ] && fast_build=(BUILD=build JOBS=1)
 if [[ $test != top:* ]]; then
   timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" "$test" > "$log" 2>&1
   status=$?

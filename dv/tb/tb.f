@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 +incdir+dv/tests
++incdir+dv/model
 -f rtl/tu_tm.f
 dv/model/tu_model_pkg.sv
 dv/tb/tu_tb_if.sv

@@ -3,7 +3,16 @@ BUILD ?= build
 JOBS ?= 4
 TOP_BUILD := $(BUILD)/top
 TOP_TESTS := smoke random throughput drops one_queue_line_rate credit pause_burst reset_mid_traffic first_cycle \
-  drr_class drr_node strict_wait jumbo_small_quantum empty_at_visit config_regs config_midtraffic tree_map
+  drr_class drr_node strict_wait jumbo_small_quantum empty_at_visit config_regs config_midtraffic tree_map \
+  stats_counters stats_wrap stats_back_to_back stats_full batch_weights batch_errors batch_reset \
+  batch_quantum_down \
+  admit_boundary admit_random meter_idle_wrap meter_accuracy wred_fraction wred_trickle admit_dynamic_limit admit_reset admit_throughput admit_release_race meter_tick meter_fraction \
+  shape_table shape_rates shape_rate_change shape_idle_wrap shape_committed shape_committed_refill shape_empty_rounds \
+  shape_sibling_change shape_sibling_control shape_strict_wait
+# Shaping measurements too long for CI, run by test-shaping on the same build
+SHAPING_TESTS := shape_range_fast shape_range_fast_short_tick shape_range_slow shape_mixed_port shape_committed_refill_full \
+  shape_sibling_change_full shape_idle_wrap_full
+SHAPING_RUN_SECONDS := 7200
 TOP_STATE_SEED := 4099  # random initial state of the design, fixed so that every run repeats
 TOP_RUN_SECONDS := 1800
 TOP_PARALLEL ?= 6  # runs at once; each needs one core and under 1 GB
@@ -11,7 +20,7 @@ TOP_VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
   --x-initial unique --x-assign unique $(COVERAGE_FLAGS)
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_STATE_SEED) +verilator+error+limit+1000000
 
-.PHONY: build-top test-top
+.PHONY: build-top test-top test-shaping
 
 # Warnings are not fatal to Verilator here because RTL warnings belong to the
 # lint target. A warning in the testbench still fails the build.
@@ -40,3 +49,6 @@ test-top: build-top
 	if [ $$known -gt 0 ]; then echo "top: $$known known failing"; fi; \
 	echo "top: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+test-shaping:
+	$(MAKE) --no-print-directory test-top TOP_TESTS="$(SHAPING_TESTS)" TOP_RUN_SECONDS=$(SHAPING_RUN_SECONDS)

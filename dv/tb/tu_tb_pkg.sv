@@ -62,6 +62,101 @@ package tu_tb_pkg;
     int     bytes;
   } credit_return_t;
 
+  // ADMISSION TABLES
+  localparam int MeterTable = 8;
+  localparam int ThresholdTable = 9;
+  localparam int WredTable = 10;
+  localparam int PortLimitIndex = 16;  // threshold entry of port 0
+  localparam int BufferSizeIndex = 32;
+  localparam int WredWeightSlot = 3;
+  localparam longint UnlimitedBytes = (longint'(1) << 30) - 1;
+  localparam real CycleSeconds = 2.5e-9;
+
+  // Meter rate field for a rate in bit/s, in bytes per tick with 20 fraction bits.
+  function automatic longint meter_rate(real bits_per_second, int tick);
+    return longint'(bits_per_second / 8.0 * real'(tick) * CycleSeconds * 1048576.0);
+  endfunction
+
+  // Bytes per cycle that a rate field gives.
+  function automatic real rate_bytes_per_cycle(longint rate, int tick);
+    return real'(rate) / 1048576.0 / real'(tick);
+  endfunction
+
+  function automatic bit [127:0] meter_entry(longint cir, longint pir, longint cbs, longint pbs,
+                                             bit aware, bit police);
+    bit [127:0] entry = '0;
+    entry[31:0] = 32'(cir);
+    entry[63:32] = 32'(pir);
+    entry[84:64] = 21'(cbs);
+    entry[88] = aware;
+    entry[89] = police;
+    entry[116:96] = 21'(pbs);
+    return entry;
+  endfunction
+
+  // Queue profile of an enabled queue.
+  function automatic bit [127:0] profile_entry(int threshold_profile, int wred_profile, int meter,
+                                               bit meter_on);
+    bit [127:0] entry = '0;
+    entry[3:0] = 4'(threshold_profile);
+    entry[7:4] = 4'(wred_profile);
+    entry[19:8] = 12'(meter);
+    entry[20] = meter_on;
+    entry[21] = 1'b1;
+    return entry;
+  endfunction
+
+  function automatic bit [127:0] threshold_entry(longint static_limit, int exponent, bit dynamic);
+    bit [127:0] entry = '0;
+    entry[29:0] = 30'(static_limit);
+    entry[35:32] = 4'(exponent);
+    entry[36] = dynamic;
+    return entry;
+  endfunction
+
+  // Port limit or buffer size.
+  function automatic bit [127:0] limit_entry(longint bytes);
+    bit [127:0] entry = '0;
+    entry[29:0] = 30'(bytes);
+    return entry;
+  endfunction
+
+  function automatic bit [127:0] wred_entry(longint min, longint max, longint span);
+    bit [127:0] entry = '0;
+    entry[29:0] = 30'(min);
+    entry[61:32] = 30'(max);
+    entry[87:64] = 24'(span);
+    return entry;
+  endfunction
+
+  function automatic bit [127:0] wred_weight_entry(int weight);
+    bit [127:0] entry = '0;
+    entry[3:0] = 4'(weight);
+    return entry;
+  endfunction
+
+  // Train for a color-blind meter with a 9,500 B committed and a 20,500 B peak
+  // burst, whose rates refill under one byte while it passes. Each bucket
+  // runs out exactly on a short packet, so a bucket one byte off changes a
+  // color: ten green, twelve yellow, then red.
+  localparam int MeterTrainPackets = 26;
+  localparam longint MeterTrainCbs = 9500;
+  localparam longint MeterTrainPbs = 20_500;
+
+  function automatic int meter_train_length(int i);
+    if (i < 9) return 1000;
+    if (i == 9) return 500;
+    if (i == 10) return 1;
+    if (i < 21) return 1000;
+    if (i == 21) return 999;
+    if (i == 22) return 1;
+    return 1000;
+  endfunction
+
+  function automatic int meter_train_color(int i);
+    return i < 10 ? 0 : i < 22 ? 1 : 2;
+  endfunction
+
   // Expected color of an unmetered descriptor.
   function automatic int precedence_color(int precedence);
     return (precedence == 0) ? int'(ColorGreen) : (precedence == 1) ? int'(ColorYellow) :
@@ -101,6 +196,23 @@ package tu_tb_pkg;
     bit [31:0] control_dequeue;
     bit [31:0] status_init_done;
     bit [31:0] table_cmd_write;
+    bit [31:0] table_cmd_clear;
+    bit [31:0] table_cmd_stage;
+    int reg_batch_cmd;
+    int reg_batch_status;
+    bit [31:0] batch_cmd_commit;
+    bit [31:0] batch_cmd_discard;
+    bit [31:0] batch_status_staged_mask;
+    bit [31:0] batch_status_busy;
+    bit [31:0] batch_status_done;
+    int batch_status_result_shift;
+    bit [31:0] batch_status_result_mask;
+    int batch_status_entry_shift;
+    bit [31:0] batch_status_entry_mask;
+    int batch_status_code_shift;
+    bit [31:0] batch_status_code_mask;
+    longint batch_busy_last;  // last BATCH_STATUS read of a commit that showed busy
+    longint batch_free_first;  // the read after it, which showed the commit ended
     bit [31:0] table_status_busy;
     bit [31:0] table_status_done;
     int table_status_result_shift;
@@ -132,6 +244,7 @@ package tu_tb_pkg;
     bit [31:0] last_handle;
 
     // BUFFER MODEL
+    int expected_reason[bit [31:0]];  // outcomes a test checks by handle, 0 for a dequeue
     handle_info_t outstanding[bit [31:0]];
     bit [31:0] queue_order[int][$];
     outcome_t outcomes[bit [31:0]];
@@ -277,6 +390,21 @@ package tu_tb_pkg;
       control_dequeue = register_value("CONTROL_DEQUEUE_ENABLE");
       status_init_done = register_value("STATUS_INIT_DONE");
       table_cmd_write = register_value("TABLE_CMD_WRITE");
+      table_cmd_clear = register_value("TABLE_CMD_CLEAR");
+      table_cmd_stage = register_value("TABLE_CMD_STAGE");
+      reg_batch_cmd = register_value("BATCH_CMD");
+      reg_batch_status = register_value("BATCH_STATUS");
+      batch_cmd_commit = register_value("BATCH_CMD_COMMIT");
+      batch_cmd_discard = register_value("BATCH_CMD_DISCARD");
+      batch_status_staged_mask = register_value("BATCH_STATUS_STAGED_MASK");
+      batch_status_busy = register_value("BATCH_STATUS_BUSY");
+      batch_status_done = register_value("BATCH_STATUS_DONE");
+      batch_status_result_shift = register_value("BATCH_STATUS_RESULT_SHIFT");
+      batch_status_result_mask = register_value("BATCH_STATUS_RESULT_MASK");
+      batch_status_entry_shift = register_value("BATCH_STATUS_ENTRY_SHIFT");
+      batch_status_entry_mask = register_value("BATCH_STATUS_ENTRY_MASK");
+      batch_status_code_shift = register_value("BATCH_STATUS_CODE_SHIFT");
+      batch_status_code_mask = register_value("BATCH_STATUS_CODE_MASK");
       table_status_busy = register_value("TABLE_STATUS_BUSY");
       table_status_done = register_value("TABLE_STATUS_DONE");
       table_status_result_shift = register_value("TABLE_STATUS_RESULT_SHIFT");
@@ -602,6 +730,7 @@ package tu_tb_pkg;
       @(negedge vif.clk_i);
       vif.rst_ni = 1'b1;
       release_cycle = cycle;
+      model.on_release(cycle);
       first_ready_cycle = -1;
       first_return_cycle = -1;
       for (int p = 0; p < NumPorts; p++) credit_return(p, pool[p]);
@@ -643,6 +772,49 @@ package tu_tb_pkg;
     function void post_raw(bit [127:0] tdata);
       directed.push_back(tdata);
       directed_posted++;
+    endfunction
+
+    // Posts a beat whose outcome the test knows from the specification.
+    function bit [31:0] post_expect(int queue_id, int length, int precedence, int reason);
+      bit [31:0] handle = post(queue_id, length, precedence);
+      expected_reason[handle] = reason;
+      return handle;
+    endfunction
+
+    // Posts the meter train to a queue, with the reason each beat must get.
+    function void post_meter_train(int queue_id, bit police, ref bit [31:0] handles[$]);
+      for (int i = 0; i < MeterTrainPackets; i++) begin
+        int reason = police && meter_train_color(i) == 2 ? 3 : 0;
+        handles.push_back(post_expect(queue_id, meter_train_length(i), 0, reason));
+      end
+    endfunction
+
+    // Beats of a finished meter train whose color differs from the expected one.
+    function int meter_train_misses(bit [31:0] handles[$]);
+      int misses = 0;
+      foreach (handles[i]) begin
+        if (!outcomes.exists(handles[i]) || outcomes[handles[i]].color != meter_train_color(i)) begin
+          misses++;
+          error($sformatf("meter train beat %0d of %0d B: color %0d, expected %0d", i,
+                          meter_train_length(i), outcomes.exists(handles[i]) ?
+                          outcomes[handles[i]].color : -1, meter_train_color(i)));
+        end
+      end
+      return misses;
+    endfunction
+
+    function void check_expected();
+      foreach (expected_reason[handle]) begin
+        if (!outcomes.exists(handle)) begin
+          error($sformatf("handle %h never came out", handle));
+        end else if (outcomes[handle].reason != expected_reason[handle] ||
+                     outcomes[handle].discard != (expected_reason[handle] != 0)) begin
+          error($sformatf("handle %h queue %0d: %s with reason %0d, expected reason %0d", handle,
+                          outcomes[handle].queue_id,
+                          outcomes[handle].discard ? "discard" : "dequeue",
+                          outcomes[handle].reason, expected_reason[handle]));
+        end
+      end
     endfunction
 
     task wait_posted();
@@ -738,7 +910,10 @@ package tu_tb_pkg;
       @(negedge vif.clk_i);
       vif.psel_i = 1'b0;
       vif.penable_i = 1'b0;
-      if (write && !slverr) model.reg_write(addr, wdata);
+      if (write && !slverr) begin
+        model.settle(cycle);
+        model.reg_write(addr, wdata);
+      end
     endtask
 
     task reg_write(int addr, bit [31:0] data, output bit slverr);
@@ -757,8 +932,6 @@ package tu_tb_pkg;
 
     task table_command(int table_id, int index, bit write, output int result);
       bit slverr;
-      bit [31:0] status;
-      longint begin_cycle;
       reg_write(reg_table_index, index, slverr);
       if (slverr) error("TABLE_INDEX write refused");
       reg_write(reg_table_cmd, (32'(table_id) & 32'hf) | (write ? table_cmd_write : 32'b0), slverr);
@@ -766,7 +939,77 @@ package tu_tb_pkg;
         result = TableCmdRefused;
         return;
       end
-      begin_cycle = cycle;
+      table_wait(table_id, index, result);
+    endtask
+
+    task write_table_data(bit [127:0] data);
+      bit slverr;
+      for (int word = 0; word < 4; word++) begin
+        reg_write(reg_table_data[word], data[32*word+:32], slverr);
+        if (slverr) error($sformatf("TABLE_DATA%0d write refused", word));
+      end
+    endtask
+
+    task read_table_data(output bit [127:0] data);
+      bit slverr;
+      for (int word = 0; word < 4; word++) begin
+        reg_read(reg_table_data[word], data[32*word+:32], slverr);
+        if (slverr) error($sformatf("TABLE_DATA%0d read refused", word));
+      end
+    endtask
+
+    task table_write(int table_id, int index, bit [127:0] data, output int result);
+      write_table_data(data);
+      table_command(table_id, index, 1'b1, result);
+      if (result != 0) return;
+      model.settle(cycle);
+      model.table_write(table_id, index, data);
+      if (table_id == int'(TablePort) && index < NumPorts) pause_enable[index] = data[7:0];
+    endtask
+
+    task table_read(int table_id, int index, output bit [127:0] data, output int result);
+      table_command(table_id, index, 1'b0, result);
+      read_table_data(data);
+    endtask
+
+    // SHAPERS
+    // Rate field for a rate in bit/s at the TICK in effect, by the rule of the
+    // interface specification: x bytes per tick, E = floor(log2 x) + 13 and
+    // M = round(x * 2^(24 - E)), with a mantissa of 4,096 carried into E.
+    function bit [16:0] shaper_rate_field(real bits_per_second);
+      real per_tick = bits_per_second * real'(model.shaper.tick) / (8.0 * ClockHz);
+      int exponent = 13;
+      longint mantissa;
+      while (per_tick * (2.0 ** real'(24 - exponent)) >= 4096.0) exponent++;
+      while (per_tick * (2.0 ** real'(24 - exponent)) < 2048.0) exponent--;
+      mantissa = longint'(per_tick * (2.0 ** real'(24 - exponent)));  // rounds to nearest
+      if (mantissa == 4096) begin
+        mantissa = 2048;
+        exponent++;
+      end
+      return {5'(exponent), 12'(mantissa)};
+    endfunction
+
+    function bit [127:0] shaper_entry(real cir_bps, real pir_bps, int cir_burst, int pir_burst);
+      bit [127:0] data = '0;
+      data[ShaperCirMantissaBit+:17] = shaper_rate_field(cir_bps);
+      data[ShaperPirMantissaBit+:17] = shaper_rate_field(pir_bps);
+      data[ShaperCbsBit+:ShaperBurstBits] = ShaperBurstBits'(cir_burst);
+      data[ShaperPbsBit+:ShaperBurstBits] = ShaperBurstBits'(pir_burst);
+      return data;
+    endfunction
+
+    task shaper_write(int index, real cir_bps, real pir_bps, int cir_burst, int pir_burst,
+                      output int result);
+      table_write(int'(TableShaper), index, shaper_entry(cir_bps, pir_bps, cir_burst, pir_burst),
+                  result);
+    endtask
+
+    // COUNTERS
+    task table_wait(int table_id, int index, output int result);
+      bit slverr;
+      bit [31:0] status;
+      longint begin_cycle = cycle;
       forever begin
         reg_read(reg_table_status, status, slverr);
         if ((status & table_status_busy) == 0 && (status & table_status_done) != 0) break;
@@ -778,25 +1021,119 @@ package tu_tb_pkg;
       result = int'((status & table_status_result_mask) >> table_status_result_shift);
     endtask
 
-    task table_write(int table_id, int index, bit [127:0] data, output int result);
+    // Reads one counter row, with or without clear, and hands the value and
+    // the cycles around its capture to the model.
+    task counter_read(int table_id, int index, bit clear, output bit [127:0] data,
+                      output int result);
       bit slverr;
-      for (int word = 0; word < 4; word++) begin
-        reg_write(reg_table_data[word], data[32*word+:32], slverr);
-        if (slverr) error($sformatf("TABLE_DATA%0d write refused", word));
+      longint first;
+      reg_write(reg_table_index, index, slverr);
+      if (slverr) error("TABLE_INDEX write refused");
+      reg_write(reg_table_cmd, (32'(table_id) & 32'hf) | (clear ? table_cmd_clear : 32'b0), slverr);
+      if (slverr) begin
+        result = TableCmdRefused;
+        return;
       end
-      table_command(table_id, index, 1'b1, result);
-      if (result != 0) return;
-      model.table_write(table_id, index, data);
-      if (table_id == int'(TablePort) && index < NumPorts) pause_enable[index] = data[7:0];
+      first = apb_done_cycle;
+      table_wait(table_id, index, result);
+      read_table_data(data);
+      if (result == 0) model.stats.on_read(table_id, index, first, apb_done_cycle, data, clear);
     endtask
 
-    task table_read(int table_id, int index, output bit [127:0] data, output int result);
+    // Writes one counter row with the cycles around the command, so the
+    // model can place the events that meet it.
+    task counter_write(int table_id, int index, bit [127:0] data, output int result);
       bit slverr;
-      table_command(table_id, index, 1'b0, result);
-      for (int word = 0; word < 4; word++) begin
-        reg_read(reg_table_data[word], data[32*word+:32], slverr);
-        if (slverr) error($sformatf("TABLE_DATA%0d read refused", word));
+      longint first;
+      write_table_data(data);
+      reg_write(reg_table_index, index, slverr);
+      if (slverr) error("TABLE_INDEX write refused");
+      reg_write(reg_table_cmd, (32'(table_id) & 32'hf) | table_cmd_write, slverr);
+      if (slverr) begin
+        result = TableCmdRefused;
+        return;
       end
+      first = apb_done_cycle;
+      table_wait(table_id, index, result);
+      if (result == 0) model.stats.on_timed_write(table_id, index, first, apb_done_cycle, data);
+    endtask
+
+    // SHADOW BATCH
+    task batch_stage(int table_id, int index, bit [127:0] data, output int result);
+      bit slverr;
+      write_table_data(data);
+      reg_write(reg_table_index, index, slverr);
+      if (slverr) error("TABLE_INDEX write refused");
+      reg_write(reg_table_cmd, (32'(table_id) & 32'hf) | table_cmd_write | table_cmd_stage, slverr);
+      if (slverr) begin
+        result = TableCmdRefused;
+        return;
+      end
+      table_wait(table_id, index, result);
+      if (result == 0) model.stats.stage(table_id, index, data);
+    endtask
+
+    function int batch_field(bit [31:0] status, bit [31:0] mask, int shift);
+      return int'((status & mask) >> shift);
+    endfunction
+
+    // Commits the staged entries and reads BATCH_STATUS back to back until the
+    // commit ends. The model takes the batch at the first read that shows the
+    // end, which is where the specification puts the change.
+    task batch_commit(output int result, output int position, output int code, output bit slverr);
+      bit [31:0] status;
+      bit read_error;
+      longint begin_cycle;
+      longint commit_cycle;
+      int predicted_result;
+      int predicted_position;
+      int predicted_code;
+      model.stats.predict_commit(predicted_result, predicted_position, predicted_code);
+      result = TableCmdRefused;
+      position = 0;
+      code = 0;
+      reg_write(reg_batch_cmd, batch_cmd_commit, slverr);
+      if (slverr) return;
+      batch_busy_last = apb_done_cycle;
+      commit_cycle = apb_done_cycle;
+      begin_cycle = cycle;
+      forever begin
+        reg_read(reg_batch_status, status, read_error);
+        if (read_error) error("BATCH_STATUS read refused");
+        if ((status & batch_status_busy) != 0) begin
+          batch_busy_last = apb_done_cycle;
+          if ((status & batch_status_done) != 0)
+            error($sformatf("BATCH_STATUS 0x%0h shows busy and done together", status));
+        end else if ((status & batch_status_done) != 0) break;
+        if (cycle - begin_cycle > TableLimitCycles) begin
+          error("batch commit never finished");
+          return;
+        end
+      end
+      batch_free_first = apb_done_cycle;
+      model.stats.note_commit(commit_cycle, batch_free_first);
+      result = batch_field(status, batch_status_result_mask, batch_status_result_shift);
+      position = batch_field(status, batch_status_entry_mask, batch_status_entry_shift);
+      code = batch_field(status, batch_status_code_mask, batch_status_code_shift);
+      if (result != predicted_result || position != predicted_position || code != predicted_code)
+        error($sformatf("commit ended with result %0d entry %0d code %0d, model expects %0d, %0d, %0d",
+                        result, position, code, predicted_result, predicted_position,
+                        predicted_code));
+      model.stats.commit(result, position);
+    endtask
+
+    // Table write that must succeed.
+    task set_table(int table_id, int index, bit [127:0] data);
+      int result;
+      table_write(table_id, index, data, result);
+      if (result != 0)
+        error($sformatf("table %0d entry %0d write ended with result %0d", table_id, index, result));
+    endtask
+
+    task set_tick(int cycles);
+      bit slverr;
+      reg_write(register_value("TICK"), cycles, slverr);
+      if (slverr) error("TICK write refused");
     endtask
 
     // Sets CONTROL, keeping the model's mirror in step.

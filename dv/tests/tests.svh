@@ -15,6 +15,36 @@
 `include "test_config_regs.svh"
 `include "test_config_midtraffic.svh"
 `include "test_tree_map.svh"
+`include "test_stats_counters.svh"
+`include "test_stats_wrap.svh"
+`include "test_stats_back_to_back.svh"
+`include "test_stats_full.svh"
+`include "test_batch_weights.svh"
+`include "test_batch_errors.svh"
+`include "test_batch_reset.svh"
+`include "test_batch_quantum_down.svh"
+`include "test_shape_rates.svh"
+`include "test_shape_table.svh"
+`include "test_shape_rate_change.svh"
+`include "test_shape_idle_wrap.svh"
+`include "test_shape_committed.svh"
+`include "test_shape_empty_rounds.svh"
+`include "test_shape_sibling_change.svh"
+`include "test_shape_mixed_port.svh"
+`include "test_shape_strict_wait.svh"
+`include "test_shape_range.svh"
+`include "test_admit_boundary.svh"
+`include "test_admit_random.svh"
+`include "test_meter_idle_wrap.svh"
+`include "test_meter_accuracy.svh"
+`include "test_wred_fraction.svh"
+`include "test_wred_trickle.svh"
+`include "test_admit_dynamic_limit.svh"
+`include "test_admit_reset.svh"
+`include "test_admit_throughput.svh"
+`include "test_admit_release_race.svh"
+`include "test_meter_tick.svh"
+`include "test_meter_fraction.svh"
 
 task automatic run_test(string name, tu_env env);
   case (name)
@@ -35,6 +65,43 @@ task automatic run_test(string name, tu_env env);
     "config_regs": test_config_regs(env);
     "config_midtraffic": test_config_midtraffic(env);
     "tree_map": test_tree_map(env);
+    "stats_counters": test_stats_counters(env);
+    "stats_wrap": test_stats_wrap(env);
+    "stats_back_to_back": test_stats_back_to_back(env);
+    "stats_full": test_stats_full(env);
+    "batch_weights": test_batch_weights(env);
+    "batch_errors": test_batch_errors(env);
+    "batch_reset": test_batch_reset(env);
+    "batch_quantum_down": test_batch_quantum_down(env);
+    "shape_rates": test_shape_rates(env);
+    "shape_table": test_shape_table(env);
+    "shape_rate_change": test_shape_rate_change(env);
+    "shape_idle_wrap": test_shape_idle_wrap(env);
+    "shape_idle_wrap_full": test_shape_idle_wrap_full(env);
+    "shape_committed": test_shape_committed(env);
+    "shape_committed_refill": test_shape_committed_refill(env);
+    "shape_committed_refill_full": test_shape_committed_refill_full(env);
+    "shape_empty_rounds": test_shape_empty_rounds(env);
+    "shape_sibling_change": test_shape_sibling_change(env);
+    "shape_sibling_control": test_shape_sibling_control(env);
+    "shape_sibling_change_full": test_shape_sibling_change_full(env);
+    "shape_mixed_port": test_shape_mixed_port(env);
+    "shape_strict_wait": test_shape_strict_wait(env);
+    "shape_range_fast": test_shape_range_fast(env);
+    "shape_range_fast_short_tick": test_shape_range_fast_short_tick(env);
+    "shape_range_slow": test_shape_range_slow(env);
+    "admit_boundary": test_admit_boundary(env);
+    "admit_random": test_admit_random(env);
+    "meter_idle_wrap": test_meter_idle_wrap(env);
+    "meter_accuracy": test_meter_accuracy(env);
+    "wred_fraction": test_wred_fraction(env);
+    "wred_trickle": test_wred_trickle(env);
+    "admit_dynamic_limit": test_admit_dynamic_limit(env);
+    "admit_reset": test_admit_reset(env);
+    "admit_throughput": test_admit_throughput(env);
+    "admit_release_race": test_admit_release_race(env);
+    "meter_tick": test_meter_tick(env);
+    "meter_fraction": test_meter_fraction(env);
     default: env.error($sformatf("no test named %s", name));
   endcase
 endtask
