@@ -6,7 +6,7 @@ BUILD := build
 TOP_F := rtl/tu_tm.f
 JOBS ?= $(shell nproc)
 
-UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port
+UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper
 TESTS := $(UNIT_TESTS) test-top
 SIGNOFF := formal-qm coverage mutants
 
@@ -68,6 +68,9 @@ include dv/unit/class/class.mk
 include dv/unit/node/node.mk
 include dv/unit/cfg/cfg.mk
 include dv/unit/port/port.mk
+include dv/unit/shaper/shaper.mk
+include dv/unit/admit/admit.mk
+include dv/unit/stats/stats.mk
 include dv/tb/tb.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk

@@ -26,7 +26,8 @@ First review
      - high
      - The average is updated at every arrival that reaches the WRED check and
        restarts from zero when an arrival finds the queue empty.
-     - none yet (WRED is not in this release)
+     - ``test-admit`` case ``wred_restart``, cover point
+       ``c_average_above_max_on_empty``, and ``wred_trickle`` at the top
    * - 2
      - Equal node quanta, X sends single 9,216 B packets one at a time and Y is
        backlogged with 64 B. Clearing X's negative deficit at idle gives 70/30.
@@ -40,7 +41,9 @@ First review
      - high
      - Only a rotation adds a quantum unconditionally. Every other append adds
        one only when the deficit is not positive.
-     - ``test-node`` case ``wheel_returns``
+     - ``test-node`` case ``wheel_returns``, top tests
+       ``shape_sibling_change`` (20,000 shaped packets, share within 1%, the
+       shaped rate fails) and ``shape_sibling_change_full`` (1,000,000)
    * - 4
      - A subscriber in the middle of a 500-entry EX list regains CIR. One shared
        CM/EX link cut the EX list when it was relinked.
@@ -76,8 +79,9 @@ First review
      - high
      - An empty class decision fast-forwards k rounds at once with k exact from
        a reciprocal of the quantum.
-     - ``test-class`` case ``jumbo_small_quantum``, top test
-       ``jumbo_small_quantum``
+     - ``test-class`` case ``jumbo_small_quantum``, top tests
+       ``jumbo_small_quantum`` and ``shape_empty_rounds`` (100 Gb/s fails
+       at 0.9896)
    * - 9
      - Node quanta below a maximum packet needed several rotations per
        9,216 B packet.
@@ -92,8 +96,10 @@ First review
      - high
      - A squash kills only younger decisions through the failed node, and S2
        and S3 skip a head whose PIR is used up in flight.
-     - squashes under random traffic in ``test-node`` case ``random_traffic``.
-       The mixed-rate port run needs the shaper engine and is not run yet
+     - squashes under random traffic in ``test-node`` case ``random_traffic``,
+       the margin rule in ``test-node`` case ``margin_skip``, and the
+       mixed-rate port in ``shape_mixed_port`` (``make test-shaping``), which
+       fails with 65% of the load carried
 
 Second reading
 --------------
@@ -128,9 +134,11 @@ Second reading
        spent returns to EX and never regains its committed rate.
      - high
      - A PIR return that finds CIR still spent places the node in EX and arms
-       its wheel entry for the CIR refill. This rule is part of the shaper
-       engine, which is not in this release.
-     - none yet (shaper engine)
+       its wheel entry for the CIR refill.
+     - top tests ``shape_committed_refill`` (ten times the rates), which
+       passes, and ``shape_committed_refill_full`` (``make test-shaping``),
+       which failed before the CIR return was sent ahead of the PIR return and
+       has not been run since
    * - 14
      - Three in-flight picks of one head each added a quantum at apply, so 1:3
        quanta gave 1:1. Adding one only at the first apply left a negative head

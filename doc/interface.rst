@@ -162,8 +162,9 @@ and later dequeued exactly once, or dropped and sent back exactly once as a
 discard. Descriptors are never reordered within one queue.
 
 Admission tests a descriptor in the order below and drops it for the first
-reason that applies. Reasons 3 and 5 to 9 belong to the meter bank and the
-buffer thresholds, which are not in this release and never fire.
+reason that applies. The symbols are defined in the Admission section: L is
+the length as received, Q, P and S are the bytes held by the queue, its port
+and the whole buffer before this descriptor, and D is the descriptors in use.
 
 .. list-table::
    :header-rows: 1
@@ -179,31 +180,166 @@ buffer thresholds, which are not in this release and never fire.
      - the queue profile's enable bit is 0
    * - 3
      - policed
-     - red from a meter in police mode
+     - metered red by a meter in police mode
    * - 4
      - no descriptor
-     - all 65,536 descriptors are in use
+     - D = 65,536
    * - 5
      - shared buffer full
-     -
+     - S + L > buffer size
    * - 6
      - port limit
-     -
+     - P + L > limit of the queue's port
    * - 7
      - queue static limit
-     -
+     - Q + L > static limit of the queue's threshold profile
    * - 8
      - dynamic limit
-     -
+     - dynamic limit enabled in the threshold profile and
+       (Q + L) × 256 > F × 2^e, where F is the buffer size less S (0 when S
+       is larger) and e the profile's alpha exponent
    * - 9
      - WRED
-     -
+     - A ≥ max, or A − min > ⌊r × span / 65,536⌋, with A the queue's new
+       average and min, max and span those of its WRED profile and color
 
-A descriptor is in use from its admission until its dequeue leaves the block.
-A dropped descriptor leaves as a discard on the dequeue bus with its reason,
+A descriptor is in use from its admission until two cycles after its release
+(see Order of updates below). A dropped descriptor leaves as a discard on the dequeue bus with its reason,
 its color, the port its queue maps to (port 0 for a bad queue number), and no
-credit taken. Without a meter, the color is green for precedence 0, yellow for
-1 and red for 2 and 3.
+credit taken. A descriptor that is not metered keeps the color of its drop
+precedence: green for 0, yellow for 1 and red for 2 and 3.
+
+Metering
+--------
+
+The block holds 4,096 two-rate three-color meters that work as RFC 2698 ("A
+Two Rate Three Color Marker") describes. A queue profile with its meter
+enable set names one meter, and many queues may share it. Every descriptor of
+such a queue that is not dropped for reason 1 or 2 is metered, in the order
+the descriptors were taken. A metered descriptor that admission drops later
+(reasons 4 to 9) keeps its charge.
+
+Time is counted in ticks of ``TICK`` cycles, with 0 counting as 1. A 20-bit
+timestamp starts at 0 when the synchronized reset ends and wraps after 2^20
+ticks, so with a constant ``TICK`` cycle c after reset (counting from 0) lies
+in tick ⌊c / TICK⌋. A descriptor is metered at the tick of the first cycle of
+its meter slot, four cycles before its admission slot. Rates are bytes per
+tick in unsigned fixed point with 20 fraction bits, so a rate of R bit/s is
+written as R / 8 × TICK × 2.5 ns × 2^20 at 400 MHz (100 Gb/s at ``TICK`` 64
+is 2,097,152,000). A write to ``TICK`` takes effect in the cycle after its
+access phase. The timestamp keeps its value, and the tick in progress ends
+once it has lasted the new number of cycles, or at the end of that cycle if
+it has already lasted that long.
+
+Each meter holds a committed bucket Tc and a peak bucket Tp in bytes with 20
+fraction bits. They never go negative. Every access to a meter first refills
+both buckets for the e ticks since its previous access and then records the
+current tick:
+
+- Tc = min(CBS, Tc + e × CIR)
+- Tp = min(PBS, Tp + e × PIR)
+
+A descriptor of length B (as received) is then colored:
+
+- Tp < B, or the meter is color-aware and the drop precedence is red: red,
+  and neither bucket changes.
+- Otherwise Tc < B, or the meter is color-aware and the precedence is yellow:
+  yellow, and B is taken from Tp.
+- Otherwise green, and B is taken from both buckets.
+
+A meter in police mode drops a red descriptor with reason 3. A meter in mark
+mode passes it on as red. The color given by the meter is the color on the
+dequeue bus and the color that selects the WRED profile entry.
+
+Two descriptors for one meter in consecutive slots are metered one after the
+other, the second seeing the first one's charge. Besides arrivals, a refresh
+sweep refills one meter every other cycle, so every meter is refilled at
+least once per 8,192 cycles plus the cycles taken by meter table commands.
+That is far less than a quarter of the timestamp wrap, so the elapsed time is
+never aliased. Because a capped refill adds up, the sweep never changes a
+result, and a meter idle for any time, across any number of wraps, comes back
+with exactly min(CBS, Tc + e × CIR) and min(PBS, Tp + e × PIR), which is CBS
+and PBS after a long idle. After reset both buckets are full.
+
+Admission
+---------
+
+Admission counts bytes as they were received in the length field. It keeps
+the bytes held by each queue (Q), by each port (P) and by the whole buffer
+(S), and the descriptors in use (D). An admitted descriptor adds its length
+to its queue, to the port its queue maps to, and to the buffer, and adds one
+descriptor. Its dequeue subtracts the same amounts from the same queue and
+port. A dropped descriptor is never counted, so a discard subtracts nothing.
+All counts are zero after reset.
+
+The thresholds are read from table 9 and tested in the order of the drop
+reasons. Each comparison is strict: a descriptor that brings a count exactly
+to its limit is admitted, and one byte more is dropped. The dynamic limit
+gives each queue alpha × the free buffer, where alpha = 2^(e − 8) runs from
+1/256 to 128. Queues of one profile under load therefore share the free
+buffer, each one settling near alpha / (1 + n × alpha) of the buffer when n
+of them are full.
+
+Each queue keeps an average A of its bytes held, an integer number of bytes.
+Every descriptor that is not dropped for reasons 1 to 3 updates it, whether
+it is then admitted or dropped, before the WRED test:
+
+- A = 0 when Q = 0, so the average restarts from zero when a descriptor finds
+  its queue empty.
+- A = A + ⌊(Q − A) / 2^w⌋ otherwise, with w the weight of the queue's WRED
+  profile and the division rounded toward minus infinity.
+
+The WRED test uses the entry of the queue's WRED profile for the color given
+by the meter, or by the drop precedence when the queue is not metered. It
+drops when A ≥ max, or when A − min > ⌊r × span / 65,536⌋, so with min below
+max it never drops at or below min. Between min and max the drop probability
+is close to (A − min) / span.
+
+r is the value of a 16-bit linear feedback shift register with the feedback
+polynomial x^16 + x^14 + x^13 + x^11 + 1. It holds 0xACE1 after reset and
+steps as r = {r[14:0], r[15] ^ r[13] ^ r[12] ^ r[10]}. Each descriptor taken
+on ``s_axis`` uses the current value and steps it once, whatever its outcome,
+so the n-th descriptor taken after reset (counting from 0) uses the value
+after n steps.
+
+Order of updates
+  Descriptors are admitted one per slot in the order they were taken, and
+  each sees the counts and the average left by every earlier descriptor. A
+  dequeue is seen by a descriptor when its release (``release_valid_i`` of
+  admission, the cycle the queue manager sends the descriptor to the port
+  unit) came two or more slots before the descriptor's admission slot, and
+  is not seen otherwise. On the pins a dequeue leaves ``deq_valid_o``
+  exactly one cycle after its release, because dequeues and discards reach
+  the output bus in different cycles of a slot and never wait for each
+  other. A descriptor taken in cycle n with an empty intake FIFO is admitted
+  in the slot that starts 7 or 8 cycles after n, and each descriptor still
+  in the FIFO ahead of it adds one slot. A dropped descriptor leaves as a
+  discard on ``deq_valid_o`` exactly five cycles after the start of its
+  admission slot. Near a boundary byte under dequeue
+  traffic the exact outcome therefore depends on the cycle of the dequeue,
+  and a test that must predict it keeps dequeues of that queue and port away
+  from the boundary. No release is lost
+  or counted twice whatever the timing.
+
+Intake holds
+  Descriptors in the intake FIFO leave it one per slot. Only
+  ``batch_hold`` stops them, for as long as it is high. A descriptor that
+  left the FIFO before ``batch_hold`` rose reads every profile, meter,
+  threshold and WRED entry it uses within the cycle of the rise and the two
+  cycles after it. A batch whose writes take effect after those three cycles
+  is therefore seen by none of these descriptors, and a descriptor that
+  leaves the FIFO after ``batch_hold`` falls sees every write completed
+  before the fall. Table commands of
+  every kind, ``CONTROL`` writes and the refresh sweep never delay a
+  descriptor. With enqueue enable low the FIFO takes no new beat but still
+  passes on the ones it holds.
+
+Table writes
+  A descriptor reads the threshold and WRED entries at one moment, at the end
+  of its meter slot, so it sees either the old or the new entry whole. A write
+  that has completed before a descriptor is taken always applies to it. A
+  meter write is ordered with the meter's arrivals like an arrival, so each
+  descriptor sees either the old or the new meter entry whole.
 
 Dequeue
 -------
@@ -275,31 +411,215 @@ Node levels
   overhead adjustment. The child at the head is charged length plus overhead
   after each packet and moves to the tail with one more quantum when its
   deficit is no longer positive. A child that goes idle loses a positive
-  deficit and keeps a negative one. Until the shaper engine is built every
-  child is within its committed rate, so the excess tier stays empty.
+  deficit and keeps a negative one.
+
+  A subscriber serves in its group's committed tier while its CIR bucket is
+  positive and in the excess tier while its CIR is spent. A group serves in
+  its port's committed tier while it has committed subscribers and its own
+  CIR is positive, and in the excess tier while it has excess subscribers or
+  its own CIR is spent. A group in the excess tier for its own CIR serves its
+  committed subscribers before its excess ones. A node whose PIR is spent is
+  served in no tier until its PIR turns positive again.
 
 Shaping
-  The shaper engine is not in this release. When it is, a node whose PIR
-  bucket turns positive again while its CIR bucket is still spent is placed
-  in the excess tier, and its wheel entry is armed for the CIR refill, so it
-  returns to the committed tier when CIR refills. A PIR wait never cancels the
-  CIR refill.
+  Every subscriber, group and port has a CIR and a PIR bucket, described
+  under Shaping below.
 
 Port level
-  Ports are served round robin, ports with strict work first. A port is
-  eligible while it is enabled, it has work, its credit is positive and it is
-  not held.
+  Ports are served round robin in three sets: ports with strict work first,
+  then ports within their CIR, then ports within their PIR only. A port is
+  eligible while it is enabled, it has work, its credit is positive, its PIR
+  is positive and it is not held. No decision starts while dequeue enable is
+  low or a shadow batch is being applied, and decisions already started
+  finish.
 
 Overlap
   Up to four decisions are in flight between the group choice and apply, and
   a node's turn is charged at apply. A child can therefore receive up to three
   packets beyond its exact DRR turn. The charge is kept, so the long-run byte
   share is exact. The reference model allows this excess and nothing more.
+  When the node at the head of a list has more decisions in flight than its
+  PIR is likely to cover, the next node of the list may be served first. This
+  changes the order of service only, and the charges keep the shares.
 
 Strict wait
   A strict packet arriving at an idle strict queue of a port whose credit
   covers it leaves within one maximum packet of other traffic plus its own
   class backlog plus 48 cycles.
+
+Shaping
+-------
+
+Each of the 4,096 subscribers, 512 groups and 16 ports has two token
+buckets, CIR and PIR, each with its own rate and burst. Buckets count bytes
+with 32 fraction bits. Shaping state lives in table 11 and is reached
+through the table window.
+
+Time base
+  The shaper counts time in ticks of ``TICK`` cycles (register ``TICK``,
+  reset 64). The shaper treats a value below 8 as 8. The full rate range fits
+  for ``TICK`` from 8 to 64. Rates are given per tick, so software
+  rewrites every rate after changing ``TICK``. Buckets are not rescaled.
+  Each bucket keeps a 20-bit timestamp in ticks, which wraps.
+
+Refill
+  A bucket is refilled only when it is accessed, by the whole ticks elapsed
+  since its timestamp times its rate, and never beyond its burst. A bucket
+  therefore grows in steps of one tick's worth. Accesses are the decisions
+  that pass through the node, wheel visits, table commands and a refresh
+  sweep. The sweep visits every entry at least once every 524,288 cycles.
+  At ``TICK`` of 8 or more that is less than a quarter of the timestamp wrap
+  (2^18 ticks), so the elapsed time is never aliased and a node idle for any
+  length of time comes back with exactly its burst, or less when the rate has
+  not yet refilled it.
+
+  Because a bucket gains a whole tick of refill at once, a burst that is
+  small against one tick of its rate loses refill at the cap. For the 1%
+  accuracy the burst must hold at least two ticks of refill plus 40 cycles at
+  the rate. At 100 Gb/s that is 1,750 B with ``TICK`` 8 and 5,250 B with
+  ``TICK`` 64, so a 1,500 B burst at 100 Gb/s needs ``TICK`` 8 and still
+  falls short of the rule.
+
+Charge
+  Every dequeue of a packet of L bytes charges L + ``OVERHEAD`` bytes (signed)
+  to the CIR and PIR buckets of its subscriber, group and port, in the
+  decision that sends it. A bucket found below −1,048,576 B at an access is
+  raised to −1,048,576 B before the refill and the charge of that access, so
+  a CIR bucket charged in the excess tier never falls more than one packet
+  below that level.
+
+Sending rule
+  A decision sends only when the PIR buckets of its subscriber, group and port
+  are all positive after the charges of every decision sent before it. A PIR
+  bucket is therefore overdrawn by at most one packet plus ``OVERHEAD``. The
+  check counts at most two ticks of refill since the node's last access, so a
+  decision can be refused for a bucket that a longer refill has made
+  positive.
+  The node then leaves its lists and returns at once, behind its siblings. A
+  decision through a node whose table command is running is refused as well,
+  and that node keeps its place.
+
+Tiers and returns
+  A subscriber or group moves from the committed to the excess tier in the
+  decision whose charge leaves its CIR bucket not positive, and leaves every
+  list in the decision whose charge leaves its PIR bucket not positive. It is
+  then placed on a timer wheel at the tick at which its PIR bucket turns
+  positive. At that tick it returns to its lists, in the excess tier if its
+  CIR bucket is still not positive, and it then waits on the wheel for the
+  CIR refill, so a PIR wait never cancels the committed rate. A node in the
+  excess tier returns to the committed tier at the first tick at which its
+  CIR bucket is positive while its PIR bucket is positive, either when it is
+  next charged or from the wheel. Ports have no wheel. A port's state is
+  re-examined at least once every 32 cycles while no decision passes through
+  it, and at every decision that does.
+
+Wheel
+  The wheel has 256 buckets of one tick for each of the subscriber and group
+  levels. A node due 256 ticks or more ahead is placed 255 ticks ahead and
+  examined again then. A return is never early. It is late by at most
+  4 × n + 200 cycles after the start of its tick, where n is the number of
+  wheel entries of both levels that are due at or before that tick and not
+  yet examined, counting a node waiting for PIR and for CIR as two. With
+  every subscriber and group waiting for the same tick (n = 4,608) that is
+  18,632 cycles. The bound holds when the node scheduler accepts a shaper
+  event in every slot. Each slot in which it takes an activation or a table
+  command instead adds 2 cycles.
+
+Rate and burst changes
+  A table write settles both buckets at the old rate up to the tick of the
+  write, caps them at the new bursts and applies the new rates from that tick
+  on. A backlogged node keeps sending under the new rate with no gap. A node
+  on the wheel is examined at once with the new rate. If its bucket is
+  positive it returns at once, and otherwise it stays on the wheel. Its entry
+  keeps its old place when that is earlier than the new due tick, and is
+  examined again there. When the new due tick is earlier, the return can be
+  late by up to 256 ticks.
+
+Rate format
+  A rate field holds a 12-bit mantissa M and a 5-bit exponent E. The rate is
+  M × 2^(E − 24) bytes per tick, which is
+
+  rate in bit/s = M × 2^(E − 24) × 8 × f / ``TICK``
+
+  with f the clock frequency (400 MHz). Software computes the field from a
+  rate R in bit/s as follows:
+
+  - x = R × ``TICK`` / (8 × f), in bytes per tick,
+  - E = floor(log2 x) + 13,
+  - M = round(x × 2^(24 − E)), and when M is 4,096, M = 2,048 and E = E + 1.
+
+  The rounding error is at most 2^-12 (0.025%). A rate write is refused with
+  result 3 unless bit 11 of M is set and M × 2^(E + 8) lies between 85,856 ×
+  ``TICK`` and 134,284,836,864 × ``TICK``, which is 64 kb/s less 0.05% to
+  100 Gb/s plus 0.05% at 400 MHz.
+
+Burst
+  CBS and PBS are in bytes, from 1,500 to 1,048,576. A write with either
+  outside that range is refused with result 3.
+
+Table 11 entry
+  Index 0 to 4,095 is a subscriber, 4,096 to 4,607 a group (index − 4,096)
+  and 4,608 to 4,623 a port (index − 4,608).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Bits
+       - Field
+       - Access
+       - Reset
+     * - 11:0
+       - CIR mantissa
+       - RW
+       - 4,095
+     * - 16:12
+       - CIR exponent
+       - RW
+       - 31
+     * - 28:17
+       - PIR mantissa
+       - RW
+       - 4,095
+     * - 33:29
+       - PIR exponent
+       - RW
+       - 31
+     * - 54:34
+       - CBS in bytes
+       - RW
+       - 1,048,576
+     * - 75:55
+       - PBS in bytes
+       - RW
+       - 1,048,576
+     * - 97:76
+       - CIR bucket in whole bytes (rounded down), signed
+       - RO
+       - 1,048,576
+     * - 119:98
+       - PIR bucket in whole bytes (rounded down), signed
+       - RO
+       - 1,048,576
+     * - 120
+       - waiting for PIR (in no list)
+       - RO
+       - 0
+     * - 121
+       - in excess (CIR spent)
+       - RO
+       - 0
+     * - 127:122
+       - reserved
+       - RO
+       - 0
+
+  The reset rate is the top of the format (524,160 B per tick, above
+  25 Tb/s at the reset ``TICK``), which a write cannot set. An unconfigured
+  node is therefore never shaped, so an unconfigured block passes traffic at
+  whatever rate its ports take. A read returns both
+  buckets refilled up to the tick of the read. A write ignores the read-only
+  fields. A command takes effect atomically between two decisions and ends
+  about 80 cycles after it starts.
 
 Registers
 ---------
@@ -356,16 +676,22 @@ in the setup phase of the transfer.
      - W1C
      - 0
      - [15:0] credit overflow per port
+   * - 0x020
+     - ``TICK``
+     - RW
+     - 0x40
+     - [15:0] clock cycles per tick of the shaper and meter timestamps
    * - 0x040
      - ``TABLE_INDEX``
      - RW
      - 0
-     - [15:0] entry index
+     - [19:0] entry index
    * - 0x044
      - ``TABLE_CMD``
      - RW
      - 0
-     - [3:0] table, [8] write; a write starts the command
+     - [3:0] table, [8] write, [9] clear, [10] stage; a write starts the
+       command
    * - 0x048
      - ``TABLE_STATUS``
      - RO
@@ -391,6 +717,17 @@ in the setup phase of the transfer.
      - RW
      - 0
      - entry bits 127:96
+   * - 0x060
+     - ``BATCH_CMD``
+     - WO
+     - 0
+     - [0] commit, [1] discard; reads as zero
+   * - 0x064
+     - ``BATCH_STATUS``
+     - RO
+     - 0
+     - [3:0] entries staged, [4] busy, [5] done, [7:6] result, [10:8]
+       failing entry, [13:12] result code of the failing entry
 
 With enqueue enable low, ``s_axis_tready`` stays low. With dequeue enable low,
 no new decision starts and queued descriptors wait. A credit overflow in the
@@ -402,15 +739,23 @@ Table commands
   ``TABLE_STATUS.busy`` is high until the command ends, then ``done`` is set
   and ``result`` holds 0 (done), 1 (bad index), 2 (refused, entry in use) or 3
   (bad value). A read leaves the entry in the data registers. A write to
-  ``TABLE_CMD`` while busy, or with a partial strobe, completes with
-  ``pslverr_o`` and is ignored. Commands issued before initialization ends
-  wait and run when it ends. Register reads and writes always complete at
-  once. A written entry takes effect between two decisions, so no decision
-  sees half of it.
+  ``TABLE_CMD`` while busy or while a batch commit runs, or with a partial
+  strobe, completes with ``pslverr_o`` and is ignored. Commands issued before
+  initialization ends wait and run when it ends. Register reads and writes
+  always complete at once. A written entry takes effect between two
+  decisions, so no decision sees half of it.
 
-  A table number of 7 to 15 is bad. An index is bad when it is at or above
-  the table's entry count, which is the number of queues (subscribers ×
-  classes), subscribers, groups or ports. The command takes ``TABLE_INDEX``
+  The clear bit turns a read of table 12 or 13 into a read with clear (see
+  Statistics). It is ignored on a write and on other tables, and it reads
+  back as set only for a read. The stage bit, with the write bit, puts the
+  write into the shadow batch instead of the table (see Shadow batch).
+
+  A table number of 7, 14 or 15 is bad. An index is bad when it is at or
+  above the table's entry count, which is the number of queues (subscribers ×
+  classes), subscribers, groups, ports or meters, 33 for the threshold table,
+  64 for the WRED table, 4,624 for the shaper table (subscribers, groups and
+  ports together), 98,304 (three kinds × 32,768 queues) for the queue
+  counters, and 16 for the drop counters. The command takes ``TABLE_INDEX``
   and the data registers as they are when ``TABLE_CMD`` is written, so
   software may stage the next entry while a command runs. A data register
   write in the cycle that a read command ends is lost, and the entry read is
@@ -462,20 +807,201 @@ Table commands
      - port
      - [7:0] pause enable per class, [8] port enable
      - pause enabled, port enabled
+   * - meter
+     - 8
+     - meter
+     - [31:0] CIR, [63:32] PIR, both in bytes per tick with 20 fraction
+       bits, [84:64] CBS in bytes, [88] color-aware, [89] police, [116:96]
+       PBS in bytes
+     - CIR and PIR 2,097,152,000, CBS and PBS 1,048,576, color-blind, mark
+   * - threshold
+     - 9
+     - 0 to 15: threshold profile, 16 + p: port p, 32: buffer
+     - profile: [29:0] static limit in bytes, [35:32] alpha exponent e,
+       [36] dynamic limit enable. Port: [29:0] limit in bytes. Buffer:
+       [29:0] buffer size in bytes
+     - limits and size 1,073,741,823, e = 8, dynamic limit off
+   * - WRED
+     - 10
+     - WRED profile × 4 + color
+     - color 0 to 2: [29:0] min, [61:32] max, both in bytes, [87:64] span in
+       bytes. Color slot 3: [3:0] EWMA weight w of the profile
+     - min and max 1,073,741,823, span 0, w = 0
+   * - shaper
+     - 11
+     - subscriber, then group, then port
+     - see Shaping
+     - not shaped, 1 MB bursts, buckets full
+   * - queue counters
+     - 12
+     - kind × 32,768 + queue, kind 0 enqueue, 1 dequeue, 2 drop
+     - [63:0] packets, [127:64] bytes
+     - 0
+   * - drop counters
+     - 13
+     - drop reason, 0 to 15
+     - [63:0] packets, [127:64] bytes
+     - 0
    * - reserved
-     - 7 to 15
+     - 7, 14, 15
      -
-     - meters 8, thresholds 9, WRED 10, shapers 11, queue counters 12, drop
-       counters 13, shadow batch 14; not in this release
      -
+     -
+
+A meter write ends with result 3 and changes nothing when CIR is below 64
+kb/s or PIR above 100 Gb/s at the ``TICK`` value of the command (CIR × 50,000
+< TICK × 2^20, or PIR > TICK × 32,768,000, with a ``TICK`` of 0 taken as 1),
+when PIR is below CIR, or when CBS or PBS is outside 1,500 to 1,048,576. A
+later change of ``TICK`` does not check the meters again. A valid meter write first
+refills the buckets at the old rates up to the tick of the write, then takes
+the new fields. The bucket contents carry over and are capped at the new
+bursts by the next refill. A meter read returns the fields as written and
+cannot see the buckets. Threshold and WRED writes always succeed. Bits outside
+the fields above are ignored and read as zero.
 
 A class write with a quantum outside 64 to 65,536, or a node write with a
 quantum under 9,216 plus the current overhead, ends with result 3 and changes
 nothing. A subscriber-map write for a subscriber that is backlogged or still
 has an entry in any list of its group, and a group-map write for a group that
 has an entry in any list of its port, end with result 2 and change nothing.
-Software retries them once the node has drained and been passed over. Writes
+Software retries them once the node has drained and been passed over. A
+check of a tree-map entry, which the shadow batch makes before it applies
+anything, ends with the result that a write of that entry would get at that
+time and changes nothing. Writes
 to the other tables take effect between decisions whatever the traffic.
+
+Statistics
+----------
+
+The block keeps 64-bit packet and byte counters for every queue and every
+drop reason, read and written through tables 12 and 13.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counters
+   * - descriptor admitted
+     - enqueue counter of its queue
+   * - descriptor leaves as a dequeue (``deq_discard_o`` low)
+     - dequeue counter of its queue
+   * - descriptor dropped, queue number below 32,768
+     - drop counter of its queue and drop counter of its reason
+   * - descriptor dropped, queue number 32,768 or above
+     - drop counter of its reason only
+
+Each event adds one to the packet counter and the descriptor's length, as
+received in ``s_axis_tdata`` bits 47:32, to the byte counter. A drop for a bad
+length therefore adds 0 or a length above 9,216. A counter wraps from
+2\ :sup:`64` − 1 to 0 and carries from bit 31 to bit 32 like any other bit.
+Drop counters 0 and 10 to 15 have no reason and never count, but they can be
+written and read. Every counter is zero when ``STATUS[0]`` rises after a
+reset. No event is lost, whatever the mix of events on one queue in one
+slot or in consecutive slots.
+
+A read returns the packet and byte counters of one entry as they were at one
+instant. A read with clear (``TABLE_CMD`` bits 9 and 8 at 1 and 0) returns the
+entry and sets both counters to zero at that same instant. A write sets both
+counters to ``TABLE_DATA0`` to ``TABLE_DATA3``. The instant of a command falls
+between two events of its entry, so every event is counted exactly once,
+either in the value read (or overwritten by a write) or in the counter after
+the command. Software that adds up every value read with clear, and then
+reads once more, gets the total.
+
+Which side an event falls on is fixed for events seen at the pins far enough
+from the command:
+
+- A dequeue or a drop whose descriptor left the dequeue bus before the cycle
+  of the ``TABLE_CMD`` write is counted before the command.
+- An enqueue or a drop whose beat was taken 32 cycles or more before the
+  cycle of the ``TABLE_CMD`` write is counted before the command, unless a
+  batch commit ran in between.
+- A dequeue or a drop whose descriptor leaves the dequeue bus after
+  ``TABLE_STATUS.done`` has risen, and an enqueue or a drop whose beat is
+  taken after it, is counted after the command.
+- Otherwise the side is free.
+
+Shadow batch
+------------
+
+A shadow batch applies up to eight writes to the configuration tables (0 to
+11, of those that are built), so that no decision and no admission sees part
+of them. Software stages the
+writes one at a time and then commits them together.
+
+Staging
+  A ``TABLE_CMD`` write with the write and stage bits set (0x500 plus the
+  table number) is checked like a write and then stored in the batch
+  instead of being sent to the table. It takes ``TABLE_INDEX`` and the data
+  registers as they are at that moment, and it runs and ends like a command:
+  ``TABLE_STATUS.done`` rises with result 0, and ``BATCH_STATUS`` bits 3:0
+  count the entries staged. A class entry with a quantum outside 64 to 65,536
+  ends with result 3 and is not staged. Staging does not wait for
+  initialization. A stage command completes with ``pslverr_o`` and changes
+  nothing when the table number is bad or 12 and above, when the index is bad,
+  when the write bit is clear, when eight entries are staged already, or
+  when a commit runs.
+
+Commit
+  A write of ``BATCH_CMD`` with bit 0 set and bit 1 clear commits the batch.
+  ``BATCH_STATUS.busy`` is high and ``done`` low from the next cycle until
+  the commit ends. The commit waits for initialization to end, holds intake
+  and the scheduler, waits for every decision and descriptor in flight to
+  finish, checks every staged tree-map entry (tables 4 and 5), and then
+  writes every entry in staging order. Two entries for one table entry
+  leave the later one in the table. The hold is released as the last write
+  ends. A commit empties the batch whatever its result, and it leaves
+  ``TABLE_STATUS``, ``TABLE_CMD`` and the data registers as they were.
+
+Results
+  ``BATCH_STATUS`` bits 7:6 give the result of the last commit.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Result
+       - Meaning
+     * - 0
+       - every entry was written
+     * - 1
+       - a tree-map entry would have ended with a non-zero result, and
+         nothing was written
+     * - 2
+       - an entry was refused by its table while being written, and every
+         other entry was written
+
+  For results 1 and 2, bits 10:8 give the position of the first failing
+  entry (0 is the first staged) and bits 13:12 the result that entry got,
+  with the codes of ``TABLE_STATUS``. Both fields are zero for result 0. A
+  tree-map entry fails its check for the reasons that refuse a single write
+  of it (a backlogged node, or one still in a list). A value out of range in
+  a table other than 1 is found only while writing, which gives result 2.
+
+Errors
+  Each of these writes completes with ``pslverr_o`` and changes nothing:
+
+  - ``BATCH_CMD`` commit with no entry staged.
+  - ``BATCH_CMD`` with any bit set while a commit runs or while a table
+    command is busy.
+  - ``BATCH_CMD`` with bits 0 and 1 both set.
+  - A stage command with eight entries already staged.
+
+  A ``BATCH_CMD`` write with bit 1 set and bit 0 clear empties the batch
+  without writing anything. A ``BATCH_CMD`` write with strobe 0 clear
+  completes without error and does nothing.
+
+Traffic
+  While a commit runs, no beat enters admission and no decision starts. The
+  intake FIFO keeps taking beats until it is full. Every descriptor that
+  leaves the dequeue bus before ``BATCH_STATUS.busy`` falls was decided, and
+  for a discard admitted, with none of the batch, and every one that leaves
+  after it with all of it. A shaper rate in the batch settles its bucket at
+  the old rate up to the moment it is written, as a single write does.
+
+Reset
+  A reset in the middle of a batch, staged or committing, empties it and
+  releases the hold. The tables return to their reset values with the rest
+  of the block, so nothing of the batch remains.
 
 Reset
 -----

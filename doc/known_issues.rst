@@ -1,48 +1,147 @@
 Known issues
 ============
 
-Each line is a feature not yet built, a missed target, a failing test kept in
-the suite, or a weakness found by a test, a probe or by reading the design.
+Each line is a missed target, a failing test kept in the suite, a weakness
+found by a test, a probe or by reading the design, or a gap in what was run.
+Every unit of the requirements is built. The later work of the requirements
+(multicast, ECN marking, per-flow buckets, PFC generation, hitless moves of
+subscribers) is not.
 
-Features not in this release
-----------------------------
+Failing tests and missed targets
+--------------------------------
 
-- Meter bank (4,096 trTCM meters). The meter stage passes the color through
-  and never polices.
-- Admission thresholds and WRED (shared buffer, port, queue static, dynamic,
-  WRED reasons). The stage positions and drop codes exist and never fire.
-- Shaper engine (CIR and PIR buckets, timer wheel, refresh sweep). Every node
-  behaves as within CIR and PIR at the top, so the excess tier is never used
-  there. The node scheduler handles the shaper events, and its own bench
-  drives them from a model.
-- Statistics counters and the shadow batch. Their table numbers are reserved.
-- The S2/S3 rule that skips a head whose committed PIR is used up by decisions
-  in flight is not built, because no per-node PIR figure reaches the node
-  scheduler yet.
-- Group-level CIR events are accepted and ignored by the node scheduler, and
-  port-level shaper events are ignored (port PIR arrives as a level).
+These shaping tests fail and stay in the suite, listed in
+``dv/tests/known_failing.txt``.
+
+- ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
+  1,500 B burst, beside a backlogged sibling on a port limited by its MAC,
+  gets 0.36 of its rate. The node scheduler keeps the node behind its
+  sibling's 30,000 B turn, so its bucket fills to the cap and the refill is
+  lost. The 1:3 share after its PIR is opened is within 1% (design-review
+  finding 3).
+- ``shape_rates``: a subscriber at 100 Gb/s with 64 B packets and a 1,500 B
+  burst gets 0.63 of its rate. Every other case of the test is within 1%.
+- ``shape_empty_rounds``: at 100 Gb/s with a 1,500 B burst, a 64 B class
+  quantum and 9,216 B packets the rate is 0.9896 of the setting (design-review
+  finding 8). The 20 and 50 Gb/s cases are within 1%.
+- ``shape_range_fast`` (``make test-shaping``): 62 of 72 cases are within
+  1%. Nine others are every 100 Gb/s case with a 1,500 B burst, at every
+  level: 0.70 to 0.76 with 64 B packets, 0.983 to 0.990 with 9,216 B and 0.95
+  to 0.99 with mixed lengths. The tenth is a subscriber at 1 Gb/s with 64 B
+  packets and a 1,500 B burst at 0.9525 while many nodes share the wheel.
+  With a 1 MB burst 100 Gb/s is within 1%.
+- ``shape_range_fast_short_tick`` (``make test-shaping``): at ``TICK`` 8, 71
+  of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
+  1,500 B burst gets 0.9784.
+- ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
+  500 subscribers at 120 Mb/s get 0.457 to 0.471 of their rate, the 3,596 at
+  10 Mb/s measure 1.014 to 1.036 because they are served late and then send
+  what their buckets saved, and 65% of the offered load is carried, at 0.465
+  dequeues per slot. The target is every subscriber within 1% and 99% of the
+  offered load.
+- ``shape_committed_refill_full`` and ``shape_sibling_change_full``
+  (``make test-shaping``) were last run before the shaper sent a CIR return
+  ahead of a PIR return. Then nine of ten subscribers of a fully committed
+  group never sent, and the shaped subscriber ran at 0.72 of 10 Gb/s. The
+  short forms of the first now pass in CI (``shape_committed``,
+  ``shape_committed_refill``). Neither long run has been repeated.
+- A bucket gains a whole tick of refill at once. With the reset ``TICK`` of
+  64 a 100 Gb/s bucket gains 2,000 B per tick, more than a 1,500 B burst, and
+  even at ``TICK`` 8 the wheel return and the check's refill allowance lose
+  part of a 1,500 B burst at 100 Gb/s. The 1% shaping target is therefore
+  missed at 100 Gb/s with the smallest burst.
+- The 1 Mb/s and 64 kb/s rates of the shaper alone (``make
+  test-shaper-rates``) have no finished run. One was stopped after 76
+  minutes. At the top, ``shape_range_slow`` (``make test-shaping``) measured
+  20 of 20 cases from 64 kb/s to 10 Mb/s within 1%.
+- Timing at 400 MHz is known only before placement. The full product top was
+  synthesized without the shaper engine (``make synth``, 497,166 cells,
+  +149.0 ps to flops and +144.8 ps to macros), and the shaper engine has not
+  been synthesized at all. The top uses 2,815 register-file macros of
+  128 × 64, most of them for the counter, occupancy and meter RAMs.
+- No layout has been run. The layout configuration (32 subscribers, 8 groups,
+  16 ports, 512 descriptors) still synthesizes to 109,573 cells, most of
+  them independent of the configured sizes, so the stock flow would take
+  several hours to route it rather than the hour aimed at.
 
 Design weaknesses
 -----------------
 
-- The node scheduler keeps its list heads, second entries and tails (512
-  groups × 3 lists) and the per-subscriber list flags in flops, about 110,000
-  of them, instead of RAM as planned. These arrays are cleared by the
-  initialization sweep and have no reset.
-- The node scheduler was split into ``tu_node_sched`` and ``tu_node_insert``
-  by moving code unchanged. The split was checked by the node bench, the
-  top-level tests and the mutants that moved, not by an equivalence proof.
+Enqueue path
+
+- Timing of the meter and admission stages has not been measured since the
+  meter bank was added. The longest paths by reading are M4 of the meter (a
+  four-way forward select, a three-operand add, the cap and the color) and
+  phase 1 of E4 (a shift of up to 15 places, a signed compare, the color
+  select and the reason priority).
+- The threshold and WRED tables (about 4,500 bits) are flops, and each
+  descriptor copies about 350 bits of them into its E3 stage register.
+- The meter RAM is read and written in every cycle by arrivals and the refresh
+  sweep, and a meter read cannot return the bucket contents.
+- Each queue takes 90 bits of occupancy RAM (admitted total, released total
+  and average) in two one-read one-write RAMs instead of the 60 bits planned.
+  With ``TU_ASAP7_MACROS`` these map onto 512 register-file macros, and the
+  meter RAM onto 128 more. Neither tiling has been placed.
+- Meter rates are checked against 64 kb/s and 100 Gb/s only when a meter is
+  written, so a later ``TICK`` change can leave a meter outside that range.
+- The WRED average is a whole number of bytes rounded toward minus infinity,
+  so with weight w it stays up to 2^w − 1 B below a steady queue. The drop
+  threshold has a resolution of span / 65,536, and a span of 0 drops every
+  descriptor whose average is above min.
+- Descriptors in use, like the byte counts, see a release two cycles late, so
+  reason 4 can fire for a descriptor that the queue manager could just have
+  taken.
+- ``tu_admit`` and ``tu_node_sched`` keep initialization sweep counters of
+  their own. The shared cell ``tu_init_sweep`` is used by the queue manager
+  and the class scheduler only.
+
+Configuration and statistics
+
+- ``tu_cfg`` has no time-out on a table command. Every table number it
+  accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
+  command that starts ends.
+- A batch checks only its tree-map entries before writing. A value refused
+  by another table's unit (a node quantum under 9,216 plus overhead, a rate
+  out of range) is found while writing, so that batch ends partly written
+  with result 2.
+- The batch drain wait is fixed at 32 cycles, derived from the pipeline
+  depths. Activations still queued in the node scheduler's insertion channel
+  after it are not seen by a tree-map check, as for a single write.
+- The counter RAMs (3 × 32,768 × 128 bits) tile onto 512 register-file
+  macros each at the product size, which makes them the largest macro group
+  of the block.
+- A write to a table data register in the same cycle as a table read ends is
+  lost, and the entry read is kept (stated in the interface specification).
+
+Decision pipeline
+
+- The node scheduler keeps the wheel bit of every subscriber and group and
+  the pause-list membership of every subscriber in reset flops (8,704 of
+  them), read through 4,096-way multiplexers at S3 and at the insertion. Its
+  lists and other per-child state are in RAM. Timing of the S2 and S3 paths
+  has not been measured.
+- The node scheduler's flag RAMs are kept in three copies and its list RAMs in
+  two, to give the reads of a slot on one-read one-write RAMs.
 - A node rotation costs a decision slot, and picks made before an apply can
   run a head into debt that needs more rotations. With all packets 9,216 B and
   the minimum node quantum, only about 53% of slots send (node bench).
-- ``strict_arrival_o`` of the node scheduler is combinational from its map and
-  configuration RAM outputs into the port unit's hold flop.
+- The margin that a node stores at a wheel return is taken when its bucket
+  has just turned positive, and it is stale by the time the node reaches the
+  head of its list. S2 and S3 therefore also take the second entry when it
+  has fewer picks in flight than the head. With PIR-limited 64 B senders
+  summed to 93% of the slot rate, the node bench (``make test-node``,
+  ``margin_skip``) carries 99.98% of the summed PIR at subscriber level but
+  only 97.6% at group level, with 0.49 and 0.74 squashes per PIR turn. Only
+  the subscriber-level figure is checked.
+- A node that sends one minimum packet per wheel turn needs a
+  ``ShaperPirSpent`` and a ``ShaperPirReturn`` per packet, and the insertion
+  channel takes one event per slot behind activations. Under the mixed load
+  of design-review finding 10 that is more than one event per slot, so wheel
+  returns fall behind. The lateness reached there has not been measured.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
   strict list cost a few extra picks until they are popped.
-- Activations take the node scheduler's insertion channel first, so shaper
-  events and pause drains can wait behind a steady stream of activations.
 - The pause drain serves ports in fixed priority, lowest port first.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen. Refusal for a
@@ -53,17 +152,55 @@ Design weaknesses
   sits in S4, with no proven bound on the wait.
 - ``credit_ok`` does not see a credit return in the same cycle, so a check can
   be one cycle pessimistic.
-- ``tu_cfg`` has no time-out on a table command. Every built table has an
-  owner, so a command always ends.
-- A write to a table data register in the same cycle as a table read ends is
-  lost, and the entry read is kept (stated in the interface specification).
 - The output bus relies on each source sending at most one descriptor per
   slot, which an assertion checks.
-- No unit sets ``RegisterMux``, so the deep arrays (descriptor RAM on 256
-  macros, the one-read one-write arrays on 128-entry macros) have wide
-  combinational read muxes, and the free-list and descriptor RAMs fan their
-  address out to 256 macros. These are the likely critical paths after
-  placement.
+
+Shaper engine
+
+- The shaper check counts at most two ticks of refill since the node's last
+  write and ignores refresh and wheel writes made while the decision is in
+  flight, so a decision can be squashed for a bucket that is positive. Such a
+  refusal costs the node scheduler a park and a return. While the event FIFO
+  is more than half full every check is low, so every decision through that
+  level is squashed until the node scheduler takes events again.
+- A shaper table command holds its node for about 14 cycles. Decisions
+  through it are refused at port level in that time, which squashes the
+  younger decisions of the whole port.
+- A node has one wheel record per bucket, and staleness is kept in the entry's
+  flags rather than a generation tag. When a table command returns a waiting
+  node early, or raises its rate, the node's next PIR return can wait for the
+  older record and be late by up to 256 ticks.
+- A refresh or wheel visit is dropped while a decision touches the node. A
+  CIR record of a node that is sent in every few slots is then visited again
+  every tick until the node's own charge returns it to the committed tier.
+- The shaper treats ``TICK`` below 8 as 8, and the forwarding relies on it.
+  Rates are per tick, so every rate must be rewritten after ``TICK`` changes.
+- The CIR bucket is charged in the excess tier too, and is held at −1 MB
+  (less one packet) at worst. A node that has sent far above its CIR returns
+  to the committed tier only after that debt is refilled.
+- The reset rate of every shaper is the top of the rate format (about 25 Tb/s
+  at ``TICK`` 64), which software cannot write back. The open setting is
+  therefore not 100 Gb/s with 1 MB bursts as first planned.
+- ``tu_shaper_level`` has about 660 lines of logic, past the 600-line split.
+- The wheel heads (two levels × 256 slots × 13 bits) and the port buckets are
+  in flops.
+
+RAMs and timing
+
+- Only the descriptor RAM has a registered read mux. The link and free-pointer
+  RAMs keep a combinational 32-row mux over 32 macros each, and the queue-row
+  and class RAMs a 32-row mux over 256 register files each, because they are
+  read inside the S4 loop. Their timing is known only before placement, where
+  wires have no delay, so these muxes and the address fan-out to every tile
+  remain the likely critical paths after placement.
+- The S4 loop (queue-row and class RAMs, class pick, link RAM address) crosses
+  the queue manager and the class scheduler. At product size it has only been
+  timed as the sum of its segments in the unit runs (+197 ps before
+  placement), and the class scheduler alone meets 400 MHz by 70 ps with
+  1,000 ps of input delay on ``row_i``.
+- The timing hook after synthesis replaces the synthesis buffers with the
+  flow's pre-placement buffering in the netlist that ``make pnr`` then
+  floorplans. No layout has been run since.
 - The behavior of the macros on a same-cycle read and write (old data) rests
   on the project's own models, because the macros' Liberty files do not state
   it.
@@ -73,26 +210,67 @@ Verification gaps
 
 - The queue-manager proof is bounded at 20 cycles (``make formal-qm``). The
   unbounded proof was still open after 10 minutes.
-- ``tu_admit`` has no unit bench. It is tested through the top-level tests
-  only.
+- The admission bench (``make test-admit``) runs a reduced build of 512
+  queues, 16 meters and 256 descriptors, and checks the color-aware meter
+  rates against upper bounds only. Admission and metering at the product size
+  are run by the top-level tests.
+- The shaper unit bench runs at 64 subscribers, 8 groups and 4 ports. The
+  full wheel at the product size (n = 4,608) is covered by the bound's
+  formula only, and the RTL asserts only that the scanner's lag stays under
+  one tick per record.
+- The statistics bench runs at 8 and 1,024 queues. The counter index decode
+  at the product size and the side of a counter command at the pins are
+  checked by the top-level tests.
 - The unit benches of the port and configuration units run only at the
   product size.
+- The mutant rows drawn in ``tu_admit`` before its bench existed still name
+  ``top:drops`` as their test.
+- ``stats_counters`` reads the counter rows its traffic touched and a random
+  sample of about 4,000 others, not all 98,304, because reading every row
+  through APB takes about 2.5 million cycles.
+- The reference model places counter events only by the side rules of the
+  specification. An event between the ``TABLE_CMD`` write and the status
+  read that saw done may fall on either side, so a lost or doubled event near
+  a clear is caught by the sum of the reads with clear, not by one read. A
+  counter row written under traffic is checked only within the side bounds,
+  about 20 events at line rate.
+- No batch test holds a shaper or meter rate.
+- The model cannot see a stale list entry of an idle node, so it predicts a
+  tree-map entry's check from the backlog alone. The batch tests move only
+  nodes that are backlogged or idle since reset.
+- After a batch commit the model moves its latest admission slot of every
+  beat still waiting by the length of the commit, so admission timing is
+  checked loosely for beats that met a commit. The admission model does not
+  see ``batch_hold`` itself.
+- The reference model keeps at most 16 states per meter while colors depend
+  on the tick a descriptor saw. Past that it drops states and counts them in
+  its report. No test has dropped one.
+- The reference model decides the descriptors still inside the block when
+  the testbench learns of a table or ``TICK`` write under the old entry. A
+  write under traffic can therefore give a false admission error, and the
+  admission tests write between bursts. For the same reason tests that change
+  strict or quantum settings under traffic pause the policy checks around the
+  change.
 - The reference model's DRR share limit is loose (a few quanta plus five
   maximum packets per child), so it catches gross errors only. The 1%
   accuracy is checked by the directed share tests.
-- The reference model learns a table write after the block applies it, so
-  tests that change strict or quantum settings under traffic pause the policy
-  checks around the change. Enabling or disabling a queue while its traffic is
-  in flight can give a false drop-reason error.
 - Strict priority across ports, round robin among ports and within the
   strict tier, and the timing of the port enable are not checked by the
   model.
-- No top-level test sets meter enable in a queue profile, and the node bench
-  sends no group-level shaper events (coverage gaps listed by
-  ``make coverage``).
-- Timing has not been measured. Full-size synthesis (``make synth``) ran out
-  of memory while other builds shared the machine. ``make pnr`` at the layout
-  configuration got through synthesis (204,789 cells, 26,859 of them flops,
-  and 41 macros) and was stopped in floorplanning, because at this size the
-  stock flow needs several hours to route. The layout configuration must be
-  cut down further, or the flow run unit by unit, to reach a routed result.
+- Rates are measured from departures on the dequeue bus, and the model
+  charges a dequeue at the cycle it appears there. The model's overdraw check
+  therefore allows two ticks and 32 cycles of refill, and a rate increase is
+  granted over the 256 cycles before its write completes.
+- Empty class decisions and squashes are not visible at the pins, so the
+  count of empty decisions per packet (design-review finding 8) and squashes
+  per commit (finding 10) are not checked at the top. ``shape_mixed_port``
+  reports dequeues per slot instead.
+- A test that opens a shaper writes 100 Gb/s with 1 MB bursts, and the model
+  then leaves that node out of the DRR share checks.
+- ``shape_idle_wrap`` idles for one timestamp wrap (about 8.4 million cycles
+  at ``TICK`` 8) and takes close to the two-minute budget of a CI test. Four
+  wraps run only in ``make test-shaping``.
+- The node scheduler's RAM change and its split into ``tu_node_sched`` and
+  ``tu_node_insert`` were checked by the node bench, its assertions that
+  compare every merged view with a copy of the RAM contents, the top-level
+  tests and the mutants, not by an equivalence proof.

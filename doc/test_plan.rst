@@ -7,8 +7,8 @@ state, with assertions on, and a behavioral buffer, MAC and pause source
 around it. A transaction-level reference model of the whole scheduling tree
 (``tu_model`` in ``dv/model/tu_model_pkg.sv``) watches the pins and checks
 every descriptor. It is written from the interface specification and never
-from the RTL. Only the queue manager and the node scheduler have unit benches
-of their own.
+from the RTL. Several units also have unit benches of their own, described
+below.
 
 Reference model
 ---------------
@@ -19,20 +19,59 @@ descriptor on the dequeue bus, every credit return taken, every change of
 with result 0. It keeps a mirror of the configuration with the reset values of
 the specification, and it drops all state when ``rst_ni`` is asserted.
 
-For each accepted beat the model predicts the outcome and the port:
+For each accepted beat the model predicts the outcome, the drop reason, the
+color and the port:
 
 - A length of 0 or above 9,216 B, or a queue number at or above 32,768, is a
   drop with reason 1. A bad queue number leaves on port 0.
 - A queue whose profile has its enable bit clear is a drop with reason 2.
-- Anything else is admitted, unless every descriptor is in use (reason 4).
-- The color follows the drop precedence (0 green, 1 yellow, 2 and 3 red).
+- Every other beat is metered and admitted as the Metering and Admission
+  sections of the interface specification give it (``tu_admit_model`` in
+  ``dv/model/tu_model_admit.svh``). The meter of the queue profile is refilled
+  to the tick and colors the beat by RFC 2698. Reasons 3 to 9 are then tested
+  in order with the bytes held by the queue, its port and the buffer, the
+  descriptors in use, the EWMA average and the LFSR value that belongs to the
+  beat's place among the beats taken since reset.
+- Without a meter the color follows the drop precedence (0 green, 1 yellow, 2
+  and 3 red).
 - The port is the group map of the subscriber map of the queue.
 
-The model cannot see the cycle in which admission runs, so reason 4 is checked
-with bounds. A drop for reason 4 is accepted only if at least 65,536
-descriptors were held when the beat was taken. An admission is an error only
-if, after crediting every dequeue and drop seen before the descriptor leaves,
-65,536 descriptors would still have been held.
+Admission window
+----------------
+
+The model cannot see the cycle in which admission runs. For every beat it
+keeps the earliest and the latest first cycle of the admission slot, 7 and 8
+cycles after the beat was taken and at least one slot after the beat before
+it, and it decides the beat once the bus has passed the latest. A dequeue
+leaves the bus one cycle after its release, so one seen 3 or more cycles
+before the earliest slot start counts for the beat, one seen at or after the
+latest does not, and one in between gives a low and a high count. Each bound
+is widened by one cycle for the sampling at the pins.
+A drop reason is allowed when it applies at the high counts and no earlier
+reason applies at the low counts. Admission is allowed when no reason applies
+at the low counts. The average is kept as a low and a high value in the same
+way. The meter is refilled to the earliest and the latest tick the beat can
+see, from two timings of the tick boundaries: the earliest and the latest that
+the end of reset and the cycles of ``TICK`` writes allow, with the rule of the
+specification for the tick in progress at a write.
+
+A discard must leave five cycles after the start of its admission slot, so a
+beat that may be admitted or dropped is counted as held until its discard is
+seen or that cycle has passed without one. The report line ``admission decisions,
+N of them open to more than one outcome`` gives how often a bound was used.
+With dequeue disabled, or with no dequeue near the beat, every prediction is
+exact, and the directed admission tests are written that way.
+
+A meter is kept as a set of possible states, each with the colors it gave to
+beats that have not left yet. A beat that can see two ticks is metered in
+every state at the earliest, middle and latest tick. States that agree once
+refilled to the latest tick are merged, and the others are kept, because the
+tick at which a full bucket starts to drain shifts every later refill. A color
+seen on the bus removes the states that did not allow it, and a color that no
+state allowed is an error. The report counts the states dropped past a limit
+of 16. Beats still inside the block when the testbench learns of a table or
+``TICK`` write are decided under the old entry, so our tests make such writes
+between bursts.
 
 Every descriptor on the dequeue bus is checked as follows:
 
@@ -45,9 +84,42 @@ Every descriptor on the dequeue bus is checked as follows:
   the length. The model adds returns when they are taken and deducts lengths
   when they leave, so its count is never below the block's.
 - Its class is not paused on its port for more than 16 cycles.
+- A discard leaves five cycles after the start of its admission slot, within
+  the slot bounds above.
 - No dequeue leaves more than 32 cycles after ``CONTROL`` has cleared dequeue
   enable or a port entry has cleared port enable, and no beat is taken more
   than 32 cycles after enqueue enable has been cleared.
+
+Counters and shadow batch
+-------------------------
+
+The model counts every event of the statistics section from the pins. A
+dequeue adds to the enqueue and dequeue counters of its queue, and a discard
+to the drop counter of its queue (for a queue number below 32,768) and of its
+reason. Each event keeps the cycles that place it against a counter command:
+
+- a dequeue or a drop is before a command that starts after its bus cycle
+- an enqueue or a drop is before a command that starts 32 cycles or more after
+  its beat was taken, with that time stretched to 32 cycles after any batch
+  commit that overlaps it
+- a dequeue or a drop on the bus after ``TABLE_STATUS.done``, and an enqueue
+  or a drop whose beat is taken after it, is after the command
+
+The testbench gives every counter read the cycle of its ``TABLE_CMD`` write and
+the cycle of the status read that saw done. A read must lie between the events
+that must and may have been counted since the previous read with clear. Once
+traffic has stopped, the values read with clear plus a final read must equal
+the events exactly, modulo 2\ :sup:`64`. A write is placed like a read and
+starts a new period from the written value. When an event may fall on either
+side of the last write, the exact sum is not checked, because the events it
+overwrote are unknown.
+
+The model stages an entry when the stage command ends with result 0 and
+writes the batch to its configuration mirror at the first ``BATCH_STATUS``
+read that shows the commit ended. It predicts result 1 for a tree-map entry
+whose node holds descriptors, and result 2 for a node quantum under 9,216 B
+plus the overhead. It cannot see a stale list entry, so tests commit tree-map
+entries only for nodes that are backlogged or have been idle since reset.
 
 Scheduling checks
 -----------------
@@ -111,6 +183,41 @@ credit and pause stay checked throughout.
 The empty decisions and rotations of the class level are not visible at the
 pins and are not checked by the model.
 
+Shaping checks
+--------------
+
+The model keeps the CIR and PIR bucket of every subscriber, group and port in
+exact time, from the rate fields of table 11 (M × 2^(E − 32) bytes per tick)
+and the ``TICK`` in effect, with the reset entries of the specification. Every
+dequeue charges its length plus the overhead to the buckets of its
+subscriber, group and port at the cycle it appears on the bus. A write
+settles the buckets at the old rate up to the write and caps them at the new
+bursts. A CIR bucket stops at −1,048,576 B.
+
+- No shaper sends beyond its bucket. Before its charge, the PIR bucket of each
+  node on the path must be above minus the refill of two ticks and 32 cycles.
+  The block refills in whole ticks, so it can credit up to one tick ahead of
+  exact time, and the dequeue appears on the bus some cycles after its check.
+- A rate increase is granted over the 256 cycles before its write completes,
+  because the block takes the entry somewhere inside the command.
+- A strict packet counts as waiting for the strict check only once every PIR
+  bucket on its path has been positive for the strict window.
+- A subscriber or group whose table 11 entry differs from its reset value is
+  left out of its parent's DRR share check, because its own shaper or its
+  committed tier sets its share there.
+
+Rates are measured from departures. After a test starts measuring a node, the
+measurement waits for a charge to spend the node's PIR bucket (or, for a node
+that never spends it, 100,000 cycles plus one cycle per byte of burst), leaves
+out one more departure, and then takes the bytes charged (length plus
+overhead) from that departure up to the last one over the cycles between the
+two. The burst is
+thus left out, and a few packets give an exact rate at low rates. Lateness
+does not add up, because a late node finds more in its bucket, so the error
+is at most the refill over one late return against the bytes of the span.
+The windows hold at least 100,000 cycles, and at least two packets at 64 kb/s
+and eight elsewhere in ``make test-shaping``.
+
 Measurements
 ------------
 
@@ -157,9 +264,11 @@ Tests
      - two refill packets back to back, exactly ten sibling packets, then the
        third
    * - ``config_regs``
-     - every register, every built table, error responses, commands during
-       initialization
-     - reset values, read-back, ``pslverr`` and result codes as specified
+     - every register, every built table, the counter tables, error
+       responses, commands during initialization, the register header's
+       offsets and fields
+     - reset values, read-back, ``pslverr`` and result codes as specified, a
+       command on tables 8 to 11 that ends, refused or answered
    * - ``config_midtraffic``
      - a class quantum change and a strict-mask change on a backlogged
        subscriber
@@ -169,11 +278,477 @@ Tests
      - subscriber-map and group-map writes for backlogged and idle nodes
      - result 2 while backlogged, later traffic of moved nodes on their new
        port, retry accepted once drained
+   * - ``stats_counters``
+     - random traffic on 1,024 queues over every port with random pauses,
+       bad lengths, bad queue numbers and four disabled queues, 480 counter
+       reads (409 with clear) during traffic
+     - every read within the model's bounds, then the touched queue rows, a
+       draw of 4,096 rows (those untouched are read) and the 16 reason rows
+       exact. Reading all 98,304 rows through APB would take about 2.5
+       million cycles, so the rest are not read
+   * - ``stats_wrap``
+     - the three rows of one queue and one reason row written just under a
+       carry out of bit 31 or a wrap of bit 63, then three packets and two
+       bad-length drops
+     - every row equals the written value plus the events modulo
+       2\ :sup:`64`, reads zero after a read with clear, and every row reads
+       zero after a reset, the first read started in the first cycle after it
+   * - ``stats_back_to_back``
+     - one queue taking and sending a packet every slot for 20,000 packets
+       while its enqueue and dequeue rows are read with clear back to back and
+       written every 64th read, then 4,000 beats back to back in random order
+       of admitted, bad-length, bad-queue and disabled-queue beats for one
+       subscriber
+     - one dequeue per slot, every read within the model's bounds, every
+       count exact except on the rows written under traffic
+   * - ``stats_full``
+     - no credit, 65,736 beats of 1 to 256 B on 48 queues over every port,
+       reads with clear of the no-descriptor reason row while they arrive,
+       then credit and drain
+     - at least 200 discards for no descriptor, the reason row and every
+       touched queue row exact
+   * - ``batch_weights``
+     - port 1 backlogged from two classes of subscriber 8 and one of
+       subscriber 9, the other ports loaded, then a batch of eight (class
+       quanta reversed, subscriber and group quanta raised, and two queue
+       profiles that swap their enables) committed while 240 beats alternate
+       between the two queues
+     - class and node shares 1:3 within 1% before and reversed after, the
+       beats admitted with the old profiles all ahead of those with the new,
+       no discard on the wrong side of the end of the commit, and the
+       counters of the two queues and of reason 2 exact afterwards
+   * - ``batch_quantum_down``
+     - subscribers 8 and 9 backlogged at 27,648 B each, then 41 batches that
+       swap their quanta between 27,648 and 9,216 B under load
+     - shares 1:1 before and 1:3 after the last batch within 1%, no
+       assertion
+   * - ``batch_errors``
+     - a batch with a subscriber move of a backlogged subscriber, one with a
+       group move, a commit of nothing, a ninth stage, a commit, discard and
+       table command during a commit, both command bits, no strobe 0, refused
+       stages, a short node quantum and two entries for one class
+     - results, failing entry and code as specified and predicted by the model,
+       ``pslverr`` where specified, and every table entry read back, the
+       entries of a refused batch unchanged, ``TABLE_STATUS``, ``TABLE_CMD``
+       and the data registers unchanged by a commit
+   * - ``batch_reset``
+     - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
+       commit during initialization, a reset with three entries staged and a
+       reset while a commit of eight holds the block under traffic
+     - the read completes two cycles after the release, the commit waits for
+       initialization, each reset empties the batch and leaves the tables at
+       reset values, and traffic flows again
+   * - ``shape_rates``
+     - one case per mechanism, run at once on spare ports: subscribers at 1
+       and 10 Mb/s (64 B), 100 Mb/s (9,216 B and mixed), 1 Gb/s (64 B), 10
+       Gb/s (mixed, 1 MB burst) and 100 Gb/s (64 B), groups at 10 Mb/s and
+       1 Gb/s, ports at 10 Gb/s and 50 Gb/s (9,216 B, 1 MB burst)
+     - every rate within 1% of its setting
+   * - ``shape_rate_change``
+     - a backlogged subscriber moved from 1 Gb/s to 3 Gb/s to 400 Mb/s; a
+       subscriber at 1 Mb/s parked on the wheel behind a 9,216 B packet, then
+       set to 1 Gb/s
+     - each rate within 1%, and the parked node back within the wheel bound
+       of the specification after its bucket turns positive at the new rate
+   * - ``shape_idle_wrap``
+     - ``TICK`` 8, a subscriber at 10 Mb/s with a 1,500 B burst sends one
+       burst, is idle for one timestamp wrap (2^20 ticks) plus up to 65,536
+       cycles, then gets 22 packets of 64 B
+     - exactly 18 packets in each burst (1,500 B over 84 B charges), then the
+       rate within 1%
+   * - ``shape_committed``
+     - group 4 at 40 Gb/s; subscriber 32 at CIR and PIR 16 Gb/s; subscribers
+       33 and 34 at the minimum CIR, open PIR and node quanta 1:3; 1,500 B
+       packets, all backlogged
+     - subscriber 32 at 16 Gb/s within 1% although DRR alone would give it
+       a fifth of the group, the group at 40 Gb/s, and the excess 1:3 within
+       1%
+   * - ``shape_committed_refill``
+     - a group at 1 Gb/s with ten subscribers, the first at CIR 100 and PIR
+       200 Mb/s, nine at CIR 100 and PIR 1,000 Mb/s, 1,500 B packets, all
+       backlogged
+     - the first subscriber at 100 Mb/s within 1%
+   * - ``shape_empty_rounds``
+     - subscribers at 20, 50 and 100 Gb/s, 1,500 B burst, class quantum 64 B,
+       9,216 B packets
+     - every rate within 1%
+   * - ``shape_sibling_change``
+     - subscribers 48 and 49 with node quanta 1:3, 64 B packets, port 6 MAC at
+       16 B per cycle; subscriber 48 under a 10 Gb/s PIR for 20,000 packets,
+       then opened
+     - the 10 Gb/s within 1%, then bytes 1:3 within 1% over 2 MB of
+       subscriber 48
+   * - ``shape_sibling_control``
+     - ``shape_sibling_change`` with no shaper written
+     - bytes 1:3 within 1%
+   * - ``shape_strict_wait``
+     - as ``strict_wait`` on port 2, with the strict subscriber held to 10% of
+       the port by its own PIR and offered 95% of that in random gaps
+     - every strict wait within the ``strict_wait`` bound, plus the wait for
+       its own PIR that the model's bucket predicts at the post
+
+The throughput target with shapers in the path at their open setting is the
+``throughput`` test itself, since every shaper is open after reset. Its 16
+ports share the load, so no port reaches its open 100 Gb/s PIR.
+
+``make test-shaping`` runs the measurements that do not fit the CI budget on
+the same build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``shape_range_fast``
+     - every level, each of 64 B, 9,216 B and mixed 64 to 9,216 B packets,
+       1,500 B and 1 MB bursts, at 100 Mb/s, 1, 10 and 100 Gb/s (72 cases)
+     - every rate within 1%
+   * - ``shape_range_fast_short_tick``
+     - ``shape_range_fast`` at ``TICK`` 8
+     - every rate within 1%
+   * - ``shape_range_slow``
+     - every level with 64 B packets and both bursts at 64 kb/s, 1 and 10
+       Mb/s, and a subscriber at 10 Mb/s with 9,216 B and with mixed packets
+       (20 cases)
+     - every rate within 1%
+   * - ``shape_mixed_port``
+     - every group on port 0, 3,596 subscribers at 10 Mb/s and 500 at 120
+       Mb/s, 1,500 B bursts, 64 B packets, all backlogged
+     - every subscriber within 1%, at least 99% of the offered load carried
+   * - ``shape_committed_refill_full``
+     - ``shape_committed_refill`` at the figures of the design review: a group
+       at 100 Mb/s, CIR 10 Mb/s for all, PIR 20 Mb/s for the first and 100 Mb/s
+       for the others
+     - the first subscriber at 10 Mb/s within 1%
+   * - ``shape_sibling_change_full``
+     - ``shape_sibling_change`` with 1,000,000 shaped packets
+     - as ``shape_sibling_change``
+   * - ``shape_idle_wrap_full``
+     - ``shape_idle_wrap`` with four timestamp wraps of idle time
+     - as ``shape_idle_wrap``
+   * - ``admit_random``
+     - random mix over six admission setups (static limit, dynamic limit,
+       WRED, an aware policing meter, a port limit with a blind policing
+       meter, a marking meter), 1% malformed beats and a disabled queue, then
+       the buffer filled from an unlimited queue, then every descriptor held
+       by a port without credit, with slow ports so that releases meet
+       arrivals
+     - the model's prediction of every outcome, every reason from 1 to 9
+       seen, and after the drain one maximum packet admitted on every queue
+       with the buffer and each port limited to one maximum packet
+   * - ``admit_release_race``
+     - a 20,000 B backlog on one queue drained through a 2,000 B credit pool
+       while 1,200 arrivals of 1 to 400 B hold the buffer at its limit, to the
+       same queue, to another queue of the port and to another port
+     - every outcome as the model predicts, drops in each case, and after the
+       drain a 1,000 B probe admitted on each queue with the buffer and the
+       port limited to 1,000 B
+   * - ``admit_boundary``
+     - dequeue disabled; static, port, buffer and dynamic limits (alpha 1 and
+       1/8) and the WRED minimum and maximum each approached to the byte, then
+       several reasons made to apply at once
+     - one byte over each limit dropped with its reason, exactly at the limit
+       admitted, and the lowest reason given when several apply (1 over 2, 2
+       over 3, 3 over 5, 4 over 5, 5 over 6 over 7, 8 over 9)
+   * - ``admit_dynamic_limit``
+     - two queues of one profile filled in turn with 1,500 B packets until
+       both are refused, at alpha 1 and 1/4, buffer 1,000,000 B
+     - each queue holds alpha / (1 + 2 alpha) of the buffer within 1%
+   * - ``admit_reset``
+     - reset under traffic with a static limit, WRED and a policing meter
+       active, a beat held on the bus through the reset
+     - the held beat taken in the first cycle ``s_axis_tready`` is high and
+       admitted under the reset entries, no bytes left counted, and a meter
+       written after the reset giving the colors of ``meter_idle_wrap``'s
+       train, so its buckets started full
+   * - ``admit_throughput``
+     - the ``throughput`` run with a meter, a dynamic limit and a WRED profile
+       on every queue
+     - one enqueue and one dequeue every 2 cycles, no drop
+   * - ``meter_accuracy``
+     - four meters (color-blind and color-aware, police and mark) at
+       ``TICK`` 64, CIR 1,000 and PIR 2,000 B per tick when blind, 800 and
+       1,600 when aware, uniform 64 to 9,216 B packets at three to four times
+       PIR, the aware meters with 80% green, 15% yellow and 5% red
+       precedence, 640,000-cycle window
+     - green, yellow and red byte rates within 1% of CIR, PIR − CIR and the
+       offered rate less PIR
+   * - ``meter_tick``
+     - CIR and PIR of 1 B per tick with 1,500 B bursts, drained, then 400
+       one-byte probes 23 cycles apart, at ``TICK`` 64 and again at 37
+     - every probe's color as the model predicts, which places every tick
+       boundary where the specification puts it, before and after the
+       ``TICK`` write
+   * - ``meter_fraction``
+     - CIR 0.3 and PIR 0.6 B per tick, drained, then 3,000 one-byte probes 19
+       to 29 cycles apart
+     - every color as the model predicts, so no fraction bit of a refill or
+       of the refresh sweep is lost
+   * - ``meter_idle_wrap``
+     - ``TICK`` 1, a blind policing meter with 9,500 and 20,500 B bursts whose
+       committed bucket needs 1.4 wraps to refill, drained by a train of 26
+       packets that runs each bucket out on a short packet, idle for 3.25
+       wraps, then the same train
+     - both times 10 green, 12 yellow and 4 red, which a bucket one byte off
+       its burst would change
+   * - ``wred_fraction``
+     - dequeue disabled, three queues held at 20,000, 30,000 and 40,000 B,
+       weight 0, 2,000 one-byte probes of each color and queue, interleaved
+     - drops of each color and queue within four standard deviations of the
+       sum of (A − min) / span over its probes
+   * - ``wred_trickle``
+     - a burst of forty 1,500 B packets with dequeue disabled, weight 3, the
+       queue drained, then twenty 1,500 B packets at 1% of the port rate
+     - average above the maximum after the burst, every trickle packet
+       admitted
 
 The other top-level tests (``smoke``, ``random``, ``throughput``, ``drops``,
 ``one_queue_line_rate``, ``credit``, ``pause_burst``, ``reset_mid_traffic``,
 ``first_cycle``) run under the same model, so every check above applies to
 them as well.
+
+Admission bench
+---------------
+
+``make test-admit`` runs ``tu_admit`` with ``tu_meter`` in a build of 64
+subscribers (512 queues), 16 meters and 256 descriptors. The bench plays the
+tree map and the queue manager's releases, and keeps its own model of the
+interface specification: an RFC 2698 meter with unwrapped time and its own tick counter, the byte and
+descriptor counts, the average, the LFSR and the reason order. Every
+descriptor's reason and color are checked against it. The model applies a
+release to the counts seen by a descriptor only when the release came at least
+seven cycles before the descriptor's statistics event, which is the rule of
+the specification written in the bench's terms. Each case starts from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Pass condition
+   * - ``early_reasons``
+     - lengths 0, 9,216 and 9,217, queue numbers past the build, a disabled
+       queue, a police-mode meter with a 1,500 B peak burst, then 259 beats
+       with no release
+     - reasons 1 to 4 exactly as many times as the model expects
+   * - ``boundaries``
+     - static, port and buffer limits filled to the byte and then one byte
+       more, the dynamic limit at alpha 1/2, 1 and 2, the WRED maximum with
+       weight 0
+     - each limit admits its last byte and drops the next one, with its reason
+   * - ``reason_order``
+     - buffer, port, static, dynamic, WRED and police limits that overlap, 40
+       random beats of all colors
+     - every reason as the model's first applicable one
+   * - ``same_queue_hazards``
+     - 1,200 back-to-back beats on two queues of one profile with releases in
+       consecutive slots and at gaps of 3 and 6 cycles, then the static limit
+       probed at the byte
+     - every reason as the model expects, so no release was lost or counted
+       twice
+   * - ``meter_blind_mark``, ``meter_aware_mark``, ``meter_blind_police``,
+       ``meter_aware_police``
+     - two queues on one meter, CIR 200 and PIR 250 B per tick at ``TICK``
+       8 (80 and 100 Gb/s), 30,000 beats of 64 to 9,216 B, back to back,
+       random pre-colors when color-aware
+     - every color as the model's, and the green and the green plus yellow
+       bytes within 1% of the burst plus the rate × the run time
+       (color-blind) or at most 1% above it (color-aware)
+   * - ``meter_idle_wrap``
+     - a drained meter idle for three timestamp wraps at ``TICK`` 1
+     - the next 1,500 B is green, the one after yellow and a 64 B beat red,
+       which needs both buckets exactly at their bursts
+   * - ``tick_change``
+     - a meter under 3,000 beats while ``TICK`` goes from 8 to 3 and then to
+       20 cycles in the middle of a tick
+     - every color as the model's, whose tick follows the rule of the
+       specification
+   * - ``wred_fraction``
+     - a queue held at about 20, 30 and 40 KB, 3,000 beats of 64 B of random
+       color each, released at once
+     - every drop as the model's, and the drops within four standard
+       deviations plus two of the sum of the nominal probabilities
+   * - ``wred_restart``
+     - weight 1, a burst of 30 × 1,000 B lifts the average past the maximum,
+       the queue drains, then ten 100 B beats one at a time
+     - WRED drops in the burst, all ten beats of the trickle admitted, and
+       cover point ``c_average_above_max_on_empty``
+   * - ``dynamic_share``
+     - two queues of one profile at alpha 1 alternating 500 B beats into a
+       60,000 B buffer
+     - each queue holds 20,000 B within 500 B
+   * - ``batch_hold``
+     - four beats sent while ``batch_hold`` is high
+     - nothing admitted until it falls, then all four
+   * - ``meter_table``
+     - meter writes with CIR 0, PIR below CIR, bursts of 1,499 B and
+       1,048,577 B, CIR one below 64 kb/s and PIR one above 100 Gb/s at
+       ``TICK`` 64, then writes at both rate limits
+     - result 3 for each bad one, then result 0 and the entry read back
+   * - ``random_mix``
+     - sixteen queues on two ports with two meters, one disabled queue, every
+       limit and WRED color set, 6,000 beats with releases at four rates
+     - every reason and color as the model's, and reasons 2, 3 and 5 to 9
+       each seen
+   * - ``reset_mid_traffic``
+     - every table set and traffic running with releases, reset asserted
+       300 cycles in, a beat waiting at the intake through initialization
+     - the beat taken in the first cycle ``s_axis_tready`` rises and
+       admitted, and the threshold, WRED and meter entries read back at
+       their reset values
+
+Statistics and configuration benches
+------------------------------------
+
+Two small benches check the counter pipeline and the shadow batch on their
+own, against models written from the interface specification and the
+microarchitecture. They run under ``make test-stats`` and ``make test-cfg``.
+
+The statistics bench drives ``tu_stats`` at 8 queues, where nearly every
+event meets another one on its row while it is in flight, and at 1,024
+queues. Its model applies the events of a cycle and then a pending counter
+command if that command's RAM, or for a reason counter the flops, have no
+event in that cycle, which is the order the microarchitecture gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Pass condition
+   * - ``initial_zero``
+     - every counter read after reset
+     - all zero
+   * - ``one_queue``
+     - enqueue, drop and dequeue events on one queue in every slot, with
+       reads, reads with clear and writes in between
+     - every answer and every counter at the end equal to the model
+   * - ``random``
+     - events at 60 to 70% of slots on four queues, then on all, drops with
+       bad queue numbers, commands with bad indices
+     - as above, and bad indices answered with result 1
+   * - ``carries``
+     - counters written just under a carry of bit 31 or bit 63, lengths of
+       0xFFFF and random
+     - as above, with the carries and the wrap at 2^64
+   * - ``reset_mid_traffic``
+     - reset under traffic, then an event and a command in the first cycle
+       after initialization
+     - every counter zero after reset, then as above
+
+The configuration bench gains these batch cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Pass condition
+   * - ``batch_commit``
+     - a batch of eight entries over tables 0 to 6 and 11, batches of every
+       size, 40 batches with random check refusals and write refusals
+     - checks of the tree-map entries in order up to the first refusal, then
+       every write in order with the class reciprocal, all under one hold
+       pulse and no earlier than 32 cycles after it rises; ``BATCH_STATUS``
+       result, failing entry and code as specified
+   * - ``batch_errors``
+     - empty commit, both command bits, a ninth stage, stages of counter
+       tables, of table 7, without the write bit or with a bad index, batch
+       commands while a command or a commit runs
+     - ``pslverr_o`` and no change in every case, discard empties the batch
+   * - ``batch_init_wait``
+     - commit before initialization ends
+     - no hold and no request until it ends, then the batch is written
+   * - ``batch_reset``
+     - reset with entries staged and in each step of a commit
+     - hold low and every register at its reset value
+
+Shaper unit bench
+-----------------
+
+``make test-shaper`` runs ``dv/unit/shaper/tb_shaper.sv`` against
+``tu_shaper`` at 64 subscribers, 8 groups and 4 ports (subscriber s is in group
+s mod 8, group g on port g mod 4). The bench plays the node scheduler: it
+issues one S3 request per slot for the next subscriber that is not waiting,
+sends the check in S5, squashes on a low ok bit (and at random for credit,
+killing the younger decision through the failing node), commits in S6 and
+takes events with a random ready. An exact bucket model in the bench, with
+unwrapped ticks and 2^-32 B units, is charged at every commit. It is written
+from the interface specification. The bench checks at every commit that the
+model's PIR bucket of the subscriber, group and port was positive, and at
+every event that a spend follows a charge that left PIR not positive, that a
+return comes no earlier than the model's first positive tick and no later
+than the specified bound, and that CIR events alternate. Table reads are
+compared with the model at the tick of the op that served them, which the
+bench takes as six cycles before the answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Pass condition
+   * - ``open_reset``
+     - reads of reset entries, then 64 to 9,216 B decisions in every slot
+     - reset values read back, no squash
+   * - ``refused_values``
+     - bursts of 1,499 B and 1 MB + 1, an unnormalized mantissa, 110 Gb/s,
+       60 kb/s, then 64 kb/s and 100 Gb/s
+     - result 3 for the first five, 0 and exact read-back for the last
+   * - ``random_traffic``
+     - random CIR (half of PIR) and PIR from 10 Mb/s to 10 Gb/s and bursts
+       from 1,500 to 20,000 B on every subscriber and group, 64 to 2,000 B
+       packets, 5% credit squashes, 10% idle slots, events taken 70% of the
+       time, a table read and a rate change of a recently picked subscriber
+       every 10,000 cycles
+     - every model check, every spend answered by one PirSpent
+   * - ``full_wheel``
+     - ``TICK`` 2,000, every subscriber at 1 Gb/s with a 1,500 B PBS charged
+       one 9,216 B packet in the same tick
+     - every return within 4 × n + 200 cycles of its tick (n = 128)
+   * - ``wheel_order``
+     - eight subscribers at 80 Gb/s down to 625 Mb/s spent together, waits
+       from a few ticks to 4,952 ticks (past the horizon)
+     - returns in due order, none early, within the bound
+   * - ``wheel_reads``
+     - ``TICK`` 2,000, one subscriber at CIR and PIR 2 Gb/s with 1,500 B
+       bursts spends both buckets 24 times, and is read through table 11 back
+       to back while it waits
+     - every return within the bound, every read equal to the model
+   * - ``refresh_meets_wheel``
+     - ``TICK`` 1,024, the period of the refresh sweep over the eight groups,
+       every group at 1 Gb/s with a 1,500 B PBS spent together
+     - every return within the bound
+   * - ``cir_return_squash``
+     - ``TICK`` 2,000, one subscriber in the excess tier meets a single
+       decision squashed for credit at 16 offsets from 12 cycles before to 3
+       cycles after the tick at which its CIR bucket turns positive
+     - every CIR return within 4 × n + 200 cycles of that tick
+   * - ``rate_decades``
+     - ``TICK`` 8, 100 Gb/s, 10 Gb/s, 1 Gb/s, 100 Mb/s and 10 Mb/s PIR with
+       1,500 B bursts, 64 B packets, backlogged for 600,000 cycles
+     - bytes sent plus the change of the model's bucket over the window,
+       within 1% of the requested rate
+   * - ``rate_change``
+     - a backlogged subscriber moved from 50 to 20 Mb/s, and a 64 kb/s
+       subscriber on the wheel raised to 10 Gb/s
+     - 20 Mb/s within 1% after the change, the waiting subscriber back within
+       one revolution (256 ticks) plus 200 cycles
+   * - ``timestamp_wrap``
+     - ``TICK`` 8, a 1 Mb/s subscriber spent and then idle for three wraps of
+       the 20-bit timestamp (25 million cycles)
+     - read-back equal to the model (a full bucket), then exactly 18 packets
+       of 64 B (the 1,500 B burst) before the next spend
+
+``make test-shaper-rates`` runs ``rate_decades`` down to 1 Mb/s and 64 kb/s
+for 440 million cycles. It is outside CI because it takes about twenty
+minutes.
+
+The rate measure credits the change of the bucket over the window, so a
+window of a few packets is enough at low rates. What it measures is the rate
+quantization and any refill lost at the burst cap, which is where a late
+return would show.
 
 Coverage of the requirements
 ----------------------------
@@ -184,20 +759,22 @@ Coverage of the requirements
    * - Item
      - Covered by
    * - One enqueue and one dequeue every 2 cycles over 200,000 64 B packets
-     - ``throughput``
+     - ``throughput``, with every shaper at its open reset entry, and
+       ``admit_throughput`` with metering and WRED on every queue
    * - Shaping within 1% over the rate range
-     - not covered, the shaper engine is not built
+     - ``shape_rates``, and ``shape_range_fast`` and ``shape_range_slow``
+       under ``make test-shaping``
    * - DRR share 1:3 with mixed packets
      - ``drr_class``, ``drr_node``
    * - Strict-priority wait
-     - ``strict_wait``
+     - ``strict_wait``, ``shape_strict_wait``
    * - Every descriptor dequeued once or dropped once
      - model in every test, and the buffer model of the testbench
    * - Deficit after a visit below the head length, idle deficit zero
      - not visible at the pins; ``empty_at_visit`` checks the effect of the
        idle reset only
    * - No shaper sends beyond its bucket
-     - not covered, the shaper engine is not built
+     - model in every test
    * - Free list and queue lists proved at 16 descriptors and 4 queues
      - formal run of the queue manager, outside this plan
    * - A queue empties exactly at its visit
@@ -205,13 +782,23 @@ Coverage of the requirements
    * - A 9,216 B packet behind a 64 B quantum
      - ``jumbo_small_quantum``
    * - A rate change while a node is backlogged
-     - not covered, the shaper engine is not built
+     - ``shape_rate_change``
    * - Pause asserted in the middle of a burst
      - ``pause_burst`` and the model's pause check
    * - A subscriber idle long enough to wrap the timestamps
-     - not covered, no timestamped unit is built
+     - ``shape_idle_wrap`` (one wrap) and ``shape_idle_wrap_full`` (four)
+       for a shaper, ``meter_idle_wrap`` for a meter
    * - Drop reasons, color and port of discards
-     - model in every test, ``drops``, ``config_regs``
+     - model in every test, ``drops``, ``config_regs``, ``admit_random``,
+       ``admit_boundary``
+   * - Meter colors at the configured rates, blind and aware, police and mark
+     - ``meter_accuracy``
+   * - Thresholds at their boundary byte, reason order
+     - ``admit_boundary``
+   * - Dynamic limit shares
+     - ``admit_dynamic_limit``
+   * - WRED drop probability per color
+     - ``wred_fraction``
    * - FIFO order within a queue
      - model in every test
    * - Credit covers every dequeue, credit saturation
@@ -227,7 +814,16 @@ Coverage of the requirements
    * - Tree-map writes refused while a node is in use
      - ``tree_map``
    * - Reset alone, in mid-traffic, access in the first cycle after it
-     - ``reset_mid_traffic``, ``first_cycle``
+     - ``reset_mid_traffic``, ``first_cycle``, ``batch_reset``,
+       ``admit_reset``
+   * - 64-bit counters per queue and per drop reason, read with clear,
+       forwarding of events on one row
+     - ``stats_counters``, ``stats_wrap``, ``stats_back_to_back``,
+       ``stats_full``, model in every test that reads counters
+   * - Shadowed, hitless updates of weights, profiles and the tree map
+     - ``batch_weights``, ``batch_errors``, ``batch_reset``,
+       ``batch_quantum_down``; no batch holds a rate, because the shaper
+       table is not built and meter rates were not added
 
 Design-review findings
 ----------------------
@@ -238,11 +834,12 @@ Design-review findings
    * - Finding
      - Covered by
    * - 1, WRED average frozen above its maximum
-     - not covered, WRED is not in this release
+     - ``wred_trickle``
    * - 2, negative node deficit forgiven on idle
      - ``drr_node``, second part
    * - 3, node deficit growing at every wheel return
-     - not covered, the timer wheel is not built
+     - ``shape_sibling_change`` (20,000 shaped packets),
+       ``shape_sibling_change_full`` (1,000,000)
    * - 4, CIR return from the middle of EX
      - not covered at the top level, the shaper engine is not built
    * - 5, parked subscriber blocking an unpaused class
@@ -255,23 +852,22 @@ Design-review findings
      - ``strict_wait`` (9,216 B bulk holding credit on two ports with
        simultaneous strict arrivals); the pause variant is not covered
    * - 8, class DRR rounds under shaping
-     - ``jumbo_small_quantum`` covers the single empty decision; the shaped
-       runs are not covered
+     - ``jumbo_small_quantum`` covers the single empty decision,
+       ``shape_empty_rounds`` the shaped rates. Empty decisions are not
+       visible at the pins, so the count per packet is not checked
    * - 9, node rotations with small quanta
      - ``config_regs`` (quantum range), ``drr_node`` (minimum quantum)
    * - 10, stale picks and PIR squashes
-     - not covered, the shaper engine is not built
+     - ``shape_mixed_port``. Squashes are not visible at the pins, so the
+       test reports dequeues per slot instead
    * - 11, pause release between S4 and apply
      - ``test-node`` case ``release_race``; not covered at the top level
    * - 12, remap of an idle subscriber with a stale entry
      - ``tree_map`` (refusal while backlogged); a stale entry alone is not
        covered
    * - 13, PIR wait replacing the CIR refill
-     - not covered, the shaper engine is not built. The planned test shapes a
-       group to 100 Mb/s with one subscriber at CIR 10 Mb/s and PIR 20 Mb/s
-       among nine at CIR 10 Mb/s and PIR 100 Mb/s, all backlogged with
-       1,500 B packets, and expects the first subscriber to receive at least
-       99% of its committed 10 Mb/s
+     - ``shape_committed_refill`` at ten times the rates,
+       ``shape_committed_refill_full`` at the review's rates
    * - 14, node DRR with picks in flight
      - ``drr_node``; ``test-node`` case ``drr_one_to_three``
    * - 15, overhead in the credit count
@@ -295,6 +891,19 @@ runs whose coverage data counted the point in one ``make coverage`` run.
    * - ``c_no_descriptor`` (``tu_admit``)
      - a discard for no free descriptor
      - ``drops``
+   * - ``c_average_above_max_on_empty`` (``tu_admit_check``)
+     - a descriptor finds its queue empty with a green WRED average at or
+       above the maximum
+     - ``test-admit`` (``wred_restart``)
+   * - ``c_release_meets_arrival`` (``tu_admit_check``)
+     - a release written in the cycle of an arrival's decision on one queue
+     - ``test-admit``
+   * - ``c_consecutive_arrivals`` (``tu_admit_check``, ``tu_meter``)
+     - arrivals for one queue, or one meter, one slot apart
+     - ``test-admit``
+   * - ``c_police`` and ``c_refused`` (``tu_meter``)
+     - a policed descriptor, a refused meter write
+     - ``test-admit``
    * - ``c_intake_full`` (``tu_admit``)
      - a beat waiting on a full intake FIFO
      - ``drops``, ``drr_node``, ``drr_class`` and most other top-level tests
@@ -311,13 +920,29 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - an apply that takes its new head from an enqueue appended after the
        S4 link read
      - ``test-qm`` at every size, ``throughput``, ``random``
+   * - ``c_forward_write_stage`` (``tu_stats_bank``)
+     - an update whose row is being written by the operation ahead of it
+     - ``test-stats``
+   * - ``c_forward_oldest_write`` (``tu_stats_bank``)
+     - an update whose row only the oldest forwarded write holds
+     - ``test-stats``
+   * - ``c_command_waits_for_event`` (``tu_stats_bank``)
+     - a counter command held back a cycle by an event on its RAM
+     - ``test-stats``
+   * - ``c_batch_refused`` (``tu_cfg_batch``)
+     - a tree-map check refused during a commit
+     - ``test-cfg``
+   * - ``c_batch_full_commit`` (``tu_cfg_batch``)
+     - the last write of a commit of eight entries
+     - ``test-cfg``
 
 Results
 -------
 
 Every test above passes on the product-size top, built and run by
-``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``. The policy
-tests measured the following figures.
+``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``, except the
+shaping tests that the known issues list. The policy tests measured the
+following figures.
 
 .. list-table::
    :header-rows: 1
@@ -352,6 +977,161 @@ tests measured the following figures.
    * - ``config_midtraffic`` bytes to the DRR class under strict
      - 0
      - 0
+   * - ``admit_throughput`` enqueue and dequeue rate
+     - 1 per 2 cycles
+     - 1.000 and 1.000
+   * - ``meter_accuracy`` green, yellow and red rates of four meters
+     - within 1% of CIR, PIR − CIR and the offered rate less PIR
+     - within 0.07% (largest gap: aware mark yellow, 12.4921 against 12.5
+       B per cycle)
+   * - ``admit_dynamic_limit`` share of each queue
+     - 0.3333 at alpha 1 and 0.1667 at alpha 1/4, within 1%
+     - 0.3330 and 0.1665
+   * - ``wred_fraction`` drop fraction against the mean probability, green,
+       yellow and red at 20,000 B
+     - within 4 standard deviations
+     - 0.2825 / 0.3042, 0.2335 / 0.2390, 0.3690 / 0.3695
+   * - ``wred_fraction``, same at 30,000 B
+     - within 4 standard deviations
+     - 0.5320 / 0.5353, 0.5600 / 0.5471, 0.5155 / 0.5236
+   * - ``wred_fraction``, same at 40,000 B
+     - within 4 standard deviations
+     - 0.7765 / 0.7684, 0.8495 / 0.8578, 0.6655 / 0.6789
+   * - ``meter_idle_wrap`` train colors as expected, before and after 3.25
+       wraps
+     - 26 of 26 both times
+     - 26 and 26
+   * - ``admit_random`` drop reasons seen
+     - all of 1 to 9
+     - all nine (fewest: 114 port-limit drops)
+
+The statistics and batch tests measured these figures in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - ``stats_back_to_back`` dequeues of one queue under reads with clear
+     - 1 per 2 cycles
+     - 1.000 per 2 cycles
+   * - ``stats_back_to_back`` events one cycle outside a counter read
+     - more than 0
+     - 737
+   * - ``stats_full`` discards for no descriptor
+     - 200 or more
+     - 200
+   * - ``batch_weights`` class and node ratios before the batch
+     - 3.00 within 1%
+     - 2.9978 and 2.9990
+   * - ``batch_weights`` class and node ratios after the batch
+     - 3.00 within 1%
+     - 3.0065 and 2.9949
+   * - ``batch_weights`` witnesses admitted out of order
+     - 0
+     - 0 (20 before the batch, 220 after)
+   * - ``batch_weights`` commit of eight entries under load
+     - none stated
+     - 83 cycles
+   * - ``batch_quantum_down`` ratio before and after the swaps
+     - 1.00 and 3.00 within 1%
+     - 0.9964 and 3.0024
 
 The longest strict wait sits exactly on its bound, so that test passes with
 no margin.
+
+Shaping results
+---------------
+
+The shaping tests were run against the shaper engine and the node scheduler
+as merged on this branch. The ``make test-top`` figures come from the last run
+after merging the shaper engine with main. The ``make test-shaping`` figures
+were measured before that merge, on earlier versions of the shaper engine,
+and were not repeated after it. Rates are given as measured over configured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - ``shape_rates``, ten cases from 1 Mb/s to 50 Gb/s
+     - 1.00 within 1%
+     - 0.9998 to 1.0003
+     - ``make test-top``
+   * - ``shape_rates``, subscriber at 100 Gb/s, 64 B, 1,500 B burst
+     - 1.00 within 1%
+     - 0.6322 (fails)
+     - ``make test-top``
+   * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
+     - 1.00 within 1%
+     - 62 within 1%. Nine others are the 100 Gb/s cases with a 1,500 B
+       burst: 0.70 to 0.76 with 64 B, 0.983 to 0.990 with 9,216 B, 0.95 to
+       0.99 mixed. The tenth is a subscriber at 1 Gb/s with 64 B and a
+       1,500 B burst at 0.9525
+     - ``make test-shaping``
+   * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
+     - 1.00 within 1%
+     - 71 within 1%. A subscriber at 100 Gb/s with 64 B and a 1,500 B burst
+       gets 0.9784
+     - ``make test-shaping``
+   * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
+     - 1.00 within 1%
+     - 0.9998 to 1.0006. At 64 kb/s two packets of 64 B over 8.4 million
+       cycles (21 ms), in a run of 43 ms simulated
+     - ``make test-shaping``
+   * - ``shape_empty_rounds`` at 20, 50 and 100 Gb/s
+     - 1.00 within 1%
+     - 1.0001, 1.0000, 0.9896 (fails at 100 Gb/s)
+     - ``make test-top``
+   * - ``shape_rate_change`` at 1 Gb/s, 3 Gb/s, 400 Mb/s, and the parked
+       node at 1 Gb/s
+     - 1.00 within 1%
+     - 0.9999, 0.9998, 1.0000, 1.0000
+     - ``make test-top``
+   * - ``shape_rate_change`` return of the parked node after its change
+     - 41,391 cycles (refill time plus 257 ticks and 4 × 2 + 200)
+     - 24,742 cycles
+     - ``make test-top``
+   * - ``shape_idle_wrap`` packets in the burst before and after the idle time
+     - 18 and 18
+     - 18 and 18, then 1.0000 of 10 Mb/s
+     - ``make test-top``
+   * - ``shape_idle_wrap_full``, the same after four wraps (33.6 million
+       idle cycles)
+     - 18 and 18
+     - 18 and 18, then 1.0001 of 10 Mb/s
+     - ``make test-shaping``
+   * - ``shape_strict_wait`` longest wait
+     - 336 cycles with an empty strict queue, plus any wait for its own PIR
+     - 34 cycles, 302 cycles inside the bound at worst
+     - ``make test-top``
+   * - ``throughput`` with every shaper at its reset entry
+     - 1 enqueue and 1 dequeue per 2 cycles
+     - 1.000 and 1.000
+     - ``make test-top``
+   * - ``shape_sibling_change`` shaped rate, then share
+     - 1.00 within 1%, then 3.00 within 1%
+     - 0.3578 (20,021 packets, fails), then 3.0054
+     - ``make test-top``
+   * - ``shape_committed`` and ``shape_committed_refill``
+     - committed rate within 1%
+     - not measured, the committed subscriber stops being served (fails)
+     - ``make test-top``
+   * - ``shape_committed_refill_full``
+     - 10 Mb/s within 1%
+     - not measured, nine of ten subscribers never send (fails)
+     - ``make test-shaping``
+   * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
+     - 1.00 within 1%
+     - 1.014 to 1.036, and 0.457 to 0.471 (fails). The slow ones are served
+       late and then send what their buckets saved, which their window shows
+       as a rate above the setting
+     - ``make test-shaping``
+   * - ``shape_mixed_port`` load carried, and dequeues per slot
+     - 0.99 of the offered load or more
+     - 0.65, at 0.465 dequeues per slot (fails)
+     - ``make test-shaping``
+

@@ -11,8 +11,8 @@ stays in an external buffer. The block runs on one clock at 400 MHz in ASAP7.
                  +-----------+   +-----------+   +-----------------+
  s_axis -------->| tu_admit  |-->|  tu_qm    |<->| tu_class_sched  |
  (descriptors)   | intake,   |   | desc/link |   | strict + DRR    |
-                 | profiles, |   | free list |   | per subscriber  |
-                 | drops     |   | queue rows|   +-----------------+
+                 | meters,   |   | free list |   | per subscriber  |
+                 | WRED, drop|   | queue rows|   +-----------------+
                  +-----------+   +-----------+            ^
                    |    ^  discard  |  dequeue            | S3/S4
                    |    | map       v                     v
@@ -24,7 +24,10 @@ stays in an external buffer. The block runs on one clock at 400 MHz in ASAP7.
               +---------+        +---------+
  deq bus <----| tu_port |<-------|  pause  |<---- pause_i, credit return
               +---------+        +---------+
- APB4 ------> tu_cfg (registers, indirect tables) --> every unit
+ APB4 ------> tu_cfg (registers, indirect tables, shadow batch) --> every unit
+              tu_stats (queue and drop-reason counters) <-- enqueue, drop, dequeue events
+              tu_shaper (CIR and PIR buckets, timer wheel) <--> tu_node_sched
+                        (S3 prefetch, S5 check, charge at commit, tier events)
 ```
 
 ## Features
@@ -32,8 +35,14 @@ stays in an external buffer. The block runs on one clock at 400 MHz in ASAP7.
 - 32,768 class queues (8 classes for each of 4,096 subscribers), 512 groups,
   16 ports and 65,536 shared descriptors, all sized from one configuration
   struct.
-- Enqueue path of five two-cycle stages with length, queue, profile and
+- Enqueue path of six two-cycle stages with length, queue, profile and
   descriptor checks, and a discard with its drop reason for every drop.
+- 4,096 two-rate three-color meters (RFC 2698), color-blind or color-aware,
+  police or mark, with lazy refill from a wrapping timestamp and a refresh
+  sweep.
+- Admission with queue, port and shared-buffer byte counts, static, port,
+  buffer and dynamic limits, and WRED per profile and color with an EWMA that
+  restarts on an empty queue.
 - Queue manager with linked lists in one-port SRAM, a free list that needs no
   initialization, speculative link reads and same-queue hazard forwarding.
 - Class level: strict priority over deficit round robin with credit carry-over,
@@ -43,12 +52,21 @@ stays in an external buffer. The block runs on one clock at 400 MHz in ASAP7.
   parking and a pause list per port.
 - Port level: byte credits, credit hold with its three release conditions,
   per-class pause with a fixed reaction bound.
+- Shaper engine: CIR and PIR buckets on every subscriber, group and port,
+  64 kb/s to 100 Gb/s with under 0.025% rate quantization, 1,500 B to 1 MB
+  bursts, lazy refill with a refresh sweep, a check at commit that answers
+  from flops, and a timer wheel per level for shaped-out nodes.
 - APB4 registers and an indirect table window with a C register header
   (`sw/tu_regs.h`).
+- 64-bit packet and byte counters per queue for enqueues, dequeues and drops,
+  and per drop reason, with forwarding so that no event is lost, and reads
+  with clear.
+- A shadow batch of up to eight table writes, committed together under a
+  hold of intake and the scheduler, with tree-map checks before anything is
+  written.
 
-The meter bank, the buffer thresholds and WRED, the shaper engine, statistics
-and the shadow batch are not in this release. Their struct fields, stage
-positions and table numbers exist. See [Known issues](doc/known_issues.rst).
+Every unit of the plan is in this release. What is open is listed in
+[Known issues](doc/known_issues.rst).
 
 ## Layout
 
@@ -58,7 +76,7 @@ positions and table numbers exist. See [Known issues](doc/known_issues.rst).
 | `rtl/macros/` | simulation models of the ASAP7 SRAM and register-file macros |
 | `dv/tb/`, `dv/tests/` | top-level testbench and tests |
 | `dv/model/` | transaction-level reference model |
-| `dv/unit/` | unit testbenches (queue manager, node and class schedulers, port, configuration, shared cells) |
+| `dv/unit/` | unit testbenches (queue manager, node and class schedulers, shaper engine, port, configuration, admission with the meter bank, statistics, shared cells) |
 | `dv/formal/` | queue-manager proof at 16 descriptors and 4 queues |
 | `doc/` | interface specification, microarchitecture, design review, test plan, known issues |
 | `syn/` | OpenROAD flow configuration, SDC, elaboration script |
@@ -78,15 +96,18 @@ which runs, in order:
 |---|---|
 | `lint` | Verilator `-Wall` and slang on every shipped build (product, layout size, queue manager at proof size, macro-tiled RAMs) |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
-| `test` | unit benches and the 17 top-level tests, assertions on, from random initial state, on fixed seeds |
+| `test` | unit benches and the top-level tests, assertions on, from random initial state, on fixed seeds |
 | `formal-qm` | bounded check of the queue manager's lists and free list at 16 descriptors and 4 queues, depth 20 cycles |
 | `coverage` | line and branch coverage of the RTL over every test, at least 90% each, and every cover point hit |
-| `mutants` | 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each killed by its test or waived with a reason |
+| `mutants` | 43 one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each killed by its test, proved equivalent by eqy, or waived with a reason |
 
 `.ci/run` runs `make ci` and ends with one line that sums every target. On
-an 8-core machine a clean clone took 24.5 minutes and ended with
-`149 passed, 0 failed`. `make
-synth` and `make pnr` run the OpenROAD flow outside CI.
+an 8-core machine a clean clone went through lint, elaboration and the tests
+in 17 minutes and through coverage in about 30. The mutant stage, with 43 rows, was
+not timed to its end for this release. `make
+synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
+UNIT=<module>` synthesizes one module alone. `make test-shaping`
+runs the shaping measurements that are too long for CI on the top-level build.
 
 ## Measured results
 
@@ -95,13 +116,56 @@ synth` and `make pnr` run the OpenROAD flow outside CI.
 | Enqueue rate, 200,000 random 64 B packets, all queues active | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
 | Dequeue rate, same run | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
 | One queue sending back to back | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`one_queue_line_rate`) |
-| Class DRR share at 1:3, mixed 64/500/1,500/9,216 B | 3.00 within 1% | 2.9945 | `make test-top` (`drr_class`) |
-| Node DRR share at 1:3, mixed sizes | 3.00 within 1% | 2.9977 | `make test-top` (`drr_node`) |
-| Strict-priority wait, strict class at 10% of a 32 B per cycle port, empty strict queue | 336 cycles (one 9,216 B packet at the port rate plus 48) | 30 cycles at most | `make test-top` (`strict_wait`) |
-| 9,216 B packet behind a 64 B quantum, share | 3.00 within 1% | 3.0007 | `make test-top` (`jumbo_small_quantum`) |
-| Shaping accuracy across the rate range | within 1% | not measured, no shaper engine | none |
+| Class DRR share at 1:3, mixed 64/500/1,500/9,216 B | 3.00 within 1% | 2.9922 | `make test-top` (`drr_class`) |
+| Node DRR share at 1:3, mixed sizes | 3.00 within 1% | 3.0004 | `make test-top` (`drr_node`) |
+| Strict-priority wait, strict class at 10% of a 32 B per cycle port, empty strict queue | 336 cycles (one 9,216 B packet at the port rate plus 48) | 34 cycles at most | `make test-top` (`strict_wait`) |
+| 9,216 B packet behind a 64 B quantum, share | 3.00 within 1% | 3.0206 | `make test-top` (`jumbo_small_quantum`) |
+| Shaper rate, 100 Gb/s to 10 Mb/s by decade, shaper alone | within 1% | worst 0.006% | `make test-shaper` (`rate_decades`) |
+| Shaper rate, 1 Mb/s and 64 kb/s, shaper alone | within 1% | not measured, a run was stopped unfinished after 76 minutes | `make test-shaper-rates` |
+| Shaper wheel return, every subscriber due in one tick, 64 subscribers | 4 × 128 + 200 = 712 cycles | 137 cycles | `make test-shaper` (`full_wheel`) |
+| Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 10 of 11 within 1%; 100 Gb/s with 64 B packets and a 1,500 B burst at 0.644 | `make test-top` (`shape_rates`) |
+| Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 62 of 72; every 100 Gb/s case with a 1,500 B burst is out (0.70 to 0.99), and 1 Gb/s with 64 B at 0.95 | `make test-shaping` (`shape_range_fast`) |
+| The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 100 Gb/s subscriber with 64 B and a 1,500 B burst at 0.978 | `make test-shaping` (`shape_range_fast_short_tick`) |
+| Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0006) | `make test-shaping` (`shape_range_slow`) |
+| 20, 50 and 100 Gb/s with a 64 B class quantum and 9,216 B packets | within 1% | 1.0001, 1.0000, 0.9896 | `make test-top` (`shape_empty_rounds`) |
+| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 120 Mb/s ones at 0.46 to 0.47, 65% carried | `make test-shaping` (`shape_mixed_port`) |
+| Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
+| Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0072 | `make test-top` (`shape_committed_refill`) |
+| Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.3585 of the rate, then 3.0027 | `make test-top` (`shape_sibling_change`) |
+| Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
+| Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
+| Meter green and yellow bytes against RFC 2698, same run, PIR 100 Gb/s | within 1% | 0.9988 | `make test-admit` (`meter_blind_mark`) |
+| WRED drops at three averages, against the sum of the drop probabilities | within 4 standard deviations | 1,144 / 1,146.8, 1,760 / 1,748.0, 2,199 / 2,196.5 | `make test-admit` (`wred_fraction`) |
+| Dynamic limit, two queues at alpha 1 in a 60,000 B buffer | 20,000 B each | 20,000 and 20,000 B | `make test-admit` (`dynamic_share`) |
+| Enqueue and dequeue rate with a meter, a dynamic limit and WRED on every queue | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles | `make test-top` (`admit_throughput`) |
+| Meter byte rates at the top, color-blind and color-aware, police and mark, 64 to 9,216 B | within 1% of CIR, PIR − CIR and the rest | within 0.07% for all twelve | `make test-top` (`meter_accuracy`) |
+| Dynamic limit at the top, two queues at alpha 1 and at alpha 1/4, 1,000,000 B buffer | 0.3333 and 0.1667 of the buffer each, within 1% | 0.3330 and 0.1665 | `make test-top` (`admit_dynamic_limit`) |
+| WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
 
 The figures come from one run of every test on the fixed seeds in
-`dv/tb/tb.mk`. Timing at 400 MHz has not been measured yet; see the known
-issues.
+`dv/tb/tb.mk`. The `make test-shaping` figures were measured before the
+shaper sent a CIR return ahead of a PIR return and have not been run again
+since.
+
+Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
+alone at product size through `make synth UNIT=<module>`, and the layout top
+at its reduced size (see the microarchitecture notes). Slack is to flop and to
+macro data pins after the synthesis buffers are replaced by the flow's
+pre-placement buffering. The full product top was synthesized once, from the
+tree as it was before the shaper engine was merged (every other unit, with
+the node scheduler's lists in RAM), in about 2 hours of which technology
+mapping took most. Its worst path runs from `credit_port_i` into the port
+unit's credit counters. The shaper engine has not been synthesized yet.
+
+| Top | Cells | Area (um2) | Macros | Slack to flops | Slack to macros | Make target |
+|---|---|---|---|---|---|---|
+| `tu_tm`, without the shaper engine | 497,166 | 1,266,727 | 2,943 | +149.0 ps | +144.8 ps | `make synth` |
+| `tu_qm` | 29,809 | 503,633 | 384 | +801.5 ps | +753.8 ps | `make synth UNIT=tu_qm` |
+| `tu_class_sched` | 51,397 | 76,672 | 256 | +70.2 ps | +916.9 ps | `make synth UNIT=tu_class_sched` |
+| `tu_port` | 11,412 | 1,453 | 0 | +516.4 ps | none | `make synth UNIT=tu_port` |
+| `tu_admit`, before the meter bank and thresholds | 8,905 | 36,447 | 128 | +1,068.6 ps | +1,071.0 ps | `make synth UNIT=tu_admit` |
+| `tu_tm_layout` | 109,573 | 31,559 | 21 | +145.0 ps | +580.9 ps | `make synth UNIT=tu_tm_layout` |
+
+The layout top was synthesized once, before the hook replaced the synthesis
+buffers, so its slack figures keep the chained synthesis buffers.
 
