@@ -3,18 +3,33 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
 
 BUILD := build
+RESULTS := build/results
 TOP_F := rtl/tu_tm.f
 JOBS ?= $(shell nproc)
 
+# COVERAGE=1 builds every bench with coverage counters under build/coverage, and each
+# run writes its own data file there. make ci takes its coverage from those test runs.
+COVERAGE ?= 0
+COVERAGE_BUILD := build/coverage
+COVERAGE_DATA := $(COVERAGE_BUILD)/data
+ifeq ($(COVERAGE),1)
+BUILD := $(COVERAGE_BUILD)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+endif
+coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(CURDIR)/$(COVERAGE_DATA)/$(1).dat)
+
 UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper
 TESTS := $(UNIT_TESTS) test-top
-SIGNOFF := formal-qm coverage mutants
+SIGNOFF := formal-qm coverage-report mutants
 
 .PHONY: all ci lint lint-verilator lint-slang elab test signoff summary clean
 
 all: lint elab test
 
-ci: lint elab test signoff summary
+# The mutant runs build copies of the tree, so signoff runs apart from the coverage build.
+ci: lint elab
+	$(MAKE) --no-print-directory COVERAGE=1 test
+	$(MAKE) --no-print-directory signoff summary
 
 # LINT
 # Every shipped build: the product top, the layout top, the queue manager at its
@@ -41,21 +56,22 @@ elab:
 # TESTS
 # Every target runs, and the first failure fails the whole list at the end.
 test signoff:
-	mkdir -p $(BUILD)/results
+	mkdir -p $(RESULTS)
+	$(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DATA) && mkdir -p $(COVERAGE_DATA))
 	status=0; for target in $(if $(filter test,$@),$(TESTS),$(SIGNOFF)); do \
-	  $(MAKE) --no-print-directory $$target 2>&1 | tee $(BUILD)/results/$$target.txt || status=1; \
+	  $(MAKE) --no-print-directory $$target 2>&1 | tee $(RESULTS)/$$target.txt || status=1; \
 	done; exit $$status
 
 # One closing line from each target's log; a log without one fails the summary.
 summary:
-	@for log in $(BUILD)/results/*.txt; do \
+	@for log in $(RESULTS)/*.txt; do \
 	  line=$$(grep -E '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  if [ -z "$$line" ]; then echo "$$log: no closing line" >&2; echo "missing: 0 passed, 1 failed"; \
 	  else echo "$$line"; fi; \
-	done | tee $(BUILD)/results/all.log
+	done | tee $(RESULTS)/all.log
 	@awk '{ passed += $$2; failed += $$4 } \
 	  END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0) }' \
-	  $(BUILD)/results/all.log
+	  $(RESULTS)/all.log
 
 clean:
 	rm -rf $(BUILD)

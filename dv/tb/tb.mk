@@ -33,7 +33,7 @@ build-top:
 test-top: build-top
 	@: > $(TOP_BUILD)/results.txt; passed=0; failed=0; known=0; \
 	printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_PARALLEL) -I{} sh -c \
-	  'timeout $(TOP_RUN_SECONDS) $(TOP_BUILD)/obj/Vtb_top +TEST={} $(TOP_RUN_FLAGS) \
+	  'timeout $(TOP_RUN_SECONDS) $(TOP_BUILD)/obj/Vtb_top +TEST={} $(TOP_RUN_FLAGS) $(call coverage_file,top-{}) \
 	    > $(TOP_BUILD)/{}.log 2>&1; echo $$? > $(TOP_BUILD)/{}.rc'; \
 	for test in $(TOP_TESTS); do \
 	  log=$(TOP_BUILD)/$$test.log; \

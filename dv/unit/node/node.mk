@@ -16,7 +16,7 @@ $(NODE_DIR)/Vnode_tb: $(NODE_SOURCES) rtl/node_sched.f dv/unit/node/node.mk
 # The summary is the last line printed. A run that ends without it (an assertion,
 # the watchdog or a crash) is reported as one failure.
 test-node: $(NODE_DIR)/Vnode_tb
-	@status=0; $(NODE_DIR)/Vnode_tb +verilator+quiet > $(NODE_DIR)/sim.log 2>&1 || status=$$?; \
+	@status=0; $(NODE_DIR)/Vnode_tb +verilator+quiet $(call coverage_file,node) > $(NODE_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(NODE_DIR)/sim.log > $(NODE_DIR)/result.log || true; \
 	cat $(NODE_DIR)/result.log; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $(NODE_DIR)/result.log | grep -q '^node: [0-9]* passed, [0-9]* failed$$'; then \

@@ -19,7 +19,7 @@ test-ram:
 	-$(RAM_VERILATOR) -Mdir $(RAM_BUILD)/behavioral -f rtl/cells.f $(RAM_BENCH) \
 	  > $(RAM_BUILD)/behavioral_build.log 2>&1
 	for mode in macros behavioral; do \
-	  $(RAM_BUILD)/$$mode/Vram_tb $(RAM_RUN) 2>&1 | sed -E "s/^(PASS|FAIL) /\1 $$mode /" \
+	  $(RAM_BUILD)/$$mode/Vram_tb $(RAM_RUN) $(call coverage_file,ram-$$mode) 2>&1 | sed -E "s/^(PASS|FAIL) /\1 $$mode /" \
 	    || echo "FAIL $$mode bench stopped, see $(RAM_BUILD)/$${mode}_build.log and the errors above"; \
 	done | grep -v '^- ' | tee $(RAM_BUILD)/results.log
 	awk '/^PASS /{p++} /^FAIL /{f++} END {printf "ram: %d passed, %d failed\n", p, f; \

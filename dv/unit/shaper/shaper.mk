@@ -16,7 +16,7 @@ $(SHAPER_DIR)/Vtb_shaper: $(SHAPER_SOURCES) rtl/shaper.f dv/unit/shaper/shaper.m
 # The summary is the last line printed. A run that ends without it (an assertion,
 # the watchdog or a crash) is reported as one failure.
 test-shaper: $(SHAPER_DIR)/Vtb_shaper
-	@status=0; $(SHAPER_DIR)/Vtb_shaper +verilator+quiet > $(SHAPER_DIR)/sim.log 2>&1 || status=$$?; \
+	@status=0; $(SHAPER_DIR)/Vtb_shaper +verilator+quiet $(call coverage_file,shaper) > $(SHAPER_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(SHAPER_DIR)/sim.log > $(SHAPER_DIR)/result.log || true; \
 	cat $(SHAPER_DIR)/result.log; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $(SHAPER_DIR)/result.log | grep -q '^shaper: [0-9]* passed, [0-9]* failed$$'; then \
