@@ -9,9 +9,9 @@ module tu_node_insert
     parameter type table_rsp_t = tu_pkg::table_rsp_t,
     localparam int unsigned SubWidth = (Cfg.NumSubscribers > 1) ? $clog2(Cfg.NumSubscribers) : 1,
     localparam int unsigned GroupIndexWidth = (Cfg.NumGroups > 1) ? $clog2(Cfg.NumGroups) : 1,
-    localparam int unsigned InitWidth = $clog2(
-        ((Cfg.NumSubscribers > Cfg.NumGroups) ? Cfg.NumSubscribers : Cfg.NumGroups) + 1
-    ),
+    localparam int unsigned InitCount =
+        (Cfg.NumSubscribers > Cfg.NumGroups) ? Cfg.NumSubscribers : Cfg.NumGroups,
+    localparam int unsigned InitWidth = (InitCount > 1) ? $clog2(InitCount) : 1,
     localparam int unsigned GroupConfigWidth = NodeQuantumWidth + 1,
     localparam int unsigned SubConfigWidth = GroupConfigWidth + ClassSlots
 ) (
@@ -551,7 +551,7 @@ module tu_node_insert
       .re_i   (map_re),
       .raddr_i(map_raddr[SubWidth-1:0]),
       .rdata_o(map_rdata),
-      .we_i   (init_valid_i ? init_index_i < InitWidth'(NumSubscribers) : map_we),
+      .we_i   (init_valid_i ? 32'(init_index_i) < NumSubscribers : map_we),
       .waddr_i(init_valid_i ? init_index_i[SubWidth-1:0] : map_waddr),
       .wdata_i(init_valid_i ? GroupIndexWidth'(init_index_i >> GroupShift) : map_wdata),
       .wmask_i('1)

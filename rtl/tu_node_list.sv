@@ -136,11 +136,11 @@ module tu_node_list
     return deficit_t'({1'b0, quantum});
   endfunction
 
-  // Per-child state kept in RAM. The wheel flag stays in flops, because a squash sets it in
-  // the same phase as the apply writes the RAM.
+  // Per-child state kept in RAM
   typedef struct packed {
     logic [2:0] entry;
     logic [2:0] listed;
+    logic       wheel;
     logic       excess;
     logic       positive;  // deficit above zero
     logic       strict;
@@ -150,6 +150,7 @@ module tu_node_list
   localparam flags_t FlagsReset = '{
       entry: '0,
       listed: '0,
+      wheel: 1'b0,
       excess: 1'b0,
       positive: 1'b0,
       strict: ConfigReset[StrictBit],
@@ -160,9 +161,10 @@ module tu_node_list
   typedef logic [ParentWidth-1:0] parent_t;
 
   // STATE
-  logic   [            2:0] nonempty_q  [NumParents];  // summary for the parent's own parent
-  logic   [NumChildren-1:0] wheel_q;
-  child_t                   ins_child_q;
+  logic   [2:0] nonempty_q            [NumParents];  // summary for the parent's own parent
+  child_t       ins_child_q;
+  logic   [1:0] wheel_pending_q;
+  child_t [1:0] wheel_pending_child_q;
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
   // its own CIR is spent its committed work is served from its port's excess list.
@@ -176,11 +178,22 @@ module tu_node_list
     return result;
   endfunction
 
-  function automatic logic live(logic [2:0] entry, logic [2:0] listed, logic excess, child_t child,
+  function automatic logic live(logic [2:0] entry, logic [2:0] listed, logic excess, logic wheel,
                                 tier_e tier);
     logic [2:0] lists;
     lists = serving(listed, excess);
-    return entry[tier] && lists[tier] && !wheel_q[child];
+    return entry[tier] && lists[tier] && !wheel;
+  endfunction
+
+  // DELAYED WHEEL SETS
+  // A squash sets the wheel flag in phase 1, where the apply owns the write port of the
+  // flag RAMs. The set is written two slots later, in the phase 1 that the squashed
+  // decision leaves without an apply, and until then every view of the flags merges it.
+  // An insertion commit of the same child writes the merged flag itself and drops the set,
+  // so a wheel return in between is not undone.
+  function automatic logic wheel_of(logic stored, child_t child);
+    return stored || (wheel_pending_q[0] && wheel_pending_child_q[0] == child)
+        || (wheel_pending_q[1] && wheel_pending_child_q[1] == child);
   endfunction
 
   // FLAG RAMS
@@ -194,6 +207,7 @@ module tu_node_list
   logic         flags_we;
   child_t       flags_waddr;
   flags_t       flags_wdata;
+  flags_t       flags_wmask;
 
   for (genvar copy = 0; copy < 3; copy++) begin : gen_flags
     tu_node_ram #(
@@ -208,7 +222,7 @@ module tu_node_list
         .we_i   (flags_we),
         .waddr_i(flags_waddr),
         .wdata_i(flags_wdata),
-        .wmask_i('1)
+        .wmask_i(flags_wmask)
     );
   end
 
@@ -282,6 +296,10 @@ module tu_node_list
   flags_t second_flags;
   flags_t ins_flags;
   flags_t apply_flags;
+  logic head_wheel;
+  logic second_wheel;
+  logic ins_wheel_now;
+  logic apply_wheel;
   logic [2:0] ins_link;
 
   always_comb begin
@@ -309,17 +327,22 @@ module tu_node_list
   assign second_flags = flags_rdata[1];
   assign apply_flags = flags_rdata[2];
 
+  assign head_wheel = wheel_of(head_flags.wheel, pick_list.head);
+  assign second_wheel = wheel_of(second_flags.wheel, pick_list.second);
+  assign ins_wheel_now = wheel_of(ins_flags.wheel, ins_child_q);
+  assign apply_wheel = wheel_of(apply_flags.wheel, apply_child_i);
+
   assign pick_nonempty_o = pick_list.nonempty;
   assign pick_head_o = pick_list.head;
   assign pick_head_live_o = live(
-      head_flags.entry, head_flags.listed, head_flags.excess, pick_list.head, pick_tier_i
+      head_flags.entry, head_flags.listed, head_flags.excess, head_wheel, pick_tier_i
   );
   assign pick_head_positive_o = head_flags.positive;
   assign pick_head_strict_o = head_flags.strict;
   assign pick_has_second_o = pick_list.has_second;
   assign pick_second_o = pick_list.second;
   assign pick_second_live_o = live(
-      second_flags.entry, second_flags.listed, second_flags.excess, pick_list.second, pick_tier_i
+      second_flags.entry, second_flags.listed, second_flags.excess, second_wheel, pick_tier_i
   );
   assign pick_second_positive_o = second_flags.positive;
   assign pick_second_strict_o = second_flags.strict;
@@ -423,12 +446,12 @@ module tu_node_list
   flags_t ins_flags_new;
 
   assign ins_child  = ins_child_q;
-  assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || wheel_q[ins_child];
+  assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || ins_wheel_now;
 
   always_comb begin
     logic bulk;
     ins_excess = ins_to_excess_i ? 1'b1 : ins_to_committed_i ? 1'b0 : ins_flags.excess;
-    ins_wheel  = ins_wheel_set_i ? 1'b1 : ins_wheel_clear_i ? 1'b0 : wheel_q[ins_child];
+    ins_wheel  = ins_wheel_set_i ? 1'b1 : ins_wheel_clear_i ? 1'b0 : ins_wheel_now;
     ins_listed = ins_flags.listed | ins_set_listed_i;
     if (SharedBulk) begin
       bulk = ins_listed[TierCommitted] || ins_listed[TierExcess] || ins_set_bulk_i;
@@ -438,7 +461,7 @@ module tu_node_list
     ins_serving = serving(ins_listed, ins_excess);
     for (int t = 0; t < 3; t++) begin
       ins_live_old[t] =
-          live(ins_flags.entry, ins_flags.listed, ins_flags.excess, ins_child, tier_e'(t));
+          live(ins_flags.entry, ins_flags.listed, ins_flags.excess, ins_wheel_now, tier_e'(t));
       ins_link[t] = ins_commit_i && ins_serving[t] && !ins_wheel && !ins_flags.entry[t];
       ins_live_new[t] = (ins_flags.entry[t] || ins_link[t]) && ins_serving[t] && !ins_wheel;
     end
@@ -451,6 +474,7 @@ module tu_node_list
     ins_flags_new.entry = ins_flags.entry | ins_link;
     ins_flags_new.listed = ins_listed;
     ins_flags_new.excess = ins_excess;
+    ins_flags_new.wheel = ins_wheel;
     ins_flags_new.margin = ins_margin_we_i ? ins_margin_i : ins_flags.margin;
     if (ins_deficit_write) begin
       ins_flags_new.positive = ins_deficit > 0;
@@ -511,10 +535,10 @@ module tu_node_list
     if (!SharedBulk) begin
       apply_work_left = apply_serving[apply_tier_i];
     end
-    apply_live_now = live(apply_flags.entry, apply_flags.listed, apply_flags.excess, apply_child_i,
-                          apply_tier_i);
+    apply_live_now =
+        live(apply_flags.entry, apply_flags.listed, apply_flags.excess, apply_wheel, apply_tier_i);
     apply_live_after = apply_flags.entry[apply_tier_i] && apply_serving[apply_tier_i]
-        && !wheel_q[apply_child_i];
+        && !apply_wheel;
     // Both sums are formed in parallel so the rotation choice is one adder deep.
     apply_charged = deficit_rdata - (apply_bulk ? apply_charge_i : '0);
     apply_refilled = deficit_rdata - (apply_bulk ? apply_charge_i : '0) + quantum;
@@ -562,6 +586,7 @@ module tu_node_list
   always_comb begin
     apply_flags_new = apply_flags;
     apply_flags_new.listed = apply_listed;
+    apply_flags_new.wheel = apply_wheel;
     apply_flags_new.positive = apply_deficit > 0;
     if (apply_do_pop) begin
       apply_flags_new.entry[apply_tier_i] = 1'b0;
@@ -593,6 +618,7 @@ module tu_node_list
     flags_we = 1'b0;
     flags_waddr = ins_child;
     flags_wdata = ins_flags_new;
+    flags_wmask = '1;
     list_we = 1'b0;
     list_waddr = deferred_parent_q;
     list_wdata = deferred_new;
@@ -635,6 +661,14 @@ module tu_node_list
       flags_we = apply_commit;
       flags_waddr = apply_child_i;
       flags_wdata = apply_flags_new;
+      if (wheel_pending_q[1]) begin
+        flags_we = 1'b1;
+        flags_waddr = wheel_pending_child_q[1];
+        flags_wdata = '0;
+        flags_wdata.wheel = 1'b1;
+        flags_wmask = '0;
+        flags_wmask.wheel = 1'b1;
+      end
       deficit_we = apply_commit;
       deficit_waddr = apply_child_i;
       deficit_wdata = apply_deficit;
@@ -696,13 +730,16 @@ module tu_node_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wheel_q <= '0;
-    end else begin
-      if (!phase_i && ins_commit_i) begin
-        wheel_q[ins_child] <= ins_wheel;
-      end
-      if (phase_i && wheel_set_i) begin
-        wheel_q[wheel_child_i] <= 1'b1;
+      wheel_pending_q <= '0;
+      wheel_pending_child_q <= '0;
+    end else if (phase_i) begin
+      wheel_pending_q <= {wheel_pending_q[0], wheel_set_i};
+      wheel_pending_child_q <= {wheel_pending_child_q[0], wheel_child_i};
+    end else if (ins_commit_i) begin
+      for (int i = 0; i < 2; i++) begin
+        if (wheel_pending_child_q[i] == ins_child) begin
+          wheel_pending_q[i] <= 1'b0;
+        end
       end
     end
   end
@@ -726,7 +763,8 @@ module tu_node_list
 
   always_ff @(posedge clk_i) begin
     if (flags_we) begin
-      flags_model[flags_waddr] <= flags_wdata;
+      flags_model[flags_waddr] <= (flags_model[flags_waddr] & ~flags_wmask)
+          | (flags_wdata & flags_wmask);
     end
   end
 
@@ -742,6 +780,37 @@ module tu_node_list
   a_apply_flags_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       apply_commit |-> apply_flags == flags_model[apply_child_i]);
+
+  // The wheel flags as a flop per child would hold them, against every merged view.
+  logic wheel_model[NumChildren];
+
+  always_ff @(posedge clk_i) begin
+    if (init_valid_i) begin
+      wheel_model[init_child_i] <= 1'b0;
+    end else if (!phase_i && ins_commit_i) begin
+      wheel_model[ins_child] <= ins_wheel;
+    end else if (phase_i && wheel_set_i) begin
+      wheel_model[wheel_child_i] <= 1'b1;
+    end
+  end
+
+  a_pick_wheel_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      phase_i && pick_list.nonempty |-> head_wheel == wheel_model[pick_list.head]
+      && (!pick_list.has_second || second_wheel == wheel_model[pick_list.second]));
+
+  a_ins_wheel_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      ins_commit_i |-> ins_wheel_now == wheel_model[ins_child]);
+
+  a_apply_wheel_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      apply_commit |-> apply_wheel == wheel_model[apply_child_i]);
+
+  // The delayed set takes the write port of an apply that the squash removed.
+  a_wheel_write_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      phase_i && wheel_pending_q[1] |-> !apply_valid_i);
 
   // A copy of the list RAMs checks every merged view.
   lists_t lists_model[NumParents];

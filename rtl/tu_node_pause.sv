@@ -17,8 +17,9 @@ module tu_node_pause
     input logic                  init_valid_i,
     input logic [ChildWidth-1:0] init_child_i,
 
-    // PARK AT APPLY (phase 1)
-    input logic                         park_valid_i,
+    // PARK AT APPLY
+    input logic                         park_read_i,    // phase 0
+    input logic                         park_valid_i,   // phase 1
     input logic        [ChildWidth-1:0] park_child_i,
     input port_t                        park_port_i,
     input logic                         park_strict_i,
@@ -51,53 +52,62 @@ module tu_node_pause
 
   typedef logic [ChildWidth-1:0] child_t;
 
-  // STATE
-  logic   [NumSubscribers-1:0]                 on_list_q;
-  logic                                        nonempty_q    [NumPorts];
-  child_t                                      head_q        [NumPorts];
-  child_t                                      tail_q        [NumPorts];
-  logic                                        drain_q       [NumPorts];
-  child_t                                      last_q        [NumPorts];
-  logic   [      MaxPorts-1:0][ClassSlots-1:0] pause_q;
-  logic                                        taken_q;
-  port_t                                       taken_port_q;
-  child_t                                      taken_child_q;
+  // Pause state of a subscriber: parked tiers (strict, bulk) and pause-list membership.
+  localparam int unsigned ListedBit = 2;
+  localparam int unsigned StateWidth = 3;
 
-  assign query_listed_o = on_list_q[query_child_i];
+  typedef logic [StateWidth-1:0] state_t;
+
+  // STATE
+  logic                                       nonempty_q    [NumPorts];
+  child_t                                     head_q        [NumPorts];
+  child_t                                     tail_q        [NumPorts];
+  logic                                       drain_q       [NumPorts];
+  child_t                                     last_q        [NumPorts];
+  logic        [MaxPorts-1:0][ClassSlots-1:0] pause_q;
+  logic                                       taken_q;
+  port_t                                      taken_port_q;
+  child_t                                     taken_child_q;
 
   // RAMS
-  child_t next_rdata;
-  class_mask_t mask_rdata;
-  logic link_we;
-  child_t link_waddr;
-  child_t link_wdata;
-  logic mask_we;
-  child_t mask_waddr;
-  class_mask_t mask_wdata;
-  class_mask_t mask_wmask;
-  logic [1:0] parked_rdata;
-  logic parked_we;
-  child_t parked_waddr;
-  logic [1:0] parked_wdata;
-  logic [1:0] parked_wmask;
+  child_t                                     next_rdata;
+  class_mask_t                                mask_rdata;
+  logic                                       link_we;
+  child_t                                     link_waddr;
+  child_t                                     link_wdata;
+  logic                                       mask_we;
+  child_t                                     mask_waddr;
+  class_mask_t                                mask_wdata;
+  class_mask_t                                mask_wmask;
+  state_t                                     state_rdata;
+  logic        [         1:0]                 parked_rdata;
+  logic                                       park_listed;
+  logic                                       state_we;
+  child_t                                     state_waddr;
+  state_t                                     state_wdata;
+  state_t                                     state_wmask;
 
-  // Parked tiers (strict, bulk) are set and cleared bit by bit, so no write needs a read.
+  // Every bit is set and cleared alone, so no write needs a read. The insertion child is
+  // read in phase 1 for the next phase 0, and the apply child in phase 0 for the park.
   tu_node_ram #(
       .Depth(NumSubscribers),
-      .Width(2)
-  ) u_parked_ram (
+      .Width(StateWidth)
+  ) u_state_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (phase_i && query_read_i),
-      .raddr_i(query_read_child_i),
-      .rdata_o(parked_rdata),
-      .we_i   (parked_we),
-      .waddr_i(parked_waddr),
-      .wdata_i(parked_wdata),
-      .wmask_i(parked_wmask)
+      .re_i   (phase_i ? query_read_i : park_read_i),
+      .raddr_i(phase_i ? query_read_child_i : park_child_i),
+      .rdata_o(state_rdata),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(state_wdata),
+      .wmask_i(state_wmask)
   );
 
+  assign parked_rdata = state_rdata[1:0];
+  assign park_listed = state_rdata[ListedBit];
   assign query_parked_o = parked_rdata;
+  assign query_listed_o = state_rdata[ListedBit];
 
   tu_node_ram #(
       .Depth(NumSubscribers),
@@ -164,24 +174,26 @@ module tu_node_pause
     mask_waddr = '0;
     mask_wdata = '0;
     mask_wmask = '0;
-    parked_we = 1'b0;
-    parked_waddr = taken_child_q;
-    parked_wdata = '0;
-    parked_wmask = drain_unpark_i;
+    state_we = 1'b0;
+    state_waddr = taken_child_q;
+    state_wdata = '0;
+    state_wmask = '0;
     if (init_valid_i) begin
       mask_we = 1'b1;
       mask_waddr = init_child_i;
       mask_wmask = '1;
-      parked_we = 1'b1;
-      parked_waddr = init_child_i;
-      parked_wmask = '1;
+      state_we = 1'b1;
+      state_waddr = init_child_i;
+      state_wmask = '1;
     end else if (!phase_i) begin
       if (unpark_valid_i) begin
-        parked_we = 1'b1;
-        parked_waddr = activate_child_i;
-        parked_wmask = unpark_tiers_i;
+        state_we = 1'b1;
+        state_waddr = activate_child_i;
+        state_wmask[1:0] = unpark_tiers_i;
       end else begin
-        parked_we = drain_commit_i;
+        state_we = drain_commit_i;
+        state_wdata[ListedBit] = |still_parked;
+        state_wmask = {1'b1, drain_unpark_i};
       end
       link_we = requeue;
       link_waddr = tail_q[taken_port_q];
@@ -191,17 +203,17 @@ module tu_node_pause
       mask_wdata = '1;
       mask_wmask = class_mask_t'(1) << add_class_i;
     end else begin
-      link_we = park_valid_i && !on_list_q[park_child_i] && nonempty_q[park_port_i];
+      link_we = park_valid_i && !park_listed && nonempty_q[park_port_i];
       link_waddr = tail_q[park_port_i];
       link_wdata = park_child_i;
       mask_we = park_valid_i;
       mask_waddr = park_child_i;
       mask_wdata = '1;
       mask_wmask = park_classes_i;
-      parked_we = park_valid_i;
-      parked_waddr = park_child_i;
-      parked_wdata = '1;
-      parked_wmask = park_strict_i ? 2'b01 : 2'b10;
+      state_we = park_valid_i;
+      state_waddr = park_child_i;
+      state_wdata = '1;
+      state_wmask = {1'b1, !park_strict_i, park_strict_i};
     end
   end
 
@@ -246,7 +258,7 @@ module tu_node_pause
       end
 
       // Park in phase 1
-      if (phase_i && park_valid_i && !on_list_q[park_child_i]) begin
+      if (phase_i && park_valid_i && !park_listed) begin
         tail_q[park_port_i] <= park_child_i;
         if (!nonempty_q[park_port_i]) begin
           nonempty_q[park_port_i] <= 1'b1;
@@ -264,25 +276,26 @@ module tu_node_pause
     end
   end
 
-  // PAUSE LIST MEMBERSHIP
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      on_list_q <= '0;
-    end else if (!phase_i) begin
-      if (drain_commit_i) begin
-        on_list_q[taken_child_q] <= |still_parked;
-      end
-    end else if (park_valid_i) begin
-      on_list_q[park_child_i] <= 1'b1;
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  // Parked flags and membership as written, for the bench and the checks.
+  logic [1:0] parked_model[NumSubscribers];
+  logic listed_model[NumSubscribers];
+
+  always_ff @(posedge clk_i) begin
+    if (state_we) begin
+      parked_model[state_waddr] <= (parked_model[state_waddr] & ~state_wmask[1:0])
+          | (state_wdata[1:0] & state_wmask[1:0]);
+      if (state_wmask[ListedBit]) begin
+        listed_model[state_waddr] <= state_wdata[ListedBit];
+      end
+    end
+  end
+
   a_drain_head_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      drain_valid_o |-> on_list_q[drain_child_o]);
+      drain_valid_o |-> listed_model[drain_child_o]);
 
   a_drain_commit_follows_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) drain_commit_i |-> taken_q && !phase_i);
@@ -299,20 +312,20 @@ module tu_node_pause
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       !(unpark_valid_i && drain_commit_i));
 
-  // Parked flags as written, for the bench and the checks.
-  logic [1:0] parked_model[NumSubscribers];
-
-  always_ff @(posedge clk_i) begin
-    if (parked_we) begin
-      parked_model[parked_waddr] <= (parked_model[parked_waddr] & ~parked_wmask)
-          | (parked_wdata & parked_wmask);
-    end
-  end
-
   a_query_parked_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       (unpark_valid_i || add_class_valid_i || drain_commit_i)
-      |-> query_parked_o == parked_model[query_child_i]);
+      |-> query_parked_o == parked_model[query_child_i]
+      && query_listed_o == listed_model[query_child_i]);
+
+  a_park_listed_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      park_valid_i |-> park_listed == listed_model[park_child_i]);
+
+  a_park_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) park_valid_i |-> $past(
+      park_read_i
+  ));
 
   a_park_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) park_valid_i |-> phase_i);

@@ -81,7 +81,7 @@ module tu_node_sched
   localparam int unsigned GroupIndexWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned PortIndexWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned InitCount = (NumSubscribers > NumGroups) ? NumSubscribers : NumGroups;
-  localparam int unsigned InitWidth = $clog2(InitCount + 1);
+  localparam int unsigned InitWidth = (InitCount > 1) ? $clog2(InitCount) : 1;
   localparam int unsigned DeficitWidth = NodeQuantumWidth + 4;
 
   // Node configuration words: quantum, strict flag and, for subscribers, the strict class mask.
@@ -128,24 +128,21 @@ module tu_node_sched
   endfunction
 
   // INITIALIZATION SWEEP
-  logic [InitWidth-1:0] init_index_q;
-  logic init_done_q;
   logic init_valid;
+  logic [InitWidth-1:0] init_index;
+  logic init_done;
 
-  assign init_valid  = !init_done_q;
-  assign init_done_o = init_done_q;
+  tu_init_sweep #(
+      .Entries(InitCount)
+  ) u_init_sweep (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_index),
+      .done_o (init_done)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_index_q <= '0;
-      init_done_q  <= 1'b0;
-    end else if (!init_done_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == InitWidth'(InitCount - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  assign init_done_o = init_done;
 
   // LIST ENGINES
   logic sub_pick_nonempty;
@@ -266,7 +263,7 @@ module tu_node_sched
         port_strict[p] = 1'b0;
       end
     end
-    s1_enable = control_i.dequeue_enable && !control_i.batch_hold && init_done_q;
+    s1_enable = control_i.dequeue_enable && !control_i.batch_hold && init_done;
     port_candidate = port_work & port_ready_i & shaper_port_i.pir_ok & {MaxPorts{s1_enable}};
     // Bulk ports within CIR shut out those within PIR only, and strict ports go first.
     port_eligible = |(port_candidate & ~port_strict & shaper_port_i.cir_ok)
@@ -721,9 +718,9 @@ module tu_node_sched
       .rst_ni(rst_ni),
       .phase_i(phase_i),
       .control_i(control_i),
-      .init_done_i(init_done_q),
+      .init_done_i(init_done),
       .init_valid_i(init_valid),
-      .init_index_i(init_index_q),
+      .init_index_i(init_index),
       .table_req_valid_i(table_req_valid_i),
       .table_req_i(table_req_i),
       .table_rsp_valid_o(table_rsp_valid_o),
@@ -802,9 +799,9 @@ module tu_node_sched
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .phase_i                (phase_i),
-      .init_done_i            (init_done_q),
-      .init_valid_i           (init_valid && init_index_q < InitWidth'(NumSubscribers)),
-      .init_child_i           (init_index_q[SubWidth-1:0]),
+      .init_done_i            (init_done),
+      .init_valid_i           (init_valid && 32'(init_index) < NumSubscribers),
+      .init_child_i           (init_index[SubWidth-1:0]),
       .pick_read_parent_i     (s2_pick.group[GroupIndexWidth-1:0]),
       .pick_parent_i          (s3_q.group[GroupIndexWidth-1:0]),
       .pick_tier_i            (s3_q.tier),
@@ -871,9 +868,9 @@ module tu_node_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .phase_i(phase_i),
-      .init_done_i(init_done_q),
-      .init_valid_i(init_valid && init_index_q < InitWidth'(NumGroups)),
-      .init_child_i(init_index_q[GroupIndexWidth-1:0]),
+      .init_done_i(init_done),
+      .init_valid_i(init_valid && 32'(init_index) < NumGroups),
+      .init_child_i(init_index[GroupIndexWidth-1:0]),
       .pick_read_parent_i(s1_port[PortIndexWidth-1:0]),
       .pick_parent_i(s2_port_q[PortIndexWidth-1:0]),
       .pick_tier_i(s2_tier_q),
@@ -937,12 +934,13 @@ module tu_node_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .phase_i(phase_i),
-      .init_done_i(init_done_q),
+      .init_done_i(init_done),
       .pause_i(pause_i),
-      .init_valid_i(init_valid && init_index_q < InitWidth'(NumSubscribers)),
-      .init_child_i(init_index_q[SubWidth-1:0]),
-      .park_valid_i      (phase_i && sub_apply_valid && apply_q.pick.action == ActServe
-                          && apply_paused_only),
+      .init_valid_i(init_valid && 32'(init_index) < NumSubscribers),
+      .init_child_i(init_index[SubWidth-1:0]),
+      .park_read_i(!phase_i && sub_apply_valid && apply_q.pick.action == ActServe),
+      .park_valid_i(phase_i && sub_apply_valid && apply_q.pick.action == ActServe
+                    && apply_paused_only),
       .park_child_i(apply_q.pick.subscriber[SubWidth-1:0]),
       .park_port_i(apply_q.pick.port),
       .park_strict_i(apply_q.pick.tier == TierStrict),
