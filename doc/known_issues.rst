@@ -115,11 +115,8 @@ Configuration and statistics
 
 Decision pipeline
 
-- The node scheduler keeps the wheel bit of every subscriber and group and
-  the pause-list membership of every subscriber in reset flops (8,704 of
-  them), read through 4,096-way multiplexers at S3 and at the insertion. Its
-  lists and other per-child state are in RAM. Timing of the S2 and S3 paths
-  has not been measured.
+- Timing of the node scheduler's S2 and S3 paths, from the flag RAM outputs
+  and the merge of the held wheel sets to the pick, has not been measured.
 - The node scheduler's flag RAMs are kept in three copies and its list RAMs in
   two, to give the reads of a slot on one-read one-write RAMs.
 - A node rotation costs a decision slot, and picks made before an apply can

@@ -34,8 +34,11 @@ Units
    * - ``tu_class_sched``
      - class configuration and state per subscriber, the S4 class choice
    * - ``tu_node_sched``
-     - S1 to S3, S5 commit, S6 apply, node lists and node DRR, with the
-       insertion channel, table commands and tree map in ``tu_node_insert``
+     - S1 to S3, S5 commit, S6 apply, node lists and node DRR, with the S2
+       and S3 choice in ``tu_node_choose``, the list engine of a level in
+       ``tu_node_list`` and its flag RAMs in ``tu_node_flags``, the pause
+       lists in ``tu_node_pause``, and the insertion channel, table commands
+       and tree map in ``tu_node_insert``
    * - ``tu_port``
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_shaper``
@@ -289,9 +292,9 @@ where the entry still stands revives it.
 State and RAM ports
   Both levels use one list engine (``tu_node_list``). Each parent's three
   lists (nonempty, second valid, head, second entry and tail) sit in one RAM
-  word, and each child's entry and listed flags, excess, positive and strict
-  bits and margin in another. The list RAM is read one cycle before it is
-  needed, in phase 1 of the slot before the pick (S1 for the port lists, S2
+  word, and each child's entry and listed flags, excess, positive, strict and
+  wheel bits and margin in another. The list RAM is read one cycle before it
+  is needed, in phase 1 of the slot before the pick (S1 for the port lists, S2
   for the group lists) and of the slot before the apply. The flag RAMs are read in phase 0 of the pick slot,
   with the head and second entry taken from the list as the write of that
   phase 0 leaves it, and are used in phase 1. An insertion learns its parent
@@ -320,12 +323,12 @@ State and RAM ports
          copy: next apply (phase 1)
        - insertion link (phase 0), apply (phase 1)
      * - Flags of a subscriber
-       - 4,096 × 12
+       - 4,096 × 13
        - 3
        - first copy: S3 head (phase 0) and insertion child (phase 1);
          second copy: S3 second entry (phase 0); third copy: apply child
          (phase 0)
-       - insertion (phase 0), apply (phase 1)
+       - insertion (phase 0), apply or delayed wheel set (phase 1)
      * - Deficit, configuration
        - 4,096 × 24, 4,096 × 29
        - 1
@@ -341,17 +344,25 @@ State and RAM ports
        - 1
        - intake (phase 0), insertion (phase 1)
        - table write (phase 0)
-     * - Parked tiers, pause classes, pause links
-       - 4,096 × 2, × 8, × 12
+     * - Parked tiers and pause-list membership
+       - 4,096 × 3
        - 1
-       - insertion child (phase 1), drain (phase 1)
+       - apply child (phase 0), insertion child (phase 1)
+       - activation or drain (phase 0), park (phase 1)
+     * - Pause classes, pause links
+       - 4,096 × 8, × 12
+       - 1
+       - drain (phase 1)
        - activation or drain (phase 0), park (phase 1)
 
-  The group level has the same RAMs at 16 ports and 512 groups, which stay
-  below the macro threshold and map to flops. Only the wheel bit per child
-  (set by a squash in the phase that the apply writes the flag RAM),
-  pause-list membership, the group-to-port map and the per-parent nonempty
-  bits are plain flops, and all of them are reset.
+  The group level has the same list, flag, deficit, configuration and link
+  RAMs at 16 ports and 512 groups (lists 16 × 87, flags 512 × 13). Arrays
+  of up to 4,096 bits, such as the port lists, map to flops inside the RAM
+  wrapper. The nonempty bits per tier of each port (read by S1) and of each
+  group (read by S2 for the group it takes), the group-to-port map and the
+  heads and tails of the 16 pause lists are plain flops, and all of them are
+  reset. Every RAM, the wheel and membership bits included, is cleared by
+  the initialization sweep.
 
 Tiers
   A subscriber is listed committed or excess by its own CIR, set by the
@@ -370,6 +381,16 @@ Wheel
   it is listed and has no entry. The excess flag is untouched by both, so a
   node whose CIR is still spent comes back in the excess list. A squash for
   PIR at S5 sets the wheel flag at once, without waiting for the event.
+
+  The squash comes in phase 1, where the apply holds the write port of the
+  flag RAM. We therefore hold the set for two slots and write it, under the
+  write mask, in the phase 1 of the apply slot that the squashed decision
+  leaves empty. Until then every flag read (S2 and S3 heads and second
+  entries, the insertion child and the apply child) ORs the held sets into
+  the wheel bit. An insertion commit of the same child writes the merged
+  wheel bit itself and drops the held set, so a ``ShaperPirReturn`` that
+  commits inside the two slots is not undone. Assertions compare every
+  merged read with a model of the flags kept as one flop per child.
 
 Margins
   ``shaper_ok_i`` is registered at the end of phase 0 of S5, and its two

@@ -140,31 +140,29 @@ module tu_node_list
   typedef struct packed {
     logic [2:0] entry;
     logic [2:0] listed;
-    logic       wheel;
     logic       excess;
     logic       positive;  // deficit above zero
     logic       strict;
     margin_t    margin;
+    logic       wheel;
   } flags_t;
 
   localparam flags_t FlagsReset = '{
       entry: '0,
       listed: '0,
-      wheel: 1'b0,
       excess: 1'b0,
       positive: 1'b0,
       strict: ConfigReset[StrictBit],
-      margin: MarginReset
+      margin: MarginReset,
+      wheel: 1'b0
   };
 
   typedef list_t [2:0] lists_t;  // the three lists of one parent
   typedef logic [ParentWidth-1:0] parent_t;
 
   // STATE
-  logic   [2:0] nonempty_q            [NumParents];  // summary for the parent's own parent
+  logic   [2:0] nonempty_q  [NumParents];  // summary for the parent's own parent
   child_t       ins_child_q;
-  logic   [1:0] wheel_pending_q;
-  child_t [1:0] wheel_pending_child_q;
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
   // its own CIR is spent its committed work is served from its port's excess list.
@@ -185,46 +183,38 @@ module tu_node_list
     return entry[tier] && lists[tier] && !wheel;
   endfunction
 
-  // DELAYED WHEEL SETS
-  // A squash sets the wheel flag in phase 1, where the apply owns the write port of the
-  // flag RAMs. The set is written two slots later, in the phase 1 that the squashed
-  // decision leaves without an apply, and until then every view of the flags merges it.
-  // An insertion commit of the same child writes the merged flag itself and drops the set,
-  // so a wheel return in between is not undone.
-  function automatic logic wheel_of(logic stored, child_t child);
-    return stored || (wheel_pending_q[0] && wheel_pending_child_q[0] == child)
-        || (wheel_pending_q[1] && wheel_pending_child_q[1] == child);
-  endfunction
-
   // FLAG RAMS
-  // Three copies with the same writes give the reads of a slot: the pick's head (phase 0)
-  // and the insertion child (phase 1) on the first, the pick's second entry on the second,
-  // and the apply child (phase 0) on the third. Every write is a whole entry, the insertion
-  // in phase 0 and the apply in phase 1.
+  // Three copies give the reads of a slot: the pick's head (phase 0) and the insertion
+  // child (phase 1) on the first, the pick's second entry on the second, and the apply
+  // child (phase 0) on the third. Every write is a whole entry, the insertion in phase 0
+  // and the apply in phase 1.
   logic   [2:0] flags_re;
   child_t [2:0] flags_raddr;
   flags_t [2:0] flags_rdata;
   logic         flags_we;
   child_t       flags_waddr;
   flags_t       flags_wdata;
-  flags_t       flags_wmask;
 
-  for (genvar copy = 0; copy < 3; copy++) begin : gen_flags
-    tu_node_ram #(
-        .Depth(NumChildren),
-        .Width($bits(flags_t))
-    ) u_flags_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (flags_re[copy]),
-        .raddr_i(flags_raddr[copy]),
-        .rdata_o(flags_rdata[copy]),
-        .we_i   (flags_we),
-        .waddr_i(flags_waddr),
-        .wdata_i(flags_wdata),
-        .wmask_i(flags_wmask)
-    );
-  end
+  tu_node_flags #(
+      .NumChildren(NumChildren),
+      .Width($bits(flags_t)),
+      .WheelBit(0)
+  ) u_flags (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .phase_i(phase_i),
+      .init_done_i(init_done_i),
+      .re_i(flags_re),
+      .raddr_i(flags_raddr),
+      .rdata_o(flags_rdata),
+      .we_i(flags_we),
+      .waddr_i(flags_waddr),
+      .wdata_i(flags_wdata),
+      .wheel_set_i(wheel_set_i),
+      .wheel_child_i(wheel_child_i),
+      .commit_i(!phase_i && ins_commit_i),
+      .commit_child_i(ins_child_q)
+  );
 
   // LIST RAMS
   // Two copies with the same writes. The first is read in phase 1 for the next pick and in
@@ -296,10 +286,6 @@ module tu_node_list
   flags_t second_flags;
   flags_t ins_flags;
   flags_t apply_flags;
-  logic head_wheel;
-  logic second_wheel;
-  logic ins_wheel_now;
-  logic apply_wheel;
   logic [2:0] ins_link;
 
   always_comb begin
@@ -327,22 +313,17 @@ module tu_node_list
   assign second_flags = flags_rdata[1];
   assign apply_flags = flags_rdata[2];
 
-  assign head_wheel = wheel_of(head_flags.wheel, pick_list.head);
-  assign second_wheel = wheel_of(second_flags.wheel, pick_list.second);
-  assign ins_wheel_now = wheel_of(ins_flags.wheel, ins_child_q);
-  assign apply_wheel = wheel_of(apply_flags.wheel, apply_child_i);
-
   assign pick_nonempty_o = pick_list.nonempty;
   assign pick_head_o = pick_list.head;
   assign pick_head_live_o = live(
-      head_flags.entry, head_flags.listed, head_flags.excess, head_wheel, pick_tier_i
+      head_flags.entry, head_flags.listed, head_flags.excess, head_flags.wheel, pick_tier_i
   );
   assign pick_head_positive_o = head_flags.positive;
   assign pick_head_strict_o = head_flags.strict;
   assign pick_has_second_o = pick_list.has_second;
   assign pick_second_o = pick_list.second;
   assign pick_second_live_o = live(
-      second_flags.entry, second_flags.listed, second_flags.excess, second_wheel, pick_tier_i
+      second_flags.entry, second_flags.listed, second_flags.excess, second_flags.wheel, pick_tier_i
   );
   assign pick_second_positive_o = second_flags.positive;
   assign pick_second_strict_o = second_flags.strict;
@@ -446,12 +427,12 @@ module tu_node_list
   flags_t ins_flags_new;
 
   assign ins_child  = ins_child_q;
-  assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || ins_wheel_now;
+  assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || ins_flags.wheel;
 
   always_comb begin
     logic bulk;
     ins_excess = ins_to_excess_i ? 1'b1 : ins_to_committed_i ? 1'b0 : ins_flags.excess;
-    ins_wheel  = ins_wheel_set_i ? 1'b1 : ins_wheel_clear_i ? 1'b0 : ins_wheel_now;
+    ins_wheel  = ins_wheel_set_i ? 1'b1 : ins_wheel_clear_i ? 1'b0 : ins_flags.wheel;
     ins_listed = ins_flags.listed | ins_set_listed_i;
     if (SharedBulk) begin
       bulk = ins_listed[TierCommitted] || ins_listed[TierExcess] || ins_set_bulk_i;
@@ -461,7 +442,7 @@ module tu_node_list
     ins_serving = serving(ins_listed, ins_excess);
     for (int t = 0; t < 3; t++) begin
       ins_live_old[t] =
-          live(ins_flags.entry, ins_flags.listed, ins_flags.excess, ins_wheel_now, tier_e'(t));
+          live(ins_flags.entry, ins_flags.listed, ins_flags.excess, ins_flags.wheel, tier_e'(t));
       ins_link[t] = ins_commit_i && ins_serving[t] && !ins_wheel && !ins_flags.entry[t];
       ins_live_new[t] = (ins_flags.entry[t] || ins_link[t]) && ins_serving[t] && !ins_wheel;
     end
@@ -535,10 +516,10 @@ module tu_node_list
     if (!SharedBulk) begin
       apply_work_left = apply_serving[apply_tier_i];
     end
-    apply_live_now =
-        live(apply_flags.entry, apply_flags.listed, apply_flags.excess, apply_wheel, apply_tier_i);
+    apply_live_now = live(apply_flags.entry, apply_flags.listed, apply_flags.excess,
+                          apply_flags.wheel, apply_tier_i);
     apply_live_after = apply_flags.entry[apply_tier_i] && apply_serving[apply_tier_i]
-        && !apply_wheel;
+        && !apply_flags.wheel;
     // Both sums are formed in parallel so the rotation choice is one adder deep.
     apply_charged = deficit_rdata - (apply_bulk ? apply_charge_i : '0);
     apply_refilled = deficit_rdata - (apply_bulk ? apply_charge_i : '0) + quantum;
@@ -586,7 +567,6 @@ module tu_node_list
   always_comb begin
     apply_flags_new = apply_flags;
     apply_flags_new.listed = apply_listed;
-    apply_flags_new.wheel = apply_wheel;
     apply_flags_new.positive = apply_deficit > 0;
     if (apply_do_pop) begin
       apply_flags_new.entry[apply_tier_i] = 1'b0;
@@ -618,7 +598,6 @@ module tu_node_list
     flags_we = 1'b0;
     flags_waddr = ins_child;
     flags_wdata = ins_flags_new;
-    flags_wmask = '1;
     list_we = 1'b0;
     list_waddr = deferred_parent_q;
     list_wdata = deferred_new;
@@ -661,14 +640,6 @@ module tu_node_list
       flags_we = apply_commit;
       flags_waddr = apply_child_i;
       flags_wdata = apply_flags_new;
-      if (wheel_pending_q[1]) begin
-        flags_we = 1'b1;
-        flags_waddr = wheel_pending_child_q[1];
-        flags_wdata = '0;
-        flags_wdata.wheel = 1'b1;
-        flags_wmask = '0;
-        flags_wmask.wheel = 1'b1;
-      end
       deficit_we = apply_commit;
       deficit_waddr = apply_child_i;
       deficit_wdata = apply_deficit;
@@ -728,22 +699,6 @@ module tu_node_list
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wheel_pending_q <= '0;
-      wheel_pending_child_q <= '0;
-    end else if (phase_i) begin
-      wheel_pending_q <= {wheel_pending_q[0], wheel_set_i};
-      wheel_pending_child_q <= {wheel_pending_child_q[0], wheel_child_i};
-    end else if (ins_commit_i) begin
-      for (int i = 0; i < 2; i++) begin
-        if (wheel_pending_child_q[i] == ins_child) begin
-          wheel_pending_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
@@ -758,13 +713,16 @@ module tu_node_list
   a_apply_list_shape :
   assert property (list_shape(apply_commit ? apply_list : '0));
 
-  // A copy of the flag RAMs checks that every read sees the last write.
+  // A model of the flags with one flop per child checks that every read, with the held
+  // wheel sets merged, sees the last write.
   flags_t flags_model[NumChildren];
 
   always_ff @(posedge clk_i) begin
     if (flags_we) begin
-      flags_model[flags_waddr] <= (flags_model[flags_waddr] & ~flags_wmask)
-          | (flags_wdata & flags_wmask);
+      flags_model[flags_waddr] <= flags_wdata;
+    end
+    if (phase_i && wheel_set_i) begin
+      flags_model[wheel_child_i].wheel <= 1'b1;
     end
   end
 
@@ -780,37 +738,6 @@ module tu_node_list
   a_apply_flags_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       apply_commit |-> apply_flags == flags_model[apply_child_i]);
-
-  // The wheel flags as a flop per child would hold them, against every merged view.
-  logic wheel_model[NumChildren];
-
-  always_ff @(posedge clk_i) begin
-    if (init_valid_i) begin
-      wheel_model[init_child_i] <= 1'b0;
-    end else if (!phase_i && ins_commit_i) begin
-      wheel_model[ins_child] <= ins_wheel;
-    end else if (phase_i && wheel_set_i) begin
-      wheel_model[wheel_child_i] <= 1'b1;
-    end
-  end
-
-  a_pick_wheel_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      phase_i && pick_list.nonempty |-> head_wheel == wheel_model[pick_list.head]
-      && (!pick_list.has_second || second_wheel == wheel_model[pick_list.second]));
-
-  a_ins_wheel_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      ins_commit_i |-> ins_wheel_now == wheel_model[ins_child]);
-
-  a_apply_wheel_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      apply_commit |-> apply_wheel == wheel_model[apply_child_i]);
-
-  // The delayed set takes the write port of an apply that the squash removed.
-  a_wheel_write_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      phase_i && wheel_pending_q[1] |-> !apply_valid_i);
 
   // A copy of the list RAMs checks every merged view.
   lists_t lists_model[NumParents];

@@ -1,6 +1,7 @@
 // Node scheduler: port, group and subscriber choice, commit and apply.
 module tu_node_sched
   import tu_pkg::*;
+  import tu_node_pkg::*;
 #(
     parameter tu_cfg_t Cfg = TuProductCfg,
     parameter type activation_t = tu_pkg::activation_t,
@@ -95,24 +96,6 @@ module tu_node_sched
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
 
-  typedef enum logic [2:0] {
-    ActServe       = 3'd0,
-    ActSubRotate   = 3'd1,
-    ActSubPop      = 3'd2,
-    ActGroupRotate = 3'd3,
-    ActGroupPop    = 3'd4
-  } action_e;
-
-  typedef struct packed {
-    port_t       port;
-    tier_e       port_tier;    // list of the port the group was taken from
-    tier_e       tier;         // list of the group the subscriber is taken from
-    group_t      group;
-    subscriber_t subscriber;
-    action_e     action;
-    logic        node_strict;
-  } pick_t;
-
   typedef struct packed {
     pick_t       pick;
     class_rsp_t  rsp;
@@ -122,10 +105,6 @@ module tu_node_sched
     margin_t     subscriber_margin;
     margin_t     group_margin;
   } record_t;
-
-  function automatic logic same_bulk(tier_e a, tier_e b);
-    return (a == TierStrict) == (b == TierStrict);
-  endfunction
 
   // INITIALIZATION SWEEP
   logic init_valid;
@@ -291,217 +270,72 @@ module tu_node_sched
     end
   end
 
-  // PICKS IN FLIGHT
-  // Decisions picked through a node and not yet applied, for the margin rule at S2 and S3.
-  function automatic logic [2:0] serving_through(logic valid, action_e action, logic hit);
-    return 3'(valid && action == ActServe && hit);
-  endfunction
-
-  function automatic logic [2:0] group_in_flight(group_t group);
-    logic [2:0] count;
-    count = serving_through(s3_valid_q, s3_q.action, s3_q.group == group);
-    count += serving_through(s4_valid_q, s4_q.action, s4_q.group == group);
-    count += serving_through(s5_valid_q, s5_q.action, s5_q.group == group);
-    count += serving_through(s6_valid_q, s6_q.pick.action, s6_q.pick.group == group);
-    count += serving_through(apply_valid_q, apply_q.pick.action, apply_q.pick.group == group);
-    return count;
-  endfunction
-
-  function automatic logic [2:0] subscriber_in_flight(subscriber_t subscriber);
-    logic [2:0] count;
-    count = serving_through(s4_valid_q, s4_q.action, s4_q.subscriber == subscriber);
-    count += serving_through(s5_valid_q, s5_q.action, s5_q.subscriber == subscriber);
-    count += serving_through(s6_valid_q, s6_q.pick.action, s6_q.pick.subscriber == subscriber);
-    count += serving_through(
-        apply_valid_q, apply_q.pick.action, apply_q.pick.subscriber == subscriber
-    );
-    return count;
-  endfunction
-
-  // S2 GROUP
-  // A head with a rotation or pop already in flight, or with more picks in flight than its
-  // PIR margin, gives way to the second entry.
-  logic  s2_ok;
-  pick_t s2_pick;
-  logic  s2_excess;
-
-  function automatic logic stage_turns(
-      logic valid, action_e action, group_t group, subscriber_t subscriber, tier_e port_tier,
-      tier_e tier, logic group_level, logic [SubscriberWidth-1:0] node, tier_e node_tier);
-    logic hit;
-    if (group_level) begin
-      hit = (action == ActGroupRotate || action == ActGroupPop) && group == group_t'(node)
-          && port_tier == node_tier;
-    end else begin
-      hit = (action == ActSubRotate || action == ActSubPop) && subscriber == subscriber_t'(node)
-          && tier == node_tier;
-    end
-    return valid && hit;
-  endfunction
-
-  function automatic logic turning(logic group_level, logic [SubscriberWidth-1:0] node,
-                                   tier_e tier);
-    logic hit;
-    hit = stage_turns(
-        s4_valid_q,
-        s4_q.action,
-        s4_q.group,
-        s4_q.subscriber,
-        s4_q.port_tier,
-        s4_q.tier,
-        group_level,
-        node,
-        tier
-    );
-    hit |= stage_turns(
-        s5_valid_q,
-        s5_q.action,
-        s5_q.group,
-        s5_q.subscriber,
-        s5_q.port_tier,
-        s5_q.tier,
-        group_level,
-        node,
-        tier
-    );
-    hit |= stage_turns(
-        s6_valid_q,
-        s6_q.pick.action,
-        s6_q.pick.group,
-        s6_q.pick.subscriber,
-        s6_q.pick.port_tier,
-        s6_q.pick.tier,
-        group_level,
-        node,
-        tier
-    );
-    hit |= stage_turns(
-        apply_valid_q,
-        apply_q.pick.action,
-        apply_q.pick.group,
-        apply_q.pick.subscriber,
-        apply_q.pick.port_tier,
-        apply_q.pick.tier,
-        group_level,
-        node,
-        tier
-    );
-    if (group_level) begin
-      hit |= stage_turns(
-          s3_valid_q,
-          s3_q.action,
-          s3_q.group,
-          s3_q.subscriber,
-          s3_q.port_tier,
-          s3_q.tier,
-          group_level,
-          node,
-          tier
-      );
-    end
-    return hit;
-  endfunction
-
-  // A margin taken at a wheel return is stale by the time the node reaches the head, so
-  // when both entries are short the one with fewer picks in flight goes.
-  function automatic logic margin_allows(logic [2:0] second_count, margin_t second_margin,
-                                         logic [2:0] head_count);
-    return second_count <= second_margin || second_count < head_count;
-  endfunction
+  // S2 GROUP AND S3 SUBSCRIBER
+  logic  [FlightStages-1:0] flight_valid;
+  pick_t [FlightStages-1:0] flight;
+  logic  [FlightStages-1:0] flight_drained;
+  logic                     s2_ok;
+  pick_t                    s2_pick;
+  logic                     s3_kill;
+  pick_t                    s3_pick;
 
   always_comb begin
-    logic head_turning;
-    logic second_ready;
-    logic head_short;
-    logic [2:0] head_count;
-    logic [2:0] second_count;
-    head_count = group_in_flight(group_t'(group_pick_head));
-    second_count = group_in_flight(group_t'(group_pick_second));
-    head_turning = turning(1'b1, SubscriberWidth'(group_pick_head), s2_tier_q);
-    head_short = head_count > group_pick_head_margin;
-    second_ready = group_pick_has_second && group_pick_second_live
-        && (s2_tier_q == TierStrict || group_pick_second_positive)
-        && !turning(1'b1, SubscriberWidth'(group_pick_second), s2_tier_q) &&
-        margin_allows(second_count, group_pick_second_margin, head_count);
-    s2_pick = '0;
-    s2_pick.port = s2_port_q;
-    s2_pick.port_tier = s2_tier_q;
-    s2_pick.tier = s2_tier_q;
-    s2_pick.group = group_t'(group_pick_head);
-    s2_pick.action = ActServe;
-    s2_excess = group_pick_head_excess;
-    s2_ok = s2_valid_q && group_pick_nonempty;
-    if ((head_turning || head_short) && second_ready) begin
-      s2_pick.group = group_t'(group_pick_second);
-      s2_excess = group_pick_second_excess;
-    end else if (!group_pick_head_live) begin
-      s2_pick.action = ActGroupPop;
-    end else if (s2_tier_q != TierStrict && !group_pick_head_positive) begin
-      s2_pick.action = ActGroupRotate;
-    end
-    // A group taken from the excess list for its own spent CIR serves its committed
-    // subscribers first.
-    if (s2_tier_q == TierExcess && s2_excess
-        && sub_parent_nonempty[s2_pick.group[GroupIndexWidth-1:0]][TierCommitted]) begin
-      s2_pick.tier = TierCommitted;
-    end
+    flight_valid[FlightS3] = s3_valid_q;
+    flight_valid[FlightS4] = s4_valid_q;
+    flight_valid[FlightS5] = s5_valid_q;
+    flight_valid[FlightS6] = s6_valid_q;
+    flight_valid[FlightApply] = apply_valid_q;
+    flight[FlightS3] = s3_q;
+    flight[FlightS4] = s4_q;
+    flight[FlightS5] = s5_q;
+    flight[FlightS6] = s6_q.pick;
+    flight[FlightApply] = apply_q.pick;
+    flight_drained = '0;
+    flight_drained[FlightS5] = s4_valid_i && s4_rsp_i.tier_drained;
+    flight_drained[FlightS6] = s6_q.rsp.tier_drained;
+    flight_drained[FlightApply] = apply_q.rsp.tier_drained;
   end
 
-  // S3 SUBSCRIBER
-  // A head whose tier is being drained by a decision in flight gives way to the second entry.
-  logic  s3_kill;
-  pick_t s3_pick;
-
-  function automatic logic draining(subscriber_t subscriber, tier_e tier);
-    logic hit;
-    hit = s5_valid_q && s4_valid_i && s4_rsp_i.tier_drained && s5_q.subscriber == subscriber
-        && same_bulk(s5_q.tier, tier);
-    hit |= s6_valid_q && s6_q.rsp.tier_drained && s6_q.pick.subscriber == subscriber && same_bulk(
-        s6_q.pick.tier, tier
-    );
-    hit |= apply_valid_q && apply_q.rsp.tier_drained && apply_q.pick.subscriber == subscriber
-        && same_bulk(
-        apply_q.pick.tier, tier
-    );
-    return hit;
-  endfunction
-
-  always_comb begin
-    subscriber_t head;
-    subscriber_t second;
-    logic head_ready;
-    logic head_busy;
-    logic second_ready;
-    logic [2:0] head_count;
-    logic [2:0] second_count;
-    head = subscriber_t'(sub_pick_head);
-    second = subscriber_t'(sub_pick_second);
-    head_count = subscriber_in_flight(head);
-    second_count = subscriber_in_flight(second);
-    head_busy = draining(head, s3_q.tier) || turning(1'b0, head, s3_q.tier) ||
-        head_count > sub_pick_head_margin;
-    head_ready = sub_pick_head_live && !head_busy
-        && (s3_q.tier == TierStrict || sub_pick_head_positive);
-    second_ready = sub_pick_has_second && sub_pick_second_live
-        && (s3_q.tier == TierStrict || sub_pick_second_positive)
-        && !draining(second, s3_q.tier) && !turning(1'b0, second, s3_q.tier) &&
-        margin_allows(second_count, sub_pick_second_margin, head_count);
-    s3_pick = s3_q;
-    s3_pick.subscriber = head;
-    s3_pick.node_strict = sub_pick_head_strict;
-    if (s3_q.action == ActServe) begin
-      if (!sub_pick_nonempty) begin
-        s3_pick.action = ActGroupPop;
-      end else if (!head_ready && head_busy && second_ready) begin
-        s3_pick.subscriber  = second;
-        s3_pick.node_strict = sub_pick_second_strict;
-      end else if (!sub_pick_head_live) begin
-        s3_pick.action = ActSubPop;
-      end else if (s3_q.tier != TierStrict && !sub_pick_head_positive) begin
-        s3_pick.action = ActSubRotate;
-      end
-    end
-  end
+  tu_node_choose #(
+      .NumGroups(NumGroups),
+      .NumSubscribers(NumSubscribers)
+  ) u_choose (
+      .flight_valid_i(flight_valid),
+      .flight_i(flight),
+      .flight_drained_i(flight_drained),
+      .s2_valid_i(s2_valid_q),
+      .s2_port_i(s2_port_q),
+      .s2_tier_i(s2_tier_q),
+      .group_nonempty_i(group_pick_nonempty),
+      .group_head_i(group_pick_head),
+      .group_head_live_i(group_pick_head_live),
+      .group_head_positive_i(group_pick_head_positive),
+      .group_head_excess_i(group_pick_head_excess),
+      .group_head_margin_i(group_pick_head_margin),
+      .group_has_second_i(group_pick_has_second),
+      .group_second_i(group_pick_second),
+      .group_second_live_i(group_pick_second_live),
+      .group_second_positive_i(group_pick_second_positive),
+      .group_second_excess_i(group_pick_second_excess),
+      .group_second_margin_i(group_pick_second_margin),
+      .sub_parent_nonempty_i(sub_parent_nonempty),
+      .s2_ok_o(s2_ok),
+      .s2_pick_o(s2_pick),
+      .s3_i(s3_q),
+      .sub_nonempty_i(sub_pick_nonempty),
+      .sub_head_i(sub_pick_head),
+      .sub_head_live_i(sub_pick_head_live),
+      .sub_head_positive_i(sub_pick_head_positive),
+      .sub_head_strict_i(sub_pick_head_strict),
+      .sub_head_margin_i(sub_pick_head_margin),
+      .sub_has_second_i(sub_pick_has_second),
+      .sub_second_i(sub_pick_second),
+      .sub_second_live_i(sub_pick_second_live),
+      .sub_second_positive_i(sub_pick_second_positive),
+      .sub_second_strict_i(sub_pick_second_strict),
+      .sub_second_margin_i(sub_pick_second_margin),
+      .s3_pick_o(s3_pick)
+  );
 
   assign s3_kill = squash && squash_hits(s3_pick.port, s3_pick.group, s3_pick.subscriber);
   assign s3_valid_o = phase_i && s3_valid_q && !s3_kill;

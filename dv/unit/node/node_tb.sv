@@ -1311,7 +1311,7 @@ module node_tb;
         check(charged_bytes[sub_b] == bytes_b, "group on the wheel served");
         events.push_back(shaper_event_of(ShaperPirReturn, group_node(4), margin_t'(5)));
         wait_slots(100);
-        check(dut.u_group_list.flags_model[4].entry[TierExcess] && !dut.u_group_list.wheel_model[4],
+        check(dut.u_group_list.flags_model[4].entry[TierExcess] && !dut.u_group_list.flags_model[4].wheel,
               "group back from the wheel not in the excess list");
         check(dut.u_group_list.flags_model[4].margin == 5, "margin of the PIR return not kept");
         bytes_b = charged_bytes[sub_b];
@@ -1338,7 +1338,7 @@ module node_tb;
         check(
             dut.u_group_list.flags_model[4].entry[TierCommitted]
               && !dut.u_group_list.flags_model[4].listed[TierExcess]
-              && !dut.u_group_list.flags_model[4].excess && !dut.u_group_list.wheel_model[4],
+              && !dut.u_group_list.flags_model[4].excess && !dut.u_group_list.flags_model[4].wheel,
             "CIR return on the wheel did not bring the group back committed");
       end
     join_any
