@@ -136,8 +136,7 @@ module tu_node_list
     return deficit_t'({1'b0, quantum});
   endfunction
 
-  // Per-child state kept in RAM. The wheel flag stays in flops, because a squash sets it in
-  // the same phase as the apply writes the RAM.
+  // Per-child state kept in RAM
   typedef struct packed {
     logic [2:0] entry;
     logic [2:0] listed;
@@ -145,6 +144,7 @@ module tu_node_list
     logic       positive;  // deficit above zero
     logic       strict;
     margin_t    margin;
+    logic       wheel;
   } flags_t;
 
   localparam flags_t FlagsReset = '{
@@ -153,16 +153,16 @@ module tu_node_list
       excess: 1'b0,
       positive: 1'b0,
       strict: ConfigReset[StrictBit],
-      margin: MarginReset
+      margin: MarginReset,
+      wheel: 1'b0
   };
 
   typedef list_t [2:0] lists_t;  // the three lists of one parent
   typedef logic [ParentWidth-1:0] parent_t;
 
   // STATE
-  logic   [            2:0] nonempty_q  [NumParents];  // summary for the parent's own parent
-  logic   [NumChildren-1:0] wheel_q;
-  child_t                   ins_child_q;
+  logic   [2:0] nonempty_q  [NumParents];  // summary for the parent's own parent
+  child_t       ins_child_q;
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
   // its own CIR is spent its committed work is served from its port's excess list.
@@ -176,18 +176,18 @@ module tu_node_list
     return result;
   endfunction
 
-  function automatic logic live(logic [2:0] entry, logic [2:0] listed, logic excess, child_t child,
+  function automatic logic live(logic [2:0] entry, logic [2:0] listed, logic excess, logic wheel,
                                 tier_e tier);
     logic [2:0] lists;
     lists = serving(listed, excess);
-    return entry[tier] && lists[tier] && !wheel_q[child];
+    return entry[tier] && lists[tier] && !wheel;
   endfunction
 
   // FLAG RAMS
-  // Three copies with the same writes give the reads of a slot: the pick's head (phase 0)
-  // and the insertion child (phase 1) on the first, the pick's second entry on the second,
-  // and the apply child (phase 0) on the third. Every write is a whole entry, the insertion
-  // in phase 0 and the apply in phase 1.
+  // Three copies give the reads of a slot: the pick's head (phase 0) and the insertion
+  // child (phase 1) on the first, the pick's second entry on the second, and the apply
+  // child (phase 0) on the third. Every write is a whole entry, the insertion in phase 0
+  // and the apply in phase 1.
   logic   [2:0] flags_re;
   child_t [2:0] flags_raddr;
   flags_t [2:0] flags_rdata;
@@ -195,22 +195,26 @@ module tu_node_list
   child_t       flags_waddr;
   flags_t       flags_wdata;
 
-  for (genvar copy = 0; copy < 3; copy++) begin : gen_flags
-    tu_node_ram #(
-        .Depth(NumChildren),
-        .Width($bits(flags_t))
-    ) u_flags_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (flags_re[copy]),
-        .raddr_i(flags_raddr[copy]),
-        .rdata_o(flags_rdata[copy]),
-        .we_i   (flags_we),
-        .waddr_i(flags_waddr),
-        .wdata_i(flags_wdata),
-        .wmask_i('1)
-    );
-  end
+  tu_node_flags #(
+      .NumChildren(NumChildren),
+      .Width($bits(flags_t)),
+      .WheelBit(0)
+  ) u_flags (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .phase_i(phase_i),
+      .init_done_i(init_done_i),
+      .re_i(flags_re),
+      .raddr_i(flags_raddr),
+      .rdata_o(flags_rdata),
+      .we_i(flags_we),
+      .waddr_i(flags_waddr),
+      .wdata_i(flags_wdata),
+      .wheel_set_i(wheel_set_i),
+      .wheel_child_i(wheel_child_i),
+      .commit_i(!phase_i && ins_commit_i),
+      .commit_child_i(ins_child_q)
+  );
 
   // LIST RAMS
   // Two copies with the same writes. The first is read in phase 1 for the next pick and in
@@ -312,14 +316,14 @@ module tu_node_list
   assign pick_nonempty_o = pick_list.nonempty;
   assign pick_head_o = pick_list.head;
   assign pick_head_live_o = live(
-      head_flags.entry, head_flags.listed, head_flags.excess, pick_list.head, pick_tier_i
+      head_flags.entry, head_flags.listed, head_flags.excess, head_flags.wheel, pick_tier_i
   );
   assign pick_head_positive_o = head_flags.positive;
   assign pick_head_strict_o = head_flags.strict;
   assign pick_has_second_o = pick_list.has_second;
   assign pick_second_o = pick_list.second;
   assign pick_second_live_o = live(
-      second_flags.entry, second_flags.listed, second_flags.excess, pick_list.second, pick_tier_i
+      second_flags.entry, second_flags.listed, second_flags.excess, second_flags.wheel, pick_tier_i
   );
   assign pick_second_positive_o = second_flags.positive;
   assign pick_second_strict_o = second_flags.strict;
@@ -423,12 +427,12 @@ module tu_node_list
   flags_t ins_flags_new;
 
   assign ins_child  = ins_child_q;
-  assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || wheel_q[ins_child];
+  assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || ins_flags.wheel;
 
   always_comb begin
     logic bulk;
     ins_excess = ins_to_excess_i ? 1'b1 : ins_to_committed_i ? 1'b0 : ins_flags.excess;
-    ins_wheel  = ins_wheel_set_i ? 1'b1 : ins_wheel_clear_i ? 1'b0 : wheel_q[ins_child];
+    ins_wheel  = ins_wheel_set_i ? 1'b1 : ins_wheel_clear_i ? 1'b0 : ins_flags.wheel;
     ins_listed = ins_flags.listed | ins_set_listed_i;
     if (SharedBulk) begin
       bulk = ins_listed[TierCommitted] || ins_listed[TierExcess] || ins_set_bulk_i;
@@ -438,7 +442,7 @@ module tu_node_list
     ins_serving = serving(ins_listed, ins_excess);
     for (int t = 0; t < 3; t++) begin
       ins_live_old[t] =
-          live(ins_flags.entry, ins_flags.listed, ins_flags.excess, ins_child, tier_e'(t));
+          live(ins_flags.entry, ins_flags.listed, ins_flags.excess, ins_flags.wheel, tier_e'(t));
       ins_link[t] = ins_commit_i && ins_serving[t] && !ins_wheel && !ins_flags.entry[t];
       ins_live_new[t] = (ins_flags.entry[t] || ins_link[t]) && ins_serving[t] && !ins_wheel;
     end
@@ -451,6 +455,7 @@ module tu_node_list
     ins_flags_new.entry = ins_flags.entry | ins_link;
     ins_flags_new.listed = ins_listed;
     ins_flags_new.excess = ins_excess;
+    ins_flags_new.wheel = ins_wheel;
     ins_flags_new.margin = ins_margin_we_i ? ins_margin_i : ins_flags.margin;
     if (ins_deficit_write) begin
       ins_flags_new.positive = ins_deficit > 0;
@@ -511,10 +516,10 @@ module tu_node_list
     if (!SharedBulk) begin
       apply_work_left = apply_serving[apply_tier_i];
     end
-    apply_live_now = live(apply_flags.entry, apply_flags.listed, apply_flags.excess, apply_child_i,
-                          apply_tier_i);
+    apply_live_now = live(apply_flags.entry, apply_flags.listed, apply_flags.excess,
+                          apply_flags.wheel, apply_tier_i);
     apply_live_after = apply_flags.entry[apply_tier_i] && apply_serving[apply_tier_i]
-        && !wheel_q[apply_child_i];
+        && !apply_flags.wheel;
     // Both sums are formed in parallel so the rotation choice is one adder deep.
     apply_charged = deficit_rdata - (apply_bulk ? apply_charge_i : '0);
     apply_refilled = deficit_rdata - (apply_bulk ? apply_charge_i : '0) + quantum;
@@ -694,19 +699,6 @@ module tu_node_list
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wheel_q <= '0;
-    end else begin
-      if (!phase_i && ins_commit_i) begin
-        wheel_q[ins_child] <= ins_wheel;
-      end
-      if (phase_i && wheel_set_i) begin
-        wheel_q[wheel_child_i] <= 1'b1;
-      end
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
@@ -721,12 +713,16 @@ module tu_node_list
   a_apply_list_shape :
   assert property (list_shape(apply_commit ? apply_list : '0));
 
-  // A copy of the flag RAMs checks that every read sees the last write.
+  // A model of the flags with one flop per child checks that every read, with the held
+  // wheel sets merged, sees the last write.
   flags_t flags_model[NumChildren];
 
   always_ff @(posedge clk_i) begin
     if (flags_we) begin
       flags_model[flags_waddr] <= flags_wdata;
+    end
+    if (phase_i && wheel_set_i) begin
+      flags_model[wheel_child_i].wheel <= 1'b1;
     end
   end
 
