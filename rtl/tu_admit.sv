@@ -88,25 +88,22 @@ module tu_admit
   assign phase1 = phase_i;
 
   // INITIALIZATION
-  logic          init_done_q;
-  profile_addr_t init_addr_q;
+  logic          init_valid;
+  profile_addr_t init_addr;
+  logic          init_done;
+  logic          check_init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (!init_done_q) begin
-      if (init_addr_q == profile_addr_t'(ProfileDepth - 1)) begin
-        init_done_q <= 1'b1;
-      end else begin
-        init_addr_q <= init_addr_q + 1'b1;
-      end
-    end
-  end
+  tu_init_sweep #(
+      .Entries(ProfileDepth)
+  ) u_init (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_addr),
+      .done_o (init_done)
+  );
 
-  logic check_init_done;
-
-  assign init_done_o = init_done_q && check_init_done;
+  assign init_done_o = init_done && check_init_done;
 
   // INTAKE FIFO
   logic                                         intake_open;
@@ -347,7 +344,7 @@ module tu_admit
   // Requests are served in phase 1, when intake leaves the read port free, and answered in the
   // next cycle. A write lands in one RAM write, so intake sees the old or the new entry.
   assign table_index_ok = queue_exists(WireQueueWidth'(table_q.index));
-  assign table_serve = phase1 && table_pending_q && init_done_q;
+  assign table_serve = phase1 && table_pending_q && init_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -391,10 +388,10 @@ module tu_admit
   // PROFILE RAM
   assign profile_re = beat_take || (table_serve && table_index_ok && !table_q.write);
   assign profile_raddr = phase0 ? profile_addr_t'(beat.queue) : profile_addr_t'(table_q.index);
-  assign profile_we = !init_done_q || (table_serve && table_index_ok && table_q.write);
-  assign profile_waddr = init_done_q ? profile_addr_t'(table_q.index) : init_addr_q;
-  assign profile_wdata = init_done_q ? queue_profile_t'(table_q.data[ProfileWidth-1:0])
-                                     : ProfileReset;
+  assign profile_we = init_valid || (table_serve && table_index_ok && table_q.write);
+  assign profile_waddr = init_valid ? init_addr : profile_addr_t'(table_q.index);
+  assign profile_wdata = init_valid ? ProfileReset
+                                    : queue_profile_t'(table_q.data[ProfileWidth-1:0]);
 
   tu_ram_1r1w #(
       .Depth(ProfileDepth),
@@ -443,6 +440,9 @@ module tu_admit
   meter_answer_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       phase1 && e4_valid_q && e4_metered_q |-> meter_rsp_valid_i);
+
+  no_table_write_during_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid |-> !table_serve);
 
   no_pop_under_batch_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) control_i.batch_hold |-> !beat_take);

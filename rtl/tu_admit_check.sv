@@ -106,23 +106,21 @@ module tu_admit_check
   assign phase1 = phase_i;
 
   // INITIALIZATION
-  logic        init_done_q;
-  queue_addr_t init_addr_q;
+  logic        init_valid;
+  queue_addr_t init_addr;
+  logic        init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (!init_done_q) begin
-      if (init_addr_q == queue_addr_t'(NumQueues - 1)) begin
-        init_done_q <= 1'b1;
-      end else begin
-        init_addr_q <= init_addr_q + 1'b1;
-      end
-    end
-  end
+  tu_init_sweep #(
+      .Entries(NumQueues)
+  ) u_init (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_addr),
+      .done_o (init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // THRESHOLD AND WRED TABLES
   bytes_t                static_limit_q   [NumProfiles];
@@ -373,9 +371,9 @@ module tu_admit_check
   assign released_re = release_read_q || (phase1 && e3_read_i);
   assign released_raddr = release_read_q ? queue_addr_t'(release_q.queue)
                                          : queue_addr_t'(e3_queue_i);
-  assign released_we = !init_done_q || release_write_q;
-  assign released_waddr = init_done_q ? queue_addr_t'(release_q.queue) : init_addr_q;
-  assign released_wdata = init_done_q ? release_total : '0;
+  assign released_we = init_valid || release_write_q;
+  assign released_waddr = init_valid ? init_addr : queue_addr_t'(release_q.queue);
+  assign released_wdata = init_valid ? '0 : release_total;
 
   tu_ram_1r1w #(
       .Depth(NumQueues),
@@ -557,11 +555,11 @@ module tu_admit_check
   assign decide = phase1 && e4_valid_i && !e4_policed_i;
   assign admit = decide && reason == DropNone;
 
-  assign arrival_we = !init_done_q || decide;
-  assign arrival_waddr = init_done_q ? queue_addr_t'(e4_queue_i) : init_addr_q;
+  assign arrival_we = init_valid || decide;
+  assign arrival_waddr = init_valid ? init_addr : queue_addr_t'(e4_queue_i);
   always_comb begin
     arrival_wdata = '0;
-    if (init_done_q) begin
+    if (!init_valid) begin
       arrival_wdata.admitted = admit ? sums_q.admitted + bytes_t'(e4_length_i) : sums_q.admitted;
       arrival_wdata.average  = new_average;
     end
@@ -641,7 +639,10 @@ module tu_admit_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_use_q <= AllDescriptors);
 
   decision_in_phase1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decide |-> init_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide |-> init_done);
+
+  no_release_during_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid |-> !release_write_q);
 
   // COVER POINTS
   c_average_above_max_on_empty :
