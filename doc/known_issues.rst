@@ -91,9 +91,11 @@ Enqueue path
 - Descriptors in use, like the byte counts, see a release two cycles late, so
   reason 4 can fire for a descriptor that the queue manager could just have
   taken.
-- ``tu_admit`` and ``tu_node_sched`` keep initialization sweep counters of
-  their own. The shared cell ``tu_init_sweep`` is used by the queue manager
-  and the class scheduler only.
+- ``tu_node_sched``, ``tu_shaper_level`` and ``tu_stats_bank`` keep
+  initialization sweep counters of their own instead of ``tu_init_sweep``,
+  and their addresses step past the last entry when the sweep ends.
+- ``tu_shaper`` keeps its own copy of the tick counter and timestamp. It
+  matches the shared cell ``tu_tick`` with a minimum tick of 8.
 
 Configuration and statistics
 

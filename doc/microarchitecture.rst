@@ -45,7 +45,8 @@ Units
        ``tu_shaper_wheel``, rate reciprocals in ``tu_shaper_recip``
    * - ``tu_stats``
      - queue counter RAMs, drop-reason counters, counter table commands
-   * - ``tu_ram_1rw``, ``tu_ram_1r1w``, ``tu_fifo``, ``tu_rst_sync``
+   * - ``tu_ram_1rw``, ``tu_ram_1r1w``, ``tu_fifo``, ``tu_rst_sync``,
+       ``tu_init_sweep``, ``tu_tick``
      - shared cells
 
 Initialization
@@ -59,7 +60,10 @@ Units without RAMs raise ``init_done_o`` in the first cycle out of reset.
 The sweep is the shared cell ``tu_init_sweep``. Its ``valid_o`` is high for
 exactly one cycle per entry, and its address stops at the last entry when the
 sweep ends, so a unit that leaves the address on a RAM port after the sweep
-still presents an address in range.
+still presents an address in range. The queue manager, the class scheduler,
+the admission with its check and the meter bank use it. In the admission and
+the meter bank ``valid_o`` is the write enable of the sweep and selects its
+address, so no RAM port takes the address once the sweep has ended.
 
 Enqueue path
 ------------
@@ -104,6 +108,8 @@ An activation is raised only after the row write that made the queue
 non-empty, so an S3 read that follows it always sees the packet.
 
 Meter bank
+  The timestamp is the shared cell ``tu_tick``, a counter of ``TICK`` cycles
+  (at least one) and a 20-bit tick count that wraps.
   ``tu_meter`` runs one operation per cycle through five cycles (M0 to M4):
   arrivals in phase 0 and the refresh sweep or a table command in phase 1.
   M0 reads the entry. M1 takes the configuration and the stamp of the latest

@@ -140,42 +140,37 @@ module tu_meter
   assign phase1 = phase_i;
 
   // TIMESTAMP
-  logic   [TickWidth-1:0] tick_count_q;
+  logic   [TickWidth-1:0] tick_used;
   stamp_t                 now_q;
-  logic                   tick_end;
 
-  assign tick_end = control_i.tick <= TickWidth'(1) || tick_count_q >= control_i.tick - 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_count_q <= '0;
-      now_q <= '0;
-    end else if (tick_end) begin
-      tick_count_q <= '0;
-      now_q <= now_q + 1'b1;
-    end else begin
-      tick_count_q <= tick_count_q + 1'b1;
-    end
-  end
+  tu_tick #(
+      .TickWidth (TickWidth),
+      .MinTick   (1),
+      .StampWidth(StampWidth)
+  ) u_tick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tick_i  (control_i.tick),
+      .length_o(tick_used),
+      .now_o   (now_q)
+  );
 
   // INITIALIZATION
-  logic  init_done_q;
-  addr_t init_addr_q;
+  logic  init_valid;
+  addr_t init_addr;
+  logic  init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (!init_done_q) begin
-      if (init_addr_q == addr_t'(NumMeters - 1)) begin
-        init_done_q <= 1'b1;
-      end else begin
-        init_addr_q <= init_addr_q + 1'b1;
-      end
-    end
-  end
+  tu_init_sweep #(
+      .Entries(NumMeters)
+  ) u_init (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_addr),
+      .done_o (init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // TABLE REQUESTS
   // A write is checked over two cycles, products first and compares second, because the
@@ -197,7 +192,6 @@ module tu_meter
   table_req_t                     table_q;
   table_entry_t                   table_entry;
   config_t                        table_config;
-  logic         [  TickWidth-1:0] tick_used;
   logic         [ScaledWidth-1:0] cir_scaled_q;
   logic         [ScaledWidth-1:0] tick_floor_q;
   logic         [ScaledWidth-1:0] tick_ceiling_q;
@@ -215,8 +209,7 @@ module tu_meter
           aware: table_entry.aware,
           police: table_entry.police
       };
-  assign tick_used = (control_i.tick == '0) ? TickWidth'(1) : control_i.tick;
-  assign table_issue = phase1 && init_done_q && check_state_q == CheckDone &&
+  assign table_issue = phase1 && init_done && check_state_q == CheckDone &&
       (!table_q.write || table_fields_ok_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,7 +278,7 @@ module tu_meter
       issue.kind  = table_q.write ? OpWrite : OpRead;
       issue.meter = addr_t'(table_q.index);
     end else begin
-      issue.valid = init_done_q;
+      issue.valid = init_done;
       issue.kind  = OpRefresh;
       issue.meter = refresh_addr_q;
     end
@@ -537,10 +530,10 @@ module tu_meter
   entry_t ram_wdata;
   entry_t ram_wmask;
 
-  assign ram_we = !init_done_q || m4_op_q.valid;
-  assign ram_waddr = init_done_q ? m4_op_q.meter : init_addr_q;
-  assign ram_wdata = init_done_q ? '{cfg: m4_config, state: m4_state} : EntryReset;
-  assign ram_wmask = (!init_done_q || m4_op_q.kind == OpWrite) ? '1 : entry_t'({StateWidth{1'b1}});
+  assign ram_we = init_valid || m4_op_q.valid;
+  assign ram_waddr = init_valid ? init_addr : m4_op_q.meter;
+  assign ram_wdata = init_valid ? EntryReset : '{cfg: m4_config, state: m4_state};
+  assign ram_wmask = (init_valid || m4_op_q.kind == OpWrite) ? '1 : entry_t'({StateWidth{1'b1}});
 
   tu_ram_1r1w #(
       .Depth(NumMeters),
@@ -569,7 +562,10 @@ module tu_meter
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> phase0);
 
   arrival_after_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> init_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> init_done);
+
+  no_operation_during_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid |-> !m4_op_q.valid);
 
   answer_after_arrival :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> ##5 rsp_valid_o);
