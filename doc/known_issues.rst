@@ -59,10 +59,31 @@ These shaping tests fail and stay in the suite, listed in
   +149.0 ps to flops and +144.8 ps to macros), and the shaper engine has not
   been synthesized at all. The top uses 2,815 register-file macros of
   128 × 64, most of them for the counter, occupancy and meter RAMs.
-- No layout has been run. The layout configuration (32 subscribers, 8 groups,
-  16 ports, 512 descriptors) still synthesizes to 109,573 cells, most of
-  them independent of the configured sizes, so the stock flow would take
-  several hours to route it rather than the hour aimed at.
+- No layout has been run, and the layout top is far above the 30,000 to
+  40,000 cells that the stock flow routes in about an hour. Its configuration
+  is now 32 subscribers, 2 groups, 16 ports, 512 descriptors and 32 meters.
+  The one synthesis (109,573 cells) had 8 groups and predates the shaper
+  engine, the statistics, the meter bank and the admission thresholds. The
+  current top has not been synthesized. A word-level Yosys count (read as in
+  ``make elab``, then ``opt``, ``memory -nomap`` and ``stat``) gives 52,658
+  flop bits, most of them in logic whose size the configuration struct does
+  not set.
+- These sizes are fixed by constants rather than configuration fields, so
+  the layout top cannot shrink them:
+
+  - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
+    arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
+    ``tu_cfg`` size per-port state by ``MaxPorts``
+  - threshold and WRED profiles: 16 each, set by the 4-bit profile fields of
+    ``queue_profile_t``. A profile count in ``tu_cfg_t`` would be needed.
+  - classes: the class scheduler's S4 multipliers and compares are built for
+    ``ClassSlots`` (8) whatever ``NumClasses`` is
+  - shaper wheel: 256 slots (``Slots`` in ``tu_shaper_wheel``)
+  - drop-reason counters: 16 (``NumReasons`` in ``tu_stats``)
+  - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
+  - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
+    ``tu_macro_pkg``), so the 16 port shapers (3,776 bits) and the WRED
+    table (4,096 bits) are flops at every size
 
 Design weaknesses
 -----------------

@@ -857,8 +857,13 @@ Layout size
 -----------
 
 ``make pnr`` places and routes ``tu_tm_layout``, which is ``tu_tm`` built
-with ``TuLayoutCfg``. Its sizes are the smallest that keep every unit and every
-kind of RAM that the product uses:
+with the configuration ``LayoutCfg`` held in that top. Its sizes are the
+smallest that keep every unit and every kind of RAM that the product uses
+(the 2048 × 39 SRAM, and the 128 × 64 and 64 × 64 register files, 44 macros
+in all). Note that a smaller count does not always remove cells. A RAM of
+4,096 bits or less stays in flops (``MaxFlopBits`` in ``tu_macro_pkg``), so
+below these counts the subscriber, meter and free-pointer RAMs move from
+macros into flops and the cell count grows.
 
 .. list-table::
    :header-rows: 1
@@ -867,15 +872,21 @@ kind of RAM that the product uses:
      - Product
      - Layout
      - Reason
-   * - Subscribers (queues)
+   * - Subscribers (queues and statistics rows)
      - 4,096 (32,768)
      - 32 (256)
-     - queue-row and class RAMs still go on register files, and the admission
-       profiles on one register file with two entries per word
+     - queue-row, class, profile, occupancy, shaper and counter RAMs still go
+       on register files
+   * - Classes
+     - 8
+     - 8
+     - the class scheduler's S4 logic is built for eight classes whatever the
+       count, and the S4 loop keeps its product width
    * - Groups
      - 512
-     - 8
-     - node lists for groups stay in flops, as at any size
+     - 2
+     - group lists stay in flops at any size, and at this size the group
+       shapers do too. Two is the fewest that the shaper wheel accepts
    * - Ports
      - 16
      - 16
@@ -889,14 +900,20 @@ kind of RAM that the product uses:
    * - Meters
      - 4,096
      - 32
-     - one per subscriber, as at product size
+     - one per subscriber, as at product size, and the meter RAM stays on
+       register files
+   * - Intake FIFO
+     - 4
+     - 4
+     - as at product size
 
 Synthesis of the layout top (``make synth UNIT=tu_tm_layout``) gave 109,573
 cells, 12,291 of them flops, and 21 macros (4 SRAM, 17 register files) in
-31,559 um2. That run came before the hook replaced the synthesis buffers, so
-its buffering was added on top of them, and it came before the registered read
-data gained its load enable. The worst setup slack was +145.0 ps to flops and
-+580.9 ps to macros. The worst path to a flop starts
+31,559 um2. That run had 8 groups and came before the shaper engine, the
+statistics, the meter bank and the admission thresholds were added, and
+before the hook replaced the synthesis buffers, so its buffering was added on
+top of them. The worst setup slack was +145.0 ps to flops and +580.9 ps to
+macros. The worst path to a flop starts
 at ``credit_valid_i`` and ends at a credit counter of the port unit, and the
 worst path between flops (+530.4 ps) is the subscriber deficit bypass of the
 node scheduler. The worst path to a macro is the S4 loop, from the class state
@@ -904,9 +921,57 @@ RAM through the class pick to the link RAM's address (1,869 ps of 2,450 ps).
 At product size the same loop also passes the 32-row read muxes and the
 address fan-out to 32 link macros, which this size does not have.
 
-Most of these cells do not depend on the configured sizes: the class
-scheduler's eight-class S4 logic, the sixteen port counters and holds, the
-node scheduler's port-level lists and the configuration unit. At about 30,000
-routed cells per hour this size needs between three and four hours of layout,
-so a layout in about one hour needs the units to be placed and routed one at a
-time.
+The layout top has not been synthesized since. We read it the way ``make
+elab`` does and then ran ``opt``, ``memory -nomap`` and ``stat`` in Yosys,
+without technology mapping. That count gives 52,658 flop bits (56,664 with 8
+groups), before synthesis removes constant and unused bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flop bits
+     - Logic that does not scale with the configuration
+   * - ``tu_shaper``
+     - 20,901
+     - per level a 54-bit bucket pipeline with a four-entry history and a
+       16-entry event FIFO, 16 port shapers of 236 bits (3,776 bits, just
+       under the macro limit), 256-slot wheel heads (``Slots`` in
+       ``tu_shaper_wheel``)
+   * - ``tu_admit``
+     - 8,903
+     - 16 threshold and 16 WRED profiles (4,656 bits, one per value of the
+       4-bit profile fields of ``queue_profile_t``), port limits and port bytes
+       for 16 ports (``MaxPorts``), the E3 and E4 copies, six 16 × 12 WRED
+       multipliers
+   * - ``tu_node_sched``
+     - 7,101
+     - port-level and pause lists for 16 ports. The subscriber and group
+       lists scale, but each is under 4,096 bits and so in flops
+   * - ``tu_stats``
+     - 5,301
+     - 16 drop-reason counters of two 64-bit words (``NumReasons``), the
+       forwarding stages of the three banks
+   * - ``tu_qm``
+     - 3,099
+     - three row copies of the decisions in flight, 8 classes wide
+   * - ``tu_meter``
+     - 2,313
+     - four 20 × 16 multipliers, the four-entry result history
+   * - ``tu_cfg``
+     - 2,008
+     - the 8-entry shadow batch (``BatchEntries``)
+   * - ``tu_class_sched``
+     - 1,886
+     - eight rounds multipliers and eight quantum multipliers at S4
+       (``ClassSlots``), most of the unit's logic
+   * - ``tu_port``
+     - 1,143
+     - credit counters and holds for 16 ports (``MaxPorts``)
+
+Even if synthesis removes a large share of these bits, the flops and the
+fixed arithmetic beside them come to several times the 30,000 to 40,000
+cells that the stock flow routes in about an hour, so no choice of the
+configuration fields brings the whole top within it. A one-hour layout needs the units placed and routed one
+at a time, or parameters that the configuration struct does not have (listed
+in the known issues).

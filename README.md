@@ -169,3 +169,16 @@ unit's credit counters. The shaper engine has not been synthesized yet.
 The layout top was synthesized once, before the hook replaced the synthesis
 buffers, so its slack figures keep the chained synthesis buffers.
 
+The layout top `tu_tm_layout` builds the whole design with 32 subscribers
+(256 queues), 2 groups, 16 ports, 512 descriptors and 32 meters, set in
+`syn/tu_tm_layout.sv`. These are the smallest sizes that keep every unit and
+every macro kind of the product. Fewer subscribers, meters or descriptors
+would move RAMs under 4,096 bits into flops and add cells, and the node
+scheduler's pause lists do not pass lint with fewer than 16 ports. The synthesis row above
+had 8 groups and predates the shaper engine, the statistics, the meter bank
+and the admission thresholds. Since then the top has only been counted at
+word level in Yosys, at 52,658 flop bits, most of them in logic that the
+configuration does not size. It is therefore far above the 30,000 to 40,000
+cells that route in about an hour, and no layout has been run (see the
+microarchitecture notes and the known issues).
+
