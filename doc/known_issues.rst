@@ -95,8 +95,16 @@ Enqueue path
   four-way forward select, a three-operand add, the cap and the color) and
   phase 1 of E4 (a shift of up to 15 places, a signed compare, the color
   select and the reason priority).
-- The threshold and WRED tables (about 4,500 bits) are flops, and each
-  descriptor copies about 350 bits of them into its E3 stage register.
+- The threshold and WRED tables (4,656 bits, with 510 more for the port
+  limits and the buffer size) are flops, and each descriptor copies 367 bits
+  of table fields and its random number into its E3 stage register. Reading
+  the tables from a one-read one-write RAM in phase 1 of E2 would fit the
+  pipeline, because a single read per slot leaves its data in place through
+  both cycles of E3, table reads can take phase 0, and a table write in the
+  read cycle returns the old entry whole. It would save little, because both
+  tables are at most 4,096 bits and so stay in flops, and the RAM's read
+  register takes the place of the E3 copy. Only the separate table-read
+  multiplexer would go. The saving needs the WRED table on register files.
 - The meter RAM is read and written in every cycle by arrivals and the refresh
   sweep, and a meter read cannot return the bucket contents.
 - Each queue takes 90 bits of occupancy RAM (admitted total, released total
