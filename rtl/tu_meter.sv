@@ -141,7 +141,7 @@ module tu_meter
 
   // TIMESTAMP
   logic   [TickWidth-1:0] tick_used;
-  stamp_t                 now_q;
+  stamp_t                 now;
 
   tu_tick #(
       .TickWidth (TickWidth),
@@ -152,7 +152,7 @@ module tu_meter
       .rst_ni  (rst_ni),
       .tick_i  (control_i.tick),
       .length_o(tick_used),
-      .now_o   (now_q)
+      .now_o   (now)
   );
 
   // INITIALIZATION
@@ -266,7 +266,7 @@ module tu_meter
 
   always_comb begin
     issue = '0;
-    issue.now = now_q;
+    issue.now = now;
     if (phase0) begin
       issue.valid  = req_valid_i;
       issue.kind   = OpArrival;
