@@ -59,10 +59,31 @@ These shaping tests fail and stay in the suite, listed in
   +149.0 ps to flops and +144.8 ps to macros), and the shaper engine has not
   been synthesized at all. The top uses 2,815 register-file macros of
   128 × 64, most of them for the counter, occupancy and meter RAMs.
-- No layout has been run. The layout configuration (32 subscribers, 8 groups,
-  16 ports, 512 descriptors) still synthesizes to 109,573 cells, most of
-  them independent of the configured sizes, so the stock flow would take
-  several hours to route it rather than the hour aimed at.
+- No layout has been run, and the layout top is far above the 30,000 to
+  40,000 cells that the stock flow routes in about an hour. Its configuration
+  is now 32 subscribers, 2 groups, 16 ports, 512 descriptors and 32 meters.
+  The one synthesis (109,573 cells) had 8 groups and predates the shaper
+  engine, the statistics, the meter bank and the admission thresholds. The
+  current top has not been synthesized. A word-level Yosys count (read as in
+  ``make elab``, then ``opt``, ``memory -nomap`` and ``stat``) gives 52,658
+  flop bits, most of them in logic whose size the configuration struct does
+  not set.
+- These sizes are fixed by constants rather than configuration fields, so
+  the layout top cannot shrink them:
+
+  - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
+    arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
+    ``tu_cfg`` size per-port state by ``MaxPorts``
+  - threshold and WRED profiles: 16 each, set by the 4-bit profile fields of
+    ``queue_profile_t``. A profile count in ``tu_cfg_t`` would be needed.
+  - classes: the class scheduler's S4 multipliers and compares are built for
+    ``ClassSlots`` (8) whatever ``NumClasses`` is
+  - shaper wheel: 256 slots (``Slots`` in ``tu_shaper_wheel``)
+  - drop-reason counters: 16 (``NumReasons`` in ``tu_stats``)
+  - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
+  - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
+    ``tu_macro_pkg``), so the 16 port shapers (3,776 bits) and the WRED
+    table (4,096 bits) are flops at every size
 
 Design weaknesses
 -----------------
@@ -74,8 +95,16 @@ Enqueue path
   four-way forward select, a three-operand add, the cap and the color) and
   phase 1 of E4 (a shift of up to 15 places, a signed compare, the color
   select and the reason priority).
-- The threshold and WRED tables (about 4,500 bits) are flops, and each
-  descriptor copies about 350 bits of them into its E3 stage register.
+- The threshold and WRED tables (4,656 bits, with 510 more for the port
+  limits and the buffer size) are flops, and each descriptor copies 367 bits
+  of table fields and its random number into its E3 stage register. Reading
+  the tables from a one-read one-write RAM in phase 1 of E2 would fit the
+  pipeline, because a single read per slot leaves its data in place through
+  both cycles of E3, table reads can take phase 0, and a table write in the
+  read cycle returns the old entry whole. It would save little, because both
+  tables are at most 4,096 bits and so stay in flops, and the RAM's read
+  register takes the place of the E3 copy. Only the separate table-read
+  multiplexer would go. The saving needs the WRED table on register files.
 - The meter RAM is read and written in every cycle by arrivals and the refresh
   sweep, and a meter read cannot return the bucket contents.
 - Each queue takes 90 bits of occupancy RAM (admitted total, released total
@@ -91,9 +120,11 @@ Enqueue path
 - Descriptors in use, like the byte counts, see a release two cycles late, so
   reason 4 can fire for a descriptor that the queue manager could just have
   taken.
-- ``tu_admit`` and ``tu_node_sched`` keep initialization sweep counters of
-  their own. The shared cell ``tu_init_sweep`` is used by the queue manager
-  and the class scheduler only.
+- ``tu_node_sched``, ``tu_shaper_level`` and ``tu_stats_bank`` keep
+  initialization sweep counters of their own instead of ``tu_init_sweep``,
+  and their addresses step past the last entry when the sweep ends.
+- ``tu_shaper`` keeps its own copy of the tick counter and timestamp. It
+  matches the shared cell ``tu_tick`` with a minimum tick of 8.
 
 Configuration and statistics
 
