@@ -25,6 +25,7 @@ TESTS = [
     (r"rtl/tu_meter", "test-admit"),
     (r"rtl/tu_stats", "test-stats"),
     (r"rtl/tu_init_sweep", "test-qm"),
+    (r"rtl/tu_tick", "test-admit"),
 ]
 
 # CONTROL NAMES
