@@ -48,11 +48,14 @@ package tu_pkg;
   };
 
   // layout size
+  // Subscribers, descriptors and meters stay at the smallest counts whose RAMs still
+  // go on macros, because a smaller RAM falls back to flops and adds cells. Sixteen
+  // ports are the fewest that the node scheduler's pause lists accept.
   localparam tu_cfg_t TuLayoutCfg = '{
       NumQueues: 256,
       NumClasses: 8,
       NumSubscribers: 32,
-      NumGroups: 8,
+      NumGroups: 2,
       NumPorts: 16,
       NumDescriptors: 512,
       NumMeters: 32,

@@ -43,24 +43,8 @@ module tu_tm_layout
     output logic                    pslverr_o
 );
 
-  // LAYOUT SIZE
-  // Subscribers, descriptors and meters stay at the smallest counts whose RAMs still
-  // go on macros, because a smaller RAM falls back to flops and adds cells. Sixteen
-  // ports are the fewest that the node scheduler's pause lists accept.
-  localparam tu_cfg_t LayoutCfg = '{
-      NumQueues: 256,
-      NumClasses: 8,
-      NumSubscribers: 32,
-      NumGroups: 2,
-      NumPorts: 16,
-      NumDescriptors: 512,
-      NumMeters: 32,
-      MaxPacketBytes: 9216,
-      InFifoDepth: 4
-  };
-
   tu_tm #(
-      .Cfg(LayoutCfg)
+      .Cfg(TuLayoutCfg)
   ) u_tm (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
