@@ -1,5 +1,8 @@
 // STATISTICS AND SHADOW BATCH
 typedef class tu_model;
+typedef class tu_model_shaper;
+typedef class tu_admit_model;
+typedef class tu_meter_guess;
 
 localparam longint CountWindow = 32;  // a beat taken this long before a counter command precedes it
 localparam longint CommitSlack = 8;  // commit end to the first admission of a held beat, at most
@@ -56,6 +59,8 @@ class tu_model_stats;
   // Shadow batch
   staged_entry_t staged[$];
   cycle_span_t commits[$];
+  bit commit_timed;  // note_commit gave the cycles of the commit being applied
+  cycle_span_t commit_span;
 
   function new(tu_model owner, int queues);
     model = owner;
@@ -71,6 +76,7 @@ class tu_model_stats;
     edge_events = 0;
     staged.delete();
     commits.delete();
+    commit_timed = 1'b0;
   endfunction
 
   // ROWS
@@ -122,6 +128,8 @@ class tu_model_stats;
   function void note_commit(longint first, longint last);
     longint shift = last - first + CommitSlack;
     commits.push_back('{first: first, last: last});
+    commit_timed = 1'b1;
+    commit_span  = '{first: first, last: last};
     foreach (model.admit.slot[seq])
     if (model.admit.slot[seq][1] >= first) model.admit.slot[seq][1] += shift;
     if (model.admit.last_admit_hi >= first) model.admit.last_admit_hi += shift;
@@ -345,13 +353,90 @@ class tu_model_stats;
   endfunction
 
   // Called when BATCH_STATUS shows the commit ended. Entries are written in
-  // staging order, so a later entry for the same table entry wins.
+  // staging order, so a later entry for the same table entry wins. A commit
+  // whose cycles are unknown is taken as one write at the current cycle.
   function void commit(int result, int position);
+    longint first = commit_timed ? commit_span.first : model.now_cycle;
+    longint last = commit_timed ? commit_span.last : model.now_cycle;
+    if (last > model.now_cycle) model.settle(last);
     if (result != int'(BatchRefused))
-      foreach (staged[i])
-      if (!(result == int'(BatchPartial) && i == position))
-        model.table_write(staged[i].table_id, staged[i].index, staged[i].data);
+      foreach (staged[i]) begin
+        if (result == int'(BatchPartial) && i == position) continue;
+        case (staged[i].table_id)
+          int'(TableShaper): apply_shaper(staged[i].index, first, last, staged[i].data);
+          TableMeterId: apply_meter(staged[i].index, first, last, staged[i].data);
+          default: model.table_write(staged[i].table_id, staged[i].index, staged[i].data);
+        endcase
+      end
     staged.delete();
+    commit_timed = 1'b0;
+  endfunction
+
+  // RATES IN A BATCH
+  // The block writes a shaper entry at some cycle of the commit, settling the
+  // buckets at the old rates up to then. The model settles at the old rates
+  // up to the end of the commit and grants a rate increase from its start,
+  // so it never holds a node to less than the block may have given it.
+  function void apply_shaper(int node, longint first, longint last, bit [127:0] data);
+    tu_model_shaper shaper = model.shaper;
+    real old_cir = shaper.cir_rate[node];
+    real old_pir = shaper.pir_rate[node];
+    real early = real'(last - first - CommandCycles);
+    model.table_write(int'(TableShaper), node, data);
+    if (early <= 0.0) return;
+    if (shaper.pir_rate[node] > old_pir)
+      shaper.pir_level[node] += (shaper.pir_rate[node] - old_pir) * early / real'(shaper.tick);
+    if (shaper.cir_rate[node] > old_cir)
+      shaper.cir_level[node] += (shaper.cir_rate[node] - old_cir) * early / real'(shaper.tick);
+    if (shaper.pir_level[node] > shaper.pir_burst[node])
+      shaper.pir_level[node] = shaper.pir_burst[node];
+    if (shaper.cir_level[node] > shaper.cir_burst[node])
+      shaper.cir_level[node] = shaper.cir_burst[node];
+    if (shaper.pir_level[node] > 0.0) shaper.pir_positive[node] = last;
+    else shaper.update_positive(node, last);
+  endfunction
+
+  // A meter entry is refilled at the old rates up to the tick of its write and
+  // takes the new fields from there. That tick is somewhere in the commit, so
+  // every kept meter state is split over each tick the commit spans, and the
+  // colors seen later drop the states that disagree. Descriptors still inside
+  // the block are decided first under the old entry, as for a single write.
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits outside the meter fields are ignored by a write.
+  function void apply_meter(int index, longint first, longint last, bit [127:0] data);
+    // verilator lint_on UNUSEDSIGNAL
+    tu_admit_model admit = model.admit;
+    tu_meter_guess split[$];
+    longint tick_first = admit.tick_lo(first);
+    longint tick_last = admit.tick_hi(last);
+    admit.settle_before_write(last);
+    foreach (admit.guesses[index][g]) begin
+      for (longint tick = tick_first; tick <= tick_last; tick++) begin
+        tu_meter_guess child = admit.guesses[index][g].copy();
+        int twin = -1;
+        child.state = admit.refill(child.state, admit.meter_cfg[index], tick);
+        foreach (split[k])
+        if (twin < 0 && split[k].state.tc == child.state.tc &&
+            split[k].state.tp == child.state.tp && split[k].state.last_tick == child.state.last_tick)
+          twin = k;
+        if (twin >= 0) begin
+          foreach (child.color_of[seq]) split[twin].color_of[seq] |= child.color_of[seq];
+        end else if (split.size() < MaxGuesses) begin
+          split.push_back(child);
+        end else begin
+          admit.dropped_guesses++;
+        end
+      end
+    end
+    admit.guesses[index] = split;
+    admit.meter_cfg[index] = '{
+        cir: longint'(data[31:0]),
+        pir: longint'(data[63:32]),
+        cbs: longint'(data[84:64]),
+        pbs: longint'(data[116:96]),
+        aware: data[88],
+        police: data[89]
+    };
   endfunction
 
   // Rows that saw an event, a write or a read.

@@ -23,6 +23,7 @@
 `include "test_batch_errors.svh"
 `include "test_batch_reset.svh"
 `include "test_batch_quantum_down.svh"
+`include "test_batch_rates.svh"
 `include "test_shape_rates.svh"
 `include "test_shape_table.svh"
 `include "test_shape_rate_change.svh"
@@ -73,6 +74,7 @@ task automatic run_test(string name, tu_env env);
     "batch_errors": test_batch_errors(env);
     "batch_reset": test_batch_reset(env);
     "batch_quantum_down": test_batch_quantum_down(env);
+    "batch_rates": test_batch_rates(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
     "shape_rate_change": test_shape_rate_change(env);
