@@ -234,7 +234,16 @@ Verification gaps
   a clear is caught by the sum of the reads with clear, not by one read. A
   counter row written under traffic is checked only within the side bounds,
   about 20 events at line rate.
-- No batch test holds a shaper or meter rate.
+- The pins place the write of a batch entry only between the ``BATCH_CMD``
+  write and the ``BATCH_STATUS`` read that shows done. The model settles a
+  shaper entry at the old rates up to the end of that span and grants a rate
+  increase from its start, and it splits a meter entry over every tick of
+  the span, so neither check can tell where in the commit the block wrote
+  the entry.
+- ``batch_rates`` keeps metered beats out of the block while its commit
+  runs, because the admission model cannot tell which side of
+  ``batch_hold`` such a beat was metered on. The cut of a held beat between
+  the old and the new meter entry is therefore not tested.
 - The model cannot see a stale list entry of an idle node, so it predicts a
   tree-map entry's check from the backlog alone. The batch tests move only
   nodes that are backlogged or idle since reset.

@@ -121,6 +121,18 @@ whose node holds descriptors, and result 2 for a node quantum under 9,216 B
 plus the overhead. It cannot see a stale list entry, so tests commit tree-map
 entries only for nodes that are backlogged or have been idle since reset.
 
+The pins place the write of each entry only between the ``BATCH_CMD`` write
+and that read, so rate entries are applied with that span:
+
+- A shaper entry settles both buckets at the old rates up to the end of the
+  span, and a rate increase is granted from its start. The model therefore
+  never holds a node below what the block may have given it, and its
+  overdraw check stays sound across the change.
+- A meter entry splits every kept meter state over each tick of the span,
+  refilled at the old rates up to that tick, and then takes the new fields.
+  Colors seen later remove the states that disagree, as for a beat that can
+  see two ticks.
+
 Scheduling checks
 -----------------
 
@@ -338,6 +350,28 @@ Tests
      - the read completes two cycles after the release, the commit waits for
        initialization, each reset empties the batch and leaves the tables at
        reset values, and traffic flows again
+   * - ``batch_rates``
+     - Port 1 is loaded as in ``batch_weights`` and the other ports carry
+       the mix. Subscriber 16 is shaped to 2 Gb/s with 9,216 B packets,
+       group 5 to CIR 4 and PIR 8 Gb/s with 1,500 B packets, subscriber 32
+       to 1 Mb/s and parked on the wheel behind one 9,216 B packet, and
+       queue 192 is policed by meter 7 at CIR 1 and PIR 2 Gb/s and offered
+       8 Gb/s. A batch of eight is then committed under that load with the
+       policy checks on. It reverses the class and node quanta, sets
+       subscriber 16 to 5 Gb/s, group 5 to CIR 1 and PIR 3 Gb/s, subscriber
+       32 to 1 Gb/s, and meter 7 to CIR 3 and PIR 5 Gb/s with larger
+       bursts. The meter's beats stop during staging and restart after the
+       commit.
+     - Class and node shares are 1:3 within 1% before and reversed after,
+       each over a window in which the lightest queue sends 3,000,000 B.
+       Both new shaped rates are within 1% over 300,000 cycles of
+       departures, counted from the third departure after the commit. The
+       parked subscriber returns no earlier than the model's overdraw check
+       allows and no later than its refill at 1 Gb/s plus 257 ticks and 216
+       cycles. Every meter color and drop is as the model predicts, and the
+       green and the green plus yellow bytes of each train lie within one
+       burst, one packet and one tick of refill of CIR and PIR times its
+       length. No shaper is overdrawn.
    * - ``shape_rates``
      - one case per mechanism, run at once on spare ports: subscribers at 1
        and 10 Mb/s (64 B), 100 Mb/s (9,216 B and mixed), 1 Gb/s (64 B), 10
@@ -820,10 +854,10 @@ Coverage of the requirements
        forwarding of events on one row
      - ``stats_counters``, ``stats_wrap``, ``stats_back_to_back``,
        ``stats_full``, model in every test that reads counters
-   * - Shadowed, hitless updates of weights, profiles and the tree map
+   * - Shadowed, hitless updates of rates, weights, profiles and the tree
+       map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
-       ``batch_quantum_down``; no batch holds a rate, because the shaper
-       table is not built and meter rates were not added
+       ``batch_quantum_down``, ``batch_rates``
 
 Design-review findings
 ----------------------
@@ -1037,6 +1071,32 @@ The statistics and batch tests measured these figures in the same run.
    * - ``batch_quantum_down`` ratio before and after the swaps
      - 1.00 and 3.00 within 1%
      - 0.9964 and 3.0024
+   * - ``batch_rates`` class and node ratios before the batch
+     - 3.00 within 1%
+     - 2.9999 and 2.9988
+   * - ``batch_rates`` class and node ratios after the batch
+     - 3.00 within 1%
+     - 2.9992 and 2.9984
+   * - ``batch_rates`` subscriber raised from 2 to 5 Gb/s, 9,216 B
+     - 1.00 within 1% over 300,000 cycles
+     - 1.0000 (51 packets over 300,800 cycles)
+   * - ``batch_rates`` group lowered from PIR 8 to 3 Gb/s, 1,500 B
+     - 1.00 within 1% over 300,000 cycles
+     - 1.0000 (195 packets over 312,002 cycles)
+   * - ``batch_rates`` return of the subscriber parked at 1 Mb/s, then set
+       to 1 Gb/s
+     - 41,288 cycles after the commit (refill time plus 257 ticks and
+       4 × 4 + 200)
+     - 24,638 cycles, with the refill at 1 Gb/s done by 24,624
+   * - ``batch_rates`` meter green and green plus yellow rates after the
+       batch, 8 Gb/s offered over 314,878 cycles
+     - 0.9375 and 1.5625 B per cycle, within one burst, one packet and one
+       tick of refill (0.0431 and 0.0813)
+     - 0.9392 and 1.5689, with 294,711 B dropped as red
+   * - ``batch_rates`` commit of eight entries under load, descriptors out
+       in the commit, and between the last busy and the first done read
+     - none stated
+     - 209 cycles, 3 (the last 9 cycles after ``BATCH_CMD``), 0
 
 The longest strict wait sits exactly on its bound, so that test passes with
 no margin.
