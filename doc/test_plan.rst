@@ -361,7 +361,7 @@ Tests
        subscriber 16 to 5 Gb/s, group 5 to CIR 1 and PIR 3 Gb/s, subscriber
        32 to 1 Gb/s, and meter 7 to CIR 3 and PIR 5 Gb/s with larger
        bursts. The meter's beats stop during staging and restart after the
-       commit.
+       commit, and 48 beats for port 1 wait at the intake while it runs.
      - Class and node shares are 1:3 within 1% before and reversed after,
        each over a window in which the lightest queue sends 3,000,000 B.
        Both new shaped rates are within 1% over 300,000 cycles of
@@ -1076,27 +1076,29 @@ The statistics and batch tests measured these figures in the same run.
      - 2.9999 and 2.9988
    * - ``batch_rates`` class and node ratios after the batch
      - 3.00 within 1%
-     - 2.9992 and 2.9984
+     - 2.9967 and 2.9974
    * - ``batch_rates`` subscriber raised from 2 to 5 Gb/s, 9,216 B
      - 1.00 within 1% over 300,000 cycles
      - 1.0000 (51 packets over 300,800 cycles)
    * - ``batch_rates`` group lowered from PIR 8 to 3 Gb/s, 1,500 B
      - 1.00 within 1% over 300,000 cycles
-     - 1.0000 (195 packets over 312,002 cycles)
+     - 1.0001 (195 packets over 311,984 cycles)
    * - ``batch_rates`` return of the subscriber parked at 1 Mb/s, then set
        to 1 Gb/s
      - 41,288 cycles after the commit (refill time plus 257 ticks and
        4 × 4 + 200)
-     - 24,638 cycles, with the refill at 1 Gb/s done by 24,624
+     - 24,620 cycles, with the refill at 1 Gb/s done by 24,624
    * - ``batch_rates`` meter green and green plus yellow rates after the
-       batch, 8 Gb/s offered over 314,878 cycles
+       batch, 8 Gb/s offered over 315,856 cycles
      - 0.9375 and 1.5625 B per cycle, within one burst, one packet and one
-       tick of refill (0.0431 and 0.0813)
-     - 0.9392 and 1.5689, with 294,711 B dropped as red
-   * - ``batch_rates`` commit of eight entries under load, descriptors out
-       in the commit, and between the last busy and the first done read
+       tick of refill (0.0429 and 0.0810)
+     - 0.9407 and 1.5662, with 295,278 B dropped as red
+   * - ``batch_rates`` commit of eight entries under load, with beats taken
+       and descriptors out while it ran, and descriptors out between the last
+       busy and the first done read
      - none stated
-     - 209 cycles, 3 (the last 9 cycles after ``BATCH_CMD``), 0
+     - 209 cycles, 5 beats and 3 descriptors (the last 9 cycles after
+       ``BATCH_CMD``), 0
 
 The longest strict wait sits exactly on its bound, so that test passes with
 no margin.

@@ -125,25 +125,32 @@ task automatic batch_rates_judge_train(tu_env env, string name, batch_meter_trai
   if (dropped == 0) env.error($sformatf("%s: the meter dropped nothing", name));
 endtask
 
-// Descriptors that left the bus while the commit ran, and those between the
-// last BATCH_STATUS read that showed busy and the first that showed done,
-// whose side of the batch the pins do not tell. The model takes the latter
-// as decided before the batch.
+// Beats taken and descriptors that left the bus while the commit ran, and
+// descriptors between the last BATCH_STATUS read that showed busy and the
+// first that showed done, whose side of the batch the pins do not tell. The
+// model takes the latter as decided before the batch.
 function automatic void batch_rates_cut(tu_env env, longint commit_cycle);
+  int taken = 0;
   int during = 0;
   int unknown = 0;
   longint last_during = commit_cycle;
+  foreach (env.outstanding[handle])
+  if (env.outstanding[handle].cycle > commit_cycle &&
+      env.outstanding[handle].cycle <= env.batch_busy_last)
+    taken++;
   foreach (env.outcomes[handle]) begin
     outcome_t out = env.outcomes[handle];
+    if (out.accept_cycle > commit_cycle && out.accept_cycle <= env.batch_busy_last) taken++;
     if (out.cycle <= commit_cycle || out.cycle > env.batch_free_first) continue;
     if (out.cycle <= env.batch_busy_last) begin
       during++;
       if (out.cycle > last_during) last_during = out.cycle;
     end else unknown++;
   end
-  $display(
-      "RESULT batch_rates_cut %0d out in the commit (last at +%0d), %0d in the %0d cycles to done",
-      during, last_during - commit_cycle, unknown, env.batch_free_first - env.batch_busy_last);
+  $display("RESULT batch_rates_cut %0d beats taken and %0d out in the commit (last at +%0d)",
+           taken, during, last_during - commit_cycle);
+  $display("RESULT batch_rates_unknown_side %0d out in the %0d cycles to the done read", unknown,
+           env.batch_free_first - env.batch_busy_last);
 endfunction
 
 function automatic real batch_rates_judge_shaper(tu_env env, string name, int node, real bps);
@@ -305,6 +312,13 @@ task automatic test_batch_rates(tu_env env);
     if (result != 0) env.error($sformatf("stage %0d ended with %0d", i, result));
   end
   batch_rates_round(env, old_train);
+
+  // Beats wait at the intake throughout the commit.
+  for (int i = 0; i < 16; i++) begin
+    void'(env.post(64, env.packet_length(LenMix)));
+    void'(env.post(65, env.packet_length(LenMix)));
+    void'(env.post(72, env.packet_length(LenMix)));
+  end
   commit_cycle = env.cycle;
   env.batch_commit(result, position, code, slverr);
   if (slverr || result != int'(tu_model_pkg::BatchApplied))
