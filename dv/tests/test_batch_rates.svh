@@ -1,15 +1,9 @@
-// BATCH OF RATES AND WEIGHTS
-// Port 1 carries the class and node shares of batch_weights. Subscriber 16
-// (port 2) is shaped and backlogged with 9,216 B packets, group 5 (port 5) is
-// shaped with CIR below PIR and fed with 1,500 B packets through subscriber
-// 40, subscriber 32 (port 4) waits on the wheel behind one 9,216 B packet,
-// and queue 192 (port 3) is policed by meter 7. The other ports carry the
-// 64 to 9,216 B mix.
-localparam int BatchRatesShaped = 16;
-localparam int BatchRatesParked = 32;
-localparam int BatchRatesGroup = 5;
+// NODES AND METER
+localparam int BatchRatesShaped = 16;  // subscriber on port 2
+localparam int BatchRatesParked = 32;  // subscriber on port 4
+localparam int BatchRatesGroup = 5;  // on port 5, fed through subscriber 40
 localparam int BatchRatesGroupQueue = 320;
-localparam int BatchRatesMeteredQueue = 192;
+localparam int BatchRatesMeteredQueue = 192;  // port 3
 localparam int BatchRatesMeter = 7;
 localparam int BatchRatesTick = 64;
 localparam real BatchRatesOffered = 2.5;  // B per cycle offered to the meter, 8 Gb/s
@@ -17,7 +11,8 @@ localparam int BatchRatesMeterShortest = 64;
 localparam int BatchRatesMeterLongest = 1500;
 localparam real BatchRatesTolerance = 0.01;
 
-// Meter settings before and after the batch, in bytes per tick at TICK 64.
+// METER BEFORE AND AFTER THE BATCH
+// Rates in bytes per tick at TICK 64
 localparam longint BatchRatesCirOld = 20;  // 1 Gb/s
 localparam longint BatchRatesPirOld = 40;  // 2 Gb/s
 localparam longint BatchRatesCbsOld = 10_000;
@@ -291,12 +286,8 @@ task automatic test_batch_rates(tu_env env);
               ));
 
   // BATCH OF EIGHT
-  // Class and node weights are reversed, the shaped subscriber goes from 2 to
-  // 5 Gb/s, the group from CIR 4 and PIR 8 Gb/s to 1 and 3 Gb/s, the parked
-  // subscriber from 1 Mb/s to 1 Gb/s, and the meter from CIR 1 and PIR 2 Gb/s
-  // to 3 and 5 Gb/s with larger bursts. No metered beat is inside the block
-  // during the commit, because the model cannot tell which side of the hold
-  // such a beat was metered on.
+  // No metered beat is inside the block during the commit, because the model
+  // cannot tell which side of the hold such a beat was metered on.
   entries = '{
       128'd4500,
       128'd1500,
@@ -313,7 +304,7 @@ task automatic test_batch_rates(tu_env env);
   end
   batch_rates_round(env, old_train);
 
-  // Beats wait at the intake throughout the commit.
+  // Intake full through the commit
   for (int i = 0; i < 16; i++) begin
     void'(env.post(64, env.packet_length(LenMix)));
     void'(env.post(65, env.packet_length(LenMix)));
