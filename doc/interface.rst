@@ -995,8 +995,12 @@ Traffic
   intake FIFO keeps taking beats until it is full. Every descriptor that
   leaves the dequeue bus before ``BATCH_STATUS.busy`` falls was decided, and
   for a discard admitted, with none of the batch, and every one that leaves
-  after it with all of it. A shaper rate in the batch settles its bucket at
-  the old rate up to the moment it is written, as a single write does.
+  after it with all of it. A shaper or meter entry in the batch acts as a
+  single write of it does. Its buckets are refilled at the old rates up to
+  the tick of its write, capped at the new bursts and refilled at the new
+  rates after it. That write falls between the ``BATCH_CMD`` write and the
+  fall of ``BATCH_STATUS.busy``, and its exact cycle inside that span is not
+  visible at the pins.
 
 Reset
   A reset in the middle of a batch, staged or committing, empties it and
