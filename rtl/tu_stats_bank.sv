@@ -61,27 +61,28 @@ module tu_stats_bank #(
   endfunction
 
   // INITIALIZATION SWEEP
-  logic init_done_q;
-  row_t init_row_q;
+  logic init_valid;
+  logic init_done;
+  row_t init_row;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_row_q  <= '0;
-    end else if (!init_done_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == row_t'(Depth - 1)) init_done_q <= 1'b1;
-    end
-  end
+  tu_init_sweep #(
+      .Entries(Depth)
+  ) u_init_sweep (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_row),
+      .done_o (init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // READ STAGE
   logic command_take;
   logic read_valid;
   row_t read_row;
 
-  assign command_ready_o = init_done_q && !event_valid_i;
+  assign command_ready_o = init_done && !event_valid_i;
   assign command_take = command_valid_i && command_ready_o;
   assign read_valid = event_valid_i || command_take;
   assign read_row = event_valid_i ? event_row_i : command_row_i;
@@ -201,9 +202,9 @@ module tu_stats_bank #(
       .re_i   (read_valid),
       .raddr_i(read_row),
       .rdata_o(ram_entry),
-      .we_i   (write_valid_q || !init_done_q),
-      .waddr_i(init_done_q ? write_row_q : init_row_q),
-      .wdata_i(init_done_q ? write_entry_q : '0),
+      .we_i   (write_valid_q || init_valid),
+      .waddr_i(init_done ? write_row_q : init_row),
+      .wdata_i(init_done ? write_entry_q : '0),
       .wmask_i('1)
   );
 
@@ -214,7 +215,7 @@ module tu_stats_bank #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_i |=> !event_valid_i);
 
   no_event_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_i |-> init_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_i |-> init_done);
 
   command_held_until_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
