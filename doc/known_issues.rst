@@ -120,9 +120,9 @@ Enqueue path
 - Descriptors in use, like the byte counts, see a release two cycles late, so
   reason 4 can fire for a descriptor that the queue manager could just have
   taken.
-- ``tu_node_sched``, ``tu_shaper_level`` and ``tu_stats_bank`` keep
-  initialization sweep counters of their own instead of ``tu_init_sweep``,
-  and their addresses step past the last entry when the sweep ends.
+- ``tu_shaper_level`` keeps an initialization sweep counter of its own
+  instead of ``tu_init_sweep``, and its address steps past the last entry
+  when the sweep ends.
 - ``tu_shaper`` keeps its own copy of the tick counter and timestamp. It
   matches the shared cell ``tu_tick`` with a minimum tick of 8.
 
