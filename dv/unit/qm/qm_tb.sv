@@ -159,6 +159,7 @@ module qm_tb
 
   packet_t model_q[NumQueues][$];
   int unsigned in_use;
+  int unsigned queued;  // packets in the model queues
   int unsigned next_handle;
   int unsigned errors;
   int unsigned passed;
@@ -214,12 +215,10 @@ module qm_tb
     end
   endtask
 
+  // Kept as a count, because a sum over every queue in each slot dominates the
+  // run time at the product size.
   function automatic int unsigned model_total();
-    int unsigned total = 0;
-    for (int q = 0; q < NumQueues; q++) begin
-      total += model_q[q].size();
-    end
-    return total;
+    return queued;
   endfunction
 
   // RESET
@@ -241,6 +240,7 @@ module qm_tb
       model_q[q].delete();
     end
     in_use = 0;
+    queued = 0;
     s4_request = 1'b0;
     s4_decision = '0;
     s5_decision = '0;
@@ -394,6 +394,7 @@ module qm_tb
           fail($sformatf("send from empty model queue %0d", queue));
         end else begin
           expect_packet = model_q[queue].pop_front();
+          queued--;
           expect_dequeue = 1'b1;
           expect_queue = queue;
           expect_port = s6_decision.port;
@@ -434,6 +435,7 @@ module qm_tb
         same_slot_meet++;
       end
       model_q[queue].push_back(packet);
+      queued++;
       in_use++;
     end
   endtask
