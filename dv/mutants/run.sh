@@ -8,6 +8,13 @@ limit=${MUTANT_SECONDS:-1500}
 # The shaper bench measures rates over long runs, which take longer than its build.
 fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 
+# Every copy of the tree compiles mostly the same C++ files, so they share a compiler
+# cache and a mutant compiles little more than the files its fault changed.
+command -v ccache > /dev/null || { echo "$1: ccache is missing" >&2; exit 1; }
+export OBJCACHE=ccache
+export CCACHE_DIR=$root/build/mutants/ccache
+export CCACHE_BASEDIR=$root/build/mutants
+
 # A test named after a row's id replaces the table's, to try a survivor on other tests.
 other_test=""
 if [ "$1" = base ]; then
