@@ -162,3 +162,31 @@ Second reading
      - ``credit_ready_o`` is low until the counters count, and the MAC holds a
        return until it is high.
      - top test ``credit``
+
+Later changes
+-------------
+
+Cases found after the design landed, with the change that fixed them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A subscriber shaped to 10 Gb/s with a 1,500 B burst beside a backlogged
+       DRR sibling with three times its quantum spends its PIR in the middle
+       of its turn. Its wheel return is linked at the tail, so it waits out
+       the sibling's 30,000 B turn while its bucket stops at the cap, and it
+       gets 0.36 of its rate.
+     - high
+     - A subscriber that returns from the wheel or moves tier with a positive
+       deficit is pushed to the head of its list when the head is live with
+       the largest PIR margin. The head becomes second and keeps its deficit.
+       Groups keep tail links.
+     - ``test-node`` cases ``resume_next`` and ``resume_share``, top test
+       ``shape_sibling_change``, which still fails at 0.96 of the rate

@@ -413,6 +413,18 @@ Node levels
   deficit is no longer positive. A child that goes idle loses a positive
   deficit and keeps a negative one.
 
+  A subscriber that comes back from the PIR wheel, or moves between the
+  committed and excess tiers, with a positive deficit resumes its turn at the
+  head of its list. It goes ahead of the head only when that head is ready to
+  send and, as of its last packet or wheel return, had room in its PIR bucket
+  for more than seven minimum packets plus overhead (an open PIR always has).
+  The head keeps its deficit, becomes second and continues after.
+  Otherwise, and whenever the deficit is not positive, the child goes to the
+  tail, with one more quantum when its deficit is not positive. A child whose
+  entry in the list still stands keeps that place. Groups always go to the
+  tail. Each child still gains exactly one quantum per turn, so the long-run
+  byte share is unchanged.
+
   A subscriber serves in its group's committed tier while its CIR bucket is
   positive and in the excess tier while its CIR is spent. A group serves in
   its port's committed tier while it has committed subscribers and its own

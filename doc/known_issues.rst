@@ -14,11 +14,13 @@ These shaping tests fail and stay in the suite, listed in
 ``dv/tests/known_failing.txt``.
 
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
-  1,500 B burst, beside a backlogged sibling on a port limited by its MAC,
-  gets 0.36 of its rate. The node scheduler keeps the node behind its
-  sibling's 30,000 B turn, so its bucket fills to the cap and the refill is
-  lost. The 1:3 share after its PIR is opened is within 1% (design-review
-  finding 3).
+  1,500 B burst, beside a backlogged sibling with three times its quantum on
+  a port limited by its MAC, gets 0.9601 of its rate in ``make test-top``
+  (0.36 before wheel returns resumed the turn at the head, design-review
+  finding 17). The rest is lost at the end of each of its own turns, when it
+  goes to the tail and waits out what is left of the sibling's 30,000 B
+  turn, longer than the 1.2 us in which its bucket fills to the cap. The 1:3
+  share after its PIR is opened is within 1% (design-review finding 3).
 - ``shape_rates``: a subscriber at 100 Gb/s with 64 B packets and a 1,500 B
   burst gets 0.63 of its rate. Every other case of the test is within 1%.
 - ``shape_empty_rounds``: at 100 Gb/s with a 1,500 B burst, a 64 B class
@@ -117,6 +119,9 @@ Decision pipeline
 
 - Timing of the node scheduler's S2 and S3 paths, from the flag RAM outputs
   and the merge of the held wheel sets to the pick, has not been measured.
+  Nor has the push decision of a resuming subscriber, which runs from a flag
+  RAM output through the merged list view to the flag and link RAM
+  addresses in one phase 0.
 - The node scheduler's flag RAMs are kept in three copies and its list RAMs in
   two, to give the reads of a slot on one-read one-write RAMs.
 - A node rotation costs a decision slot, and picks made before an apply can
@@ -127,9 +132,15 @@ Decision pipeline
   head of its list. S2 and S3 therefore also take the second entry when it
   has fewer picks in flight than the head. With PIR-limited 64 B senders
   summed to 93% of the slot rate, the node bench (``make test-node``,
-  ``margin_skip``) carries 99.98% of the summed PIR at subscriber level but
-  only 97.6% at group level, with 0.49 and 0.74 squashes per PIR turn. Only
-  the subscriber-level figure is checked.
+  ``margin_skip``) carries 99.84% of the summed PIR at subscriber level but
+  only 97.6% at group level, with 0.30 and 0.74 squashes per PIR turn. Only
+  the subscriber-level figure is checked. Resuming turns at the head cost
+  the subscriber level 0.14 points of that figure.
+- Groups do not resume their turn at the head after a wheel return or a
+  tier move, so a shaped group beside a DRR sibling group with a larger
+  quantum waits out the sibling's turn as subscribers did before
+  design-review finding 17. Pushing groups as well carried 90.9% of the
+  summed PIR in ``margin_skip``. No top test covers the group case.
 - A node that sends one minimum packet per wheel turn needs a
   ``ShaperPirSpent`` and a ``ShaperPirReturn`` per packet, and the insertion
   channel takes one event per slot behind activations. Under the mixed load

@@ -279,8 +279,9 @@ Each group keeps strict, committed and excess lists of its subscribers, and
 each port the same three lists of its groups. The 16 ports are chosen at S1
 from summary bits in flops. List operations happen in two places. The apply
 of a decision pops, rotates or charges the child it served, and the insertion
-channel links children at list tails for activations, shaper events, pause
-drains and table commands, one operation per slot.
+channel links children for activations, shaper events, pause drains and table
+commands, one operation per slot. It links at the tail, except for a
+subscriber that resumes its turn at the head (below).
 
 Per child we keep a location in each list (an entry flag and a listed flag
 per tier), a wheel flag, an excess flag, the node deficit and the last PIR
@@ -326,8 +327,9 @@ State and RAM ports
        - 4,096 × 13
        - 3
        - first copy: S3 head (phase 0) and insertion child (phase 1);
-         second copy: S3 second entry (phase 0); third copy: apply child
-         (phase 0)
+         second copy: S3 second entry (phase 0) and committed head for a
+         push (phase 1); third copy: apply child (phase 0) and excess head
+         for a push (phase 1)
        - insertion (phase 0), apply or delayed wheel set (phase 1)
      * - Deficit, configuration
        - 4,096 × 24, 4,096 × 29
@@ -402,6 +404,40 @@ Margins
   A margin stored at a wheel return is usually stale by the time the node
   reaches the head, so the second entry is also taken when it has fewer picks
   in flight than the head.
+
+Resumed turns
+  A ``ShaperPirReturn``, ``ShaperCirSpent`` or ``ShaperCirReturn`` that links a
+  subscriber into its committed or excess list while its deficit is positive
+  asks for a push. The commit decides that from the deficit that the
+  insertion reads anyway, and the deferred write in the next phase 0 makes
+  it. In the phase 1 between, the list word read for the insertion gives the
+  heads, and the second and third flag copies, which are idle in phase 1,
+  read the flags of the committed and excess heads. The deferred write pushes
+  the child when that head is live, its margin is 7 and the apply of the
+  same phase 1 left it at the head. Otherwise it appends the child. Strict
+  lists always append.
+
+  A push sets the head to the child and the second entry to the old head,
+  and leaves the tail. It writes the child's next pointer to the old head, on
+  the link RAM port that an append uses for the old tail, because a later
+  push can make the child second. A push therefore takes the insertion's own
+  slot and writes, and the channel still does one operation per slot. A pick in the slot of the commit does not
+  append a child that asks for a push onto a nonempty list, and sees it one
+  slot later from the deferred write. An apply whose child a push has made
+  second neither rotates nor pops it. The charge stands, and the child is
+  rotated or popped when it reaches the head again, as after a pick of the
+  second entry. A child that returns while its old entry still stands is
+  revived in place.
+
+  We push only ahead of a live head with the largest margin. A returning
+  subscriber has a nearly empty bucket, so two of them as head and second
+  leave S3 without a ready entry, and siblings further back wait past their
+  burst caps. In the node bench (``make test-node``, ``margin_skip`` with
+  margins) a push ahead of any head carried 23% of the summed PIR of 64
+  PIR-limited subscribers, and the rule above carries 99.84%, against 99.98%
+  with tail links only. The group engine keeps tail links (parameter
+  ``ResumeAtHead`` off), because the same rule at group level carried 90.9%
+  of the summed PIR of 16 PIR-limited groups against 97.6% without it.
 
 Port tiers
   S1 takes ports with strict work first, then ports with ``cir_ok``, then

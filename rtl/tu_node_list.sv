@@ -7,6 +7,7 @@ module tu_node_list
     parameter int unsigned ConfigWidth = NodeQuantumWidth + 1,
     parameter logic [ConfigWidth-1:0] ConfigReset = '0,
     parameter bit SharedBulk = 1'b1,  // committed and excess listings exclude each other
+    parameter bit ResumeAtHead = 1'b1,  // a wheel return or tier move may resume at the head
     parameter logic [MarginWidth-1:0] MarginReset = '1,
     parameter int unsigned MaxPacketBytes = 9216,
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
@@ -117,6 +118,18 @@ module tu_node_list
     return result;
   endfunction
 
+  function automatic list_t list_push(list_t list, child_t child);
+    list_t result = list;
+    result.head = child;
+    result.second = list.head;
+    result.has_second = list.nonempty;
+    if (!list.nonempty) begin
+      result.nonempty = 1'b1;
+      result.tail = child;
+    end
+    return result;
+  endfunction
+
   function automatic list_t list_pop(list_t list, child_t next);
     list_t result = list;
     if (!list.has_second) begin
@@ -185,9 +198,10 @@ module tu_node_list
 
   // FLAG RAMS
   // Three copies give the reads of a slot: the pick's head (phase 0) and the insertion
-  // child (phase 1) on the first, the pick's second entry on the second, and the apply
-  // child (phase 0) on the third. Every write is a whole entry, the insertion in phase 0
-  // and the apply in phase 1.
+  // child (phase 1) on the first, the pick's second entry (phase 0) and the committed
+  // head for a push (phase 1) on the second, and the apply child (phase 0) and the excess
+  // head for a push (phase 1) on the third. Every write is a whole entry, the insertion
+  // in phase 0 and the apply in phase 1.
   logic   [2:0] flags_re;
   child_t [2:0] flags_raddr;
   flags_t [2:0] flags_rdata;
@@ -253,14 +267,35 @@ module tu_node_list
   parent_t       deferred_parent_q;
   child_t        deferred_child_q;
   logic    [2:0] deferred_link_q;
+  logic    [2:0] deferred_front_q;  // resuming, pushed if the head allows
   lists_t        deferred_lists_q;  // the parent's lists before the link
   lists_t        deferred_new;
+  logic    [2:0] deferred_push;
+  child_t  [2:0] front_head_q;  // head whose flags were read for a push
+  flags_t  [2:0] front_flags;
+  logic    [2:0] front_live;
 
+  // A resuming child is pushed ahead of a live head with a full PIR margin and is
+  // otherwise appended. Pushed ahead of a head near its own PIR limit, or of a stale one,
+  // it would leave S2 and S3 no ready entry and keep the siblings behind waiting past
+  // their burst caps. A head changed by the apply since its flags were read also gets an
+  // append.
   always_comb begin
     deferred_new = deferred_lists_q;
     for (int t = 0; t < 3; t++) begin
+      front_live[t] = live(
+        front_flags[t].entry,
+        front_flags[t].listed,
+        front_flags[t].excess,
+        front_flags[t].wheel,
+        tier_e'(t)
+      );
+      deferred_push[t] = deferred_front_q[t] && deferred_lists_q[t].nonempty
+          && deferred_lists_q[t].head == front_head_q[t] && front_live[t]
+          && front_flags[t].margin == '1;
       if (deferred_link_q[t]) begin
-        deferred_new[t] = list_append(deferred_lists_q[t], deferred_child_q);
+        deferred_new[t] = deferred_push[t] ? list_push(deferred_lists_q[t], deferred_child_q) :
+            list_append(deferred_lists_q[t], deferred_child_q);
       end
     end
   end
@@ -287,10 +322,14 @@ module tu_node_list
   flags_t ins_flags;
   flags_t apply_flags;
   logic [2:0] ins_link;
+  logic [2:0] ins_front;
 
   always_comb begin
     pick_list_early = merge_deferred(list_rdata[0][pick_tier_i], pick_parent_i, pick_tier_i);
-    if (ins_commit_i && ins_link[pick_tier_i] && ins_parent_i == pick_parent_i) begin
+    // A resuming child on a nonempty list is placed by the deferred write, so the picks
+    // see it one slot later.
+    if (ins_commit_i && ins_link[pick_tier_i] && ins_parent_i == pick_parent_i
+        && (!ins_front[pick_tier_i] || !pick_list_early.nonempty)) begin
       pick_list_early = list_append(pick_list_early, ins_child_q);
     end
   end
@@ -303,15 +342,21 @@ module tu_node_list
 
   assign flags_re[0] = phase_i ? ins_read_i : 1'b1;
   assign flags_raddr[0] = phase_i ? ins_child_i : pick_list_early.head;
-  assign flags_re[1] = !phase_i;
-  assign flags_raddr[1] = pick_list_early.second;
-  assign flags_re[2] = !phase_i && apply_valid_i;
-  assign flags_raddr[2] = apply_child_i;
+  assign flags_re[1] = !phase_i || (deferred_q && deferred_front_q[TierCommitted]);
+  assign flags_raddr[1] = phase_i ? list_rdata[0][TierCommitted].head : pick_list_early.second;
+  assign flags_re[2] = phase_i ? deferred_q && deferred_front_q[TierExcess] : apply_valid_i;
+  assign flags_raddr[2] = phase_i ? list_rdata[0][TierExcess].head : apply_child_i;
 
   assign ins_flags = flags_rdata[0];
   assign head_flags = flags_rdata[0];
   assign second_flags = flags_rdata[1];
   assign apply_flags = flags_rdata[2];
+
+  always_comb begin
+    front_flags = '0;
+    front_flags[TierCommitted] = flags_rdata[1];
+    front_flags[TierExcess] = flags_rdata[2];
+  end
 
   assign pick_nonempty_o = pick_list.nonempty;
   assign pick_head_o = pick_list.head;
@@ -424,6 +469,7 @@ module tu_node_list
   logic [2:0] ins_live_new;
   deficit_t ins_deficit;
   logic ins_deficit_write;
+  logic ins_resume;
   flags_t ins_flags_new;
 
   assign ins_child  = ins_child_q;
@@ -446,6 +492,13 @@ module tu_node_list
       ins_link[t] = ins_commit_i && ins_serving[t] && !ins_wheel && !ins_flags.entry[t];
       ins_live_new[t] = (ins_flags.entry[t] || ins_link[t]) && ins_serving[t] && !ins_wheel;
     end
+    // A wheel return or a tier move in the middle of a DRR turn resumes the turn at the
+    // head of its bulk list. Strict lists stay round robin by packet.
+    ins_resume = ResumeAtHead && (ins_wheel_clear_i || ins_to_excess_i || ins_to_committed_i);
+    ins_front = '0;
+    ins_front[TierCommitted] = ins_resume && deficit_rdata > 0;
+    ins_front[TierExcess] = ins_resume && deficit_rdata > 0;
+    ins_front = ins_front & ins_link;
     ins_deficit = deficit_rdata;
     ins_deficit_write = (ins_link[TierCommitted] || ins_link[TierExcess]) && deficit_rdata <= 0;
     if (ins_deficit_write) begin
@@ -626,9 +679,10 @@ module tu_node_list
       deficit_we = ins_commit_i && ins_deficit_write;
       config_we = ins_commit_i && ins_config_we_i;
       for (int t = 0; t < 3; t++) begin
+        // A push links the child to the old head, which a later push can make second.
         link_we[t] = deferred_q && deferred_link_q[t] && deferred_lists_q[t].nonempty;
-        link_waddr[t] = deferred_lists_q[t].tail;
-        link_wdata[t] = deferred_child_q;
+        link_waddr[t] = deferred_push[t] ? deferred_child_q : deferred_lists_q[t].tail;
+        link_wdata[t] = deferred_push[t] ? deferred_lists_q[t].head : deferred_child_q;
       end
     end else begin
       list_we = apply_commit;
@@ -661,7 +715,9 @@ module tu_node_list
       deferred_parent_q <= '0;
       deferred_child_q <= '0;
       deferred_link_q <= '0;
+      deferred_front_q <= '0;
       deferred_lists_q <= '0;
+      front_head_q <= '0;
       for (int p = 0; p < NumParents; p++) begin
         nonempty_q[p] <= '0;
       end
@@ -672,6 +728,9 @@ module tu_node_list
 
       // The insertion's lists as read in phase 0, with the apply of this phase merged.
       if (deferred_q) begin
+        for (int t = 0; t < 3; t++) begin
+          front_head_q[t] <= list_rdata[0][t].head;
+        end
         deferred_lists_q <= list_rdata[0];
         if (apply_commit && apply_parent_i == deferred_parent_q) begin
           deferred_lists_q[apply_tier_i] <= apply_list_new;
@@ -687,6 +746,7 @@ module tu_node_list
       deferred_parent_q <= ins_parent_i;
       deferred_child_q <= ins_child;
       deferred_link_q <= ins_link;
+      deferred_front_q <= ins_front;
 
       // A list counts as nonempty for its parent from the moment a link is decided.
       if (deferred_q) begin
@@ -754,7 +814,9 @@ module tu_node_list
   always_comb begin
     pick_list_expected = lists_model[pick_parent_i][pick_tier_i];
     if (deferred_q && deferred_link_q[pick_tier_i] && deferred_parent_q == pick_parent_i) begin
-      pick_list_expected = list_append(pick_list_expected, deferred_child_q);
+      if (!deferred_front_q[pick_tier_i] || !pick_list_expected.nonempty) begin
+        pick_list_expected = list_append(pick_list_expected, deferred_child_q);
+      end
     end
   end
 
@@ -769,6 +831,16 @@ module tu_node_list
   a_deferred_lists_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       !phase_i && deferred_q |-> deferred_lists_q == lists_model[deferred_parent_q]);
+
+  a_front_flags_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      !phase_i && deferred_q |-> (!deferred_front_q[TierCommitted]
+      || front_flags[TierCommitted] == flags_model[front_head_q[TierCommitted]])
+      && (!deferred_front_q[TierExcess]
+      || front_flags[TierExcess] == flags_model[front_head_q[TierExcess]]));
+
+  a_front_only_bulk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) !ins_front[TierStrict]);
 
   // Every head and tail carries the entry flag of its list.
   a_pick_head_entry :

@@ -697,6 +697,9 @@ module tu_node_sched
       .ConfigWidth(GroupConfigWidth),
       .ConfigReset(GroupConfigReset),
       .SharedBulk(1'b0),
+      // Groups are always appended. Pushing them lowers the PIR carried on a port of
+      // PIR-limited groups.
+      .ResumeAtHead(1'b0),
       .MaxPacketBytes(Cfg.MaxPacketBytes)
   ) u_group_list (
       .clk_i(clk_i),

@@ -1594,6 +1594,125 @@ module node_tb;
     finish_test("quantum_lowered");
   endtask
 
+  // A PIR-limited subscriber with a positive deficit returns from the wheel beside an
+  // unshaped sibling that holds a long turn. Each return must be served within the
+  // decisions already in flight, not after the sibling's turn.
+  localparam int ResumeBound = 8;  // six decisions past S2 and two slots of insertion
+
+  task automatic test_resume_next();
+    int sub_a;
+    int sub_b;
+    bit waiting;
+    int behind;
+    int worst;
+    int returns;
+    reset_dut();
+    sub_a = 6;
+    sub_b = 7;
+    set_quantum(sub_a, 500000);
+    set_quantum(sub_b, 500000);
+    shaped.push_back(sub_a);
+    pir_on[sub_a] = 1'b1;
+    pir_rate[sub_a] = 2 * Milli;
+    pir_burst[sub_a] = 1500 * Milli;
+    pir_bucket[sub_a] = pir_burst[sub_a];
+    waiting = 1'b0;
+    worst = 0;
+    returns = 0;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[sub_a][0].size() < 8) enqueue(sub_a, 0, 64);
+          if (queues[sub_b][0].size() < 8) enqueue(sub_b, 0, 64);
+        end
+      end
+      begin : watch
+        forever begin
+          @(posedge clk);
+          if (shaper_event_valid && shaper_event_ready && shaper_event.kind == ShaperPirReturn
+              && shaper_event.level == LevelSubscriber && int'(shaper_event.node) == sub_a
+              && cycle > 4000) begin
+            waiting = 1'b1;
+            behind  = 0;
+            returns++;
+          end
+          if (!phase_q && commit_valid && commit.kind == DecSend && waiting) begin
+            if (int'(commit.subscriber) == sub_a) begin
+              waiting = 1'b0;
+              if (behind > worst) worst = behind;
+            end else begin
+              behind++;
+            end
+          end
+        end
+      end
+      begin
+        // The subscriber sends about 50,000 B in the run, well inside one quantum.
+        wait_slots(12000);
+      end
+    join_any
+    disable refill;
+    disable watch;
+    $display("node: resume_next %0d returns, at most %0d sibling packets before the return",
+             returns, worst);
+    check(returns > 100, "too few wheel returns");
+    check(worst <= ResumeBound, "returning subscriber not served next");
+    clear_queues('{sub_a, sub_b});
+    finish_test("resume_next");
+  endtask
+
+  // The same pair with quanta 1:3 on a port limited to 40 B per cycle. The PIR of the
+  // lighter subscriber is twice its share, so it leaves for the wheel many times in every
+  // turn, and the share must stay 1:3.
+  task automatic test_resume_share();
+    int sub_a;
+    int sub_b;
+    longint bytes_a;
+    longint bytes_b;
+    longint turns;
+    real ratio;
+    reset_dut();
+    sub_a = 6;
+    sub_b = 7;
+    set_quantum(sub_a, 12000);
+    set_quantum(sub_b, 36000);
+    credit_pool[0] = 65536;
+    credit_rate[0] = 40;
+    shaped.push_back(sub_a);
+    pir_on[sub_a] = 1'b1;
+    pir_rate[sub_a] = 20 * Milli;
+    pir_burst[sub_a] = 1500 * Milli;
+    pir_bucket[sub_a] = pir_burst[sub_a];
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[sub_a][0].size() < 8) enqueue(sub_a, 0, 1500);
+          if (queues[sub_b][0].size() < 8) enqueue(sub_b, 0, 1500);
+        end
+      end
+      begin
+        wait_slots(4000);
+        bytes_a = charged_bytes[sub_a];
+        bytes_b = charged_bytes[sub_b];
+        turns   = pir_turns;
+        wait_slots(150000);
+        bytes_a = charged_bytes[sub_a] - bytes_a;
+        bytes_b = charged_bytes[sub_b] - bytes_b;
+        turns   = pir_turns - turns;
+      end
+    join_any
+    disable refill;
+    ratio = real'(bytes_b) / real'(bytes_a);
+    $display("node: resume_share %0d : %0d bytes, ratio %f, %0d wheel turns", bytes_a, bytes_b,
+             ratio, turns);
+    check(turns > 1000, "too few wheel turns");
+    check(near(ratio, 3.0, 0.01), "share off by more than 1% with wheel returns");
+    clear_queues('{sub_a, sub_b});
+    finish_test("resume_share");
+  endtask
+
   initial begin
     errors = 0;
     passed = 0;
@@ -1624,6 +1743,8 @@ module node_tb;
     test_table_check();
     test_margin_skip();
     test_quantum_lowered();
+    test_resume_next();
+    test_resume_share();
     $display("node: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
