@@ -41,12 +41,15 @@ These shaping tests fail and stay in the suite, listed in
   what their buckets saved, and 65% of the offered load is carried, at 0.465
   dequeues per slot. The target is every subscriber within 1% and 99% of the
   offered load.
-- ``shape_committed_refill_full`` and ``shape_sibling_change_full``
-  (``make test-shaping``) were last run before the shaper sent a CIR return
-  ahead of a PIR return. Then nine of ten subscribers of a fully committed
-  group never sent, and the shaped subscriber ran at 0.72 of 10 Gb/s. The
-  short forms of the first now pass in CI (``shape_committed``,
-  ``shape_committed_refill``). Neither long run has been repeated.
+- ``shape_committed_refill_full`` (``make test-shaping``) was last run
+  before the shaper sent a CIR return ahead of a PIR return. Then nine of ten
+  subscribers of a fully committed group never sent. Its short forms now
+  pass in CI (``shape_committed``, ``shape_committed_refill``). The long run
+  has not been repeated.
+- ``shape_sibling_change_full`` (from ``make test-shaping``, run alone with
+  the same flags) gives the shaped subscriber 0.9600 of 10 Gb/s over
+  1,000,000 packets, for the reason given under ``shape_sibling_change``,
+  and the 1:3 share after its PIR is opened at 2.9982.
 - A bucket gains a whole tick of refill at once. With the reset ``TICK`` of
   64 a 100 Gb/s bucket gains 2,000 B per tick, more than a 1,500 B burst, and
   even at ``TICK`` 8 the wheel return and the check's refill allowance lose
