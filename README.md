@@ -131,7 +131,7 @@ runs the shaping measurements that are too long for CI on the top-level build.
 | One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 120 Mb/s ones at 0.46 to 0.47, 65% carried | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0072 | `make test-top` (`shape_committed_refill`) |
-| Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.3585 of the rate, then 3.0027 | `make test-top` (`shape_sibling_change`) |
+| Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9601 of the rate, then 2.9962 | `make test-top` (`shape_sibling_change`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
 | Meter green and yellow bytes against RFC 2698, same run, PIR 100 Gb/s | within 1% | 0.9988 | `make test-admit` (`meter_blind_mark`) |
