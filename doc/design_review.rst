@@ -190,3 +190,17 @@ Cases found after the design landed, with the change that fixed them.
        Groups keep tail links.
      - ``test-node`` cases ``resume_next`` and ``resume_share``, top test
        ``shape_sibling_change``, which still fails at 0.96 of the rate
+   * - 18
+     - With the wheel flag in the flag RAM, a PIR squash sets it in phase 1,
+       where the apply owns the RAM's write port. If that write is simply
+       delayed and a ``ShaperPirReturn`` for the same node commits in
+       between, the late write sets the flag again and the node is never
+       picked again.
+     - high
+     - The set is held for two slots and written in the phase 1 that the
+       squashed decision leaves without an apply, every read merges it until
+       then, and an insertion commit of the same node writes the merged flag
+       itself and drops the held set.
+     - ``test-node`` flag-current assertions in cases ``wheel_returns`` and
+       ``margin_skip``, which compare every merged read with a copy of the
+       flags kept per child
