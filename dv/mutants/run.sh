@@ -4,9 +4,12 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 limit=${MUTANT_SECONDS:-1500}
-# The C++ compile takes far longer than the runs, so mutant builds skip optimization.
-# The shaper bench measures rates over long runs, which take longer than its build.
-fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+# The top-level build skips optimization, because its C++ compile takes far longer
+# than the short tests it runs. The unit benches run longer than they compile, and
+# with the cache below a mutant recompiles only the files its fault changed, so they
+# keep their optimized builds.
+top_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+unit_build=(BUILD=build JOBS=1)
 
 # Every copy of the tree compiles mostly the same C++ files, so they share a compiler
 # cache and a mutant compiles little more than the files its fault changed.
@@ -96,7 +99,7 @@ case $test in
   top:*)
     name=${test#top:}
     binaries=(build/top/obj/Vtb_top)
-    timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" build-top > "$log" 2>&1
+    timeout "$limit" make -C "$tree" --no-print-directory "${top_build[@]}" build-top > "$log" 2>&1
     status=$?
     if [ $status -eq 0 ]; then
       flags=$(make -C "$tree" -s --no-print-directory \
@@ -120,9 +123,8 @@ case $test in
   test-shaper) binaries=(build/shaper/Vtb_shaper) ;;
   *) report not-run "${note}unknown test $test" ;;
 esac
-[ "$test" = test-shaper ] && fast_build=(BUILD=build JOBS=1)
 if [[ $test != top:* ]]; then
-  timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" "$test" > "$log" 2>&1
+  timeout "$limit" make -C "$tree" --no-print-directory "${unit_build[@]}" "$test" > "$log" 2>&1
   status=$?
 fi
 
