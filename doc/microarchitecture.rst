@@ -914,7 +914,7 @@ Layout size
 -----------
 
 ``make pnr`` places and routes ``tu_tm_layout``, which is ``tu_tm`` built
-with the configuration ``LayoutCfg`` held in that top. Its sizes are the
+with the package configuration ``TuLayoutCfg``. Its sizes are the
 smallest that keep every unit and every kind of RAM that the product uses
 (the 2048 × 39 SRAM, and the 128 × 64 and 64 × 64 register files, 44 macros
 in all). Note that a smaller count does not always remove cells. A RAM of

@@ -171,7 +171,7 @@ buffers, so its slack figures keep the chained synthesis buffers.
 
 The layout top `tu_tm_layout` builds the whole design with 32 subscribers
 (256 queues), 2 groups, 16 ports, 512 descriptors and 32 meters, set in
-`syn/tu_tm_layout.sv`. These are the smallest sizes that keep every unit and
+`TuLayoutCfg` of the package. These are the smallest sizes that keep every unit and
 every macro kind of the product. Fewer subscribers, meters or descriptors
 would move RAMs under 4,096 bits into flops and add cells, and the node
 scheduler's pause lists do not pass lint with fewer than 16 ports. The synthesis row above
