@@ -4,12 +4,11 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 limit=${MUTANT_SECONDS:-1500}
-# The top-level build skips optimization, because its C++ compile takes far longer
-# than the short tests it runs. The unit benches run longer than they compile, and
-# with the cache below a mutant recompiles only the files its fault changed, so they
-# keep their optimized builds.
-top_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
-unit_build=(BUILD=build JOBS=1)
+# Most builds skip optimization, because their C++ compile takes longer than their
+# runs. The node, admission and shaper benches run long, and with the cache below a
+# mutant recompiles only the files its fault changed, so they keep optimized builds.
+fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+optimized_build=(BUILD=build JOBS=1)
 
 # Every copy of the tree compiles mostly the same C++ files, so they share a compiler
 # cache and a mutant compiles little more than the files its fault changed.
@@ -99,7 +98,7 @@ case $test in
   top:*)
     name=${test#top:}
     binaries=(build/top/obj/Vtb_top)
-    timeout "$limit" make -C "$tree" --no-print-directory "${top_build[@]}" build-top > "$log" 2>&1
+    timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" build-top > "$log" 2>&1
     status=$?
     if [ $status -eq 0 ]; then
       flags=$(make -C "$tree" -s --no-print-directory \
@@ -123,8 +122,11 @@ case $test in
   test-shaper) binaries=(build/shaper/Vtb_shaper) ;;
   *) report not-run "${note}unknown test $test" ;;
 esac
+case $test in
+  test-node | test-admit | test-shaper) fast_build=("${optimized_build[@]}") ;;
+esac
 if [[ $test != top:* ]]; then
-  timeout "$limit" make -C "$tree" --no-print-directory "${unit_build[@]}" "$test" > "$log" 2>&1
+  timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" "$test" > "$log" 2>&1
   status=$?
 fi
 
