@@ -1,6 +1,6 @@
 # MUTATION CHECK
 MUTANT_BUILD := build/mutants
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)  # runs at once, each on one core and in under 1.5 GB
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_WAIVERS := 2
 
