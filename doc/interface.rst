@@ -503,10 +503,18 @@ Tiers and returns
   A subscriber or group moves from the committed to the excess tier in the
   decision whose charge leaves its CIR bucket not positive, and leaves every
   list in the decision whose charge leaves its PIR bucket not positive. It is
-  then placed on a timer wheel at the tick at which its PIR bucket turns
-  positive. At that tick it returns to its lists, in the excess tier if its
-  CIR bucket is still not positive, and it then waits on the wheel for the
-  CIR refill, so a PIR wait never cancels the committed rate. A node in the
+  then placed on a timer wheel at its due tick, which is the tick at which its
+  PIR bucket turns positive. When that charge finds four or more event
+  entries of its level waiting for the node scheduler, the due tick is instead
+  the tick at which the bucket exceeds the return level, min(PBS / 2, 128 ×
+  PIR) with PIR in bytes per tick. The node then sends several packets per
+  wheel turn and raises fewer events, and the long-term rate is unchanged
+  because the level is below the burst. The node returns to its lists when its
+  wheel entry is examined with the PIR bucket positive, in the excess tier if
+  its CIR bucket is still not positive, and it then waits on the wheel for the
+  CIR refill, so a PIR wait never cancels the committed rate. A waiting node
+  is returned only by its own wheel entry or by a table command, never by the
+  refresh sweep. A node in the
   excess tier returns to the committed tier at the first tick at which its
   CIR bucket is positive while its PIR bucket is positive, either when it is
   next charged or from the wheel. Ports have no wheel. A port's state is
@@ -516,14 +524,16 @@ Tiers and returns
 Wheel
   The wheel has 256 buckets of one tick for each of the subscriber and group
   levels. A node due 256 ticks or more ahead is placed 255 ticks ahead and
-  examined again then. A return is never early. It is late by at most
-  4 × n + 200 cycles after the start of its tick, where n is the number of
-  wheel entries of both levels that are due at or before that tick and not
-  yet examined, counting a node waiting for PIR and for CIR as two. With
-  every subscriber and group waiting for the same tick (n = 4,608) that is
-  18,632 cycles. The bound holds when the node scheduler accepts a shaper
-  event in every slot. Each slot in which it takes an activation or a table
-  command instead adds 2 cycles.
+  examined again then. A return is never before the tick at which the PIR
+  bucket turns positive, and it can come before the due tick of a return
+  level. It is late by at most 4 × n + 200 cycles after the start of the due
+  tick, where n is the number of wheel entries of both levels that are due at
+  or before that tick and not yet examined, counting a node waiting for PIR
+  and for CIR as two. With every subscriber and group waiting for the same
+  tick (n = 4,608) that is 18,632 cycles. The bound holds when the node
+  scheduler accepts a shaper event in every slot. Each slot in which it takes
+  an activation or a table command instead adds 2 cycles, and so does each
+  slot in which the level holds more than eight event entries.
 
 Rate and burst changes
   A table write settles both buckets at the old rate up to the tick of the

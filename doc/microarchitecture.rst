@@ -686,14 +686,26 @@ Events
   events of a node stay in order.
 
   The node scheduler parks a node whose own check was low in a squashed
-  decision. That decision then writes its refill with no charge and puts the
-  node in the PIR wait. A node that is in fact positive (the check left out
-  the latest refill) is answered at once with PirSpent and PirReturn, and one
-  that is not gets PirSpent and a wheel record. When the FIFO is too full for
-  the events, the record is placed at the current tick, so the node is
-  visited as soon as the FIFO drains. The two levels share the event channel and
-  take turns. A check fails while its level's FIFO has fewer than eight free
-  entries, which keeps the FIFO from overflowing.
+  decision, and the squash sets its wheel flag. That decision then writes its
+  refill with no charge and puts the node in the PIR wait, with no PirSpent.
+  A node that is in fact positive (the check left out the latest refill) is
+  answered at once with a PirReturn, and one that is not gets a wheel record.
+  When the FIFO is too full for the event, the record is placed at the current
+  tick, so the node is visited as soon as the FIFO drains. The two levels
+  share the event channel and take turns. A check fails while its level's FIFO
+  has fewer than eight free entries, which keeps the FIFO from overflowing.
+
+  The channel takes one event per slot, behind activations. A node that sends
+  one minimum packet per wheel turn costs a PirSpent and a PirReturn per
+  packet, which the mixed port of 3,596 subscribers at 10 Mb/s and 500 at
+  120 Mb/s turns into 1.43 events per slot. A spend whose E5 finds four or
+  more entries in the FIFO (``busy_q``, registered in E4) therefore places its
+  PIR record at the return level min(PBS / 2, 128 ticks of PIR) instead of at
+  zero. E4 registers that level, and E5 subtracts the new bucket from it in
+  place of the negation, so the loop gains no adder. The node then sends
+  about level / packet packets per turn. Only a spend raises the level, so a
+  lone node, whose FIFO is empty, still sends one packet per turn, evenly
+  spaced.
 
 Wheel
   Each level has 256 slots of one tick, each a linked list of records. A
@@ -714,7 +726,12 @@ Wheel
 
   A node whose record is still on the wheel (a stale one after a table
   command returned it early, or a CIR record while PIR is spent) is not
-  pushed again, and the existing record is examined when it comes up.
+  pushed again, and the existing record is examined when it comes up. To
+  keep such records rare, a waiting node is returned only by a visit of its
+  PIR record or by a table command. A refresh or a CIR visit that finds its
+  PIR bucket positive leaves it waiting, because a node returned ahead of a
+  record placed at the return level would otherwise wait for that record at
+  its next spend.
 
 RAMs
 ----

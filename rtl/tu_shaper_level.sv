@@ -55,6 +55,8 @@ module tu_shaper_level
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned RefreshPeriodWidth = 6;  // one refresh every 64 slots
   localparam int unsigned TableWaitCycles = 8;
+  localparam int unsigned BusyEntries = 4;  // event FIFO fill that raises the return level
+  localparam int unsigned ReturnTicksShift = 7;  // return level of 128 ticks of PIR
 
   typedef logic signed [BucketWidth-1:0] bucket_t;
   typedef logic signed [ByteWidth-1:0] bytes_t;
@@ -138,6 +140,18 @@ module tu_shaper_level
 
   function automatic bucket_t one_tick(shaper_rate_t rate);
     return bucket_t'(rate.mantissa) <<< (6'(rate.exponent) + 6'(ShaperRateShift));
+  endfunction
+
+  // Return level of a node spent while the events back up: 128 ticks of its PIR,
+  // at most half its burst so that the wait never loses refill at the cap.
+  function automatic bucket_t return_level(shaper_rate_t rate,
+                                           logic [ShaperBurstWidth-1:0] burst);
+    logic [63:0] ticks_worth;
+    logic [63:0] half_burst;
+    ticks_worth = 64'(rate.mantissa)
+        << (7'(rate.exponent) + 7'(ShaperRateShift) + 7'(ReturnTicksShift));
+    half_burst = 64'(burst) << (FractionBits - 1);
+    return bucket_t'((ticks_worth < half_burst) ? ticks_worth : half_burst);
   endfunction
 
   // Refill of a product (mantissa x ticks) shifted by the exponent, saturated at the
@@ -437,9 +451,12 @@ module tu_shaper_level
   bucket_t pir_step_less_charge_q;
   bucket_t cir_burst_less_charge_q;
   bucket_t pir_burst_less_charge_q;
+  bucket_t return_level_q;
+  logic busy_q;
 
   always_ff @(posedge clk_i) begin
     previous_q <= previous;
+    return_level_q <= return_level(config_next.pir, config_next.pbs);
     config_q <= config_next;
     cir_burst_less_step_q <= cir_burst - cir_step;
     pir_burst_less_step_q <= pir_burst - pir_step;
@@ -447,6 +464,11 @@ module tu_shaper_level
     pir_step_less_charge_q <= pir_step - charge_units;
     cir_burst_less_charge_q <= cir_burst - charge_units;
     pir_burst_less_charge_q <= pir_burst - charge_units;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) busy_q <= 1'b0;
+    else busy_q <= 32'(fifo_count) >= BusyEntries;
   end
 
   // UPDATE
@@ -469,9 +491,20 @@ module tu_shaper_level
   shaper_event_e first_kind;
   shaper_event_e second_kind;
 
+  bucket_t spend_level;
+  bucket_t cir_shortfall;
+  bucket_t pir_shortfall;
+
   assign op5 = op_q[5];
   assign event_room = 32'(fifo_count) + 4 <= FifoDepth;
-  assign arm_shortfall = (arm_cir ? cir_next : pir_next) > 0 ? '0 : -(arm_cir ? cir_next : pir_next);
+
+  // A charge that spends PIR while the event FIFO backs up places the record at
+  // the return level, so that the node sends several packets per wheel turn and
+  // raises fewer events. Every other record is due when its bucket turns positive.
+  assign spend_level = (op5.kind == OpDecision && op5.passed && busy_q) ? return_level_q : '0;
+  assign cir_shortfall = cir_next > 0 ? '0 : -cir_next;
+  assign pir_shortfall = pir_next > spend_level ? '0 : spend_level - pir_next;
+  assign arm_shortfall = arm_cir ? cir_shortfall : pir_shortfall;
   assign cir_next = previous_q.cir > cir_burst_less_step_q ? cir_burst_less_charge_q
                                                          : previous_q.cir + cir_step_less_charge_q;
   assign pir_next = previous_q.pir > pir_burst_less_step_q ? pir_burst_less_charge_q
@@ -503,16 +536,13 @@ module tu_shaper_level
       arm_cir = op5.kind == OpExamCir;
       arm_retry = 1'b1;
     end else if (HasWheel && e5_write && op5.kind == OpDecision && op5.failed) begin
-      // The node scheduler puts a refused node on the wheel. One still positive is
-      // returned at once, with its PirSpent, when the FIFO has room for them.
+      // The squash has already put a refused node on the wheel, so it needs no
+      // PirSpent. One still positive is returned at once when the FIFO has room.
       if (!pir_wait && pir_positive && event_room) begin
-        event_count = 2'd2;
-        first_kind  = ShaperPirSpent;
-        second_kind = ShaperPirReturn;
+        event_count = 2'd1;
+        first_kind  = ShaperPirReturn;
       end else if (!pir_wait) begin
         pir_wait = 1'b1;
-        event_count = event_room ? 2'd1 : 2'd0;
-        first_kind = ShaperPirSpent;
         arm = !pir_linked;
         arm_now = pir_positive;
         pir_linked = 1'b1;
@@ -546,7 +576,10 @@ module tu_shaper_level
         first_kind = ShaperCirReturn;
       end
     end else if (HasWheel && e5_write) begin
-      if (pir_wait && pir_positive) begin
+      // A waiting node returns from its own PIR record or a table command only.
+      // Returned by a refresh or a CIR visit, it would leave a PIR record on the
+      // wheel that delays its next wait.
+      if (pir_wait && pir_positive && op5.kind inside {OpExamPir, OpTable}) begin
         pir_wait = 1'b0;
         event_count = 2'd1;
         first_kind = ShaperPirReturn;
@@ -758,7 +791,7 @@ module tu_shaper_level
     // A wheel visit or refresh returns every waiting node whose bucket is positive.
     visit_returns_positive :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        e5_write && op5.kind != OpDecision && pir_wait |-> !pir_positive);
+        e5_write && op5.kind inside {OpExamPir, OpTable} && pir_wait |-> !pir_positive);
 
     wait_is_armed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) e5_write && pir_wait |-> pir_linked);

@@ -24,7 +24,7 @@ test-shaper: $(SHAPER_DIR)/Vtb_shaper
 	fi; \
 	tail -n 1 $(SHAPER_DIR)/result.log | grep -q ', 0 failed$$'
 
-# Every decade down to 64 kb/s, about 440 million cycles, outside CI.
+# Every subscriber at 1 Mb/s or 64 kb/s for 120 million cycles, outside CI.
 test-shaper-rates: $(SHAPER_DIR)/Vtb_shaper
 	@status=0; $(SHAPER_DIR)/Vtb_shaper +verilator+quiet +long > $(SHAPER_DIR)/rates.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(SHAPER_DIR)/rates.log || true; \

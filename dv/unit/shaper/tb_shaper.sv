@@ -26,11 +26,13 @@ module tb_shaper;
   localparam longint WatchdogCycles = 80_000_000;
   localparam int ReturnSlackCycles = 200;
   localparam int WheelTicks = 256;
+  localparam int ReturnTicks = 128;  // return level in ticks of PIR, when the events back up
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h5a9e_0001;
   localparam int unsigned SeedRateDecades = 32'h5a9e_0002;
   localparam int unsigned SeedRateChange = 32'h5a9e_0003;
+  localparam int unsigned SeedReturnLevel = 32'h5a9e_0004;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -131,6 +133,8 @@ module tb_shaper;
   bit spend_due[Nodes];  // a charge left PIR not positive and its event is awaited
   longint due_tick[Nodes];
   longint due_cycle[Nodes];  // start of the due tick, or the refusal of a node still positive
+  bit level_armed[Nodes];  // record placed at the return level
+  longint level_returns;
   longint slack_ticks[Nodes];  // a raised rate can leave a return behind an older record
   longint sent_bytes[Nodes];
   longint first_spend_tick[Nodes];
@@ -207,6 +211,7 @@ module tb_shaper;
       cir_burst[n] = BurstMaxUnits;
       pir_burst[n] = BurstMaxUnits;
       waiting[n] = 1'b0;
+      level_armed[n] = 1'b0;
       excess[n] = 1'b0;
       spend_due[n] = 1'b0;
       due_tick[n] = 0;
@@ -216,6 +221,7 @@ module tb_shaper;
       last_return_cycle[n] = 0;
     end
     max_lateness = 0;
+    level_returns = 0;
     waits_now = 0;
     waits_most = 0;
     return_cycle_log.delete();
@@ -241,12 +247,67 @@ module tb_shaper;
     end
   endfunction
 
-  // First tick at which a spent PIR bucket is positive again.
+  // First tick at which a spent PIR bucket is positive again, or above its return
+  // level when the record was placed there.
   function automatic longint pir_due(int node);
     longint base;
     base = pir_value[node] < Floor ? Floor : pir_value[node];
-    return stamp[node] + (-base) / pir_rate[node] + 1;
+    return stamp[node] + (level_of(node) - base) / pir_rate[node] + 1;
   endfunction
+
+  function automatic longint level_of(int node);
+    longint level;
+    if (!level_armed[node]) return 0;
+    level = pir_rate[node] * ReturnTicks;
+    return level < pir_burst[node] / 2 ? level : pir_burst[node] / 2;
+  endfunction
+
+  // Service slots that a level loses to a full event FIFO, counted up to the start
+  // of each tick. Each one adds two cycles to the lateness bound.
+  localparam int FullLogTicks = 4096;
+  longint full_slots[2];
+  longint full_at_tick[2][FullLogTicks];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_slots = '{0, 0};
+    end else begin
+      if (cycle % tick_cycles == 0) begin
+        full_at_tick[0][tick_of(cycle)%FullLogTicks] = full_slots[0];
+        full_at_tick[1][tick_of(cycle)%FullLogTicks] = full_slots[1];
+      end
+      if (!phase_q && dut.u_subscriber.init_done_q && !dut.u_subscriber.fifo_room) full_slots[0]++;
+      if (!phase_q && dut.u_group.init_done_q && !dut.u_group.fifo_room) full_slots[1]++;
+    end
+  end
+
+  function automatic longint full_since(int node, longint at_tick);
+    int level;
+    level = node < Subscribers ? 0 : 1;
+    if (at_tick < 0 || tick_of(cycle) - at_tick >= FullLogTicks) return 0;
+    return full_slots[level] - full_at_tick[level][at_tick%FullLogTicks];
+  endfunction
+
+  // A charge that spends PIR while the event FIFO backs up arms its record at the
+  // return level. The bench learns of it at the arm, ahead of the PirSpent but
+  // possibly after a younger decision through the node was refused.
+  function automatic void arm_at_level(int node);
+    level_armed[node] = 1'b1;
+    if (waiting[node]) begin
+      due_tick[node]  = pir_due(node);
+      due_cycle[node] = due_tick[node] * tick_cycles;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_subscriber.arm && !dut.u_subscriber.arm_cir
+        && dut.u_subscriber.spend_level != 0) begin
+      arm_at_level(int'(dut.u_subscriber.op5.node));
+    end
+    if (rst_n && dut.u_group.arm && !dut.u_group.arm_cir && dut.u_group.spend_level != 0) begin
+      arm_at_level(Subscribers + int'(dut.u_group.op5.node));
+    end
+  end
 
   // DECISION PIPELINE MODEL
   typedef struct {
@@ -333,11 +394,15 @@ module tb_shaper;
 
   // The node scheduler puts a node on the wheel at a PirSpent or when its check
   // was low in a squashed decision.
-  function automatic void start_wait(int node);
+  // A refused node still positive is due at once, and one spent by a charge at the
+  // tick its bucket turns positive.
+  function automatic void start_wait(int node, bit refused);
+    bit positive;
     if (waiting[node]) return;
+    positive = refused && pir_at(node, tick_of(cycle)) > 0;
     waiting[node] = 1'b1;
-    due_tick[node] = pir_value[node] > 0 ? tick_of(cycle) : pir_due(node);
-    due_cycle[node] = pir_value[node] > 0 ? cycle : due_tick[node] * tick_cycles;
+    due_tick[node] = positive ? tick_of(cycle) : pir_due(node);
+    due_cycle[node] = positive ? cycle : due_tick[node] * tick_cycles;
     slack_ticks[node] = 0;
     waits_now++;
     if (waits_now > waits_most) waits_most = waits_now;
@@ -355,7 +420,7 @@ module tb_shaper;
         // before this event arrives, so the model's bucket may be positive again.
         if (spend_due[node]) begin
           spend_due[node] = 1'b0;
-          start_wait(node);
+          start_wait(node, 1'b0);
         end else if (!waiting[node]) begin
           error($sformatf("PirSpent for node %0d without a spending charge or a refused check", node
                 ));
@@ -373,12 +438,14 @@ module tb_shaper;
           error($sformatf("PirReturn for node %0d before its bucket is positive", node));
         lateness = cycle - due_cycle[node];
         bound = 4 * records_due_by(due_tick[node]) + ReturnSlackCycles +
-            slack_ticks[node] * tick_cycles;
+            slack_ticks[node] * tick_cycles + 2 * full_since(node, due_tick[node]);
         if (lateness > bound) begin
           error($sformatf(
                 "PirReturn for node %0d late by %0d cycles, bound %0d", node, lateness, bound));
         end
         if (lateness > max_lateness) max_lateness = lateness;
+        if (level_armed[node]) level_returns++;
+        level_armed[node] = 1'b0;
         waiting[node] = 1'b0;
         last_return_cycle[node] = cycle;
         return_cycle_log.push_back(cycle);
@@ -466,8 +533,8 @@ module tb_shaper;
         if (squash) begin
           squashes++;
           kill_younger(stage4, credit);
-          if (!stage4.sub_ok) start_wait(stage4.subscriber);
-          if (!stage4.group_ok) start_wait(Subscribers + stage4.group);
+          if (!stage4.sub_ok) start_wait(stage4.subscriber, 1'b1);
+          if (!stage4.group_ok) start_wait(Subscribers + stage4.group, 1'b1);
         end
         stage4.passed = !squash;
       end
@@ -583,6 +650,13 @@ module tb_shaper;
       cir_burst[node] = longint'(cbs) * Unit;
       pir_burst[node] = longint'(pbs) * Unit;
       check_readback(node, answer, at_tick);
+      // The command examines a waiting node at once, and any later record is due
+      // when the bucket turns positive.
+      if (waiting[node] && level_armed[node] && pir_value[node] > 0) begin
+        due_tick[node]  = at_tick;
+        due_cycle[node] = cycle;
+      end
+      level_armed[node] = 1'b0;
       if (waiting[node] && pir_value[node] <= 0) begin
         if (pir_due(node) < due_tick[node]) slack_ticks[node] = WheelTicks;
         due_tick[node]  = pir_due(node);
@@ -873,20 +947,26 @@ module tb_shaper;
     return bytes * 8.0 * ClockHz / (real'(tick_of(cycle) - tick_start) * real'(tick_cycles));
   endfunction
 
+  // The long run puts every subscriber at 1 Mb/s or 64 kb/s, so that the slow
+  // decades get many nodes and about 28 packets each at 64 kb/s within the run.
   task automatic case_rate_decades(bit long_run);
     real rates[7] = '{100.0e9, 10.0e9, 1.0e9, 100.0e6, 10.0e6, 1.0e6, 64.0e3};
-    longint sent_start[7];
-    longint pir_start[7];
+    real node_rate[Subscribers];
+    longint sent_start[Subscribers];
+    longint pir_start[Subscribers];
+    real low[7];
+    real high[7];
     int count;
     longint run_cycles;
     longint tick_start;
     real worst;
     string detail;
     start(8, SeedRateDecades);
-    count = long_run ? 7 : 5;
-    run_cycles = long_run ? 64'd440_000_000 : 64'd600_000;
+    count = long_run ? Subscribers : 5;
+    run_cycles = long_run ? 64'd120_000_000 : 64'd600_000;
     for (int k = 0; k < count; k++) begin
-      configure(k, rate_field(100.0e9), rate_field(rates[k]), 1500, 1500, TableOk);
+      node_rate[k] = long_run ? rates[5+k%2] : rates[k];
+      configure(k, rate_field(100.0e9), rate_field(node_rate[k]), 1500, 1500, TableOk);
     end
     for (int k = 0; k < count; k++) eligible[k] = 1'b1;
     length_min = 64;
@@ -901,22 +981,33 @@ module tb_shaper;
     repeat (run_cycles) @(negedge clk);
     traffic_on = 1'b0;
     worst = 0.0;
-    detail = "";
+    foreach (low[r]) begin
+      low[r]  = 2.0;
+      high[r] = 0.0;
+    end
     for (int k = 0; k < count; k++) begin
       real measured;
       measured = bits_per_second(window_rate(k, sent_start[k], pir_start[k]), tick_start);
-      if (measured / rates[k] - 1.0 > worst) worst = measured / rates[k] - 1.0;
-      if (1.0 - measured / rates[k] > worst) worst = 1.0 - measured / rates[k];
-      if (measured > rates[k] * 1.01 || measured < rates[k] * 0.99) begin
-        error($sformatf(
-              "rate %0.0f measured %0.1f, field %0.1f", rates[k], measured, rate_bits(pir_rate[k])
-              ));
+      if (measured / node_rate[k] - 1.0 > worst) worst = measured / node_rate[k] - 1.0;
+      if (1.0 - measured / node_rate[k] > worst) worst = 1.0 - measured / node_rate[k];
+      if (measured > node_rate[k] * 1.01 || measured < node_rate[k] * 0.99) begin
+        error($sformatf("rate %0.0f measured %0.1f, field %0.1f", node_rate[k], measured,
+                        rate_bits(pir_rate[k])));
       end
-      detail = {detail, $sformatf(" %0.5f", measured / rates[k])};
+      foreach (rates[r]) begin
+        if (rates[r] == node_rate[k]) begin
+          if (measured / node_rate[k] < low[r]) low[r] = measured / node_rate[k];
+          if (measured / node_rate[k] > high[r]) high[r] = measured / node_rate[k];
+        end
+      end
+    end
+    detail = "";
+    foreach (rates[r]) begin
+      if (high[r] > 0.0) detail = {detail, $sformatf(" %0.0f b/s %0.5f to %0.5f,", rates[r], low[r], high[r])};
     end
     drain();
     finish(long_run ? "rate_decades_long" : "rate_decades", $sformatf(
-           "measured/configured%s, worst %0.3f%%", detail, worst * 100.0));
+           "measured/configured%s worst %0.3f%%", detail, worst * 100.0));
   endtask
 
   // A backlogged node changes rate, and a node on the wheel comes back at once
@@ -952,6 +1043,59 @@ module tb_shaper;
     if (waiting[1]) error("a node on the wheel did not come back after its rate was raised");
     drain();
     finish("rate_change", $sformatf("20 Mb/s after the change measured %0.5f", measured / 20.0e6));
+  endtask
+
+  // Every subscriber at 1.5 Gb/s with 64 B packets, 0.71 packets per slot in all.
+  // With one packet per wheel turn that would be 1.43 events per slot, which backs
+  // up the event FIFO. Spends then place their records at the return level, so
+  // each wheel turn carries several packets, and no refill is lost at the cap.
+  task automatic case_return_level();
+    localparam real Rate = 1.5e9;
+    longint sent_start[Subscribers];
+    longint pir_start[Subscribers];
+    longint tick_start;
+    longint events_start;
+    longint packets;
+    real worst;
+    real events_per_packet;
+    start(64, SeedReturnLevel);
+    for (int s = 0; s < Subscribers; s++) begin
+      configure(s, rate_field(100.0e9), rate_field(Rate), 1500, 1500, TableOk);
+    end
+    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
+    length_min = 64;
+    length_max = 64;
+    traffic_on = 1'b1;
+    repeat (100_000) @(negedge clk);
+    tick_start = tick_of(cycle);
+    events_start = event_count[ShaperPirSpent] + event_count[ShaperPirReturn];
+    packets = 0;
+    for (int s = 0; s < Subscribers; s++) begin
+      sent_start[s] = sent_bytes[s];
+      pir_start[s]  = pir_at(s, tick_start);
+    end
+    repeat (400_000) @(negedge clk);
+    worst = 0.0;
+    for (int s = 0; s < Subscribers; s++) begin
+      real measured;
+      measured = bits_per_second(window_rate(s, sent_start[s], pir_start[s]), tick_start);
+      packets += (sent_bytes[s] - sent_start[s]) / (64 + Overhead);
+      if (1.0 - measured / Rate > worst) worst = 1.0 - measured / Rate;
+      if (measured > Rate * 1.01 || measured < Rate * 0.99) begin
+        error($sformatf("subscriber %0d measured %0.1f", s, measured));
+      end
+    end
+    events_per_packet = real'(event_count[ShaperPirSpent] + event_count[ShaperPirReturn]
+        - events_start) / real'(packets);
+    if (level_returns == 0) error("no record was placed at the return level");
+    if (events_per_packet >= 1.0) begin
+      error($sformatf("%0.3f PIR events per packet", events_per_packet));
+    end
+    drain();
+    repeat (20_000) @(negedge clk);
+    finish("return_level", $sformatf(
+           "%0d packets, %0.3f PIR events per packet, %0d returns at the level, worst shortfall %0.3f%%, latest return %0d cycles",
+           packets, events_per_packet, level_returns, worst * 100.0, max_lateness));
   endtask
 
   // A subscriber idle for three timestamp wraps comes back with its burst exactly.
@@ -996,6 +1140,7 @@ module tb_shaper;
       case_cir_return_squash();
       case_rate_decades(1'b0);
       case_rate_change();
+      case_return_level();
       case_timestamp_wrap();
     end
     $display("shaper: %0d passed, %0d failed", passed, failed);
