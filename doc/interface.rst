@@ -514,10 +514,10 @@ Tiers and returns
   its CIR bucket is still not positive, and it then waits on the wheel for the
   CIR refill, so a PIR wait never cancels the committed rate. A waiting node
   is returned only by its own wheel entry or by a table command, never by the
-  refresh sweep. A node in the
-  excess tier returns to the committed tier at the first tick at which its
-  CIR bucket is positive while its PIR bucket is positive, either when it is
-  next charged or from the wheel. Ports have no wheel. A port's state is
+  refresh sweep. A node in the excess tier returns to the committed tier at
+  the first tick at which its CIR bucket is positive while its PIR bucket is
+  positive, either when it is next charged or from the wheel. Ports have no
+  wheel. A port's state is
   re-examined at least once every 32 cycles while no decision passes through
   it, and at every decision that does.
 
@@ -533,7 +533,10 @@ Wheel
   tick (n = 4,608) that is 18,632 cycles. The bound holds when the node
   scheduler accepts a shaper event in every slot. Each slot in which it takes
   an activation or a table command instead adds 2 cycles, and so does each
-  slot in which the level holds more than eight event entries.
+  slot in which the level holds more than eight event entries. The event
+  entries are not visible at the pins, so a model can accept a return
+  anywhere from the tick at which the PIR bucket turns positive to the bound
+  after the tick at which the bucket exceeds the return level.
 
 Rate and burst changes
   A table write settles both buckets at the old rate up to the tick of the

@@ -20,7 +20,7 @@ These shaping tests fail and stay in the suite, listed in
   lost. The 1:3 share after its PIR is opened is within 1% (design-review
   finding 3).
 - ``shape_rates``: a subscriber at 100 Gb/s with 64 B packets and a 1,500 B
-  burst gets 0.63 of its rate. Every other case of the test is within 1%.
+  burst gets 0.65 of its rate. Every other case of the test is within 1%.
 - ``shape_empty_rounds``: at 100 Gb/s with a 1,500 B burst, a 64 B class
   quantum and 9,216 B packets the rate is 0.9896 of the setting (design-review
   finding 8). The 20 and 50 Gb/s cases are within 1%.
@@ -34,11 +34,15 @@ These shaping tests fail and stay in the suite, listed in
   of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
   1,500 B burst gets 0.9784.
 - ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
-  500 subscribers at 120 Mb/s get 0.457 to 0.471 of their rate, the 3,596 at
-  10 Mb/s measure 1.014 to 1.036 because they are served late and then send
-  what their buckets saved, and 65% of the offered load is carried, at 0.465
-  dequeues per slot. The target is every subscriber within 1% and 99% of the
-  offered load.
+  500 subscribers at 120 Mb/s get 0.473 to 0.510 of their rate, the 3,596 at
+  10 Mb/s measure 0.993 to 1.037, and 67% of the offered load is carried, at
+  0.479 dequeues per slot (0.650 and 0.464 before the shaper's return level).
+  The target is every subscriber within 1% and 99% of the offered load. The
+  shaper's events are no longer the limit. Counters in a local build of the
+  shaper level showed 0.37 events per slot on the channel and S5 checks in
+  only 0.57 of the slots, with 0.084 squashes per slot for a low subscriber
+  check. With the return level forced on for every spend the run carried
+  68%, so the missing slots are lost in the node scheduler before S5.
 - ``shape_committed_refill_full`` and ``shape_sibling_change_full``
   (``make test-shaping``) were last run before the shaper sent a CIR return
   ahead of a PIR return. Then nine of ten subscribers of a fully committed
@@ -49,11 +53,14 @@ These shaping tests fail and stay in the suite, listed in
   64 a 100 Gb/s bucket gains 2,000 B per tick, more than a 1,500 B burst, and
   even at ``TICK`` 8 the wheel return and the check's refill allowance lose
   part of a 1,500 B burst at 100 Gb/s. The 1% shaping target is therefore
-  missed at 100 Gb/s with the smallest burst.
-- The 1 Mb/s and 64 kb/s rates of the shaper alone (``make
-  test-shaper-rates``) have no finished run. One was stopped after 76
-  minutes. At the top, ``shape_range_slow`` (``make test-shaping``) measured
-  20 of 20 cases from 64 kb/s to 10 Mb/s within 1%.
+  missed at 100 Gb/s with the smallest burst. A finer refill alone would not
+  close it, because a spent node also waits for whole ticks on the wheel and
+  its bucket reaches the cap within that tick. It would need a refill from a
+  sub-tick time (with the reciprocal of ``TICK``) together with a node that
+  stays listed while one tick of its rate covers its burst. Neither is built.
+- The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
+  subscribers at each rate for 120 million cycles) measured 0.99983 and
+  0.99987 of the rate, in 16 minutes on one core.
 - Timing at 400 MHz is known only before placement. The full product top was
   synthesized without the shaper engine (``make synth``, 497,166 cells,
   +149.0 ps to flops and +144.8 ps to macros), and the shaper engine has not
@@ -169,7 +176,14 @@ Shaper engine
 - A node has one wheel record per bucket, and staleness is kept in the entry's
   flags rather than a generation tag. When a table command returns a waiting
   node early, or raises its rate, the node's next PIR return can wait for the
-  older record and be late by up to 256 ticks.
+  older record and be late by up to 256 ticks. For the same reason a refresh
+  no longer returns a waiting node, so a node whose record estimate was far
+  early waits for that record.
+- A node spent while its level's event FIFO holds four or more entries
+  returns at min(PBS / 2, 128 ticks of PIR) and then sends that much in one
+  run. Measured over a short window its rate can be off by up to that level
+  over the window's bytes. The unit bench checks the rate with the bucket's
+  change credited (``return_level``), which leaves that error out.
 - A refresh or wheel visit is dropped while a decision touches the node. A
   CIR record of a node that is sent in every few slots is then visited again
   every tick until the node's own charge returns it to the committed tier.

@@ -679,7 +679,10 @@ from the interface specification. The bench checks at every commit that the
 model's PIR bucket of the subscriber, group and port was positive, and at
 every event that a spend follows a charge that left PIR not positive, that a
 return comes no earlier than the model's first positive tick and no later
-than the specified bound, and that CIR events alternate. Table reads are
+than the specified bound after its due tick, and that CIR events alternate.
+The bench learns that a record was placed at the return level from the arm
+inside the level, and counts the service slots lost to a full event FIFO for
+the bound. Table reads are
 compared with the model at the tick of the op that served them, which the
 bench takes as six cycles before the answer.
 
@@ -735,15 +738,21 @@ bench takes as six cycles before the answer.
        subscriber on the wheel raised to 10 Gb/s
      - 20 Mb/s within 1% after the change, the waiting subscriber back within
        one revolution (256 ticks) plus 200 cycles
+   * - ``return_level``
+     - ``TICK`` 64, every subscriber at 1.5 Gb/s PIR with a 1,500 B PBS and
+       64 B packets (0.71 packets per slot), events taken in every slot
+     - records placed at the return level, fewer than one PIR event per
+       packet, every subscriber within 1% over 400,000 cycles, every return
+       within the bound from its due tick
    * - ``timestamp_wrap``
      - ``TICK`` 8, a 1 Mb/s subscriber spent and then idle for three wraps of
        the 20-bit timestamp (25 million cycles)
      - read-back equal to the model (a full bucket), then exactly 18 packets
        of 64 B (the 1,500 B burst) before the next spend
 
-``make test-shaper-rates`` runs ``rate_decades`` down to 1 Mb/s and 64 kb/s
-for 440 million cycles. It is outside CI because it takes about twenty
-minutes.
+``make test-shaper-rates`` runs ``rate_decades`` with the 64 subscribers at
+1 Mb/s and 64 kb/s in turn, for 120 million cycles (about 28 packets at
+64 kb/s). It is outside CI because it takes about 16 minutes on one core.
 
 The rate measure credits the change of the bucket over the window, so a
 window of a few packets is enough at low rates. What it measures is the rate

@@ -27,7 +27,8 @@ test-shaper: $(SHAPER_DIR)/Vtb_shaper
 # Every subscriber at 1 Mb/s or 64 kb/s for 120 million cycles, outside CI.
 test-shaper-rates: $(SHAPER_DIR)/Vtb_shaper
 	@status=0; $(SHAPER_DIR)/Vtb_shaper +verilator+quiet +long > $(SHAPER_DIR)/rates.log 2>&1 || status=$$?; \
-	grep -v 'Verilog \$$finish' $(SHAPER_DIR)/rates.log || true; \
-	if [ $$status -ne 0 ] || ! tail -n 1 $(SHAPER_DIR)/rates.log | grep -q '^shaper: [0-9]* passed, 0 failed$$'; then \
+	grep -v 'Verilog \$$finish' $(SHAPER_DIR)/rates.log > $(SHAPER_DIR)/rates_result.log || true; \
+	cat $(SHAPER_DIR)/rates_result.log; \
+	if [ $$status -ne 0 ] || ! tail -n 1 $(SHAPER_DIR)/rates_result.log | grep -q '^shaper: [0-9]* passed, 0 failed$$'; then \
 	  echo "shaper-rates: 0 passed, 1 failed"; exit 1; \
 	fi

@@ -24,6 +24,7 @@ module tb_shaper;
   localparam longint Floor = -BurstMaxUnits;
   localparam real ClockHz = 400.0e6;
   localparam longint WatchdogCycles = 80_000_000;
+  localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
   localparam int ReturnSlackCycles = 200;
   localparam int WheelTicks = 256;
   localparam int ReturnTicks = 128;  // return level in ticks of PIR, when the events back up
@@ -53,9 +54,10 @@ module tb_shaper;
   end
 
   longint total_cycles = 0;
+  longint watchdog_limit = WatchdogCycles;
   always @(posedge clk) begin
     total_cycles <= total_cycles + 1;
-    if (total_cycles > WatchdogCycles) begin
+    if (total_cycles > watchdog_limit) begin
       $display("shaper: watchdog expired");
       $display("shaper: 0 passed, 1 failed");
       $fatal(1);
@@ -1128,6 +1130,7 @@ module tb_shaper;
   initial begin
     rst_n = 1'b0;
     if ($test$plusargs("long")) begin
+      watchdog_limit = LongWatchdogCycles;
       case_rate_decades(1'b1);
     end else begin
       case_open_reset();

@@ -121,14 +121,15 @@ runs the shaping measurements that are too long for CI on the top-level build.
 | Strict-priority wait, strict class at 10% of a 32 B per cycle port, empty strict queue | 336 cycles (one 9,216 B packet at the port rate plus 48) | 34 cycles at most | `make test-top` (`strict_wait`) |
 | 9,216 B packet behind a 64 B quantum, share | 3.00 within 1% | 3.0206 | `make test-top` (`jumbo_small_quantum`) |
 | Shaper rate, 100 Gb/s to 10 Mb/s by decade, shaper alone | within 1% | worst 0.006% | `make test-shaper` (`rate_decades`) |
-| Shaper rate, 1 Mb/s and 64 kb/s, shaper alone | within 1% | not measured, a run was stopped unfinished after 76 minutes | `make test-shaper-rates` |
+| Shaper rate, 1 Mb/s and 64 kb/s, 32 subscribers each, shaper alone | within 1% | 0.99983 and 0.99987 | `make test-shaper-rates` |
+| Shaper events, 64 subscribers at 1.5 Gb/s with 64 B packets, shaper alone | fewer than 1 PIR event per packet | 0.598 | `make test-shaper` (`return_level`) |
 | Shaper wheel return, every subscriber due in one tick, 64 subscribers | 4 × 128 + 200 = 712 cycles | 137 cycles | `make test-shaper` (`full_wheel`) |
-| Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 10 of 11 within 1%; 100 Gb/s with 64 B packets and a 1,500 B burst at 0.644 | `make test-top` (`shape_rates`) |
+| Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 10 of 11 within 1%; 100 Gb/s with 64 B packets and a 1,500 B burst at 0.647 | `make test-top` (`shape_rates`) |
 | Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 62 of 72; every 100 Gb/s case with a 1,500 B burst is out (0.70 to 0.99), and 1 Gb/s with 64 B at 0.95 | `make test-shaping` (`shape_range_fast`) |
 | The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 100 Gb/s subscriber with 64 B and a 1,500 B burst at 0.978 | `make test-shaping` (`shape_range_fast_short_tick`) |
 | Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0006) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum and 9,216 B packets | within 1% | 1.0001, 1.0000, 0.9896 | `make test-top` (`shape_empty_rounds`) |
-| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 120 Mb/s ones at 0.46 to 0.47, 65% carried | `make test-shaping` (`shape_mixed_port`) |
+| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 120 Mb/s ones at 0.47 to 0.51, 67% carried | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0072 | `make test-top` (`shape_committed_refill`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.3585 of the rate, then 3.0027 | `make test-top` (`shape_sibling_change`) |
