@@ -26,10 +26,14 @@ These shaping tests fail and stay in the suite, listed in
   finding 8). The 20 and 50 Gb/s cases are within 1%.
 - ``shape_range_fast`` (``make test-shaping``): 62 of 72 cases are within
   1%. Nine others are every 100 Gb/s case with a 1,500 B burst, at every
-  level: 0.70 to 0.76 with 64 B packets, 0.983 to 0.990 with 9,216 B and 0.95
-  to 0.99 with mixed lengths. The tenth is a subscriber at 1 Gb/s with 64 B
-  packets and a 1,500 B burst at 0.9525 while many nodes share the wheel.
-  With a 1 MB burst 100 Gb/s is within 1%.
+  level: 0.67 to 0.76 with 64 B packets, 0.990 with 9,216 B and 0.96 to 0.99
+  with mixed lengths. The tenth is a subscriber at 1 Gb/s with 64 B packets
+  and a 1,500 B burst at 0.946 while many nodes share the wheel. With a 1 MB
+  burst 100 Gb/s is within 1%. The subscriber and group at 100 Gb/s with 64 B
+  packets fell from 0.745 and 0.756 to 0.668 and 0.710 when a waiting node
+  was no longer returned by a refresh or a CIR visit and a refused node lost
+  its PirSpent. A local build with the return level disabled measured the
+  same figures, so the level is not the cause.
 - ``shape_range_fast_short_tick`` (``make test-shaping``): at ``TICK`` 8, 71
   of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
   1,500 B burst gets 0.9784.

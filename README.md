@@ -125,7 +125,7 @@ runs the shaping measurements that are too long for CI on the top-level build.
 | Shaper events, 64 subscribers at 1.5 Gb/s with 64 B packets, shaper alone | fewer than 1 PIR event per packet | 0.598 | `make test-shaper` (`return_level`) |
 | Shaper wheel return, every subscriber due in one tick, 64 subscribers | 4 × 128 + 200 = 712 cycles | 137 cycles | `make test-shaper` (`full_wheel`) |
 | Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 10 of 11 within 1%; 100 Gb/s with 64 B packets and a 1,500 B burst at 0.647 | `make test-top` (`shape_rates`) |
-| Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 62 of 72; every 100 Gb/s case with a 1,500 B burst is out (0.70 to 0.99), and 1 Gb/s with 64 B at 0.95 | `make test-shaping` (`shape_range_fast`) |
+| Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 62 of 72; every 100 Gb/s case with a 1,500 B burst is out (0.67 to 0.99), and 1 Gb/s with 64 B at 0.95 | `make test-shaping` (`shape_range_fast`) |
 | The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 100 Gb/s subscriber with 64 B and a 1,500 B burst at 0.978 | `make test-shaping` (`shape_range_fast_short_tick`) |
 | Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0006) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum and 9,216 B packets | within 1% | 1.0001, 1.0000, 0.9896 | `make test-top` (`shape_empty_rounds`) |
