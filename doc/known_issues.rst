@@ -32,8 +32,10 @@ These shaping tests fail and stay in the suite, listed in
   burst 100 Gb/s is within 1%. The subscriber and group at 100 Gb/s with 64 B
   packets fell from 0.745 and 0.756 to 0.668 and 0.710 when a waiting node
   was no longer returned by a refresh or a CIR visit and a refused node lost
-  its PirSpent. A local build with the return level disabled measured the
-  same figures, so the level is not the cause.
+  its PirSpent. Local builds that restored either one measured 0.745 and
+  0.756 again, and one with the return level disabled measured 0.668 and
+  0.710. Restoring the PirSpent also took ``shape_mixed_port`` back to 65%
+  carried, so it was left out.
 - ``shape_range_fast_short_tick`` (``make test-shaping``): at ``TICK`` 8, 71
   of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
   1,500 B burst gets 0.9784.
