@@ -141,8 +141,6 @@ Enqueue path
 - ``tu_shaper_level`` keeps an initialization sweep counter of its own
   instead of ``tu_init_sweep``, and its address steps past the last entry
   when the sweep ends.
-- ``tu_shaper`` keeps its own copy of the tick counter and timestamp. It
-  matches the shared cell ``tu_tick`` with a minimum tick of 8.
 
 Configuration and statistics
 

@@ -59,22 +59,19 @@ module tu_shaper
 
   // TIME BASE
   logic [TickWidth-1:0] tick_length;
-  logic [TickWidth-1:0] tick_count_q;
-  stamp_t now_q;
+  stamp_t now;
 
-  assign tick_length = (32'(control_i.tick) < MinTick) ? TickWidth'(MinTick) : control_i.tick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_count_q <= '0;
-      now_q <= '0;
-    end else if (tick_count_q >= tick_length - 1'b1) begin
-      tick_count_q <= '0;
-      now_q <= now_q + 1'b1;
-    end else begin
-      tick_count_q <= tick_count_q + 1'b1;
-    end
-  end
+  tu_tick #(
+      .TickWidth (TickWidth),
+      .MinTick   (MinTick),
+      .StampWidth(ShaperTimeWidth)
+  ) u_tick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tick_i  (control_i.tick),
+      .length_o(tick_length),
+      .now_o   (now)
+  );
 
   // MARGIN THRESHOLDS
   // The check needs bucket - (length + overhead) - m x (64 + overhead) > 0, and a
@@ -302,7 +299,7 @@ module tu_shaper
       .rst_ni            (rst_ni),
       .phase_i           (phase_i),
       .init_done_o       (subscriber_init_done),
-      .now_i             (now_q),
+      .now_i             (now),
       .overhead_i        (control_i.overhead),
       .check_threshold_i (check_threshold_q),
       .return_threshold_i(return_threshold_q),
@@ -339,7 +336,7 @@ module tu_shaper
       .rst_ni            (rst_ni),
       .phase_i           (phase_i),
       .init_done_o       (group_init_done),
-      .now_i             (now_q),
+      .now_i             (now),
       .overhead_i        (control_i.overhead),
       .check_threshold_i (check_threshold_q),
       .return_threshold_i(return_threshold_q),
@@ -376,7 +373,7 @@ module tu_shaper
       .rst_ni            (rst_ni),
       .phase_i           (phase_i),
       .init_done_o       (port_init_done),
-      .now_i             (now_q),
+      .now_i             (now),
       .overhead_i        (control_i.overhead),
       .check_threshold_i (check_threshold_q),
       .return_threshold_i(return_threshold_q),
