@@ -504,9 +504,10 @@ Sending rule
   A decision sends only when the PIR buckets of its subscriber, group and port
   are all positive after the charges of every decision sent before it. A PIR
   bucket is therefore overdrawn by at most one packet plus ``OVERHEAD``. The
-  check counts at most two ticks of refill since the node's last access, so a
-  decision can be refused for a bucket that a longer refill has made
-  positive.
+  check counts the refill since the node's last access with the elapsed ticks
+  rounded down to their three leading bits. That is exact up to seven ticks
+  and at least four fifths of the refill beyond, so a decision can still be
+  refused for a bucket that the exact refill has made positive.
   The node then leaves its lists and returns at once, behind its siblings. A
   decision through a node whose table command is running is refused as well,
   and that node keeps its place.

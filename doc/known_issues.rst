@@ -23,9 +23,12 @@ These shaping tests fail and stay in the suite, listed in
   share after its PIR is opened is within 1% (design-review finding 3).
 - ``shape_rates``: a subscriber at 100 Gb/s with 64 B packets and a 1,500 B
   burst gets 0.65 of its rate. Every other case of the test is within 1%.
+  Replacing the check's two-tick refill by the rounded full refill left this
+  case at 0.6468, because its node is written every few ticks.
 - ``shape_empty_rounds``: at 100 Gb/s with a 1,500 B burst, a 64 B class
   quantum and 9,216 B packets the rate is 0.9896 of the setting (design-review
-  finding 8). The 20 and 50 Gb/s cases are within 1%.
+  finding 8), with the two-tick check and with the rounded full refill alike.
+  The 20 and 50 Gb/s cases are within 1%.
 - ``shape_range_fast`` (``make test-shaping``): 62 of 72 cases are within
   1%. Nine others are every 100 Gb/s case with a 1,500 B burst, at every
   level: 0.67 to 0.76 with 64 B packets, 0.990 with 9,216 B and 0.96 to 0.99
@@ -42,15 +45,20 @@ These shaping tests fail and stay in the suite, listed in
   of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
   1,500 B burst gets 0.9784.
 - ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
-  500 subscribers at 120 Mb/s get 0.473 to 0.510 of their rate, the 3,596 at
-  10 Mb/s measure 0.993 to 1.037, and 67% of the offered load is carried, at
-  0.479 dequeues per slot (0.650 and 0.464 before the shaper's return level).
-  The target is every subscriber within 1% and 99% of the offered load. The
-  shaper's events are no longer the limit. Counters in a local build of the
-  shaper level showed 0.37 events per slot on the channel and S5 checks in
+  500 subscribers at 120 Mb/s get 0.565 to 0.581 of their rate, the 3,596 at
+  10 Mb/s measure 1.002 to 1.026, and 72% of the offered load is carried, at
+  0.515 dequeues per slot. The target is every subscriber within 1% and 99%
+  of the offered load. The figures are from the test run alone on the
+  ``make build-top`` binary with the state seed of ``make test-top``. The
+  same run with the check limited to two ticks of refill gave 0.485 to
+  0.513, 0.989 to 1.036, 67.5% and 0.482 dequeues per slot (0.650 and 0.464
+  before the shaper's return level). With the two-tick check the shaper's
+  events were no longer the limit. Counters in a local build of the shaper
+  level then showed 0.37 events per slot on the channel and S5 checks in
   only 0.57 of the slots, with 0.084 squashes per slot for a low subscriber
   check. With the return level forced on for every spend the run carried
-  68%, so the missing slots are lost in the node scheduler before S5.
+  68%, so the missing slots are lost in the node scheduler before S5. These
+  counters have not been taken again with the rounded refill.
 - ``shape_committed_refill_full`` (``make test-shaping``) was last run
   before the shaper sent a CIR return ahead of a PIR return. Then nine of ten
   subscribers of a fully committed group never sent. Its short forms now
@@ -210,12 +218,14 @@ Decision pipeline
 
 Shaper engine
 
-- The shaper check counts at most two ticks of refill since the node's last
-  write and ignores refresh and wheel writes made while the decision is in
-  flight, so a decision can be squashed for a bucket that is positive. Such a
-  refusal costs the node scheduler a park and a return. While the event FIFO
-  is more than half full every check is low, so every decision through that
-  level is squashed until the node scheduler takes events again.
+- The shaper check rounds the ticks elapsed since the node's last write down
+  to their three leading bits, which can leave out up to a fifth of the
+  refill past seven ticks, and it ignores refresh and wheel writes made while
+  the decision is in flight. A decision can therefore still be squashed for a
+  bucket that is positive. Such a refusal costs the node scheduler a park and
+  a return. While the event FIFO is more than half full every check is low,
+  so every decision through that level is squashed until the node scheduler
+  takes events again.
 - A shaper table command holds its node for about 14 cycles. Decisions
   through it are refused at port level in that time, which squashes the
   younger decisions of the whole port.

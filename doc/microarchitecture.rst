@@ -664,10 +664,11 @@ Pipeline
        - RAM read, ``now`` sampled
      * - E1
        - S4 phase 0
-       - entry out of the RAM, elapsed ticks, check base
+       - entry out of the RAM, elapsed ticks, check base and check product
      * - E2
        - S4 phase 1
-       - mantissa × elapsed, check level less the older charges
+       - mantissa × elapsed, check refill shifted, check level less the older
+         charges
      * - E3
        - S5 phase 0 (check)
        - refill shifted and saturated, ``ok_o`` and margin answered
@@ -717,15 +718,25 @@ Forwarding
 Check
   The check at E3 answers from flops. E1 takes the PIR bucket as read in E0,
   less the charge of the decision two ahead (which wrote in E1), with the
-  burst less the same charge, one tick of the rate and the ticks elapsed since
-  the entry's timestamp, up to two. E2 adds that refill, caps it at the burst
-  and takes off the charge of the decision one ahead when ``s5_squash`` shows
-  that it committed. The compare against the burst and the two sums run in
-  parallel. The margins come from the same level in whole bytes without the
-  refill. E3 compares the margin levels with the length of the packet. Each
-  of these steps, and ignoring service writes in the window, can only make
-  the answer lower than the exact bucket, so the check can refuse a decision
-  but never send one on a spent bucket. A node that
+  burst less the same charge. The full multiply of the refill path ends only
+  in E3, so the check makes its own lower bound of the refill since the
+  entry's timestamp. E1 rounds the elapsed ticks down to their three leading
+  bits, which gives q × 2^s with q from 0 to 7, and selects M × q from the eight
+  multiples of the mantissa, which are built from the RAM output in parallel
+  with the subtract. E2 shifts that product left by E + 8 + s and saturates it
+  at 1 MB, adds it to the level, caps the sum at the burst and takes off the
+  charge of the decision one ahead when ``s5_squash`` shows that it committed.
+  The compare against the burst and the two sums run in parallel, in one bit
+  more than the bucket. The shift puts six multiplexer levels ahead of the E2
+  add, and that path has not been timed.
+
+  The bound is exact up to seven ticks and at least four fifths of the exact
+  refill beyond. The margins come from the same level in whole bytes without
+  the refill. E3 compares the margin levels with the length of the packet.
+  Each of these steps, and ignoring service writes in the window, can only
+  make the answer lower than the exact bucket, so the check can refuse a
+  decision but never send one on a spent bucket. An assertion compares the
+  check's refill with the exact product in every cycle. A node that
   is not waiting always has a positive PIR bucket as last written, so a
   refused node is never stuck: the older charge writes the exact value, and
   the node either goes to the wheel or passes at its next pick.
