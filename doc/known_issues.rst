@@ -51,6 +51,40 @@ These shaping tests fail and stay in the suite, listed in
   only 0.57 of the slots, with 0.084 squashes per slot for a low subscriber
   check. With the return level forced on for every spend the run carried
   68%, so the missing slots are lost in the node scheduler before S5.
+
+  We then classified every slot in a local build of the top with counters at
+  S1 to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
+  ``+verilator+rand+reset+2 +verilator+seed+4099``, 900,000 slots inside the
+  measurement window). That run reports 0.6751 of the offered load and
+  0.4820 dequeues per slot, with the 120 Mb/s subscribers at 0.4845 to
+  0.5126 and the 10 Mb/s ones at 0.9894 to 1.0360. S1 found the port
+  eligible and S2 found a live, positive group head in every slot, and the
+  insertion channel never held a shaper event back.
+
+  ============================================================  ==========
+  Outcome of the slot                                           Per slot
+  ============================================================  ==========
+  Decision passed S5 and was sent                               0.482
+  Stale subscriber head popped at S3                            0.352
+  Squashed at S5 for the subscriber's PIR                       0.086
+  Killed at S3 or S4 behind a squash of the same subscriber     0.072
+  Group popped at S3 with no subscriber left in its tier        0.010
+  Subscriber rotated                                            0.0001
+  ============================================================  ==========
+
+  The stale pops are the loss to fix. A subscriber spends its burst, goes on
+  the wheel by ``ShaperPirSpent`` or a squash, and leaves its entry in the
+  list. Of the 0.352 pops per slot, 0.253 repeat a pop of the same head that
+  is still in flight, because the head stays in the list view until the
+  first pop is applied four slots later, and the second entry was not ready
+  in those slots. Only 0.030 per slot were first pops while the second entry
+  was ready. Taking the second entry in those slots, or serving the second
+  entry and popping the stale head in one apply, would need the apply to
+  read and clear the flags of the head as well as those of the served
+  child. The three flag copies are busy in both phases, so that is not a
+  local change, and the node scheduler was left as it is. The repeated pops
+  alone (0.253 per slot) exceed the 0.23 per slot between the measured 0.482
+  and the 0.71 that 99% of the offered load needs.
 - ``shape_committed_refill_full`` (``make test-shaping``) was last run
   before the shaper sent a CIR return ahead of a PIR return. Then nine of ten
   subscribers of a fully committed group never sent. Its short forms now
