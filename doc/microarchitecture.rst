@@ -411,6 +411,11 @@ Margins
   reaches the head, so the second entry is also taken when it has fewer picks
   in flight than the head.
 
+  S2 also takes the second group while a subscriber pop through the head
+  group is in flight (S4 to apply) and none is in flight through the second
+  group. Until that pop is applied, S3 would see the same stale subscriber
+  at the head and spend the slot popping it again.
+
 Resumed turns
   A ``ShaperPirReturn``, ``ShaperCirSpent`` or ``ShaperCirReturn`` that links a
   subscriber into its committed or excess list while its deficit is positive

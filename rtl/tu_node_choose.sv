@@ -98,6 +98,16 @@ module tu_node_choose
     return hit;
   endfunction
 
+  // Subscriber pops through a group, from S4 on.
+  function automatic logic group_popping(group_t group);
+    logic hit;
+    hit = 1'b0;
+    for (int s = FlightS4; s <= FlightApply; s++) begin
+      hit |= flight_valid_i[s] && flight_i[s].group == group && flight_i[s].action == ActSubPop;
+    end
+    return hit;
+  endfunction
+
   // A class response that drained the tier, from S5 on.
   function automatic logic draining(subscriber_t subscriber, tier_e tier);
     logic hit;
@@ -118,12 +128,15 @@ module tu_node_choose
 
   // S2 GROUP
   // A head with a rotation or pop already in flight, or with more picks in flight than its
-  // PIR margin, gives way to the second entry.
+  // PIR margin, gives way to the second entry. So does a head with a subscriber pop in
+  // flight, because until that pop is applied S3 sees the same stale subscriber and would
+  // spend the slot popping it again.
   always_comb begin
     group_t head;
     group_t second;
     logic head_turning;
     logic head_short;
+    logic head_popping;
     logic second_ready;
     logic [2:0] head_count;
     logic [2:0] second_count;
@@ -134,6 +147,7 @@ module tu_node_choose
     second_count = group_in_flight(second);
     head_turning = group_turning(head, s2_tier_i);
     head_short = head_count > group_head_margin_i;
+    head_popping = group_popping(head) && !group_popping(second);
     second_ready = group_has_second_i && group_second_live_i
         && (s2_tier_i == TierStrict || group_second_positive_i)
         && !group_turning(second, s2_tier_i) &&
@@ -146,7 +160,7 @@ module tu_node_choose
     s2_pick_o.action = ActServe;
     excess = group_head_excess_i;
     s2_ok_o = s2_valid_i && group_nonempty_i;
-    if ((head_turning || head_short) && second_ready) begin
+    if ((head_turning || head_short || head_popping) && second_ready) begin
       s2_pick_o.group = second;
       excess = group_second_excess_i;
     end else if (!group_head_live_i) begin
