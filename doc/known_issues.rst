@@ -42,49 +42,47 @@ These shaping tests fail and stay in the suite, listed in
   of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
   1,500 B burst gets 0.9784.
 - ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
-  500 subscribers at 120 Mb/s get 0.473 to 0.510 of their rate, the 3,596 at
-  10 Mb/s measure 0.993 to 1.037, and 67% of the offered load is carried, at
-  0.479 dequeues per slot (0.650 and 0.464 before the shaper's return level).
-  The target is every subscriber within 1% and 99% of the offered load. The
-  shaper's events are no longer the limit. Counters in a local build of the
-  shaper level showed 0.37 events per slot on the channel and S5 checks in
-  only 0.57 of the slots, with 0.084 squashes per slot for a low subscriber
-  check. With the return level forced on for every spend the run carried
-  68%, so the missing slots are lost in the node scheduler before S5.
+  500 subscribers at 120 Mb/s get 0.6138 to 0.6453 of their rate, the 3,596
+  at 10 Mb/s measure 0.9814 to 1.0577, and 76% of the offered load is
+  carried, at 0.5436 dequeues per slot (0.6751 and 0.4820 before S2 skipped
+  a group with a subscriber pop in flight, 0.650 and 0.464 before the
+  shaper's return level). The target is every subscriber within 1% and 99%
+  of the offered load, about 0.71 dequeues per slot. The shaper's events are
+  not the limit. Counters in a local build of the shaper level showed 0.37
+  events per slot on the channel and S5 checks in only 0.57 of the slots,
+  with 0.084 squashes per slot for a low subscriber check. With the return
+  level forced on for every spend the run carried 68%, so the missing slots
+  are lost in the node scheduler before S5.
 
-  We then classified every slot in a local build of the top with counters at
-  S1 to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
+  We classified every slot in a local build of the top with counters at S1
+  to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
   ``+verilator+rand+reset+2 +verilator+seed+4099``, 900,000 slots inside the
-  measurement window). That run reports 0.6751 of the offered load and
-  0.4820 dequeues per slot, with the 120 Mb/s subscribers at 0.4845 to
-  0.5126 and the 10 Mb/s ones at 0.9894 to 1.0360. S1 found the port
-  eligible and S2 found a live, positive group head in every slot, and the
-  insertion channel never held a shaper event back.
+  measurement window). S1 found the port eligible and S2 found a group in
+  every slot, and the insertion channel never held a shaper event back.
 
-  ============================================================  ==========
-  Outcome of the slot                                           Per slot
-  ============================================================  ==========
-  Decision passed S5 and was sent                               0.482
-  Stale subscriber head popped at S3                            0.352
-  Squashed at S5 for the subscriber's PIR                       0.086
-  Killed at S3 or S4 behind a squash of the same subscriber     0.072
-  Group popped at S3 with no subscriber left in its tier        0.010
-  Subscriber rotated                                            0.0001
-  ============================================================  ==========
+  ==========================================================  ======  =====
+  Outcome of the slot (per slot)                              Before  After
+  ==========================================================  ======  =====
+  Decision passed S5 and was sent                             0.482   0.543
+  Stale subscriber head popped at S3                          0.352   0.185
+  of which a repeat of a pop still in flight                  0.253   0.066
+  Squashed at S5 for the subscriber's PIR                     0.086   0.155
+  Killed at S3 or S4 behind a squash of the same subscriber   0.072   0.110
+  Group popped at S3 with no subscriber left in its tier      0.010   0.011
+  ==========================================================  ======  =====
 
-  The stale pops are the loss to fix. A subscriber spends its burst, goes on
-  the wheel by ``ShaperPirSpent`` or a squash, and leaves its entry in the
-  list. Of the 0.352 pops per slot, 0.253 repeat a pop of the same head that
-  is still in flight, because the head stays in the list view until the
-  first pop is applied four slots later, and the second entry was not ready
-  in those slots. Only 0.030 per slot were first pops while the second entry
-  was ready. Taking the second entry in those slots, or serving the second
-  entry and popping the stale head in one apply, would need the apply to
-  read and clear the flags of the head as well as those of the served
-  child. The three flag copies are busy in both phases, so that is not a
-  local change, and the node scheduler was left as it is. The repeated pops
-  alone (0.253 per slot) exceed the 0.23 per slot between the measured 0.482
-  and the 0.71 that 99% of the offered load needs.
+  A subscriber spends its burst, goes on the wheel by ``ShaperPirSpent`` or
+  a squash, and leaves its entry in the list, which costs a slot to pop when
+  it reaches the head. Before the change the head stayed in the list view
+  for the four slots until its pop was applied, and S3 popped it again in
+  every one of them in which the second entry was not ready (held back by
+  its margin in 0.161 of the slots, stale in 0.055, absent in 0.037). S2 now
+  takes the second group while a subscriber pop through the head group is
+  in flight. The loss has moved to squashes for the subscriber's PIR and the
+  younger picks they kill, 0.265 of the slots together. Serving the second
+  entry and popping a stale head in the same apply would also remove most
+  first pops, but the apply would then read and clear the flags of two
+  children, and the three flag copies are busy in both phases.
 - ``shape_committed_refill_full`` (``make test-shaping``) was last run
   before the shaper sent a CIR return ahead of a PIR return. Then nine of ten
   subscribers of a fully committed group never sent. Its short forms now
