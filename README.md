@@ -98,16 +98,21 @@ which runs, in order:
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `test` | unit benches and the top-level tests, assertions on, from random initial state, on fixed seeds |
 | `formal-qm` | bounded check of the queue manager's lists and free list at 16 descriptors and 4 queues, depth 20 cycles |
-| `coverage` | line and branch coverage of the RTL over every test, at least 90% each, and every cover point hit |
-| `mutants` | 43 one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each killed by its test, proved equivalent by eqy, or waived with a reason |
+| `coverage` | line and branch coverage of the RTL over every run of `test`, at least 90% each, and every cover point hit |
+| `mutants` | 44 one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each killed by its test, proved equivalent by eqy, or waived with a reason |
 
-`.ci/run` runs `make ci` and ends with one line that sums every target. On
-an 8-core machine a clean clone went through lint, elaboration and the tests
-in 17 minutes and through coverage in about 30. The mutant stage, with 43 rows, was
-not timed to its end for this release. `make
-synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
-UNIT=<module>` synthesizes one module alone. `make test-shaping`
-runs the shaping measurements that are too long for CI on the top-level build.
+`.ci/run` runs `make ci` and ends with one line that sums every target.
+`make ci` runs `test` once, on benches built with coverage counters under
+`build/coverage`, and `coverage` then reports over the data files those runs
+wrote (`make coverage` does both on its own). The mutant runs share a
+compiler cache, so `.ci/run` installs ccache when it is missing. On an
+8-core machine that was also running a synthesis and two simulations, a
+clean clone passed `.ci/run` in 51 minutes, 30 of them in `test`, with 147
+minutes of CPU time in all, so a 2-core machine needs about 75 minutes.
+`make synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
+UNIT=<module>` synthesizes one module alone. `make test-shaping` runs the
+shaping measurements that are too long for CI on the top-level build, and
+`make test-shaper-rates` the shaper alone at 1 Mb/s and 64 kb/s.
 
 ## Measured results
 
