@@ -45,9 +45,9 @@ These shaping tests fail and stay in the suite, listed in
   of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
   1,500 B burst gets 0.9784.
 - ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
-  500 subscribers at 120 Mb/s get MIXED120 of their rate, the 3,596 at
-  10 Mb/s measure MIXED10, and MIXEDCARRIED of the offered load is carried,
-  at MIXEDSLOT dequeues per slot, with the check's rounded refill and the S2
+  500 subscribers at 120 Mb/s get 0.764 to 0.799 of their rate, the 3,596 at
+  10 Mb/s measure 0.985 to 1.050, and 86% of the offered load is carried,
+  at 0.611 dequeues per slot, with the check's rounded refill and the S2
   group skip below. The target is every subscriber within 1% and 99% of the
   offered load, about 0.71 dequeues per slot. The figures are from the test
   run alone on the ``make build-top`` binary with the state seed of ``make
@@ -55,8 +55,8 @@ These shaping tests fail and stay in the suite, listed in
   skip), against 67.5% with neither and 65% before the shaper's return
   level. The shaper's events are not the limit.
 
-  We classified every slot in a local build of the top with counters at S1
-  to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
+  Before the rounded refill, we classified every slot in a local build of
+  the top with counters at S1 to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
   ``+verilator+rand+reset+2 +verilator+seed+4099``, 900,000 slots inside the
   measurement window). S1 found the port eligible and S2 found a group in
   every slot, and the insertion channel never held a shaper event back.

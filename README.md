@@ -134,7 +134,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 100 Gb/s subscriber with 64 B and a 1,500 B burst at 0.978 | `make test-shaping` (`shape_range_fast_short_tick`) |
 | Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0006) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum and 9,216 B packets | within 1% | 1.0001, 1.0000, 0.9896 | `make test-top` (`shape_empty_rounds`) |
-| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 120 Mb/s ones at 0.56 to 0.58, 10 Mb/s ones at 1.002 to 1.026, 72% carried | `make test-shaping` (`shape_mixed_port`) |
+| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 120 Mb/s ones at 0.764 to 0.799, 10 Mb/s ones at 0.985 to 1.050, 86% carried | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0072 | `make test-top` (`shape_committed_refill`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9601 of the rate, then 2.9962 | `make test-top` (`shape_sibling_change`) |
