@@ -99,7 +99,7 @@ First review
      - squashes under random traffic in ``test-node`` case ``random_traffic``,
        the margin rule in ``test-node`` case ``margin_skip``, and the
        mixed-rate port in ``shape_mixed_port`` (``make test-shaping``), which
-       fails with 65% of the load carried
+       fails with 86% of the load carried
 
 Second reading
 --------------
