@@ -105,11 +105,15 @@ These shaping tests fail and stay in the suite, listed in
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
-- Timing at 400 MHz is known only before placement. The full product top was
-  synthesized without the shaper engine (``make synth``, 497,166 cells,
-  +149.0 ps to flops and +144.8 ps to macros), and the shaper engine has not
-  been synthesized at all. The top uses 2,815 register-file macros of
-  128 × 64, most of them for the counter, occupancy and meter RAMs.
+- Timing at 400 MHz is known only before placement, where wires have no
+  delay. The full product top with every unit (``make synth``) gave 630,157
+  cells, 1,329,116 um2, 128 SRAM macros and 2,977 register-file macros of
+  128 × 64 (most of them for the counter, occupancy and meter RAMs), and
+  +97.4 ps to flops and +104.0 ps to macros. That run was made from the tree
+  before the node scheduler's wheel and pause-list bits moved into RAM and
+  before the shaper's return level and refill bound, so those changes (the
+  head push decision and the shifted refill of the shaper check among them)
+  have not been timed. The run took about 4 hours.
 - No layout has been run, and the layout top is far above the 30,000 to
   40,000 cells that the stock flow routes in about an hour. Its configuration
   is now 32 subscribers, 2 groups, 16 ports, 512 descriptors and 32 meters.

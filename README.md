@@ -157,14 +157,16 @@ Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
 at its reduced size (see the microarchitecture notes). Slack is to flop and to
 macro data pins after the synthesis buffers are replaced by the flow's
-pre-placement buffering. The full product top was synthesized once, from the
-tree as it was before the shaper engine was merged (every other unit, with
-the node scheduler's lists in RAM), in about 2 hours of which technology
-mapping took most. Its worst path runs from `credit_port_i` into the port
-unit's credit counters. The shaper engine has not been synthesized yet.
+pre-placement buffering. The full product top was synthesized twice. The
+first run was from the tree before the shaper engine was merged. The second
+has every unit, from the tree as it stood before the node scheduler's wheel
+and pause-list bits moved into RAM and before the shaper's return level and
+refill bound, and took about 4 hours, 3.5 of them in technology mapping.
+Neither run has a failing data path before placement.
 
 | Top | Cells | Area (um2) | Macros | Slack to flops | Slack to macros | Make target |
 |---|---|---|---|---|---|---|
+| `tu_tm`, every unit | 630,157 | 1,329,116 | 3,105 | +97.4 ps | +104.0 ps | `make synth` |
 | `tu_tm`, without the shaper engine | 497,166 | 1,266,727 | 2,943 | +149.0 ps | +144.8 ps | `make synth` |
 | `tu_qm` | 29,809 | 503,633 | 384 | +801.5 ps | +753.8 ps | `make synth UNIT=tu_qm` |
 | `tu_class_sched` | 51,397 | 76,672 | 256 | +70.2 ps | +916.9 ps | `make synth UNIT=tu_class_sched` |
