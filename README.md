@@ -149,9 +149,11 @@ shaping measurements that are too long for CI on the top-level build, and
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
 
 The figures come from one run of every test on the fixed seeds in
-`dv/tb/tb.mk`. The `make test-shaping` figures were measured before the
-shaper sent a CIR return ahead of a PIR return and have not been run again
-since.
+`dv/tb/tb.mk`. Of the `make test-shaping` runs, `shape_mixed_port` was
+measured on this tree, `shape_range_fast` before the shaper's refill bound
+and the node scheduler's head push and group skip, and
+`shape_range_fast_short_tick` and `shape_range_slow` before the shaper sent a
+CIR return ahead of a PIR return.
 
 Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
