@@ -280,7 +280,10 @@ Shaper engine
 - The reset rate of every shaper is the top of the rate format (about 25 Tb/s
   at ``TICK`` 64), which software cannot write back. The open setting is
   therefore not 100 Gb/s with 1 MB bursts as first planned.
-- ``tu_shaper_level`` has about 660 lines of logic, past the 600-line split.
+- Three modules are past the 600-line split, counting the non-blank,
+  non-comment lines ahead of their assertions: ``tu_node_sched`` (724, about
+  half of them instance port lists), ``tu_node_list`` (652) and
+  ``tu_shaper_level`` (626).
 - The wheel heads (two levels × 256 slots × 13 bits) and the port buckets are
   in flops.
 
