@@ -310,9 +310,9 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` took 51 minutes on an 8-core machine that was also running a
-  synthesis and two simulations, against the half hour aimed at, and sums
-  to 147 minutes of CPU time (about 75 minutes on 2 cores). The mutant
+- ``.ci/run`` took 53 minutes on an 8-core machine that was also running a
+  synthesis, against the half hour aimed at, and sums to 164 minutes of CPU
+  time (about 85 minutes on 2 cores). The mutant
   stage takes about two thirds of it, most of that in the shaper, node and
   class benches, which every row of those units runs whole.
 - The queue-manager proof is bounded at 20 cycles (``make formal-qm``). The

@@ -106,9 +106,9 @@ which runs, in order:
 `build/coverage`, and `coverage` then reports over the data files those runs
 wrote (`make coverage` does both on its own). The mutant runs share a
 compiler cache, so `.ci/run` installs ccache when it is missing. On an
-8-core machine that was also running a synthesis and two simulations, a
-clean clone passed `.ci/run` in 51 minutes, 30 of them in `test`, with 147
-minutes of CPU time in all, so a 2-core machine needs about 75 minutes.
+8-core machine that was also running a synthesis, a clean clone passed
+`.ci/run` in 53 minutes with 164 minutes of CPU time in all, so a 2-core
+machine needs about 85 minutes.
 `make synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
 UNIT=<module>` synthesizes one module alone. `make test-shaping` runs the
 shaping measurements that are too long for CI on the top-level build, and
