@@ -637,6 +637,87 @@ cover nine slots of the node scheduler's insertion channel, so the
 activations of the last enqueues are in the lists before a tree-map entry is
 checked.
 
+Shaped throughput
+-----------------
+
+A port of PIR-limited subscribers sends one or a few packets per subscriber
+between wheel turns, so most decisions either spend a bucket or meet a node
+that has just spent one. The node scheduler and the shaper therefore work
+as one loop around the bucket, at subscriber and group level alike. The
+node scheduler's part is in the section on the node scheduler and the
+shaper's part in the section on the shaper engine. This section gives the
+rules they share and the signals between them.
+
+Spend at apply
+  The commit (E5) of a decision registers the result of its own charge in
+  ``shaper_spend_t`` at the end of phase 0 of S6, and the node scheduler's
+  apply uses it in phase 1 of the same slot. A served child whose PIR bucket
+  is no longer positive is popped from the list it was served from by that
+  apply and its location becomes the wheel. Every other entry it has (a
+  strict entry, say) is stale from then on, and the return relinks it in each
+  tier that has work. A CIR spend moves the child from the committed to the
+  excess list in the same apply. Neither spend uses the insertion channel,
+  which carries only returns, activations, pause drains and table commands.
+  An insertion from below never links a parent whose location is the wheel.
+
+Bounds
+  ``shaper_spend_t`` and every ``ShaperPirReturn`` carry the node's PIR bucket
+  after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``). The
+  node scheduler keeps it per child in place of the old margin. Refresh and
+  wheel writes only add refill, so the stored value is a lower bound of the
+  bucket until the next charge. S2 and S3 subtract the lengths of the
+  decisions in flight through the node, with one minimum packet plus
+  ``OVERHEAD`` for a decision whose length is not known yet (before S5), and
+  pick a head only while the result is positive.
+
+Last packet
+  When a pick's bound less one minimum packet plus ``OVERHEAD`` is not
+  positive, the decision will spend its node. The pick unlinks the node from
+  its list at once, so the next pick sees the entry behind it. The apply then
+  only puts the node on the wheel. A squash, or a decision whose charge left
+  the bucket positive after all, puts the node back at the head of that list.
+
+Stale heads
+  A head that is stale (its tier moved, its work paused or emptied, its
+  location the wheel) is passed over by the pick, which takes the second
+  entry in the same slot. The stale head is popped without a decision slot.
+  Every pop or move carries the node that its pick saw, and it is dropped
+  when the list head is another node by then or the node has already left,
+  so two picks that pass over the same stale head never pop a live node.
+
+Exact check
+  The S5 check counts the refill up to its own cycle and every write made
+  to the node before it, refresh, wheel and table writes included, so it
+  refuses only a packet longer than the pick assumed. A level whose event
+  queue is too full for the events of a decision holds back new decisions
+  through that level at S1 or S2 and never fails a check.
+
+Time resolution
+  Buckets refill from a time of at most 8 cycles of resolution at every
+  ``TICK`` setting, so one step of refill at 100 Gb/s is 250 B, a sixth of
+  the smallest burst. A node whose bucket turns positive within one wheel
+  slot of its spend is pickable again within 32 cycles of that. A 1,500 B
+  burst lasts 48 cycles at 100 Gb/s, so such a node never reaches its cap
+  while it waits.
+
+Resumed turns
+  A node spent while its DRR turn is still open (deficit positive) returns
+  to the head of its list, at subscriber and group level alike.
+
+Slot outcome
+  For measurement the node scheduler reports the outcome of every decision
+  slot at its apply (``slot_outcome_e``): idle, sent, an empty class
+  decision, squashed for PIR, squashed for another reason, killed behind a
+  squash, or spent popping a stale head. The top keeps it on the net
+  ``slot_outcome`` for the testbench to count.
+
+With these rules the lost slots are empty class decisions and squashes for
+credit. The mixed port of 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s
+(1,500 B bursts, 64 B packets, 96% of the port) offers about 0.71 packets
+per slot. Every one of them spends its subscriber, and every return takes
+one slot of the insertion channel, so the channel carries about 0.71 events
+per slot instead of the 1.43 that spends and returns needed together.
+
 Shaper engine
 -------------
 

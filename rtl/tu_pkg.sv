@@ -352,6 +352,32 @@ package tu_pkg;
     margin_t group_margin;
   } shaper_ok_t;
 
+  // PIR bucket seen by the picks at S2 and S3, in whole bytes, clipped to 0 .. 2^16 - 1.
+  localparam int unsigned BoundWidth = 16;
+
+  typedef logic [BoundWidth-1:0] bound_t;
+
+  // Result of a decision's own charge, registered from the commit and used by its apply.
+  typedef struct packed {
+    logic   subscriber_pir_spent;
+    logic   subscriber_cir_spent;
+    bound_t subscriber_bound;
+    logic   group_pir_spent;
+    logic   group_cir_spent;
+    bound_t group_bound;
+  } shaper_spend_t;
+
+  // Outcome of one decision slot, reported at its apply for measurement.
+  typedef enum logic [2:0] {
+    SlotIdle        = 3'd0,  // no decision started in the slot
+    SlotSent        = 3'd1,
+    SlotEmpty       = 3'd2,  // class decision with nothing to send (skip, rotate, idle)
+    SlotSquashPir   = 3'd3,
+    SlotSquashOther = 3'd4,  // credit, table hold or full event queue
+    SlotKilled      = 3'd5,  // younger decision killed behind a squash
+    SlotStale       = 3'd6   // slot spent popping a stale head
+  } slot_outcome_e;
+
   typedef enum logic [1:0] {
     ShaperPirSpent  = 2'd0,  // leave every list, wait on the wheel
     ShaperCirSpent  = 2'd1,  // move from committed to excess
