@@ -187,13 +187,16 @@ Decision pipeline
      - Work
    * - S1 port
      - node
-     - pick a port with work, ``port_ready_i`` and a positive PIR
+     - pick a port with work, ``port_ready_i`` and a positive PIR, while
+       ``event_hold`` is low
    * - S2 group
      - node
-     - head (or second entry) of that port's list for the tier
+     - head (or second entry) of that port's list for the tier, by the
+       group's bound
    * - S3 subscriber
      - node
-     - head (or second entry) of the group's list, ``s3_valid_o`` in phase 1
+     - head (or second entry) of the group's list by the subscriber's bound,
+       ``s3_valid_o`` in phase 1
    * - S4 class
      - class, qm
      - ``row_o`` and class state are ready in phase 0, the class is chosen and
@@ -206,7 +209,11 @@ Decision pipeline
    * - S6 apply
      - every unit
      - ``commit_valid_o`` in phase 0, ``apply_rsp_valid_o`` of the queue
-       manager within the slot
+       manager within the slot, ``spend_valid_o`` of the shaper in phase 1
+   * - S7 list apply
+     - node
+     - list, flag, deficit and next-pointer writes in phase 1,
+       ``slot_outcome_valid_o`` in phase 1
 
 S3 request
   ``s3_valid_o`` and ``s3_req_o`` go to the class scheduler and the queue
@@ -248,8 +255,22 @@ Commit record
     queue manager uses the appended pointer and length as the new head.
   - The class scheduler writes the subscriber's class state as it was decided
     at S4.
-  - The node scheduler charges node deficits, rotates or removes list entries
-    and parks subscribers, using the backlog from ``apply_rsp_i``.
+  - The node scheduler registers the backlog from ``apply_rsp_i`` and the
+    shaper's ``spend_o`` with the decision, and in S7 charges node deficits,
+    rotates, removes or puts back list entries, sends spent nodes to the
+    wheel and parks subscribers.
+
+Spend
+  The shaper answers every ``DecSend`` with ``spend_valid_o`` in phase 1 of
+  S6 and ``shaper_spend_t`` for the subscriber and the group: PIR spent, CIR
+  spent, and the PIR bucket after the charge as ``bound_t``. Empty decisions
+  get no spend. A decision killed or squashed never reaches S6, so a spend
+  always belongs to the decision in S6.
+
+Event hold
+  ``shaper_port_i.event_hold`` holds S1 while either level's event queue is
+  too full for the events of a new decision. Decisions already past S1
+  finish, and the shaper's check never fails for a full queue.
 
 Descriptor read
   The queue manager reads the descriptor of a ``DecSend`` in phase 0 of S5,
@@ -283,37 +304,37 @@ Node scheduler
 
 Each group keeps strict, committed and excess lists of its subscribers, and
 each port the same three lists of its groups. The 16 ports are chosen at S1
-from summary bits in flops. List operations happen in two places. The apply
-of a decision pops, rotates or charges the child it served, and the insertion
-channel links children for activations, shaper events, pause drains and table
-commands, one operation per slot. It links at the tail, except for a
-subscriber that resumes its turn at the head (below).
+from summary bits in flops. Lists change in three places. The pick at S2 or
+S3 can pop the head of the list it picks from, the list apply of a decision
+(S7, the slot after S6) charges, rotates, pops or puts back the child it
+served and sends a spent child to the wheel, and the insertion channel links
+children for activations, wheel and CIR returns, pause drains and table
+commands, one operation per slot. Links go at the tail, except for a child
+that resumes its turn at the head (below).
 
 Per child we keep a location in each list (an entry flag and a listed flag
-per tier), a wheel flag, an excess flag, the node deficit and the last PIR
-margin. A child is live in a list while it has an entry there, is listed for
-that tier and is not on the wheel. A move between tiers leaves a stale entry
-behind, which is popped when it reaches the head, and a move back to a list
-where the entry still stands revives it.
+per tier), a wheel flag, an excess flag, the sign of the node deficit and a
+lower bound of the PIR bucket. A child is live in a list while it has an
+entry there, is listed for that tier and is not on the wheel. Any other entry
+is stale. A move between tiers leaves a stale entry behind, which is popped
+when it reaches the head, and a move back to a list where the entry still
+stands revives it.
 
 State and RAM ports
   Both levels use one list engine (``tu_node_list``). Each parent's three
   lists (nonempty, second valid, head, second entry and tail) sit in one RAM
-  word, and each child's entry and listed flags, excess, positive, strict and
-  wheel bits and margin in another. The list RAM is read one cycle before it
-  is needed, in phase 1 of the slot before the pick (S1 for the port lists, S2
-  for the group lists) and of the slot before the apply. The flag RAMs are read in phase 0 of the pick slot,
-  with the head and second entry taken from the list as the write of that
-  phase 0 leaves it, and are used in phase 1. An insertion learns its parent
-  only in its commit phase 0, so it updates the child's flags then and writes
-  the link into the list in the next phase 0. A pick in the slot of the
-  commit appends the new child to its own view, so S2 and S3 see a child
-  inserted in phase 0 of their slot, as S1's early pick of a port with a
-  strict insertion under way expects. The parent's nonempty summary
-  bit is set at the commit, so S1 and S2 never see a list emptier than the
-  flags say. Each reader merges the list writes that land between its read
-  and its use, and assertions compare every merged view with a copy of the
-  RAM contents.
+  word, and each child's flags in another. The list RAM is read one cycle
+  before it is needed, in phase 1 of the slot before the pick (S1 for the
+  port lists, S2 for the group lists) and of the slot before the list apply.
+  The flag RAMs are read in phase 0 of the pick slot, with the head and
+  second entry taken from the merged view of the list (below), and are used
+  in phase 1. An insertion learns its parent only in its commit phase 0, so
+  it updates the child's flags then and writes the link into the list in the
+  next phase 0. A pick in the slot of the commit appends the new child to its
+  own view, so S2 and S3 see a child inserted in phase 0 of their slot, as
+  S1's early pick of a port with a strict insertion under way expects. The
+  parent's nonempty summary bit is set at the commit, so S1 and S2 never see
+  a list emptier than the flags say.
 
   .. list-table::
      :header-rows: 1
@@ -327,26 +348,28 @@ State and RAM ports
        - 512 × 114
        - 2
        - first copy: next S3 (phase 1) and insertion (phase 0); second
-         copy: next apply (phase 1)
-       - insertion link (phase 0), apply (phase 1)
+         copy: next list apply (phase 1)
+       - insertion link (phase 0), list apply (phase 1)
      * - Flags of a subscriber
-       - 4,096 × 13
+       - 4,096 × 26
        - 3
        - first copy: S3 head (phase 0) and insertion child (phase 1);
-         second copy: S3 second entry (phase 0) and committed head for a
-         push (phase 1); third copy: apply child (phase 0) and excess head
-         for a push (phase 1)
-       - insertion (phase 0), apply or delayed wheel set (phase 1)
+         second copy: S3 second entry (phase 0); third copy: list apply
+         child (phase 0)
+       - insertion (phase 0), list apply (phase 1), queued wheel sets and
+         entry clears in a free cycle
      * - Deficit, configuration
        - 4,096 × 24, 4,096 × 29
        - 1
-       - apply (phase 0), insertion (phase 1)
-       - insertion (phase 0), apply (phase 1, deficit only)
+       - list apply (phase 0), insertion (phase 1)
+       - insertion (phase 0), list apply (phase 1, deficit only)
      * - Next pointers, one per tier
        - 4,096 × 12
-       - 1
-       - apply (phase 0)
-       - insertion link (phase 0), apply rotation (phase 1)
+       - 2
+       - first copy: list apply (phase 0); second copy: S3 entry behind
+         the second (phase 0)
+       - insertion link (phase 0), list apply rotation, put-back or tier
+         move (phase 1)
      * - Subscriber map
        - 4,096 × 9
        - 1
@@ -364,7 +387,7 @@ State and RAM ports
        - activation or drain (phase 0), park (phase 1)
 
   The group level has the same list, flag, deficit, configuration and link
-  RAMs at 16 ports and 512 groups (lists 16 × 87, flags 512 × 13). Arrays
+  RAMs at 16 ports and 512 groups (lists 16 × 87, flags 512 × 26). Arrays
   of up to 4,096 bits, such as the port lists, map to flops inside the RAM
   wrapper. The nonempty bits per tier of each port (read by S1) and of each
   group (read by S2 for the group it takes), the group-to-port map and the
@@ -372,90 +395,285 @@ State and RAM ports
   reset. Every RAM, the wheel and membership bits included, is cleared by
   the initialization sweep.
 
+  .. list-table::
+     :header-rows: 1
+
+     * - Flag field
+       - Bits
+       - Written by
+     * - ``entry``
+       - 3
+       - insertion link (set), list apply pop or spend (clear), queued
+         clear of a stale pop
+     * - ``listed``
+       - 3
+       - insertion, list apply
+     * - ``excess``
+       - 1
+       - CIR return (clear), list apply of a CIR spend (set)
+     * - ``positive``
+       - 1
+       - deficit above zero, wherever the deficit is written
+     * - ``strict``
+       - 1
+       - node table write
+     * - ``wheel``
+       - 1
+       - list apply of a PIR spend and squash for PIR (set), wheel return
+         (clear)
+     * - ``bound``
+       - 16
+       - list apply of a ``DecSend`` (``spend_o``), wheel return (event),
+         65,535 at initialization
+
 Tiers
-  A subscriber is listed committed or excess by its own CIR, set by the
-  ``ShaperCirSpent`` and ``ShaperCirReturn`` events. A group records which of
-  its own subscriber lists hold work, and its excess flag follows its own CIR
-  events. The group serves in its port's committed list while it has
+  A subscriber is listed committed or excess by its own CIR. A group records
+  which of its own subscriber lists hold work, and its excess flag follows
+  its own CIR. The group serves in its port's committed list while it has
   committed subscribers and its CIR is positive, and in the excess list while
   it has excess subscribers, or committed ones with its CIR spent. A group
   taken from the excess list with its CIR spent serves its committed
   subscribers first, so the pick carries two tiers: the port list the group
   came from and the group list the subscriber comes from.
 
-Wheel
-  ``ShaperPirSpent`` sets the wheel flag, and every entry of the node goes
-  stale. ``ShaperPirReturn`` clears it, and the node is linked again wherever
-  it is listed and has no entry. The excess flag is untouched by both, so a
-  node whose CIR is still spent comes back in the excess list. A squash for
-  PIR at S5 sets the wheel flag at once, without waiting for the event.
+Bounds at the pick
+  The bound ``B`` of a child is the PIR bucket as of its last write by a
+  decision or a wheel return, which refill can only raise. A pick charges
+  against it the decisions in flight through the child, from S4 to S7 for a
+  subscriber and from S3 to S7 for a group. Each counts one minimum packet
+  plus ``OVERHEAD`` (``MinCharge``, 84 B at the usual setting) before S5, its
+  length plus ``OVERHEAD`` from S5 on when it is a ``DecSend``, and nothing
+  when it is a rotation, a pop or an empty class decision. A decision in S7
+  still counts, because its write of ``B`` lands in phase 1 after the pick
+  has read the flags. With ``F`` that sum, a child is ready when it is live,
+  has no rotation or pop of that tier in flight (and, for a subscriber, no
+  decision in flight that drained the tier) and ``B − F > 0``. The pick is a
+  last packet when also ``B − F − MinCharge ≤ 0``.
 
-  The squash comes in phase 1, where the apply holds the write port of the
-  flag RAM. We therefore hold the set for two slots and write it, under the
-  write mask, in the phase 1 of the apply slot that the squashed decision
-  leaves empty. Until then every flag read (S2 and S3 heads and second
-  entries, the insertion child and the apply child) ORs the held sets into
-  the wheel bit. An insertion commit of the same child writes the merged
-  wheel bit itself and drops the held set, so a ``ShaperPirReturn`` that
-  commits inside the two slots is not undone. Assertions compare every
-  merged read with a model of the flags kept as one flop per child.
+  The sums for the head and the second entry are formed in phase 0, from the
+  merged view of the list and the flight registers, while the flag RAMs are
+  read, and are registered. Phase 1 has two 18-bit compares against ``B``
+  and the choice. A head ready by the bound is picked in the strict tier
+  too, since strict service needs PIR as well.
 
-Margins
-  ``shaper_ok_i`` is registered at the end of phase 0 of S5, and its two
-  margins travel with the decision. The apply of a ``DecSend`` stores them for
-  its subscriber and group, and ``ShaperPirReturn`` stores the event's margin.
-  S2 and S3 count the picks through the head that are not yet applied (S3 to
-  apply for a group, S4 to apply for a subscriber). When the count is above
-  the head's margin and the second entry is ready, the second entry is taken.
-  A margin stored at a wheel return is usually stale by the time the node
-  reaches the head, so the second entry is also taken when it has fewer picks
-  in flight than the head.
+Pick rules
+  S3 takes, in this order of preference (S2 the same with groups, port lists
+  and S3 to S7 as the flight):
 
-  S2 also takes the second group while a subscriber pop through the head
-  group is in flight (S4 to apply) and none is in flight through the second
-  group. Until that pop is applied, S3 would see the same stale subscriber
-  at the head and spend the slot popping it again.
+  #. An empty list gives a group pop (``ActGroupPop``).
+  #. A ready head is served. In a bulk tier a head whose deficit is not
+     positive is rotated instead (``ActSubRotate``).
+  #. Otherwise a ready second entry is served. When the head is stale and
+     has no pop in flight, the pick also pops the head (a stale pop).
+  #. Otherwise a stale head with no pop in flight is popped by a decision
+     slot of its own (``ActSubPop``).
+  #. Otherwise the pick makes no decision, and the slot is reported idle.
 
-Resumed turns
-  A ``ShaperPirReturn``, ``ShaperCirSpent`` or ``ShaperCirReturn`` that links a
-  subscriber into its committed or excess list while its deficit is positive
-  asks for a push. The commit decides that from the deficit that the
-  insertion reads anyway, and the deferred write in the next phase 0 makes
-  it. In the phase 1 between, the list word read for the insertion gives the
-  heads, and the second and third flag copies, which are idle in phase 1,
-  read the flags of the committed and excess heads. The deferred write pushes
-  the child when that head is live, its margin is 7 and the apply of the
-  same phase 1 left it at the head. Otherwise it appends the child. Strict
-  lists always append.
+  A served head that is a last packet and has no decision in flight is also
+  popped by its own pick (a held pop). A served second entry is never popped
+  at the pick. Its entry flag stays set, because the
+  decision holds it until its list apply. A held pop is not made when the
+  list apply of the same slot will link into the same list (a put-back, a
+  rotation of a held child or a tier move), because that apply does not see
+  the pop. This is decided in phase 0 from the S7 record and its spend.
+
+  A stale pop clears the head's entry flag at once through the flag queue
+  (below), so a later insertion of that child links it again at the tail. The
+  pick makes a stale pop only while the queue has two free entries, which
+  keeps room for the wheel set of a squash. Otherwise it serves the second
+  entry and leaves the head.
+
+Pops in flight
+  A pick does not write the list RAM, whose write ports belong to the
+  insertion (phase 0) and the list apply (phase 1). Its pop travels with the
+  decision in the flight registers until the list apply of that decision, and
+  every reader of a list merges the pops in flight of that list, oldest
+  first. Each level of a decision carries one pop record:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Field
+       - Bits (subscriber level)
+       - Meaning
+     * - ``pop``
+       - 1
+       - the pick popped the head of its list
+     * - ``held``
+       - 1
+       - the popped head is the served child (last packet), not a stale one
+     * - ``node``
+       - 12
+       - the head the pick saw and popped
+     * - ``next``
+       - 12
+       - the entry behind the second entry at the pick
+     * - ``included``
+       - 1
+       - a list write has already included the pop
+
+  The parent and tier of the record are those of the decision at that level.
+  To merge a record that is not included into a view of its list, the view is
+  popped when its head is still ``node``: the second entry becomes the head,
+  and ``next`` becomes the second unless the old second was the tail. When
+  the head is another node the record is dropped, so two picks that pass
+  over the same stale head pop it once, and a live node behind it is never
+  popped by the second pick (two picks in a row see the list with the first
+  pop merged).
+
+  Every list write merges the records of the tiers it writes, and sets
+  ``included`` on each of them at the end of that cycle. The insertion's
+  deferred write (phase 0) and the list apply (phase 1) are the writers.
+  A view that merges the deferred write of the current phase 0 treats the
+  records of that list as included, because the write already holds them.
+  A record is included at the latest by its own list apply, where it is
+  dropped from the flight. Without ``included``, a stale head popped at a
+  pick and linked again by an insertion could be popped a second time when it
+  reached the head of a short list.
+
+  ``next`` is read at the pick from the second copy of the next-pointer RAM,
+  in phase 0, at the second entry of the merged view. The RAM returns the
+  insertion link written in the same cycle. When an insertion commits in the
+  same phase 0 and the second entry is the old tail, ``next`` is the child
+  being linked, whose link is written only in the next phase 0.
+
+  The merge is a chain of up to four compares at subscriber level and five
+  at group level in front of the flag RAM addresses. It has not been timed.
+
+Flag queue
+  Squashes for PIR and stale pops set or clear flag bits in phase 1, where
+  the list apply owns the flag write port. ``tu_node_flags`` keeps them in a
+  queue of four masked writes and writes the oldest one in a cycle without
+  an insertion or a list apply write. Until then every flag read merges the
+  queued bits. Each squash leaves the phase 1 of its own S7 without a flag
+  write, so the queue drains. A whole-entry write of the same child (an insertion or a list
+  apply) writes the merged bits itself and drops the queued entries that
+  were there in its cycle. An entry added in that same cycle stays.
+
+List apply
+  The list apply of a decision runs in S7. Its view of the parent's three
+  lists is the RAM word read in phase 1 of S6, merged with the deferred
+  insertion write of phase 0 and then with every pop record in flight that
+  is not included, the decision's own included. It reads the child's flags,
+  deficit and configuration in phase 0 and writes all of them, the list word
+  and at most one next pointer per tier in phase 1. ``spend_o`` of the
+  shaper, valid in phase 1 of S6, is registered with the decision at the end
+  of that cycle. The child is served at the head when it is held or is the
+  head of the view.
+
+  #. The deficit is charged the length plus ``OVERHEAD`` of a ``DecSend`` in
+     a bulk tier, and ``bound`` takes the spend's bound. A CIR spend in the
+     committed tier sets ``excess``.
+  #. A PIR spend sets ``wheel`` and clears the entry of the tier served at
+     the head. The view is popped when the child is its head and not held.
+     A child served as the second entry keeps a stale entry, as do its
+     entries in other tiers. Nothing is linked, and no event is needed.
+  #. Otherwise a CIR spend clears the committed entry as above when served
+     at the head, and links the child into the excess list of the same parent
+     unless it has an entry there. A positive deficit pushes it at the head
+     of that list, and otherwise it is appended.
+  #. Otherwise a child served at the head is popped when its tier has no
+     work left, rotated to the tail when its deficit is not positive (bulk)
+     or when it sent (strict), and else left at the head. For a held child
+     these become: clear the entry, append, and push back at the head.
 
   A push sets the head to the child and the second entry to the old head,
-  and leaves the tail. It writes the child's next pointer to the old head, on
-  the link RAM port that an append uses for the old tail, because a later
-  push can make the child second. A push therefore takes the insertion's own
-  slot and writes, and the channel still does one operation per slot. A pick in the slot of the commit does not
-  append a child that asks for a push onto a nonempty list, and sees it one
-  slot later from the deferred write. An apply whose child a push has made
-  second neither rotates nor pops it. The charge stands, and the child is
-  rotated or popped when it reaches the head again, as after a pick of the
-  second entry. A child that returns while its old entry still stands is
-  revived in place.
+  and writes the child's next pointer to the old head. An append writes the
+  old tail's next pointer to the child. Both use the next-pointer write port
+  of that tier in phase 1, so a CIR move and a rotation never meet on one
+  port.
 
-  We push only ahead of a live head with the largest margin. A returning
-  subscriber has a nearly empty bucket, so two of them as head and second
-  leave S3 without a ready entry, and siblings further back wait past their
-  burst caps. In the node bench (``make test-node``, ``margin_skip`` with
-  margins) a push ahead of any head carried 23% of the summed PIR of 64
-  PIR-limited subscribers, and the rule above carries 99.84%, against 99.98%
-  with tail links only. The group engine keeps tail links (parameter
-  ``ResumeAtHead`` off), because the same rule at group level carried 90.9%
-  of the summed PIR of 16 PIR-limited groups against 97.6% without it.
+  A decision that is killed or squashed after one of its picks popped a head
+  still goes to S7, as a restore, without ``commit_valid_o``. Its list apply
+  merges its records and pushes a held child back at the head, and writes
+  no flags. A held child squashed for its own PIR is pushed back as well, and
+  is then a stale head with ``wheel`` set.
+
+Wheel
+  A PIR spend at the list apply or a squash for PIR at S5 sets the wheel
+  flag, and every entry of the node goes stale. ``ShaperPirReturn`` clears
+  it, stores the event's bound, and links the node wherever it is listed and
+  has no entry, or revives the entry that still stands. The excess flag is
+  untouched by both, so a node whose CIR is still spent comes back in the
+  excess list. An insertion from below never links a parent whose wheel flag
+  is set, so an activation under a spent group leaves the group waiting for
+  its return. ``ShaperCirReturn`` moves the node back to the committed tier
+  through the insertion channel. The shaper raises no spend events.
+
+  The squash comes in phase 1, where the list apply holds the flag write
+  port, so its wheel set goes through the flag queue.
+
+Resumed turns
+  A ``ShaperPirReturn`` or ``ShaperCirReturn`` that links a child into its
+  committed or excess list while its deficit is positive pushes it at the
+  head, at subscriber and group level alike. The insertion decides that from
+  the deficit that it reads anyway, and its deferred write in the next phase
+  0 makes the push on the list view with the pops in flight merged. A pick in
+  the slot of the commit does not append a child that asks for a push onto a
+  nonempty list, and sees it one slot later from the deferred write. Strict
+  lists always append.
+
+  A push ahead of a head that is close to its own PIR limit no longer blocks
+  the pick, because a last packet pops its head at the pick and the pick
+  sees the entry behind it.
+
+  S2 also takes the second group while a subscriber pop through the head
+  group is in flight (S4 to S7) and none is in flight through the second
+  group. Until that pop is applied, S3 would see the same stale subscriber
+  at the head and spend the slot popping it again.
 
 Port tiers
   S1 takes ports with strict work first, then ports with ``cir_ok``, then
   ports with only ``pir_ok``, round robin within each set. A port with
   ``pir_ok`` low, ``port_ready_i`` low, dequeue enable low or
-  ``control_i.batch_hold`` high starts no decision. Decisions already past S1
-  finish.
+  ``control_i.batch_hold`` high starts no decision, and no port does while
+  ``event_hold`` of the shaper is high. Decisions already past S1 finish.
+
+Slot outcome
+  Every slot carries an outcome token from S1 to S7, next to the decision
+  if there is one, and ``slot_outcome_valid_o`` reports it in phase 1 of S7
+  once per slot after initialization.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Outcome
+       - Slot
+     * - ``SlotIdle``
+       - S1 started no decision, S2 found the port's list empty, or S3 found
+         no ready entry
+     * - ``SlotSent``
+       - ``DecSend`` applied
+     * - ``SlotEmpty``
+       - ``DecSkip``, ``DecIdle`` or a rotation applied
+     * - ``SlotSquashPir``
+       - squashed at S5 for the PIR of its subscriber or group
+     * - ``SlotSquashOther``
+       - squashed at S5 for credit or at port level
+     * - ``SlotKilled``
+       - killed at S2, S3 or S4 behind a squash
+     * - ``SlotStale``
+       - a group or subscriber pop decision (``ActGroupPop``, ``ActSubPop``)
+
+Assertions
+  Besides the list and flag checks against the RAM copies, each list engine
+  asserts that:
+
+  - a picked child (served or popped as held) is live, is not on the wheel,
+    and has ``B − F > 0``;
+  - a stale pop is made only of a head that is not live;
+  - the list apply never pops or pushes a child that is not its own, and a
+    held child is not the head, second entry or tail of the view of its list
+    at its list apply;
+  - no child has two records in flight for one list, and every record of a
+    list apply's decision is included after that apply;
+  - a child with ``wheel`` set is never linked by an insertion, and a
+    spent child's served entry is cleared at its list apply.
+
+  A model of list membership in the engine (one bit per child and tier,
+  outside synthesis) is updated at every pop, link and push, and checks that
+  a child has an entry flag exactly when it is in the list or held by a
+  decision in flight, so no live backlogged child is ever left unlinked.
 
 Statistics
 ----------
@@ -649,9 +867,10 @@ shaper's part in the section on the shaper engine. This section gives the
 rules they share and the signals between them.
 
 Spend at apply
-  The commit (E5) of a decision registers the result of its own charge in
-  ``shaper_spend_t`` at the end of phase 0 of S6, and the node scheduler's
-  apply uses it in phase 1 of the same slot. A served child whose PIR bucket
+  The commit (E5) of a decision gives the result of its own charge in
+  ``shaper_spend_t`` in phase 1 of S6. The node scheduler registers it with
+  the decision and uses it in its list apply, in phase 1 of the next slot
+  (S7). A served child whose PIR bucket
   is no longer positive is popped from the list it was served from by that
   apply and its location becomes the wheel. Every other entry it has (a
   strict entry, say) is stale from then on, and the return relinks it in each
