@@ -632,6 +632,98 @@ the specification written in the bench's terms. Each case starts from reset.
        admitted, and the threshold, WRED and meter entries read back at
        their reset values
 
+Node scheduler bench
+--------------------
+
+``make test-node`` runs ``tu_node_sched`` at 1,024 subscribers, 16 groups and
+4 ports (subscriber s in group s / 64, group g on port g mod 4). The bench
+plays the class scheduler and the queue manager with a queue of lengths per
+class, the port credits with a pool and a drain rate per port, and the
+shaper with a bucket model in thousandths of a byte. The model charges PIR
+and CIR at the commit, answers each ``DecSend`` with ``spend_valid_i`` in
+phase 1 of S6, and sends a ``ShaperPirReturn`` (with the bucket as its bound)
+or ``ShaperCirReturn`` when a spent bucket turns positive. Its S5 check is
+exact. The bench counts the slot outcomes and checks that every slot
+reports one. ``+CASE=<name>`` runs one case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Pass condition
+   * - ``minimum_quantum_config``
+     - node quanta one below and at 9,216 B plus overhead, a bad index, map
+       reads
+     - result 3, 0 and 1 as expected, reset values read back
+   * - ``random_traffic``
+     - 4,000 packets of 64 to 1,500 B on 64 subscribers with strict classes,
+       a strict node, PIR- and CIR-limited subscribers, credit-limited ports
+       and a pausing class
+     - every queue drained, with every engine assertion on
+   * - ``drr_one_to_three``, ``drr_minimum_quantum``,
+       ``drr_mixed_credit_squash``
+     - two backlogged siblings with quanta 1:3, 9,216 B or mixed packets,
+       the last on a port short of credit
+     - byte share 1:3 within 1%
+   * - ``single_packet_debt``
+     - single 9,216 B packets one at a time against a backlogged 64 B
+       sibling at the minimum quantum
+     - 50% within 1%
+   * - ``map_lookup``, ``class_index_bound``, ``remap_refused``,
+       ``table_check``
+     - map lookups beside activations, a class write past the last queue,
+       map writes of busy nodes, checks of map and node entries
+     - answers held, no strict class set, result 2 while busy, checks
+       answered as writes with nothing changed
+   * - ``group_wheel``, ``group_cir_tiers``, ``group_pir_return_excess``
+     - group spend and return events on the insertion channel
+     - no service while waiting, tiers and shares after each return
+   * - ``parked_pair``, ``release_race``, ``paused_strict``
+     - paused classes with parked subscribers, releases and new work
+     - parked state, drains and strict service as specified
+   * - ``credit_hold``, ``strict_behind_squash``, ``port_tiers``
+     - ports short of credit with strict arrivals, ports in each PIR and CIR
+       state
+     - holds end as specified, strict packets within 24 cycles, S1 order
+   * - ``wheel_returns``, ``cir_return``, ``resume_next``, ``resume_share``,
+       ``quantum_lowered``
+     - PIR- and CIR-limited subscribers beside DRR siblings
+     - shares within 1%, a returning subscriber within 8 sibling packets,
+       at least 99% of the CIR in the middle of a 500-entry excess list
+   * - ``reset_in_traffic``, ``batch_hold``, ``event_hold``
+     - reset under traffic, batch hold and shaper event hold
+     - no decision during reset or either hold, traffic after it
+   * - ``bound_skip``
+     - 64 PIR-limited subscribers of one group, then 16 PIR-limited groups
+       of one port, 64 B packets summed to 93% of the slot rate
+     - at least 99% of the summed PIR carried at both levels, PIR squashes
+       and stale-head slots each under 2% of slots
+   * - ``spend_every_decision``
+     - 256 PIR-limited subscribers in the four groups of one port, 64 B
+       packets summed to 75% of the slot rate, so every decision spends its
+       subscriber
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
+   * - ``strict_after_last_pick``
+     - a strict packet for a subscriber between its last-packet pick and
+       its list apply, four times, beside eight unshaped siblings
+     - at least 1,350 packets in each of the next 1,500 slots, and the
+       strict packet sent after the return
+   * - ``stale_head_twice``
+     - a spent subscriber at the head of its list squashed for PIR with two
+       live subscribers behind it
+     - the two send in at least 280 of 300 slots, stale-head slots under 2%,
+       everything drained after the return
+   * - ``group_spend_at_apply``
+     - a PIR-limited group at 10 B per cycle beside an unshaped group on one
+       port
+     - the group within 1% of its PIR, at least 95% of slots sending
+   * - ``group_resume_next``
+     - a PIR-limited group returning beside a sibling group with a long
+       turn
+     - served within 9 sibling packets of each return
+
 Statistics and configuration benches
 ------------------------------------
 

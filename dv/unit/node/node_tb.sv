@@ -24,6 +24,7 @@ module node_tb;
   // Enqueue to commit of a strict packet at a credit-limited port, with one restart after
   // a squash of the bulk decision ahead of it.
   localparam int StrictSendCycles = 24;
+  localparam int ResumeBound = 8;  // six decisions past S2 and two slots of insertion
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
@@ -88,6 +89,10 @@ module node_tb;
   shaper_event_t shaper_event;
   logic shaper_event_ready;
   shaper_port_t shaper_port;
+  logic spend_valid;
+  shaper_spend_t spend;
+  logic slot_outcome_valid;
+  slot_outcome_e slot_outcome;
   logic commit_valid;
   commit_t commit;
   logic apply_rsp_valid;
@@ -133,6 +138,10 @@ module node_tb;
       .shaper_event_i       (shaper_event),
       .shaper_event_ready_o (shaper_event_ready),
       .shaper_port_i        (shaper_port),
+      .spend_valid_i        (spend_valid),
+      .spend_i              (spend),
+      .slot_outcome_valid_o (slot_outcome_valid),
+      .slot_outcome_o       (slot_outcome),
       .commit_valid_o       (commit_valid),
       .commit_o             (commit),
       .apply_rsp_valid_i    (apply_rsp_valid),
@@ -186,7 +195,12 @@ module node_tb;
   logic cir_spent[NodeCount];
   logic [MaxPorts-1:0] port_pir_ok;
   logic [MaxPorts-1:0] port_cir_ok;
-  logic margins_on;  // margins from the buckets, or always the largest
+  logic force_pir_fail[NodeCount];  // the S5 check refuses the node whatever its bucket
+  logic event_hold;
+  logic spend_pending;
+  shaper_spend_t spend_next;
+  longint outcomes[8];
+  longint outcome_slots;
   shaper_ok_t shaper_ok_seen;
   shaper_event_t events[$];
   longint pir_turns;
@@ -204,40 +218,45 @@ module node_tb;
   endfunction
 
   function automatic shaper_event_t shaper_event_of(shaper_event_e kind, int node,
-                                                    margin_t margin = '1);
+                                                    bound_t bound = '1);
     shaper_event_t result;
-    result.kind   = kind;
-    result.level  = node < SubscriberCount ? LevelSubscriber : LevelGroup;
-    result.node   = subscriber_t'(node < SubscriberCount ? node : node - SubscriberCount);
-    result.margin = margin;
+    result.kind  = kind;
+    result.level = node < SubscriberCount ? LevelSubscriber : LevelGroup;
+    result.node  = subscriber_t'(node < SubscriberCount ? node : node - SubscriberCount);
+    result.bound = bound;
     return result;
   endfunction
 
-  // Minimum packets plus overhead that still fit in a PIR bucket, as the shaper answers.
-  function automatic margin_t margin_of(longint room);
-    if (!margins_on) return '1;
-    for (int m = 7; m >= 0; m--) begin
-      if (room - longint'(m) * (64 + Overhead) * Milli > 0) return margin_t'(m);
-    end
-    return '0;
+  // PIR bucket in whole bytes, clipped as the shaper reports it.
+  function automatic bound_t bound_of(int node);
+    longint bytes;
+    if (!pir_on[node]) return '1;
+    bytes = pir_bucket[node] / Milli;
+    if (pir_bucket[node] <= 0) return '0;
+    if (bytes > 65535) return '1;
+    return bound_t'(bytes);
   endfunction
 
-  function automatic void charge_node(int node, int length);
+  // Charge of one decision. A spend goes back with the decision and raises no event.
+  function automatic void charge_node(int node, int length, output logic pir_spent,
+                                      output logic cir_spent_now, output bound_t bound);
     if (pir_on[node]) begin
       pir_bucket[node] -= longint'(length + Overhead) * Milli;
     end
+    cir_spent_now = 1'b0;
     if (cir_on[node]) begin
       cir_bucket[node] -= longint'(length + Overhead) * Milli;
-      if (cir_bucket[node] <= 0 && !cir_spent[node]) begin
+      if (cir_bucket[node] <= 0) begin
         cir_spent[node] = 1'b1;
-        events.push_back(shaper_event_of(ShaperCirSpent, node));
+        cir_spent_now = 1'b1;
       end
     end
-    if (pir_on[node] && pir_bucket[node] <= 0 && !on_wheel[node]) begin
+    pir_spent = pir_on[node] && pir_bucket[node] <= 0;
+    if (pir_spent && !on_wheel[node]) begin
       on_wheel[node] = 1'b1;
       pir_turns++;
-      events.push_back(shaper_event_of(ShaperPirSpent, node));
     end
+    bound = bound_of(node);
   endfunction
 
   function automatic int port_of_sub(int sub);
@@ -304,8 +323,11 @@ module node_tb;
       s4_rsp <= '0;
       s5_send = 1'b0;
       apply_rsp_valid <= 1'b0;
+      spend_valid <= 1'b0;
+      spend_pending = 1'b0;
     end else if (phase_q) begin
       apply_rsp_valid <= 1'b0;
+      spend_valid <= 1'b0;
 
       // S5 outcome
       if (s4_valid && s5_send && s5_squash) begin
@@ -387,13 +409,19 @@ module node_tb;
           sent_packets[sub][commit.class_id]++;
           last_send_cycle[sub][commit.class_id] = cycle;
           sent_total++;
-          charge_node(sub, length);
-          charge_node(group_node(int'(commit.group)), length);
+          charge_node(sub, length, spend_next.subscriber_pir_spent,
+                      spend_next.subscriber_cir_spent, spend_next.subscriber_bound);
+          charge_node(group_node(int'(commit.group)), length, spend_next.group_pir_spent,
+                      spend_next.group_cir_spent, spend_next.group_bound);
+          spend_pending = 1'b1;
         end
         apply_rsp_valid <= 1'b1;
         apply_rsp.subscriber <= commit.subscriber;
         apply_rsp.backlog <= backlog_of(sub);
       end
+      spend_valid <= spend_pending;
+      spend <= spend_next;
+      spend_pending = 1'b0;
     end
   end
 
@@ -449,12 +477,10 @@ module node_tb;
     group = group_node(int'(shaper_check.group) % NodeCfg.NumGroups);
     packet = longint'(int'(shaper_check.length) + Overhead) * Milli;
     shaper_ok = '0;
-    shaper_ok.subscriber_ok = !pir_on[sub] || pir_room(sub) > 0;
-    shaper_ok.group_ok = !pir_on[group] || pir_room(group) > 0;
+    shaper_ok.subscriber_ok = (!pir_on[sub] || pir_room(sub) > 0) && !force_pir_fail[sub];
+    shaper_ok.group_ok = (!pir_on[group] || pir_room(group) > 0) && !force_pir_fail[group];
     shaper_ok.port_ok = 1'b1;
-    shaper_ok.subscriber_margin = pir_on[sub] ? margin_of(pir_room(sub) - packet) : '1;
-    shaper_ok.group_margin = pir_on[group] ? margin_of(pir_room(group) - packet) : '1;
-    shaper_port = '{pir_ok: port_pir_ok, cir_ok: port_cir_ok};
+    shaper_port = '{pir_ok: port_pir_ok, cir_ok: port_cir_ok, event_hold: event_hold};
     shaper_event_valid = events.size() != 0;
     shaper_event = events.size() != 0 ? events[0] : '0;
   end
@@ -471,7 +497,7 @@ module node_tb;
           if (pir_bucket[s] > pir_burst[s]) pir_bucket[s] = pir_burst[s];
           if (on_wheel[s] && pir_bucket[s] > 0) begin
             on_wheel[s] = 1'b0;
-            events.push_back(shaper_event_of(ShaperPirReturn, s, margin_of(pir_bucket[s])));
+            events.push_back(shaper_event_of(ShaperPirReturn, s, bound_of(s)));
           end
         end
         if (cir_on[s]) begin
@@ -505,9 +531,12 @@ module node_tb;
     shaped.delete();
     port_pir_ok = '1;
     port_cir_ok = '1;
-    margins_on = 1'b1;
+    event_hold = 1'b0;
     pir_turns = 0;
     killed = 0;
+    for (int n = 0; n < NodeCount; n++) force_pir_fail[n] = 1'b0;
+    foreach (outcomes[i]) outcomes[i] = 0;
+    outcome_slots = 0;
     for (int n = SubscriberCount; n < NodeCount; n++) begin
       pir_on[n] = 1'b0;
       cir_on[n] = 1'b0;
@@ -873,7 +902,7 @@ module node_tb;
   task automatic test_group_wheel();
     reset_dut();
     events.push_back('{kind: ShaperPirSpent, level: LevelGroup, node: subscriber_t'(7),
-                     margin: '1});
+                     bound: '1});
     wait_slots(20);
     enqueue(7 * SubsPerGroup + 3, 1, 700);
     enqueue(7 * SubsPerGroup + 5, 2, 700);
@@ -881,7 +910,7 @@ module node_tb;
     check(sent_packets[7*SubsPerGroup+3][1] == 0 && sent_packets[7*SubsPerGroup+5][2] == 0,
           "group on the wheel served");
     events.push_back('{kind: ShaperPirReturn, level: LevelGroup, node: subscriber_t'(7),
-                     margin: '1});
+                     bound: '1});
     drain_all(20000);
     finish_test("group_wheel");
   endtask
@@ -1140,7 +1169,7 @@ module node_tb;
       cir_bucket[s] = 0;
       cir_spent[s] = 1'b1;
       events.push_back('{kind: ShaperCirSpent, level: LevelSubscriber, node: subscriber_t'(s),
-                       margin: '1});
+                       bound: '1});
     end
     while (events.size() != 0) @(posedge clk);
     fork
@@ -1309,11 +1338,11 @@ module node_tb;
         bytes_b = charged_bytes[sub_b];
         wait_slots(1000);
         check(charged_bytes[sub_b] == bytes_b, "group on the wheel served");
-        events.push_back(shaper_event_of(ShaperPirReturn, group_node(4), margin_t'(5)));
+        events.push_back(shaper_event_of(ShaperPirReturn, group_node(4), bound_t'(500)));
         wait_slots(100);
         check(dut.u_group_list.flags_model[4].entry[TierExcess] && !dut.u_group_list.flags_model[4].wheel,
               "group back from the wheel not in the excess list");
-        check(dut.u_group_list.flags_model[4].margin == 5, "margin of the PIR return not kept");
+        check(dut.u_group_list.flags_model[4].bound == 500, "bound of the PIR return not kept");
         bytes_b = charged_bytes[sub_b];
         wait_slots(1000);
         check(charged_bytes[sub_b] == bytes_b, "group back in excess served ahead of committed");
@@ -1458,28 +1487,69 @@ module node_tb;
     drain_all(4000);
     table_access(TableSubscriberMap, 21, 1'b0, '0, status, data);
     check(data[8:0] == 21 / SubsPerGroup, "subscriber map changed by a check");
+
+    // Node quanta are checked against the floor and the index range and never written.
+    for (int level = 0; level < 2; level++) begin
+      table_e id;
+      int count;
+      id = level == 0 ? TableSubscriberNode : TableGroupNode;
+      count = level == 0 ? SubscriberCount : NodeCfg.NumGroups;
+      table_access(id, 3, 1'b1, 128'(MinQuantum - 1), status, data, 1'b1);
+      check(status == TableBadValue, "check of a quantum under the minimum accepted");
+      table_access(id, 3, 1'b1, 128'(MinQuantum + 5), status, data, 1'b1);
+      check(status == TableOk, "check of a valid quantum refused");
+      table_access(id, count, 1'b1, 128'(MinQuantum), status, data, 1'b1);
+      check(status == TableBadIndex, "check of a node past the last accepted");
+      table_access(id, 3, 1'b0, '0, status, data);
+      check(data[NodeQuantumWidth-1:0] == 16384, "quantum changed by a check");
+    end
     finish_test("table_check");
   endtask
 
-  // PIR-limited nodes of one parent sending 64 B packets: the subscribers of group 0, or
-  // every group moved to port 0 with one subscriber each, their PIR summed to 93% of the
-  // slot rate. Gives the squashes and the kills per
-  // wheel turn and the share of the summed PIR carried.
-  task automatic margin_run(bit group_level, bit use_margins, output real squash_per_turn,
-                            output real kill_per_turn, output real carried);
-    int count;
-    int nodes[];
-    int subs[];
+  // SLOT OUTCOMES
+  // One outcome per slot once the pipeline has filled after initialization.
+  int outcome_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n || !init_done) begin
+      outcome_gap <= 0;
+    end else begin
+      if (slot_outcome_valid) begin
+        check(phase_q, "slot outcome outside phase 1");
+        outcomes[int'(slot_outcome)]++;
+        outcome_slots++;
+      end
+      if (phase_q) begin
+        outcome_gap <= slot_outcome_valid ? 0 : outcome_gap + 1;
+        check(outcome_gap < 10, "slot without an outcome");
+      end
+    end
+  end
+
+  function automatic real outcome_share(slot_outcome_e kind, longint before[8],
+                                        longint slots_before);
+    longint slots;
+    slots = outcome_slots - slots_before;
+    if (slots == 0) return 0.0;
+    return real'(outcomes[int'(kind)] - before[int'(kind)]) / real'(slots);
+  endfunction
+
+  // PIR-limited nodes sending 64 B packets, so nearly every decision spends its node. The
+  // nodes are the subscribers of the given groups, or every group moved to port 0 with
+  // one subscriber each. Gives the share of the summed PIR carried and the share of slots
+  // squashed for PIR and spent on stale heads.
+  task automatic pir_limited_run(bit group_level, int groups[], int rate_milli, int spread,
+                                 output real carried, output real squash_share,
+                                 output real stale_share, output real sent_share);
+    int nodes[$];
+    int subs[$];
     longint bytes;
-    longint squashed;
-    longint kills;
-    longint turns;
     longint start;
     longint rate_sum;
+    longint before[8];
+    longint slots_before;
     reset_dut();
-    margins_on = use_margins;
     rate_sum = 0;
-    count = group_level ? NodeCfg.NumGroups : SubsPerGroup;
     if (group_level) begin
       for (int g = 0; g < NodeCfg.NumGroups; g++) begin
         table_status_e status;
@@ -1487,16 +1557,21 @@ module node_tb;
         table_access(TableGroupMap, g, 1'b1, 128'(0), status, data);
         check(status == TableOk, "group map write refused");
         port_of_group[g] = 0;
+        subs.push_back(g * SubsPerGroup);
+        nodes.push_back(group_node(g));
+      end
+    end else begin
+      foreach (groups[i]) begin
+        for (int s = 0; s < SubsPerGroup; s++) begin
+          subs.push_back(groups[i] * SubsPerGroup + s);
+          nodes.push_back(groups[i] * SubsPerGroup + s);
+        end
       end
     end
-    nodes = new[count];
-    subs  = new[count];
-    for (int i = 0; i < count; i++) begin
-      subs[i]  = group_level ? i * SubsPerGroup : i;
-      nodes[i] = group_level ? group_node(i) : subs[i];
+    foreach (nodes[i]) begin
       shaped.push_back(nodes[i]);
       pir_on[nodes[i]] = 1'b1;
-      pir_rate[nodes[i]] = group_level ? 2300 + 10 * i : 550 + 2 * i;
+      pir_rate[nodes[i]] = rate_milli + spread * i;
       pir_burst[nodes[i]] = 1500 * Milli;
       pir_bucket[nodes[i]] = pir_burst[nodes[i]];
       rate_sum += pir_rate[nodes[i]];
@@ -1509,49 +1584,310 @@ module node_tb;
         end
       end
       begin
-        wait_slots(2000);
+        wait_slots(4000);
         bytes = 0;
         foreach (subs[i]) bytes -= charged_bytes[subs[i]];
-        squashed = squashes;
-        kills = killed;
-        turns = pir_turns;
+        before = outcomes;
+        slots_before = outcome_slots;
         start = cycle;
         wait_slots(30000);
         foreach (subs[i]) bytes += charged_bytes[subs[i]];
-        squashed = squashes - squashed;
-        kills = killed - kills;
-        turns = pir_turns - turns;
       end
     join_any
     disable refill;
-    squash_per_turn = real'(squashed) / real'(turns);
-    kill_per_turn = real'(kills) / real'(turns);
     carried = real'(bytes) * Milli / (real'(rate_sum) * real'(cycle - start));
-    clear_queues(subs);
+    squash_share = outcome_share(SlotSquashPir, before, slots_before);
+    stale_share = outcome_share(SlotStale, before, slots_before);
+    sent_share = outcome_share(SlotSent, before, slots_before);
+    begin
+      int list[];
+      list = new[subs.size()];
+      foreach (subs[i]) list[i] = subs[i];
+      clear_queues(list);
+    end
   endtask
 
-  // The margin rule at S3 (subscribers) and S2 (groups): at most one squash per PIR turn
-  // at both levels, and at least 99% of the summed PIR carried by the subscribers of one
-  // group. The groups' figure is printed and not checked (see the known issues).
-  task automatic test_margin_skip();
-    real squash_per_turn;
-    real kill_per_turn;
+  // PIR-limited 64 B senders summed to 93% of the slot rate, the subscribers of one group
+  // and sixteen groups of one subscriber each on one port.
+  task automatic test_bound_skip();
     real carried;
+    real squash_share;
+    real stale_share;
+    real sent_share;
     string level_name[2] = '{"subscriber", "group"};
     for (int level = 0; level < 2; level++) begin
-      for (int use_margins = 0; use_margins < 2; use_margins++) begin
-        margin_run(level == 1, use_margins == 1, squash_per_turn, kill_per_turn, carried);
-        $display(
-            "node: margin_skip %s level %s margins: %f squashes and %f kills per turn, %f carried",
-            level_name[level], use_margins ? "with" : "without", squash_per_turn, kill_per_turn,
-            carried);
-      end
-      check(squash_per_turn <= 1.0, "more than one squash per PIR turn");
-      if (level == 0) check(carried >= 0.99, "summed PIR not carried");
+      pir_limited_run(level == 1, '{0}, level == 1 ? 2300 : 550, level == 1 ? 10 : 2, carried,
+                      squash_share, stale_share, sent_share);
+      $display("node: bound_skip %s level %f carried, slots %f sent, %f PIR squash, %f stale",
+               level_name[level], carried, sent_share, squash_share, stale_share);
+      check(carried >= 0.99, $sformatf("%s level: summed PIR not carried", level_name[level]));
+      check(squash_share < 0.02 && stale_share < 0.02,
+            $sformatf("%s level: PIR squashes or stale heads over 2%% of slots",
+                      level_name[level]));
     end
-    finish_test("margin_skip");
+    finish_test("bound_skip");
   endtask
 
+  // Every decision spends its subscriber: 256 PIR-limited subscribers in the four groups
+  // of port 0, summed to 75% of the slot rate.
+  task automatic test_spend_every_decision();
+    real carried;
+    real squash_share;
+    real stale_share;
+    real sent_share;
+    pir_limited_run(1'b0, '{0, 4, 8, 12}, 110, 1, carried, squash_share, stale_share,
+                    sent_share);
+    $display("node: spend_every_decision %f carried, slots %f sent, %f PIR squash, %f stale",
+             carried, sent_share, squash_share, stale_share);
+    check(carried >= 0.99, "port of spending subscribers below 99% of its offered load");
+    check(squash_share < 0.02, "PIR squashes over 2% of slots");
+    check(stale_share < 0.02, "stale-head slots over 2% of slots");
+    finish_test("spend_every_decision");
+  endtask
+
+  // A strict packet arrives for a subscriber between its last-packet pick and the apply
+  // that spends it. The subscriber waits about 4,000 cycles for its refill, and its
+  // unshaped siblings must keep the port sending meanwhile.
+  task automatic test_strict_after_last_pick();
+    int sub_x;
+    int others[8];
+    int hits;
+    longint sent_before;
+    longint start;
+    bit armed;
+    reset_dut();
+    sub_x = 1;
+    for (int i = 0; i < 8; i++) others[i] = 2 + i;
+    set_strict_class(sub_x, 7);
+    shaped.push_back(sub_x);
+    pir_on[sub_x] = 1'b1;
+    pir_rate[sub_x] = 20;
+    pir_burst[sub_x] = 1500 * Milli;
+    pir_bucket[sub_x] = pir_burst[sub_x];
+    hits = 0;
+    armed = 1'b0;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[sub_x][0].size() < 8) enqueue(sub_x, 0, 64);
+          foreach (others[i]) if (queues[others[i]][0].size() < 8) enqueue(others[i], 0, 64);
+        end
+      end
+      begin : watch
+        forever begin
+          @(posedge clk);
+          if (armed && s3_valid && !s3_req.rotate && int'(s3_req.subscriber) == sub_x
+              && s3_req.tier != TierStrict && pir_bucket[sub_x] <= (64 + Overhead) * Milli) begin
+            enqueue(sub_x, 7, 64);
+            hits++;
+            armed = 1'b0;
+          end
+        end
+      end
+      begin
+        wait_slots(1000);
+        for (int n = 0; n < 4; n++) begin
+          armed = 1'b1;
+          while (armed) @(posedge clk);
+          wait_slots(4);
+          sent_before = sent_total;
+          start = cycle;
+          wait_slots(1500);
+          check(sent_total - sent_before >= 1350,
+                $sformatf("port sent %0d packets in 1,500 slots after the strict arrival",
+                          sent_total - sent_before));
+          while (sent_packets[sub_x][7] <= n && cycle < start + 20000) @(posedge clk);
+          check(sent_packets[sub_x][7] > n, "strict packet of the spent subscriber never sent");
+        end
+      end
+    join_any
+    disable refill;
+    disable watch;
+    check(hits == 4, "strict arrival not placed after a last-packet pick");
+    clear_queues('{1, 2, 3, 4, 5, 6, 7, 8, 9});
+    finish_test("strict_after_last_pick");
+  endtask
+
+  // A subscriber whose bucket is spent is picked once on the bound it still holds from
+  // reset, is squashed for PIR and stays at the head of its list as a stale entry. The
+  // picks that follow skip it, and the two live subscribers behind it must stay linked.
+  task automatic test_stale_head_twice();
+    int sub_s;
+    int sub_a;
+    int sub_b;
+    longint before[8];
+    longint slots_before;
+    longint sent_before;
+    reset_dut();
+    sub_s = 0;
+    sub_a = 1;
+    sub_b = 2;
+    shaped.push_back(sub_s);
+    pir_on[sub_s] = 1'b1;
+    pir_rate[sub_s] = 0;
+    pir_burst[sub_s] = 1500 * Milli;
+    pir_bucket[sub_s] = -1;
+    enqueue(sub_s, 0, 64);
+    wait_slots(2);
+    for (int i = 0; i < 200; i++) begin
+      enqueue(sub_a, 0, 64);
+      enqueue(sub_b, 0, 64);
+    end
+    wait_slots(20);
+    before = outcomes;
+    slots_before = outcome_slots;
+    sent_before = sent_total;
+    wait_slots(300);
+    check(squashes >= 1 && on_wheel[sub_s], "spent subscriber not squashed to the wheel");
+    check(sent_total - sent_before >= 280, "live subscribers behind a stale head not served");
+    check(outcome_share(SlotStale, before, slots_before) < 0.02,
+          "stale head cost more than a few slots");
+    pir_rate[sub_s] = 100 * Milli;
+    drain_all(20000);
+    check(sent_packets[sub_s][0] == 1, "subscriber back from the wheel not served");
+    finish_test("stale_head_twice");
+  endtask
+
+  // A PIR-limited group is sent to the wheel by the apply of its own spending decisions,
+  // with no spend event. Its rate stays within 1% and a sibling group fills the port.
+  task automatic test_group_spend_at_apply();
+    int subs[4];
+    int sibling;
+    longint bytes;
+    longint sent_before;
+    longint start;
+    real rate;
+    real sent_share;
+    reset_dut();
+    for (int i = 0; i < 4; i++) subs[i] = i;  // group 0, port 0
+    sibling = 4 * SubsPerGroup;  // group 4, port 0
+    shaped.push_back(group_node(0));
+    pir_on[group_node(0)] = 1'b1;
+    pir_rate[group_node(0)] = 10 * Milli;
+    pir_burst[group_node(0)] = 1500 * Milli;
+    pir_bucket[group_node(0)] = pir_burst[group_node(0)];
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (subs[i]) if (queues[subs[i]][0].size() < 8) enqueue(subs[i], 0, 64);
+          if (queues[sibling][0].size() < 8) enqueue(sibling, 0, 64);
+        end
+      end
+      begin
+        wait_slots(2000);
+        bytes = group_bytes(0);
+        sent_before = sent_total;
+        start = cycle;
+        wait_slots(20000);
+        bytes = group_bytes(0) - bytes;
+      end
+    join_any
+    disable refill;
+    rate = real'(bytes) / real'(cycle - start);
+    sent_share = real'(sent_total - sent_before) / 20000.0;
+    $display("node: group_spend_at_apply group at %f B/cycle of 10, %0d wheel turns, %f sent",
+             rate, pir_turns, sent_share);
+    check(near(rate, 10.0, 0.01), "spent group not within 1% of its PIR");
+    check(pir_turns > 100, "group not sent to the wheel by its spends");
+    check(sent_share >= 0.95, "sibling group did not fill the port");
+    clear_queues('{0, 1, 2, 3, 4 * SubsPerGroup});
+    finish_test("group_spend_at_apply");
+  endtask
+
+  // A PIR-limited group with a positive deficit returns from the wheel beside an unshaped
+  // sibling group that holds a long turn, and is served within the decisions in flight.
+  task automatic test_group_resume_next();
+    int group_a;
+    int sub_a;
+    int sub_b;
+    bit waiting;
+    int behind;
+    int worst;
+    int returns;
+    reset_dut();
+    group_a = 1;  // port 1
+    sub_a = group_a * SubsPerGroup;
+    sub_b = 5 * SubsPerGroup;  // group 5, port 1
+    set_quantum(group_a, 500000, 1'b1);
+    set_quantum(5, 500000, 1'b1);
+    shaped.push_back(group_node(group_a));
+    pir_on[group_node(group_a)] = 1'b1;
+    pir_rate[group_node(group_a)] = 2 * Milli;
+    pir_burst[group_node(group_a)] = 1500 * Milli;
+    pir_bucket[group_node(group_a)] = pir_burst[group_node(group_a)];
+    waiting = 1'b0;
+    worst = 0;
+    returns = 0;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[sub_a][0].size() < 8) enqueue(sub_a, 0, 64);
+          if (queues[sub_b][0].size() < 8) enqueue(sub_b, 0, 64);
+        end
+      end
+      begin : watch
+        forever begin
+          @(posedge clk);
+          if (shaper_event_valid && shaper_event_ready && shaper_event.kind == ShaperPirReturn
+              && shaper_event.level == LevelGroup && int'(shaper_event.node) == group_a
+              && cycle > 4000) begin
+            waiting = 1'b1;
+            behind  = 0;
+            returns++;
+          end
+          if (!phase_q && commit_valid && commit.kind == DecSend && waiting) begin
+            if (int'(commit.group) == group_a) begin
+              waiting = 1'b0;
+              if (behind > worst) worst = behind;
+            end else begin
+              behind++;
+            end
+          end
+        end
+      end
+      begin
+        wait_slots(12000);
+      end
+    join_any
+    disable refill;
+    disable watch;
+    $display("node: group_resume_next %0d returns, at most %0d sibling packets before the return",
+             returns, worst);
+    check(returns > 100, "too few group wheel returns");
+    // A group return commits one slot after a subscriber return would.
+    check(worst <= ResumeBound + 1, "returning group not served next");
+    clear_queues('{sub_a, sub_b});
+    finish_test("group_resume_next");
+  endtask
+
+  // No decision starts while the shaper holds S1 for a full event queue.
+  task automatic test_event_hold();
+    int starts;
+    reset_dut();
+    for (int i = 0; i < 400; i++) enqueue(i % 8, i % ClassSlots, 64);
+    wait_slots(50);
+    event_hold = 1'b1;
+    wait_slots(4);
+    starts = 0;
+    fork
+      begin : watch
+        forever begin
+          @(posedge clk);
+          if (s3_valid) starts++;
+        end
+      end
+      wait_slots(300);
+    join_any
+    disable watch;
+    check(starts == 0, "decision started under the event hold");
+    check(!all_empty(), "event hold test without work left");
+    event_hold = 1'b0;
+    drain_all(20000);
+    finish_test("event_hold");
+  endtask
 
   // A quantum lowered while its subscriber holds a deficit earned under the old one.
   task automatic test_quantum_lowered();
@@ -1597,8 +1933,6 @@ module node_tb;
   // A PIR-limited subscriber with a positive deficit returns from the wheel beside an
   // unshaped sibling that holds a long turn. Each return must be served within the
   // decisions already in flight, not after the sibling's turn.
-  localparam int ResumeBound = 8;  // six decisions past S2 and two slots of insertion
-
   task automatic test_resume_next();
     int sub_a;
     int sub_b;
@@ -1713,41 +2047,66 @@ module node_tb;
     finish_test("resume_share");
   endtask
 
+  // CASE SELECTION
+  // +CASE=<name> runs only the named case.
+  string case_name;
+  bit case_given;
+
+  function automatic bit selected(string name);
+    return !case_given || case_name == name;
+  endfunction
+
   initial begin
     errors = 0;
     passed = 0;
     failed = 0;
     rst_n  = 1'b0;
-    test_minimum_quantum();
-    test_random_traffic();
-    share_run("drr_one_to_three", 12000, 36000, 40000);
-    share_run("drr_minimum_quantum", MinQuantum, 3 * MinQuantum, 40000);
-    share_run("drr_mixed_credit_squash", MinQuantum, 3 * MinQuantum, 80000, 1'b1, 384);
-    test_single_packet_debt();
-    test_map_lookup();
-    test_class_index_bound();
-    test_group_wheel();
-    test_parked_pair();
-    test_release_race();
-    test_remap_refused();
-    test_paused_strict();
-    test_credit_hold();
-    test_strict_behind_squash();
-    test_wheel_returns();
-    test_cir_return();
-    test_reset_in_traffic();
-    test_group_cir_tiers();
-    test_group_pir_return_excess();
-    test_port_tiers();
-    test_batch_hold();
-    test_table_check();
-    test_margin_skip();
-    test_quantum_lowered();
-    test_resume_next();
-    test_resume_share();
+    case_given = $value$plusargs("CASE=%s", case_name);
+    if (selected("minimum_quantum_config")) test_minimum_quantum();
+    if (selected("random_traffic")) test_random_traffic();
+    if (selected("drr_one_to_three")) share_run("drr_one_to_three", 12000, 36000, 40000);
+    if (selected("drr_minimum_quantum")) begin
+      share_run("drr_minimum_quantum", MinQuantum, 3 * MinQuantum, 40000);
+    end
+    if (selected("drr_mixed_credit_squash")) begin
+      share_run("drr_mixed_credit_squash", MinQuantum, 3 * MinQuantum, 80000, 1'b1, 384);
+    end
+    if (selected("single_packet_debt")) test_single_packet_debt();
+    if (selected("map_lookup")) test_map_lookup();
+    if (selected("class_index_bound")) test_class_index_bound();
+    if (selected("group_wheel")) test_group_wheel();
+    if (selected("parked_pair")) test_parked_pair();
+    if (selected("release_race")) test_release_race();
+    if (selected("remap_refused")) test_remap_refused();
+    if (selected("paused_strict")) test_paused_strict();
+    if (selected("credit_hold")) test_credit_hold();
+    if (selected("strict_behind_squash")) test_strict_behind_squash();
+    if (selected("wheel_returns")) test_wheel_returns();
+    if (selected("cir_return")) test_cir_return();
+    if (selected("reset_in_traffic")) test_reset_in_traffic();
+    if (selected("group_cir_tiers")) test_group_cir_tiers();
+    if (selected("group_pir_return_excess")) test_group_pir_return_excess();
+    if (selected("port_tiers")) test_port_tiers();
+    if (selected("batch_hold")) test_batch_hold();
+    if (selected("event_hold")) test_event_hold();
+    if (selected("table_check")) test_table_check();
+    if (selected("bound_skip")) test_bound_skip();
+    if (selected("spend_every_decision")) test_spend_every_decision();
+    if (selected("strict_after_last_pick")) test_strict_after_last_pick();
+    if (selected("stale_head_twice")) test_stale_head_twice();
+    if (selected("group_spend_at_apply")) test_group_spend_at_apply();
+    if (selected("group_resume_next")) test_group_resume_next();
+    if (selected("quantum_lowered")) test_quantum_lowered();
+    if (selected("resume_next")) test_resume_next();
+    if (selected("resume_share")) test_resume_share();
+    if (passed + failed == 0) begin
+      $display("node: no case named %s", case_name);
+      failed = 1;
+    end
     $display("node: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
   end
+
 
 endmodule
