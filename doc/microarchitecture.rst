@@ -187,8 +187,7 @@ Decision pipeline
      - Work
    * - S1 port
      - node
-     - pick a port with work, ``port_ready_i`` and a positive PIR, while
-       ``event_hold`` is low
+     - pick a port with work, ``port_ready_i`` and a positive PIR
    * - S2 group
      - node
      - head (or second entry) of that port's list for the tier, by the
@@ -268,9 +267,8 @@ Spend
   always belongs to the decision in S6.
 
 Event hold
-  ``shaper_port_i.event_hold`` holds S1 while either level's event queue is
-  too full for the events of a new decision. Decisions already past S1
-  finish, and the shaper's check never fails for a full queue.
+  Decisions raise no shaper events, so the shaper's event queues never limit
+  a decision and S1 has no hold for them.
 
 Descriptor read
   The queue manager reads the descriptor of a ``DecSend`` in phase 0 of S5,
@@ -446,9 +444,14 @@ Bounds at the pick
   when it is a rotation, a pop or an empty class decision. A decision in S7
   still counts, because its write of ``B`` lands in phase 1 after the pick
   has read the flags. With ``F`` that sum, a child is ready when it is live,
-  has no rotation or pop of that tier in flight (and, for a subscriber, no
-  decision in flight that drained the tier) and ``B − F > 0``. The pick is a
-  last packet when also ``B − F − MinCharge ≤ 0``.
+  has no rotation or pop of its own entry in that tier in flight (and, for a
+  subscriber, no decision in flight that drained the tier) and ``B − F > 0``.
+  The pick is a last packet when also ``B − F − MinCharge ≤ 0``.
+
+  A spend that left PIR positive and every wheel return store a bound of at
+  least 1. A positive bucket below one byte reads as 0 in ``bound_t``, and a
+  live head with ``F = 0`` and ``B = 0`` would never be ready, so its list
+  would stop.
 
   The sums for the head and the second entry are formed in phase 0, from the
   merged view of the list and the flight registers, while the flag RAMs are
@@ -460,7 +463,8 @@ Pick rules
   S3 takes, in this order of preference (S2 the same with groups, port lists
   and S3 to S7 as the flight):
 
-  #. An empty list gives a group pop (``ActGroupPop``).
+  #. An empty list gives a group pop (``ActGroupPop``), unless a held pop of
+     that list is in flight (below). The pick then makes no decision.
   #. A ready head is served. In a bulk tier a head whose deficit is not
      positive is rotated instead (``ActSubRotate``).
   #. Otherwise a ready second entry is served. When the head is stale and
@@ -469,16 +473,24 @@ Pick rules
      slot of its own (``ActSubPop``).
   #. Otherwise the pick makes no decision, and the slot is reported idle.
 
-  A served head that is a last packet and has no decision in flight is also
-  popped by its own pick (a held pop). A served second entry is never popped
-  at the pick. Its entry flag stays set, because the
-  decision holds it until its list apply. A held pop is not made when the
-  list apply of the same slot will link into the same list (a put-back, a
-  rotation of a held child or a tier move), because that apply does not see
-  the pop. This is decided in phase 0 from the S7 record and its spend.
+  A served head that is a last packet is also popped by its own pick (a held
+  pop), whatever else of it is in flight. A served second entry is never
+  popped at the pick. The head's entry flag stays set, because the decision
+  holds it until its list apply. The older decisions of that child find it
+  out of their view at their list applies, so they charge it and set its
+  flags and leave the list alone.
+
+  No pop of either kind is made when the list apply of the same slot will
+  link into the same list (a put-back, a rotation of a held child or a tier
+  move into it) or serves the pick's head, because that apply does not see
+  the pop. This is decided in phase 0 from the S7 decision, its pop record
+  and its spend.
 
   A stale pop clears the head's entry flag at once through the flag queue
-  (below), so a later insertion of that child links it again at the tail. The
+  (below), so a later insertion of that child links it again at the tail. A
+  revive of the same child in the phase 0 of the pick is seen by the pick,
+  because the flag RAMs return a write made in the cycle of the read, and
+  the head is then live and not popped. The
   pick makes a stale pop only while the queue has two free entries, which
   keeps room for the wheel set of a squash. Otherwise it serves the second
   entry and leaves the head.
@@ -513,6 +525,9 @@ Pops in flight
        - a list write has already included the pop
 
   The parent and tier of the record are those of the decision at that level.
+  Records are kept by the list engine of their level in a shift register
+  that follows the flight from the pick to S7 (four entries for subscribers,
+  five for groups), whatever happens to the decision.
   To merge a record that is not included into a view of its list, the view is
   popped when its head is still ``node``: the second entry becomes the head,
   and ``next`` becomes the second unless the old second was the tail. When
@@ -521,18 +536,34 @@ Pops in flight
   popped by the second pick (two picks in a row see the list with the first
   pop merged).
 
+  The list RAM (``tu_node_ram``) returns a write made in the cycle of the
+  read, so a reader's word holds every write up to its read. The writes that
+  land after the read and before the use are merged explicitly. The pick and
+  the list apply read in phase 1 of the slot before and merge the deferred
+  insertion write of phase 0. The insertion reads in phase 0 and merges the
+  list apply of phase 1 before its deferred write in the next phase 0.
+
   Every list write merges the records of the tiers it writes, and sets
   ``included`` on each of them at the end of that cycle. The insertion's
   deferred write (phase 0) and the list apply (phase 1) are the writers.
-  A view that merges the deferred write of the current phase 0 treats the
-  records of that list as included, because the write already holds them.
-  A record is included at the latest by its own list apply, where it is
-  dropped from the flight. Without ``included``, a stale head popped at a
-  pick and linked again by an insertion could be popped a second time when it
-  reached the head of a short list.
+  Each reader's word or explicit merge holds every write that set
+  ``included`` before its use, and a view that merges the deferred write of
+  the current phase 0 treats the records of that list as included. A record
+  is included at the latest by its own list apply, where it leaves the
+  shift register. Without ``included``, a stale head popped at a pick and
+  linked again by an insertion could be popped a second time when it
+  reached the head of a short list. With the same-slot rule above and every
+  writer merging before it links, a record that is not included always
+  finds its node at the head of the view it is merged into, which an
+  assertion checks.
+
+  A held record counts as work of its list. The parent's nonempty bit stays
+  set while a held record of that list is in flight, so the list apply of a
+  decision through the parent never takes it for idle, and S3 makes no group
+  pop for it.
 
   ``next`` is read at the pick from the second copy of the next-pointer RAM,
-  in phase 0, at the second entry of the merged view. The RAM returns the
+  in phase 0, at the second entry of the merged view, and the RAM returns the
   insertion link written in the same cycle. When an insertion commits in the
   same phase 0 and the second entry is the old tail, ``next`` is the child
   being linked, whose link is written only in the next phase 0.
@@ -545,7 +576,9 @@ Flag queue
   the list apply owns the flag write port. ``tu_node_flags`` keeps them in a
   queue of four masked writes and writes the oldest one in a cycle without
   an insertion or a list apply write. Until then every flag read merges the
-  queued bits. Each squash leaves the phase 1 of its own S7 without a flag
+  queued bits when its data is used, so an insertion that read the flags in
+  the phase 1 of a stale pop sees the clear at its commit and links the
+  child at the tail. Each squash leaves the phase 1 of its own S7 without a flag
   write, so the queue drains. A whole-entry write of the same child (an insertion or a list
   apply) writes the merged bits itself and drops the queued entries that
   were there in its cycle. An entry added in that same cycle stays.
@@ -583,8 +616,9 @@ List apply
   of that tier in phase 1, so a CIR move and a rotation never meet on one
   port.
 
-  A decision that is killed or squashed after one of its picks popped a head
-  still goes to S7, as a restore, without ``commit_valid_o``. Its list apply
+  A decision whose pick popped a head always reaches S7. When it was killed
+  or squashed, or S3 made no decision after a held pop at S2, it goes as a
+  restore, without ``commit_valid_o``. Its list apply
   merges its records and pushes a held child back at the head, and writes
   no flags. A held child squashed for its own PIR is pushed back as well, and
   is then a stale head with ``wheel`` set.
@@ -626,8 +660,8 @@ Port tiers
   S1 takes ports with strict work first, then ports with ``cir_ok``, then
   ports with only ``pir_ok``, round robin within each set. A port with
   ``pir_ok`` low, ``port_ready_i`` low, dequeue enable low or
-  ``control_i.batch_hold`` high starts no decision, and no port does while
-  ``event_hold`` of the shaper is high. Decisions already past S1 finish.
+  ``control_i.batch_hold`` high starts no decision. Decisions already past S1
+  finish.
 
 Slot outcome
   Every slot carries an outcome token from S1 to S7, next to the decision
@@ -882,6 +916,7 @@ Spend at apply
 Bounds
   ``shaper_spend_t`` and every ``ShaperPirReturn`` carry the node's PIR bucket
   after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``). The
+  node scheduler stores at least 1 for a bucket that it knows is positive. The
   node scheduler keeps it per child in place of the old margin. Refresh and
   wheel writes only add refill, so the stored value is a lower bound of the
   bucket until the next charge. S2 and S3 subtract the lengths of the
@@ -907,9 +942,9 @@ Stale heads
 Exact check
   The S5 check counts the refill up to its own cycle and every write made
   to the node before it, refresh, wheel and table writes included, so it
-  refuses only a packet longer than the pick assumed. A level whose event
-  queue is too full for the events of a decision holds back new decisions
-  through that level at S1 or S2 and never fails a check.
+  refuses only a packet longer than the pick assumed. Decisions raise no
+  shaper events, so a full event queue neither holds back nor fails a
+  decision.
 
 Time resolution
   Buckets refill from a time of at most 8 cycles of resolution at every
