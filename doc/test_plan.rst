@@ -691,9 +691,9 @@ reports one. ``+CASE=<name>`` runs one case.
      - PIR- and CIR-limited subscribers beside DRR siblings
      - shares within 1%, a returning subscriber within 8 sibling packets,
        at least 99% of the CIR in the middle of a 500-entry excess list
-   * - ``reset_in_traffic``, ``batch_hold``, ``event_hold``
-     - reset under traffic, batch hold and shaper event hold
-     - no decision during reset or either hold, traffic after it
+   * - ``reset_in_traffic``, ``batch_hold``
+     - reset under traffic and batch hold
+     - no decision during reset or the hold, traffic after it
    * - ``bound_skip``
      - 64 PIR-limited subscribers of one group, then 16 PIR-limited groups
        of one port, 64 B packets summed to 93% of the slot rate

@@ -1,4 +1,4 @@
-// Group and subscriber choice at S2 and S3 against the decisions in flight.
+// Group and subscriber choice at S2 and S3 by bound, against the decisions in flight.
 module tu_node_choose
   import tu_pkg::*;
   import tu_node_pkg::*;
@@ -8,73 +8,116 @@ module tu_node_choose
     localparam int unsigned GroupIndexWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1,
     localparam int unsigned SubWidth        = (NumSubscribers > 1) ? $clog2(NumSubscribers) : 1
 ) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      phase_i,
+    input overhead_t overhead_i,
+
     // DECISIONS IN FLIGHT
-    input logic  [FlightStages-1:0] flight_valid_i,
-    input pick_t [FlightStages-1:0] flight_i,
-    input logic  [FlightStages-1:0] flight_drained_i, // class response drained the tier
+    input logic    [FlightStages-1:0] flight_valid_i,
+    input pick_t   [FlightStages-1:0] flight_i,
+    input logic    [FlightStages-1:0] flight_drained_i,  // class response drained the tier
+    input charge_t [FlightStages-1:0] flight_charge_i,   // bytes each decision takes off a bound
 
     // S2 GROUP
-    input  logic                               s2_valid_i,
-    input  port_t                              s2_port_i,
-    input  tier_e                              s2_tier_i,
-    input  logic                               group_nonempty_i,
-    input  logic    [GroupIndexWidth-1:0]      group_head_i,
-    input  logic                               group_head_live_i,
-    input  logic                               group_head_positive_i,
-    input  logic                               group_head_excess_i,
-    input  margin_t                            group_head_margin_i,
-    input  logic                               group_has_second_i,
-    input  logic    [GroupIndexWidth-1:0]      group_second_i,
-    input  logic                               group_second_live_i,
-    input  logic                               group_second_positive_i,
-    input  logic                               group_second_excess_i,
-    input  margin_t                            group_second_margin_i,
-    input  logic    [      NumGroups-1:0][2:0] sub_parent_nonempty_i,
-    output logic                               s2_ok_o,
-    output pick_t                              s2_pick_o,
+    input  logic                                 s2_valid_i,
+    input  port_t                                s2_port_i,
+    input  tier_e                                s2_tier_i,
+    input  logic      [GroupIndexWidth-1:0]      group_early_head_i,       // phase 0
+    input  logic      [GroupIndexWidth-1:0]      group_early_second_i,
+    input  logic                                 group_nonempty_i,
+    input  logic      [GroupIndexWidth-1:0]      group_head_i,
+    input  logic                                 group_head_live_i,
+    input  flags_t                               group_head_flags_i,
+    input  logic                                 group_has_second_i,
+    input  logic      [GroupIndexWidth-1:0]      group_second_i,
+    input  logic                                 group_second_live_i,
+    input  flags_t                               group_second_flags_i,
+    input  logic                                 group_pop_allowed_i,
+    input  logic                                 group_clear_room_i,
+    input  logic      [      NumGroups-1:0][2:0] sub_parent_nonempty_i,
+    output logic                                 s2_ok_o,
+    output pick_t                                s2_pick_o,
+    output pick_pop_t                            s2_pop_o,
 
     // S3 SUBSCRIBER
-    input  pick_t                  s3_i,
-    input  logic                   sub_nonempty_i,
-    input  logic    [SubWidth-1:0] sub_head_i,
-    input  logic                   sub_head_live_i,
-    input  logic                   sub_head_positive_i,
-    input  logic                   sub_head_strict_i,
-    input  margin_t                sub_head_margin_i,
-    input  logic                   sub_has_second_i,
-    input  logic    [SubWidth-1:0] sub_second_i,
-    input  logic                   sub_second_live_i,
-    input  logic                   sub_second_positive_i,
-    input  logic                   sub_second_strict_i,
-    input  margin_t                sub_second_margin_i,
-    output pick_t                  s3_pick_o
+    input  pick_t                    s3_i,
+    input  logic      [SubWidth-1:0] sub_early_head_i,      // phase 0
+    input  logic      [SubWidth-1:0] sub_early_second_i,
+    input  logic                     sub_nonempty_i,
+    input  logic      [SubWidth-1:0] sub_head_i,
+    input  logic                     sub_head_live_i,
+    input  flags_t                   sub_head_flags_i,
+    input  logic                     sub_has_second_i,
+    input  logic      [SubWidth-1:0] sub_second_i,
+    input  logic                     sub_second_live_i,
+    input  flags_t                   sub_second_flags_i,
+    input  logic                     sub_pop_allowed_i,
+    input  logic                     sub_clear_room_i,
+    input  logic                     sub_held_in_flight_i,
+    output logic                     s3_ok_o,
+    output pick_t                    s3_pick_o,
+    output pick_pop_t                s3_pop_o
 );
 
   function automatic logic same_bulk(tier_e a, tier_e b);
     return (a == TierStrict) == (b == TierStrict);
   endfunction
 
-  // PICKS IN FLIGHT
-  // Decisions picked through a node and not yet applied, for the margin rule. A group
-  // counts them from S3 and a subscriber from S4.
-  function automatic logic [2:0] group_in_flight(group_t group);
-    logic [2:0] count;
-    count = '0;
+  // CHARGES IN FLIGHT
+  // A group is charged from S3 and a subscriber from S4. The sums for the head and the
+  // second entry are formed in phase 0 from the early view and registered, so phase 1 has
+  // only the compares with the bounds read from the flag RAMs.
+  function automatic charge_t group_charge(group_t group);
+    charge_t sum;
+    sum = '0;
     for (int s = FlightS3; s <= FlightApply; s++) begin
-      count += 3'(flight_valid_i[s] && flight_i[s].action == ActServe
-                  && flight_i[s].group == group);
+      if (flight_valid_i[s] && flight_i[s].group == group) begin
+        sum += flight_charge_i[s];
+      end
     end
-    return count;
+    return sum;
   endfunction
 
-  function automatic logic [2:0] subscriber_in_flight(subscriber_t subscriber);
-    logic [2:0] count;
-    count = '0;
+  function automatic charge_t subscriber_charge(subscriber_t subscriber);
+    charge_t sum;
+    sum = '0;
     for (int s = FlightS4; s <= FlightApply; s++) begin
-      count += 3'(flight_valid_i[s] && flight_i[s].action == ActServe
-                  && flight_i[s].subscriber == subscriber);
+      if (flight_valid_i[s] && flight_i[s].subscriber == subscriber) begin
+        sum += flight_charge_i[s];
+      end
     end
-    return count;
+    return sum;
+  endfunction
+
+  charge_t min_charge;
+  charge_t group_head_charge_q;
+  charge_t group_second_charge_q;
+  charge_t sub_head_charge_q;
+  charge_t sub_second_charge_q;
+
+  assign min_charge = charge_t'(ChargeWidth'(64) + ChargeWidth'(signed'(overhead_i)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_head_charge_q <= '0;
+      group_second_charge_q <= '0;
+      sub_head_charge_q <= '0;
+      sub_second_charge_q <= '0;
+    end else if (!phase_i) begin
+      group_head_charge_q <= group_charge(group_t'(group_early_head_i));
+      group_second_charge_q <= group_charge(group_t'(group_early_second_i));
+      sub_head_charge_q <= subscriber_charge(subscriber_t'(sub_early_head_i));
+      sub_second_charge_q <= subscriber_charge(subscriber_t'(sub_early_second_i));
+    end
+  end
+
+  function automatic logic bound_ready(bound_t bound, charge_t charge);
+    return charge_t'(bound) > charge;
+  endfunction
+
+  function automatic logic bound_last(bound_t bound, charge_t charge);
+    return charge_t'(bound) <= charge + min_charge;
   endfunction
 
   // ROTATIONS AND POPS IN FLIGHT
@@ -119,54 +162,60 @@ module tu_node_choose
     return hit;
   endfunction
 
-  // A margin taken at a wheel return is stale by the time the node reaches the head, so
-  // when both entries are short the one with fewer picks in flight goes.
-  function automatic logic margin_allows(logic [2:0] second_count, margin_t second_margin,
-                                         logic [2:0] head_count);
-    return second_count <= second_margin || second_count < head_count;
-  endfunction
-
   // S2 GROUP
-  // A head with a rotation or pop already in flight, or with more picks in flight than its
-  // PIR margin, gives way to the second entry. So does a head with a subscriber pop in
-  // flight, because until that pop is applied S3 sees the same stale subscriber and would
-  // spend the slot popping it again.
+  // A head with a subscriber pop in flight gives way to a ready second group, because
+  // until that pop is applied S3 sees the same stale subscriber and would spend the slot
+  // popping it again.
   always_comb begin
     group_t head;
     group_t second;
+    logic bulk;
+    logic head_usable;
     logic head_turning;
-    logic head_short;
-    logic head_popping;
     logic second_ready;
-    logic [2:0] head_count;
-    logic [2:0] second_count;
+    logic prefer_second;
     logic excess;
     head = group_t'(group_head_i);
     second = group_t'(group_second_i);
-    head_count = group_in_flight(head);
-    second_count = group_in_flight(second);
+    bulk = s2_tier_i != TierStrict;
     head_turning = group_turning(head, s2_tier_i);
-    head_short = head_count > group_head_margin_i;
-    head_popping = group_popping(head) && !group_popping(second);
+    head_usable = group_head_live_i && !head_turning;
     second_ready = group_has_second_i && group_second_live_i
-        && (s2_tier_i == TierStrict || group_second_positive_i)
-        && !group_turning(second, s2_tier_i) &&
-        margin_allows(second_count, group_second_margin_i, head_count);
+        && !group_turning(second, s2_tier_i)
+        && bound_ready(group_second_flags_i.bound, group_second_charge_q)
+        && (!bulk || group_second_flags_i.positive);
+    prefer_second = group_popping(head) && !group_popping(second) && second_ready;
     s2_pick_o = '0;
     s2_pick_o.port = s2_port_i;
     s2_pick_o.port_tier = s2_tier_i;
     s2_pick_o.tier = s2_tier_i;
     s2_pick_o.group = head;
     s2_pick_o.action = ActServe;
-    excess = group_head_excess_i;
+    s2_pop_o = '0;
     s2_ok_o = s2_valid_i && group_nonempty_i;
-    if ((head_turning || head_short || head_popping) && second_ready) begin
-      s2_pick_o.group = second;
-      excess = group_second_excess_i;
-    end else if (!group_head_live_i) begin
-      s2_pick_o.action = ActGroupPop;
-    end else if (s2_tier_i != TierStrict && !group_head_positive_i) begin
+    excess = group_head_flags_i.excess;
+    if (head_usable && !prefer_second && bulk && !group_head_flags_i.positive) begin
       s2_pick_o.action = ActGroupRotate;
+    end else if (head_usable && !prefer_second
+                 && bound_ready(group_head_flags_i.bound, group_head_charge_q)) begin
+      s2_pop_o.pop = bound_last(group_head_flags_i.bound, group_head_charge_q)
+          && group_pop_allowed_i;
+      s2_pop_o.held = 1'b1;
+    end else if (second_ready) begin
+      s2_pick_o.group = second;
+      excess = group_second_flags_i.excess;
+      s2_pop_o.pop = !group_head_live_i && !head_turning && group_pop_allowed_i
+          && group_clear_room_i;
+    end else if (!group_head_live_i && !head_turning) begin
+      s2_pick_o.action = ActGroupPop;
+    end else if (group_head_live_i && (!bulk || group_head_flags_i.positive)
+                 && bound_ready(group_head_flags_i.bound, group_head_charge_q)) begin
+      // A head whose rotation is in flight is still served when nothing else is ready.
+    end else begin
+      s2_ok_o = 1'b0;
+    end
+    if (!s2_ok_o) begin
+      s2_pop_o = '0;
     end
     // A group taken from the excess list for its own spent CIR serves its committed
     // subscribers first.
@@ -181,36 +230,55 @@ module tu_node_choose
   always_comb begin
     subscriber_t head;
     subscriber_t second;
-    logic head_ready;
-    logic head_busy;
+    logic bulk;
+    logic head_turning;
+    logic head_usable;
     logic second_ready;
-    logic [2:0] head_count;
-    logic [2:0] second_count;
     head = subscriber_t'(sub_head_i);
     second = subscriber_t'(sub_second_i);
-    head_count = subscriber_in_flight(head);
-    second_count = subscriber_in_flight(second);
-    head_busy = draining(head, s3_i.tier) || subscriber_turning(head, s3_i.tier) ||
-        head_count > sub_head_margin_i;
-    head_ready = sub_head_live_i && !head_busy && (s3_i.tier == TierStrict || sub_head_positive_i);
+    bulk = s3_i.tier != TierStrict;
+    head_turning = subscriber_turning(head, s3_i.tier);
+    head_usable = sub_head_live_i && !head_turning && !draining(head, s3_i.tier);
     second_ready = sub_has_second_i && sub_second_live_i
-        && (s3_i.tier == TierStrict || sub_second_positive_i)
-        && !draining(second, s3_i.tier) && !subscriber_turning(second, s3_i.tier) &&
-        margin_allows(second_count, sub_second_margin_i, head_count);
+        && !draining(second, s3_i.tier) && !subscriber_turning(second, s3_i.tier)
+        && bound_ready(sub_second_flags_i.bound, sub_second_charge_q)
+        && (!bulk || sub_second_flags_i.positive);
     s3_pick_o = s3_i;
     s3_pick_o.subscriber = head;
-    s3_pick_o.node_strict = sub_head_strict_i;
+    s3_pick_o.node_strict = sub_head_flags_i.strict;
+    s3_pop_o = '0;
+    s3_ok_o = 1'b1;
     if (s3_i.action == ActServe) begin
       if (!sub_nonempty_i) begin
-        s3_pick_o.action = ActGroupPop;
-      end else if (!head_ready && head_busy && second_ready) begin
-        s3_pick_o.subscriber  = second;
-        s3_pick_o.node_strict = sub_second_strict_i;
-      end else if (!sub_head_live_i) begin
-        s3_pick_o.action = ActSubPop;
-      end else if (s3_i.tier != TierStrict && !sub_head_positive_i) begin
+        // A held subscriber still counts as work of the group.
+        if (sub_held_in_flight_i) begin
+          s3_ok_o = 1'b0;
+        end else begin
+          s3_pick_o.action = ActGroupPop;
+        end
+      end else if (head_usable && bulk && !sub_head_flags_i.positive) begin
         s3_pick_o.action = ActSubRotate;
+      end else if (head_usable && bound_ready(sub_head_flags_i.bound, sub_head_charge_q)) begin
+        s3_pop_o.pop = bound_last(sub_head_flags_i.bound, sub_head_charge_q)
+            && sub_pop_allowed_i;
+        s3_pop_o.held = 1'b1;
+      end else if (second_ready) begin
+        s3_pick_o.subscriber = second;
+        s3_pick_o.node_strict = sub_second_flags_i.strict;
+        s3_pop_o.pop = !sub_head_live_i && !head_turning && sub_pop_allowed_i
+            && sub_clear_room_i;
+      end else if (!sub_head_live_i && !head_turning) begin
+        s3_pick_o.action = ActSubPop;
+      end else if (sub_head_live_i && !draining(head, s3_i.tier)
+                   && (!bulk || sub_head_flags_i.positive)
+                   && bound_ready(sub_head_flags_i.bound, sub_head_charge_q)) begin
+        // A head whose rotation is in flight is still served when nothing else is ready.
+      end else begin
+        s3_ok_o = 1'b0;
       end
+    end
+    if (!s3_ok_o) begin
+      s3_pop_o = '0;
     end
   end
 

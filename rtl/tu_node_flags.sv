@@ -1,7 +1,7 @@
-// Child flags of one scheduling level in three read copies, with the wheel sets of squashes.
+// Child flags of one scheduling level in three read copies, with a queue of late bit writes.
 module tu_node_flags #(
     parameter  int unsigned NumChildren = 4096,
-    parameter  int unsigned Width       = 13,
+    parameter  int unsigned Width       = 26,
     parameter  int unsigned WheelBit    = 0,
     localparam int unsigned ChildWidth  = (NumChildren > 1) ? $clog2(NumChildren) : 1
 ) (
@@ -13,49 +13,100 @@ module tu_node_flags #(
     // READS
     input  logic [2:0]                 re_i,
     input  logic [2:0][ChildWidth-1:0] raddr_i,
-    output logic [2:0][     Width-1:0] rdata_o,  // wheel sets in flight merged
+    output logic [2:0][     Width-1:0] rdata_o,  // queued bits merged
 
-    // INSERTION (phase 0) AND APPLY (phase 1)
+    // WHOLE-ENTRY WRITES: INSERTION (PHASE 0) AND LIST APPLY (PHASE 1)
     input logic                  we_i,
     input logic [ChildWidth-1:0] waddr_i,
     input logic [     Width-1:0] wdata_i,
 
-    // SQUASH FOR PIR
-    input logic                  wheel_set_i,    // phase 1
-    input logic [ChildWidth-1:0] wheel_child_i,
-    input logic                  commit_i,       // insertion commit, phase 0
-    input logic [ChildWidth-1:0] commit_child_i
+    // LATE BITS, PHASE 1
+    input  logic                  wheel_set_i,    // squash for PIR
+    input  logic [ChildWidth-1:0] wheel_child_i,
+    input  logic                  clear_valid_i,  // stale pop
+    input  logic [ChildWidth-1:0] clear_child_i,
+    input  logic [     Width-1:0] clear_mask_i,
+    output logic                  room_o          // room for a clear and two squashes
 );
 
   typedef logic [ChildWidth-1:0] child_t;
   typedef logic [Width-1:0] flags_t;
 
-  // DELAYED WHEEL SETS
-  // A squash sets the wheel flag in phase 1, where the apply owns the write port. The set
-  // is written two slots later, in the phase 1 that the squashed decision leaves without
-  // an apply, and until then every read merges it. An insertion commit of the same child
-  // writes the merged flag itself and drops the set, so a wheel return in between is not
-  // undone.
-  logic   [1:0] pending_q;
-  child_t [1:0] pending_child_q;
+  localparam int unsigned QueueDepth = 8;
+
+  typedef struct packed {
+    logic   valid;
+    child_t child;
+    flags_t mask;
+    flags_t data;
+  } queued_t;
+
+  // LATE BIT QUEUE
+  // Squashes and stale pops come in phase 1, where the list apply owns the write port. Their
+  // bits wait here and are written in a cycle without a whole-entry write. Every read merges
+  // them when its data is used. A whole-entry write of the same child was formed from such
+  // a merged read, so it takes the queued bits with it and the entries are dropped.
+  queued_t [QueueDepth-1:0] queue_q;
+  logic [QueueDepth-1:0] queue_free;
+  logic [$clog2(QueueDepth+1)-1:0] free_count;
+  logic drain;
+  logic [$clog2(QueueDepth)-1:0] drain_index;
   child_t [2:0] raddr_q;
 
-  function automatic logic pending(child_t child);
-    return (pending_q[0] && pending_child_q[0] == child)
-        || (pending_q[1] && pending_child_q[1] == child);
-  endfunction
+  always_comb begin
+    free_count = '0;
+    drain = 1'b0;
+    drain_index = '0;
+    for (int i = QueueDepth - 1; i >= 0; i--) begin
+      queue_free[i] = !queue_q[i].valid;
+      free_count += $bits(free_count)'(!queue_q[i].valid);
+      if (queue_q[i].valid) begin
+        drain = !we_i;
+        drain_index = $clog2(QueueDepth)'(i);
+      end
+    end
+  end
+
+  assign room_o = free_count >= 3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
-      pending_child_q <= '0;
-    end else if (phase_i) begin
-      pending_q <= {pending_q[0], wheel_set_i};
-      pending_child_q <= {pending_child_q[0], wheel_child_i};
-    end else if (commit_i) begin
-      for (int i = 0; i < 2; i++) begin
-        if (pending_child_q[i] == commit_child_i) begin
-          pending_q[i] <= 1'b0;
+      queue_q <= '0;
+    end else begin
+      queued_t incoming[2];
+      logic [QueueDepth-1:0] taken;
+      incoming[0] = '{
+          valid: phase_i && wheel_set_i,
+          child: wheel_child_i,
+          mask: flags_t'(1) << WheelBit,
+          data: flags_t'(1) << WheelBit
+      };
+      incoming[1] = '{
+          valid: phase_i && clear_valid_i,
+          child: clear_child_i,
+          mask: clear_mask_i,
+          data: '0
+      };
+
+      // Retire
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (queue_q[i].valid && ((drain && drain_index == i)
+            || (we_i && queue_q[i].child == waddr_i))) begin
+          queue_q[i].valid <= 1'b0;
+        end
+      end
+
+      // Enqueue into slots free at the start of the cycle
+      taken = '0;
+      for (int n = 0; n < 2; n++) begin
+        logic placed;
+        placed = 1'b0;
+        for (int i = 0; i < QueueDepth; i++) begin
+          if (incoming[n].valid && !placed && queue_free[i] && !taken[i]) begin
+            queue_q[i] <= incoming[n];
+            taken[i] = 1'b1;
+            placed = 1'b1;
+          end
         end
       end
     end
@@ -72,17 +123,28 @@ module tu_node_flags #(
     ram_waddr = waddr_i;
     ram_wdata = wdata_i;
     ram_wmask = '1;
-    if (phase_i && pending_q[1]) begin
+    if (drain) begin
       ram_we = 1'b1;
-      ram_waddr = pending_child_q[1];
-      ram_wdata = flags_t'(1) << WheelBit;
-      ram_wmask = flags_t'(1) << WheelBit;
+      ram_waddr = queue_q[drain_index].child;
+      ram_wdata = queue_q[drain_index].data;
+      ram_wmask = queue_q[drain_index].mask;
     end
   end
 
   // COPIES
   // All copies take every write, so each gives one read per cycle.
   flags_t [2:0] ram_rdata;
+
+  function automatic flags_t merge_queue(flags_t value, child_t child);
+    flags_t result;
+    result = value;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (queue_q[i].valid && queue_q[i].child == child) begin
+        result = (result & ~queue_q[i].mask) | (queue_q[i].data & queue_q[i].mask);
+      end
+    end
+    return result;
+  endfunction
 
   for (genvar copy = 0; copy < 3; copy++) begin : gen_copy
     tu_node_ram #(
@@ -108,21 +170,22 @@ module tu_node_flags #(
       end
     end
 
-    assign rdata_o[copy] = ram_rdata[copy] | (flags_t'(pending(raddr_q[copy])) << WheelBit);
+    assign rdata_o[copy] = merge_queue(ram_rdata[copy], raddr_q[copy]);
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
-  a_wheel_write_free :
+  a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      phase_i && pending_q[1] |-> !we_i);
+      32'(phase_i && wheel_set_i) + 32'(phase_i && clear_valid_i) <= 32'(free_count));
 
   a_wheel_set_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) wheel_set_i |-> phase_i);
 
-  a_commit_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i) commit_i |-> !phase_i);
+  a_clear_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      clear_valid_i |-> phase_i);
 `endif
 
 endmodule

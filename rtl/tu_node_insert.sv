@@ -58,8 +58,8 @@ module tu_node_insert
     output logic sub_ins_to_committed_o,
     output logic sub_ins_wheel_set_o,
     output logic sub_ins_wheel_clear_o,
-    output logic sub_ins_margin_we_o,
-    output margin_t sub_ins_margin_o,
+    output logic sub_ins_bound_we_o,
+    output bound_t sub_ins_bound_o,
     output logic sub_ins_config_we_o,
     output logic [SubConfigWidth-1:0] sub_ins_config_data_o,
     output logic [SubConfigWidth-1:0] sub_ins_config_mask_o,
@@ -78,8 +78,8 @@ module tu_node_insert
     output logic group_ins_wheel_clear_o,
     output logic group_ins_to_excess_o,
     output logic group_ins_to_committed_o,
-    output logic group_ins_margin_we_o,
-    output margin_t group_ins_margin_o,
+    output logic group_ins_bound_we_o,
+    output bound_t group_ins_bound_o,
     output logic group_ins_config_we_o,
     output logic [GroupConfigWidth-1:0] group_ins_config_data_o,
 
@@ -148,7 +148,7 @@ module tu_node_insert
   logic sub_ins_to_committed;
   logic sub_ins_wheel_set;
   logic sub_ins_wheel_clear;
-  logic sub_ins_margin_we;
+  logic sub_ins_bound_we;
   logic sub_ins_config_we;
   logic [SubConfigWidth-1:0] sub_ins_config_data;
   logic [SubConfigWidth-1:0] sub_ins_config_mask;
@@ -328,7 +328,7 @@ module tu_node_insert
     sub_ins_to_committed = 1'b0;
     sub_ins_wheel_set = 1'b0;
     sub_ins_wheel_clear = 1'b0;
-    sub_ins_margin_we = 1'b0;
+    sub_ins_bound_we = 1'b0;
     sub_ins_config_we = 1'b0;
     sub_ins_config_data = '0;
     sub_ins_config_mask = '0;
@@ -355,7 +355,7 @@ module tu_node_insert
             ShaperPirSpent: sub_ins_wheel_set = 1'b1;
             ShaperPirReturn: begin
               sub_ins_wheel_clear = 1'b1;
-              sub_ins_margin_we   = 1'b1;
+              sub_ins_bound_we   = 1'b1;
             end
             ShaperCirSpent: sub_ins_to_excess = 1'b1;
             default: sub_ins_to_committed = 1'b1;
@@ -591,8 +591,8 @@ module tu_node_insert
   assign sub_ins_to_committed_o = sub_ins_to_committed;
   assign sub_ins_wheel_set_o = sub_ins_wheel_set;
   assign sub_ins_wheel_clear_o = sub_ins_wheel_clear;
-  assign sub_ins_margin_we_o = sub_ins_margin_we;
-  assign sub_ins_margin_o = op_q.event_info.margin;
+  assign sub_ins_bound_we_o = sub_ins_bound_we;
+  assign sub_ins_bound_o = op_q.event_info.bound;
   assign sub_ins_config_we_o = sub_ins_config_we;
   assign sub_ins_config_data_o = sub_ins_config_data;
   assign sub_ins_config_mask_o = sub_ins_config_mask;
@@ -607,8 +607,8 @@ module tu_node_insert
   assign group_ins_wheel_clear_o = group_ins_wheel_clear;
   assign group_ins_to_excess_o = group_ins_to_excess;
   assign group_ins_to_committed_o = group_ins_to_committed;
-  assign group_ins_margin_we_o = group_ins_wheel_clear;
-  assign group_ins_margin_o = group_op_q.event_info.margin;
+  assign group_ins_bound_we_o = group_ins_wheel_clear;
+  assign group_ins_bound_o = group_op_q.event_info.bound;
   assign group_ins_config_we_o = group_ins_config_we;
   assign group_ins_config_data_o = group_ins_config_data;
 

@@ -28,4 +28,106 @@ package tu_node_pkg;
   localparam int unsigned FlightApply = 4;
   localparam int unsigned FlightStages = 5;
 
+  // Bound arithmetic at the picks: a bound less up to five maximum packets in flight.
+  localparam int unsigned ChargeWidth = 18;
+
+  typedef logic [ChargeWidth-1:0] charge_t;
+
+  // Pop made by the pick of one level
+  typedef struct packed {
+    logic pop;   // the pick pops the head of its list
+    logic held;  // the head is the served child, otherwise a stale one
+  } pick_pop_t;
+
+  // LISTS
+  // Child numbers of both levels are kept at subscriber width.
+  typedef logic [SubscriberWidth-1:0] node_t;
+
+  localparam int unsigned DeficitWidth = NodeQuantumWidth + 4;
+
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+
+  typedef struct packed {
+    logic  nonempty;
+    logic  has_second;
+    node_t head;
+    node_t second;
+    node_t tail;
+  } list_t;
+
+  typedef list_t [2:0] lists_t;  // the three lists of one parent
+
+  typedef struct packed {
+    logic [2:0] entry;
+    logic [2:0] listed;
+    logic       excess;
+    logic       positive;  // deficit above zero
+    logic       strict;
+    bound_t     bound;
+    logic       wheel;
+  } flags_t;
+
+  localparam int unsigned WheelBit = 0;
+
+  // Pop of a pick, carried to the list apply of its decision.
+  typedef struct packed {
+    logic  pop;
+    logic  held;
+    logic  included;  // a list write has merged it
+    node_t parent;
+    tier_e tier;
+    node_t node;      // head popped
+    node_t next;      // entry behind the second at the pick
+  } record_t;
+
+  function automatic list_t list_append(list_t list, node_t child);
+    list_t result = list;
+    if (!list.nonempty) begin
+      result.nonempty = 1'b1;
+      result.has_second = 1'b0;
+      result.head = child;
+      result.second = child;
+      result.tail = child;
+    end else begin
+      if (!list.has_second) begin
+        result.has_second = 1'b1;
+        result.second = child;
+      end
+      result.tail = child;
+    end
+    return result;
+  endfunction
+
+  function automatic list_t list_push(list_t list, node_t child);
+    list_t result = list;
+    result.head = child;
+    result.second = list.head;
+    result.has_second = list.nonempty;
+    if (!list.nonempty) begin
+      result.nonempty = 1'b1;
+      result.tail = child;
+    end
+    return result;
+  endfunction
+
+  function automatic list_t list_pop(list_t list, node_t next);
+    list_t result = list;
+    if (!list.has_second) begin
+      result.nonempty = 1'b0;
+    end else begin
+      result.head = list.second;
+      if (list.second == list.tail) begin
+        result.has_second = 1'b0;
+      end else begin
+        result.second = next;
+      end
+    end
+    return result;
+  endfunction
+
+  // A positive bucket below one byte still counts as positive.
+  function automatic bound_t bound_floor(bound_t bound);
+    return bound == '0 ? bound_t'(1) : bound;
+  endfunction
+
 endpackage

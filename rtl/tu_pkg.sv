@@ -345,11 +345,9 @@ package tu_pkg;
   typedef logic [MarginWidth-1:0] margin_t;
 
   typedef struct packed {
-    logic    subscriber_ok;
-    logic    group_ok;
-    logic    port_ok;
-    margin_t subscriber_margin;
-    margin_t group_margin;
+    logic subscriber_ok;
+    logic group_ok;
+    logic port_ok;
   } shaper_ok_t;
 
   // PIR bucket seen by the picks at S2 and S3, in whole bytes, clipped to 0 .. 2^16 - 1.
@@ -388,14 +386,15 @@ package tu_pkg;
   typedef struct packed {
     shaper_event_e kind;
     level_e        level;
-    subscriber_t   node;    // group or port numbers use the low bits
-    margin_t       margin;  // PIR margin at a return
+    subscriber_t   node;   // group or port numbers use the low bits
+    bound_t        bound;  // PIR bucket at a return
   } shaper_event_t;
 
   // Per-port state summarised for S1.
   typedef struct packed {
     logic [MaxPorts-1:0] pir_ok;
     logic [MaxPorts-1:0] cir_ok;
+    logic                event_hold;
   } shaper_port_t;
 
   // Shaper rates are M x 2^(E - 24) bytes per tick, bursts are in bytes. Builds

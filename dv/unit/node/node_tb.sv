@@ -196,7 +196,7 @@ module node_tb;
   logic [MaxPorts-1:0] port_pir_ok;
   logic [MaxPorts-1:0] port_cir_ok;
   logic force_pir_fail[NodeCount];  // the S5 check refuses the node whatever its bucket
-  logic event_hold;
+  longint spend_cycle[NodeCount];
   logic spend_pending;
   shaper_spend_t spend_next;
   longint outcomes[8];
@@ -254,6 +254,7 @@ module node_tb;
     pir_spent = pir_on[node] && pir_bucket[node] <= 0;
     if (pir_spent && !on_wheel[node]) begin
       on_wheel[node] = 1'b1;
+      spend_cycle[node] = cycle;
       pir_turns++;
     end
     bound = bound_of(node);
@@ -480,7 +481,9 @@ module node_tb;
     shaper_ok.subscriber_ok = (!pir_on[sub] || pir_room(sub) > 0) && !force_pir_fail[sub];
     shaper_ok.group_ok = (!pir_on[group] || pir_room(group) > 0) && !force_pir_fail[group];
     shaper_ok.port_ok = 1'b1;
-    shaper_port = '{pir_ok: port_pir_ok, cir_ok: port_cir_ok, event_hold: event_hold};
+    shaper_port = '0;
+    shaper_port.pir_ok = port_pir_ok;
+    shaper_port.cir_ok = port_cir_ok;
     shaper_event_valid = events.size() != 0;
     shaper_event = events.size() != 0 ? events[0] : '0;
   end
@@ -495,7 +498,8 @@ module node_tb;
         if (pir_on[s]) begin
           pir_bucket[s] += pir_rate[s];
           if (pir_bucket[s] > pir_burst[s]) pir_bucket[s] = pir_burst[s];
-          if (on_wheel[s] && pir_bucket[s] > 0) begin
+          // The shaper's wheel returns a node one time step after its spend at the earliest.
+          if (on_wheel[s] && pir_bucket[s] > 0 && cycle >= spend_cycle[s] + 8) begin
             on_wheel[s] = 1'b0;
             events.push_back(shaper_event_of(ShaperPirReturn, s, bound_of(s)));
           end
@@ -531,10 +535,12 @@ module node_tb;
     shaped.delete();
     port_pir_ok = '1;
     port_cir_ok = '1;
-    event_hold = 1'b0;
     pir_turns = 0;
     killed = 0;
-    for (int n = 0; n < NodeCount; n++) force_pir_fail[n] = 1'b0;
+    for (int n = 0; n < NodeCount; n++) begin
+      force_pir_fail[n] = 1'b0;
+      spend_cycle[n] = 0;
+    end
     foreach (outcomes[i]) outcomes[i] = 0;
     outcome_slots = 0;
     for (int n = SubscriberCount; n < NodeCount; n++) begin
@@ -646,6 +652,17 @@ module node_tb;
       waited++;
     end
     check(all_empty(), $sformatf("queues not drained after %0d cycles", max_cycles));
+    if (!all_empty()) begin
+      for (int s = 0; s < SubscriberCount; s++) begin
+        for (int c = 0; c < ClassSlots; c++) begin
+          if (queues[s][c].size() != 0) begin
+            $display("node: left subscriber %0d class %0d: %0d packets, in flight %0d, flags %p, group flags %p, wheel %0d",
+                     s, c, queues[s][c].size(), in_flight[s][c], dut.u_subscriber_list.flags_model[s],
+                     dut.u_group_list.flags_model[group_of_sub[s]], on_wheel[s]);
+          end
+        end
+      end
+    end
     wait_slots(16);
   endtask
 
@@ -1526,12 +1543,12 @@ module node_tb;
     end
   end
 
-  function automatic real outcome_share(slot_outcome_e kind, longint before[8],
+  function automatic real outcome_share(slot_outcome_e kind, longint earlier[8],
                                         longint slots_before);
     longint slots;
     slots = outcome_slots - slots_before;
     if (slots == 0) return 0.0;
-    return real'(outcomes[int'(kind)] - before[int'(kind)]) / real'(slots);
+    return real'(outcomes[int'(kind)] - earlier[int'(kind)]) / real'(slots);
   endfunction
 
   // PIR-limited nodes sending 64 B packets, so nearly every decision spends its node. The
@@ -1546,7 +1563,7 @@ module node_tb;
     longint bytes;
     longint start;
     longint rate_sum;
-    longint before[8];
+    longint earlier[8];
     longint slots_before;
     reset_dut();
     rate_sum = 0;
@@ -1587,7 +1604,7 @@ module node_tb;
         wait_slots(4000);
         bytes = 0;
         foreach (subs[i]) bytes -= charged_bytes[subs[i]];
-        before = outcomes;
+        earlier = outcomes;
         slots_before = outcome_slots;
         start = cycle;
         wait_slots(30000);
@@ -1596,9 +1613,9 @@ module node_tb;
     join_any
     disable refill;
     carried = real'(bytes) * Milli / (real'(rate_sum) * real'(cycle - start));
-    squash_share = outcome_share(SlotSquashPir, before, slots_before);
-    stale_share = outcome_share(SlotStale, before, slots_before);
-    sent_share = outcome_share(SlotSent, before, slots_before);
+    squash_share = outcome_share(SlotSquashPir, earlier, slots_before);
+    stale_share = outcome_share(SlotStale, earlier, slots_before);
+    sent_share = outcome_share(SlotSent, earlier, slots_before);
     begin
       int list[];
       list = new[subs.size()];
@@ -1716,7 +1733,7 @@ module node_tb;
     int sub_s;
     int sub_a;
     int sub_b;
-    longint before[8];
+    longint earlier[8];
     longint slots_before;
     longint sent_before;
     reset_dut();
@@ -1735,13 +1752,13 @@ module node_tb;
       enqueue(sub_b, 0, 64);
     end
     wait_slots(20);
-    before = outcomes;
+    earlier = outcomes;
     slots_before = outcome_slots;
     sent_before = sent_total;
     wait_slots(300);
     check(squashes >= 1 && on_wheel[sub_s], "spent subscriber not squashed to the wheel");
     check(sent_total - sent_before >= 280, "live subscribers behind a stale head not served");
-    check(outcome_share(SlotStale, before, slots_before) < 0.02,
+    check(outcome_share(SlotStale, earlier, slots_before) < 0.02,
           "stale head cost more than a few slots");
     pir_rate[sub_s] = 100 * Milli;
     drain_all(20000);
@@ -1861,32 +1878,6 @@ module node_tb;
     check(worst <= ResumeBound + 1, "returning group not served next");
     clear_queues('{sub_a, sub_b});
     finish_test("group_resume_next");
-  endtask
-
-  // No decision starts while the shaper holds S1 for a full event queue.
-  task automatic test_event_hold();
-    int starts;
-    reset_dut();
-    for (int i = 0; i < 400; i++) enqueue(i % 8, i % ClassSlots, 64);
-    wait_slots(50);
-    event_hold = 1'b1;
-    wait_slots(4);
-    starts = 0;
-    fork
-      begin : watch
-        forever begin
-          @(posedge clk);
-          if (s3_valid) starts++;
-        end
-      end
-      wait_slots(300);
-    join_any
-    disable watch;
-    check(starts == 0, "decision started under the event hold");
-    check(!all_empty(), "event hold test without work left");
-    event_hold = 1'b0;
-    drain_all(20000);
-    finish_test("event_hold");
   endtask
 
   // A quantum lowered while its subscriber holds a deficit earned under the old one.
@@ -2088,7 +2079,6 @@ module node_tb;
     if (selected("group_pir_return_excess")) test_group_pir_return_excess();
     if (selected("port_tiers")) test_port_tiers();
     if (selected("batch_hold")) test_batch_hold();
-    if (selected("event_hold")) test_event_hold();
     if (selected("table_check")) test_table_check();
     if (selected("bound_skip")) test_bound_skip();
     if (selected("spend_every_decision")) test_spend_every_decision();

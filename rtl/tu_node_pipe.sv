@@ -1,0 +1,469 @@
+// Decision pipeline of the node scheduler: S1 port choice, stage registers, commit and slot outcomes.
+module tu_node_pipe
+  import tu_pkg::*;
+  import tu_node_pkg::*;
+#(
+    parameter tu_cfg_t Cfg = TuProductCfg,
+    parameter type activation_t = tu_pkg::activation_t,
+    parameter type class_rsp_t = tu_pkg::class_rsp_t,
+    parameter type commit_t = tu_pkg::commit_t,
+    parameter type apply_rsp_t = tu_pkg::apply_rsp_t,
+    parameter type credit_check_t = tu_pkg::credit_check_t,
+    parameter type credit_hold_t = tu_pkg::credit_hold_t,
+    parameter type shaper_check_t = tu_pkg::shaper_check_t,
+    parameter type shaper_ok_t = tu_pkg::shaper_ok_t,
+    parameter type shaper_port_t = tu_pkg::shaper_port_t,
+    parameter type shaper_spend_t = tu_pkg::shaper_spend_t
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     phase_i,
+    input logic     init_done_i,
+    input control_t control_i,
+
+    // S1 PORT
+    input  logic         [MaxPorts-1:0]      port_ready_i,
+    input  logic         [MaxPorts-1:0]      strict_pending_i,  // strict group insertion in flight
+    input  logic         [MaxPorts-1:0][2:0] port_nonempty_i,
+    input  shaper_port_t                     shaper_port_i,
+    output port_t                            s1_port_o,
+    output logic         [MaxPorts-1:0]      port_strict_o,
+
+    // S2 AND S3 CHOICE
+    output logic                     s2_valid_o,
+    output port_t                    s2_port_o,
+    output tier_e                    s2_tier_o,
+    input  logic                     s2_ok_i,
+    input  pick_t                    s2_pick_i,
+    output logic                     s2_live_o,         // S2 choice goes on to S3
+    output pick_t                    s3_o,
+    input  logic                     s3_ok_i,
+    input  pick_t                    s3_pick_i,
+    output logic                     s3_live_o,         // S3 choice goes on to S4
+    output logic  [FlightStages-1:0] flight_valid_o,
+    output pick_t [FlightStages-1:0] flight_o,
+    output logic  [FlightStages-1:0] flight_drained_o,
+    output charge_t [FlightStages-1:0] flight_charge_o,
+
+    // DECISION PIPELINE
+    output logic       s3_valid_o,
+    input  logic       s4_valid_i,
+    input  class_rsp_t s4_rsp_i,
+    output logic       s4_kill_o,
+    output logic       s5_squash_o,
+
+    // CREDIT AND SHAPER CHECK
+    output credit_check_t credit_check_o,
+    input  logic          credit_ok_i,
+    output logic          credit_charge_valid_o,
+    output logic          credit_hold_valid_o,
+    output credit_hold_t  credit_hold_o,
+    output logic          shaper_check_valid_o,
+    output shaper_check_t shaper_check_o,
+    input  shaper_ok_t    shaper_ok_i,
+    output logic          squash_subscriber_o,    // phase 1, PIR of the subscriber in S5
+    output logic          squash_group_o,         // phase 1, PIR of the group in S5
+    output pick_t         s5_o,
+
+    // S6 COMMIT AND S7 LIST APPLY
+    output logic          commit_valid_o,
+    output commit_t       commit_o,
+    input  logic          apply_rsp_valid_i,
+    input  apply_rsp_t    apply_rsp_i,
+    input  logic          spend_valid_i,
+    input  shaper_spend_t spend_i,
+    input  logic          activation_valid_i,
+    input  activation_t   activation_i,
+    output pick_t         s6_pick_o,
+    output logic          apply_valid_o,
+    output pick_t         apply_pick_o,
+    output logic          apply_sent_o,
+    output deficit_t      apply_charge_o,
+    output class_mask_t   apply_backlog_o,       // with activations seen after the class response
+    output shaper_spend_t apply_spend_o,
+
+    // SLOT OUTCOME
+    output logic          slot_outcome_valid_o,
+    output slot_outcome_e slot_outcome_o
+);
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned PortIndexWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+
+  typedef struct packed {
+    pick_t         pick;
+    class_rsp_t    rsp;
+    class_mask_t   backlog;
+    class_mask_t   late;     // activations seen after the class response
+    deficit_t      charge;
+    shaper_spend_t spend;
+  } decision_t;
+
+  // PIPELINE REGISTERS
+  // A stage without a decision holds the outcome of its slot so far.
+  logic s2_valid_q;
+  port_t s2_port_q;
+  tier_e s2_tier_q;
+  slot_outcome_e s2_slot_q;
+  logic s3_valid_q;
+  pick_t s3_q;
+  slot_outcome_e s3_slot_q;
+  logic s4_valid_q;
+  pick_t s4_q;
+  slot_outcome_e s4_slot_q;
+  logic s5_valid_q;
+  pick_t s5_q;
+  slot_outcome_e s5_slot_q;
+  logic s6_valid_q;
+  decision_t s6_q;
+  slot_outcome_e s6_slot_q;
+  logic apply_valid_q;
+  decision_t apply_q;
+  slot_outcome_e apply_slot_q;
+
+  // SQUASH
+  logic squash;
+  logic fail_port;
+  logic fail_group;
+  logic fail_subscriber;
+
+  function automatic logic squash_hits(port_t port, group_t group, subscriber_t subscriber);
+    return (fail_port && port == s5_q.port) || (fail_group && group == s5_q.group)
+        || (fail_subscriber && subscriber == s5_q.subscriber);
+  endfunction
+
+  // S1 PORT
+  logic [MaxPorts-1:0] port_work;
+  logic [MaxPorts-1:0] port_strict;
+  logic [MaxPorts-1:0] port_candidate;
+  logic [MaxPorts-1:0] port_eligible;
+  logic [MaxPorts-1:0] port_request;
+  logic s1_enable;
+  logic s1_valid;
+  logic s1_killed;
+  port_t s1_port;
+  tier_e s1_tier;
+  port_t rr_q;
+
+  always_comb begin
+    for (int p = 0; p < MaxPorts; p++) begin
+      if (p < NumPorts) begin
+        port_work[p]   = |port_nonempty_i[p] || strict_pending_i[p];
+        port_strict[p] = port_nonempty_i[p][TierStrict] || strict_pending_i[p];
+      end else begin
+        port_work[p]   = 1'b0;
+        port_strict[p] = 1'b0;
+      end
+    end
+    s1_enable = control_i.dequeue_enable && !control_i.batch_hold && init_done_i;
+    port_candidate = port_work & port_ready_i & shaper_port_i.pir_ok & {MaxPorts{s1_enable}};
+    // Bulk ports within CIR shut out those within PIR only, and strict ports go first.
+    port_eligible = |(port_candidate & ~port_strict & shaper_port_i.cir_ok)
+        ? port_candidate & (port_strict | shaper_port_i.cir_ok) : port_candidate;
+    port_request = |(port_eligible & port_strict) ? port_eligible & port_strict : port_eligible;
+  end
+
+  always_comb begin
+    s1_valid = 1'b0;
+    s1_port  = '0;
+    for (int i = MaxPorts - 1; i >= 0; i--) begin
+      port_t candidate;
+      candidate = rr_q + port_t'(i);
+      if (port_request[candidate]) begin
+        s1_valid = 1'b1;
+        s1_port  = candidate;
+      end
+    end
+    if (port_strict[s1_port]) begin
+      s1_tier = TierStrict;
+    end else if (port_nonempty_i[s1_port[PortIndexWidth-1:0]][TierCommitted]) begin
+      s1_tier = TierCommitted;
+    end else begin
+      s1_tier = TierExcess;
+    end
+  end
+
+  assign s1_killed = squash && fail_port && s1_port == s5_q.port;
+  assign s1_port_o = s1_port;
+  assign port_strict_o = port_strict;
+
+  // S2 AND S3
+  logic s2_kill;
+  logic s3_kill;
+  charge_t overhead_charge;
+  charge_t min_charge;
+
+  assign s2_valid_o = s2_valid_q;
+  assign s2_port_o = s2_port_q;
+  assign s2_tier_o = s2_tier_q;
+  assign s3_o = s3_q;
+  assign s2_kill = squash && squash_hits(s2_pick_i.port, s2_pick_i.group, s2_pick_i.subscriber);
+  assign s3_kill = squash && squash_hits(s3_pick_i.port, s3_pick_i.group, s3_pick_i.subscriber);
+  assign s2_live_o = s2_valid_q && s2_ok_i && !s2_kill;
+  assign s3_live_o = s3_valid_q && s3_ok_i && !s3_kill;
+  assign s3_valid_o = phase_i && s3_live_o;
+  assign overhead_charge = charge_t'(ChargeWidth'(signed'(control_i.overhead)));
+  assign min_charge = charge_t'(64) + overhead_charge;
+
+  // A decision takes one minimum packet plus overhead off a bound until its length is
+  // known at S5, and nothing when it turns out not to send.
+  always_comb begin
+    flight_valid_o[FlightS3] = s3_valid_q;
+    flight_valid_o[FlightS4] = s4_valid_q;
+    flight_valid_o[FlightS5] = s5_valid_q;
+    flight_valid_o[FlightS6] = s6_valid_q;
+    flight_valid_o[FlightApply] = apply_valid_q;
+    flight_o[FlightS3] = s3_q;
+    flight_o[FlightS4] = s4_q;
+    flight_o[FlightS5] = s5_q;
+    flight_o[FlightS6] = s6_q.pick;
+    flight_o[FlightApply] = apply_q.pick;
+    flight_drained_o = '0;
+    flight_drained_o[FlightS5] = s4_valid_i && s4_rsp_i.tier_drained;
+    flight_drained_o[FlightS6] = s6_q.rsp.tier_drained;
+    flight_drained_o[FlightApply] = apply_q.rsp.tier_drained;
+    flight_charge_o[FlightS3] = s3_q.action == ActServe ? min_charge : '0;
+    flight_charge_o[FlightS4] = s4_q.action == ActServe ? min_charge : '0;
+    flight_charge_o[FlightS5] = s4_valid_i && s4_rsp_i.kind == DecSend
+        ? charge_t'(s4_rsp_i.length) + overhead_charge : '0;
+    flight_charge_o[FlightS6] = charge_t'(s6_q.charge);
+    flight_charge_o[FlightApply] = charge_t'(apply_q.charge);
+  end
+
+  // S4 CLASS
+  assign s4_kill_o = phase_i && s4_valid_q && squash && squash_hits(
+      s4_q.port, s4_q.group, s4_q.subscriber
+  );
+
+  // S5 COMMIT
+  logic s5_send;
+  logic credit_ok_q;
+  shaper_ok_t shaper_ok_q;
+
+  assign s5_send = s5_valid_q && s4_valid_i && s4_rsp_i.kind == DecSend;
+  assign s5_o = s5_q;
+
+  always_comb begin
+    credit_check_o = '0;
+    credit_check_o.port = s5_q.port;
+    credit_check_o.length = s4_rsp_i.length;
+    shaper_check_o = '0;
+    shaper_check_o.subscriber = s5_q.subscriber;
+    shaper_check_o.group = s5_q.group;
+    shaper_check_o.port = s5_q.port;
+    shaper_check_o.length = s4_rsp_i.length;
+    credit_hold_o = '0;
+    credit_hold_o.port = s5_q.port;
+    credit_hold_o.length = s4_rsp_i.length;
+    credit_hold_o.class_id = s4_rsp_i.class_id;
+  end
+
+  assign shaper_check_valid_o = !phase_i && s5_send;
+
+  assign fail_port = !credit_ok_q || !shaper_ok_q.port_ok;
+  assign fail_group = !shaper_ok_q.group_ok;
+  assign fail_subscriber = !shaper_ok_q.subscriber_ok;
+  assign squash = phase_i && s5_send && (fail_port || fail_group || fail_subscriber);
+
+  assign s5_squash_o = squash;
+  assign squash_subscriber_o = squash && fail_subscriber;
+  assign squash_group_o = squash && fail_group;
+  assign credit_charge_valid_o = phase_i && s5_send && !squash;
+  // A bulk packet is not held while strict work waits at its port, since the hold would
+  // end at a strict arrival that has already happened.
+  assign credit_hold_valid_o = squash && !credit_ok_q
+      && (s5_q.tier == TierStrict || !port_strict[s5_q.port]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_ok_q <= 1'b0;
+      shaper_ok_q <= '0;
+    end else if (!phase_i) begin
+      credit_ok_q <= credit_ok_i;
+      shaper_ok_q <= shaper_ok_i;
+    end
+  end
+
+  // S6 COMMIT
+  always_comb begin
+    commit_o = '0;
+    commit_o.kind = s6_q.rsp.kind;
+    commit_o.tier = s6_q.pick.tier;
+    commit_o.subscriber = s6_q.pick.subscriber;
+    commit_o.class_id = s6_q.rsp.class_id;
+    commit_o.group = s6_q.pick.group;
+    commit_o.port = s6_q.pick.port;
+    commit_o.pointer = s6_q.rsp.pointer;
+    commit_o.length = s6_q.rsp.length;
+    commit_o.link = s6_q.rsp.link;
+    commit_o.link_valid = s6_q.rsp.link_valid;
+    commit_o.strict = s6_q.rsp.strict;
+  end
+
+  assign commit_valid_o = !phase_i && s6_valid_q;
+  assign s6_pick_o = s6_q.pick;
+
+  // S7 LIST APPLY
+  assign apply_valid_o = apply_valid_q;
+  assign apply_pick_o = apply_q.pick;
+  assign apply_sent_o = apply_q.rsp.kind == DecSend;
+  assign apply_charge_o = apply_q.charge;
+  assign apply_backlog_o = apply_q.backlog | apply_q.late;
+  assign apply_spend_o = apply_q.spend;
+
+  // SLOT OUTCOME
+  slot_outcome_e applied_outcome;
+
+  always_comb begin
+    if (apply_q.rsp.kind == DecSend) begin
+      applied_outcome = SlotSent;
+    end else if (apply_q.pick.action == ActSubPop || apply_q.pick.action == ActGroupPop) begin
+      applied_outcome = SlotStale;
+    end else begin
+      applied_outcome = SlotEmpty;
+    end
+  end
+
+  assign slot_outcome_valid_o = phase_i && init_done_i;
+  assign slot_outcome_o = apply_valid_q ? applied_outcome : apply_slot_q;
+
+  // PIPELINE ADVANCE
+  class_mask_t activation_bit;
+  subscriber_t activation_subscriber;
+
+  assign activation_subscriber = subscriber_of(activation_i.queue);
+  assign activation_bit = class_mask_t'(1) << class_of(activation_i.queue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+      s2_valid_q <= 1'b0;
+      s2_port_q <= '0;
+      s2_tier_q <= TierStrict;
+      s2_slot_q <= SlotIdle;
+      s3_valid_q <= 1'b0;
+      s3_q <= '0;
+      s3_slot_q <= SlotIdle;
+      s4_valid_q <= 1'b0;
+      s4_q <= '0;
+      s4_slot_q <= SlotIdle;
+      s5_valid_q <= 1'b0;
+      s5_q <= '0;
+      s5_slot_q <= SlotIdle;
+      s6_valid_q <= 1'b0;
+      s6_q <= '0;
+      s6_slot_q <= SlotIdle;
+      apply_valid_q <= 1'b0;
+      apply_q <= '0;
+      apply_slot_q <= SlotIdle;
+    end else begin
+      if (s6_valid_q && apply_rsp_valid_i) begin
+        s6_q.backlog <= apply_rsp_i.backlog;
+      end
+      if (activation_valid_i) begin
+        if (s6_q.pick.subscriber == activation_subscriber) begin
+          s6_q.late <= s6_q.late | activation_bit;
+        end
+        if (apply_q.pick.subscriber == activation_subscriber) begin
+          apply_q.late <= apply_q.late | activation_bit;
+        end
+      end
+
+      if (phase_i) begin
+        if (s1_valid && !s1_killed) begin
+          rr_q <= s1_port + 1'b1;
+        end
+        s2_valid_q <= s1_valid && !s1_killed;
+        s2_port_q <= s1_port;
+        s2_tier_q <= s1_tier;
+        s2_slot_q <= !s1_valid ? SlotIdle : s1_killed ? SlotKilled : SlotSent;
+
+        s3_valid_q <= s2_live_o;
+        s3_q <= s2_pick_i;
+        s3_slot_q <= !s2_valid_q ? s2_slot_q : !s2_ok_i ? SlotIdle : s2_kill ? SlotKilled
+            : SlotSent;
+
+        s4_valid_q <= s3_live_o;
+        s4_q <= s3_pick_i;
+        s4_slot_q <= !s3_valid_q ? s3_slot_q : !s3_ok_i ? SlotIdle : s3_kill ? SlotKilled
+            : SlotSent;
+
+        s5_valid_q <= s4_valid_q && !s4_kill_o;
+        s5_q <= s4_q;
+        s5_slot_q <= !s4_valid_q ? s4_slot_q : s4_kill_o ? SlotKilled : SlotSent;
+
+        s6_valid_q <= s5_valid_q && !squash;
+        s6_q.pick <= s5_q;
+        s6_q.rsp <= s4_rsp_i;
+        s6_q.backlog <= '0;
+        s6_q.late <= '0;
+        s6_q.charge <= s4_rsp_i.kind == DecSend
+            ? deficit_t'(s4_rsp_i.length) + deficit_t'(control_i.overhead) : '0;
+        s6_q.spend <= '0;
+        s6_slot_q <= !s5_valid_q ? s5_slot_q : !squash ? SlotSent
+            : (fail_subscriber || fail_group) ? SlotSquashPir : SlotSquashOther;
+
+        apply_valid_q <= s6_valid_q;
+        apply_q <= s6_q;
+        apply_slot_q <= s6_slot_q;
+        if (apply_rsp_valid_i) begin
+          apply_q.backlog <= apply_rsp_i.backlog;
+        end
+        if (activation_valid_i && s6_q.pick.subscriber == activation_subscriber) begin
+          apply_q.late <= s6_q.late | activation_bit;
+        end
+        if (s6_valid_q && spend_valid_i) begin
+          apply_q.spend <= spend_i;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  a_s3_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_o |-> phase_i);
+
+  a_one_decision_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_o |=> !s3_valid_o);
+
+  a_s3_port_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_i && s1_valid |-> port_eligible[s1_port]);
+
+  a_class_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s5_valid_q |-> s4_valid_i);
+
+  a_no_commit_without_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_charge_valid_o |-> credit_ok_q && shaper_ok_q.subscriber_ok
+      && shaper_ok_q.group_ok && shaper_ok_q.port_ok);
+
+  // The spend of a decision comes in phase 1 of its S6, and only for a packet sent.
+  a_spend_timing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spend_valid_i |-> phase_i && s6_valid_q && s6_q.rsp.kind == DecSend);
+
+  logic s6_rsp_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_rsp_seen_q <= 1'b0;
+    end else if (phase_i) begin
+      s6_rsp_seen_q <= 1'b0;
+    end else if (s6_valid_q && apply_rsp_valid_i) begin
+      s6_rsp_seen_q <= 1'b1;
+    end
+  end
+
+  a_apply_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s6_valid_q && phase_i |-> s6_rsp_seen_q || apply_rsp_valid_i);
+
+  a_apply_response_subscriber :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s6_valid_q && apply_rsp_valid_i |-> apply_rsp_i.subscriber == s6_q.pick.subscriber);
+`endif
+
+endmodule
