@@ -11,6 +11,7 @@ module tu_node_apply
     input node_t             child_i,
     input tier_e             tier_i,
     input logic              rotate_i,
+    input logic              in_place_i,      // rotation of a second entry
     input logic              pop_i,
     input logic              sent_i,
     input deficit_t          charge_i,
@@ -123,6 +124,9 @@ module tu_node_apply
         end
       end else if (at_head && !live_now) begin
         do_pop = 1'b1;
+      end else if (in_place_i && live_now && bulk && charged <= 0) begin
+        // A second entry behind a head that cannot send takes its quantum in place.
+        deficit = refilled;
       end
     end else begin
       if (at_head && !live_after) begin

@@ -120,6 +120,14 @@ module tu_node_choose
     return charge_t'(bound) <= charge + min_charge;
   endfunction
 
+  // A node's last packet before the wheel goes to its strict work, so a bulk pick passes
+  // over a node with a live strict entry when the packet would be its last.
+  function automatic logic bulk_ready(flags_t flags, charge_t charge, tier_e tier);
+    return bound_ready(flags.bound, charge) && (tier == TierStrict
+        || !(flags.entry[TierStrict] && flags.listed[TierStrict] && !flags.wheel
+        && bound_last(flags.bound, charge)));
+  endfunction
+
   // ROTATIONS AND POPS IN FLIGHT
   function automatic logic group_turning(group_t group, tier_e tier);
     logic hit;
@@ -182,7 +190,7 @@ module tu_node_choose
     head_usable = group_head_live_i && !head_turning;
     second_ready = group_has_second_i && group_second_live_i
         && !group_turning(second, s2_tier_i)
-        && bound_ready(group_second_flags_i.bound, group_second_charge_q)
+        && bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i)
         && (!bulk || group_second_flags_i.positive);
     prefer_second = group_popping(head) && !group_popping(second) && second_ready;
     s2_pick_o = '0;
@@ -197,19 +205,28 @@ module tu_node_choose
     if (head_usable && !prefer_second && bulk && !group_head_flags_i.positive) begin
       s2_pick_o.action = ActGroupRotate;
     end else if (head_usable && !prefer_second
-                 && bound_ready(group_head_flags_i.bound, group_head_charge_q)) begin
+                 && bulk_ready(group_head_flags_i, group_head_charge_q, s2_tier_i)) begin
       s2_pop_o.pop = bound_last(group_head_flags_i.bound, group_head_charge_q)
           && group_pop_allowed_i;
       s2_pop_o.held = 1'b1;
     end else if (second_ready) begin
       s2_pick_o.group = second;
+      s2_pick_o.second = 1'b1;
       excess = group_second_flags_i.excess;
       s2_pop_o.pop = !group_head_live_i && !head_turning && group_pop_allowed_i
           && group_clear_room_i;
     end else if (!group_head_live_i && !head_turning) begin
       s2_pick_o.action = ActGroupPop;
+    end else if (bulk && group_has_second_i && group_second_live_i
+                 && !group_turning(second, s2_tier_i) && !group_second_flags_i.positive
+                 && (head_turning || (head_usable && group_head_flags_i.positive))) begin
+      // Behind a head in rotation, the second entry's rotation is applied once it is the
+      // head. Behind a head that waits for its bucket, it takes its quantum in place.
+      s2_pick_o.group = second;
+      s2_pick_o.second = !head_turning;
+      s2_pick_o.action = ActGroupRotate;
     end else if (group_head_live_i && (!bulk || group_head_flags_i.positive)
-                 && bound_ready(group_head_flags_i.bound, group_head_charge_q)) begin
+                 && bulk_ready(group_head_flags_i, group_head_charge_q, s2_tier_i)) begin
       // A head whose rotation is in flight is still served when nothing else is ready.
     end else begin
       s2_ok_o = 1'b0;
@@ -241,7 +258,7 @@ module tu_node_choose
     head_usable = sub_head_live_i && !head_turning && !draining(head, s3_i.tier);
     second_ready = sub_has_second_i && sub_second_live_i
         && !draining(second, s3_i.tier) && !subscriber_turning(second, s3_i.tier)
-        && bound_ready(sub_second_flags_i.bound, sub_second_charge_q)
+        && bulk_ready(sub_second_flags_i, sub_second_charge_q, s3_i.tier)
         && (!bulk || sub_second_flags_i.positive);
     s3_pick_o = s3_i;
     s3_pick_o.subscriber = head;
@@ -249,6 +266,7 @@ module tu_node_choose
     s3_pop_o = '0;
     s3_ok_o = 1'b1;
     if (s3_i.action == ActServe) begin
+      s3_pick_o.second = 1'b0;
       if (!sub_nonempty_i) begin
         // A held subscriber still counts as work of the group.
         if (sub_held_in_flight_i) begin
@@ -258,20 +276,30 @@ module tu_node_choose
         end
       end else if (head_usable && bulk && !sub_head_flags_i.positive) begin
         s3_pick_o.action = ActSubRotate;
-      end else if (head_usable && bound_ready(sub_head_flags_i.bound, sub_head_charge_q)) begin
+      end else if (head_usable && bulk_ready(sub_head_flags_i, sub_head_charge_q, s3_i.tier)) begin
         s3_pop_o.pop = bound_last(sub_head_flags_i.bound, sub_head_charge_q)
             && sub_pop_allowed_i;
         s3_pop_o.held = 1'b1;
       end else if (second_ready) begin
         s3_pick_o.subscriber = second;
+        s3_pick_o.second = 1'b1;
         s3_pick_o.node_strict = sub_second_flags_i.strict;
         s3_pop_o.pop = !sub_head_live_i && !head_turning && sub_pop_allowed_i
             && sub_clear_room_i;
       end else if (!sub_head_live_i && !head_turning) begin
         s3_pick_o.action = ActSubPop;
+      end else if (bulk && sub_has_second_i && sub_second_live_i
+                   && !subscriber_turning(second, s3_i.tier) && !draining(second, s3_i.tier)
+                   && !sub_second_flags_i.positive
+                   && (head_turning || (head_usable && sub_head_flags_i.positive))) begin
+        // Behind a head in rotation, the second entry's rotation is applied once it is the
+        // head. Behind a head that waits for its bucket, it takes its quantum in place.
+        s3_pick_o.subscriber = second;
+        s3_pick_o.second = !head_turning;
+        s3_pick_o.action = ActSubRotate;
       end else if (sub_head_live_i && !draining(head, s3_i.tier)
                    && (!bulk || sub_head_flags_i.positive)
-                   && bound_ready(sub_head_flags_i.bound, sub_head_charge_q)) begin
+                   && bulk_ready(sub_head_flags_i, sub_head_charge_q, s3_i.tier)) begin
         // A head whose rotation is in flight is still served when nothing else is ready.
       end else begin
         s3_ok_o = 1'b0;

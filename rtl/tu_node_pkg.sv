@@ -17,6 +17,7 @@ package tu_node_pkg;
     group_t      group;
     subscriber_t subscriber;
     action_e     action;
+    logic        second;       // the child was the second entry at the pick
     logic        node_strict;
   } pick_t;
 

@@ -768,11 +768,16 @@ module node_tb;
         end
       end
       begin
+        longint earlier[8];
+        longint slots_before;
         wait_slots(2000);
         bytes_a = charged_bytes[0];
         bytes_b = charged_bytes[1];
         sends   = sent_total;
+        earlier = outcomes;
+        slots_before = outcome_slots;
         wait_slots(window);
+        show_outcomes(name, earlier, slots_before);
         bytes_a = charged_bytes[0] - bytes_a;
         bytes_b = charged_bytes[1] - bytes_b;
         sends   = sent_total - sends;
@@ -1551,6 +1556,17 @@ module node_tb;
     return real'(outcomes[int'(kind)] - earlier[int'(kind)]) / real'(slots);
   endfunction
 
+  function automatic void show_outcomes(string name, longint earlier[8], longint slots_before);
+    $display("node: %s slots %f idle, %f sent, %f empty, %f PIR squash, %f other squash, %f killed, %f stale",
+             name, outcome_share(SlotIdle, earlier, slots_before),
+             outcome_share(SlotSent, earlier, slots_before),
+             outcome_share(SlotEmpty, earlier, slots_before),
+             outcome_share(SlotSquashPir, earlier, slots_before),
+             outcome_share(SlotSquashOther, earlier, slots_before),
+             outcome_share(SlotKilled, earlier, slots_before),
+             outcome_share(SlotStale, earlier, slots_before));
+  endfunction
+
   // PIR-limited nodes sending 64 B packets, so nearly every decision spends its node. The
   // nodes are the subscribers of the given groups, or every group moved to port 0 with
   // one subscriber each. Gives the share of the summed PIR carried and the share of slots
@@ -1590,7 +1606,9 @@ module node_tb;
       pir_on[nodes[i]] = 1'b1;
       pir_rate[nodes[i]] = rate_milli + spread * i;
       pir_burst[nodes[i]] = 1500 * Milli;
-      pir_bucket[nodes[i]] = pir_burst[nodes[i]];
+      // Staggered buckets keep the nodes out of step, so a window edge costs the sum less
+      // than one packet per node.
+      pir_bucket[nodes[i]] = longint'(1 + (i * 997) % 1500) * Milli;
       rate_sum += pir_rate[nodes[i]];
     end
     fork
@@ -1613,6 +1631,7 @@ module node_tb;
     join_any
     disable refill;
     carried = real'(bytes) * Milli / (real'(rate_sum) * real'(cycle - start));
+    show_outcomes("pir_limited_run", earlier, slots_before);
     squash_share = outcome_share(SlotSquashPir, earlier, slots_before);
     stale_share = outcome_share(SlotStale, earlier, slots_before);
     sent_share = outcome_share(SlotSent, earlier, slots_before);
@@ -1652,7 +1671,7 @@ module node_tb;
     real squash_share;
     real stale_share;
     real sent_share;
-    pir_limited_run(1'b0, '{0, 4, 8, 12}, 110, 1, carried, squash_share, stale_share,
+    pir_limited_run(1'b0, '{0, 4, 8, 12}, 123, 0, carried, squash_share, stale_share,
                     sent_share);
     $display("node: spend_every_decision %f carried, slots %f sent, %f PIR squash, %f stale",
              carried, sent_share, squash_share, stale_share);
@@ -1766,8 +1785,9 @@ module node_tb;
     finish_test("stale_head_twice");
   endtask
 
-  // A PIR-limited group is sent to the wheel by the apply of its own spending decisions,
-  // with no spend event. Its rate stays within 1% and a sibling group fills the port.
+  // A PIR-limited group at 2 B per cycle, slow enough that its last packet spends it, is
+  // sent to the wheel by the list apply of that decision, with no spend event. Its rate
+  // stays within 1% and a sibling group fills the port.
   task automatic test_group_spend_at_apply();
     int subs[4];
     int sibling;
@@ -1781,7 +1801,7 @@ module node_tb;
     sibling = 4 * SubsPerGroup;  // group 4, port 0
     shaped.push_back(group_node(0));
     pir_on[group_node(0)] = 1'b1;
-    pir_rate[group_node(0)] = 10 * Milli;
+    pir_rate[group_node(0)] = 2 * Milli;
     pir_burst[group_node(0)] = 1500 * Milli;
     pir_bucket[group_node(0)] = pir_burst[group_node(0)];
     fork
@@ -1793,20 +1813,25 @@ module node_tb;
         end
       end
       begin
+        longint earlier[8];
+        longint slots_before;
         wait_slots(2000);
         bytes = group_bytes(0);
         sent_before = sent_total;
         start = cycle;
+        earlier = outcomes;
+        slots_before = outcome_slots;
         wait_slots(20000);
         bytes = group_bytes(0) - bytes;
+        show_outcomes("group_spend_at_apply", earlier, slots_before);
       end
     join_any
     disable refill;
     rate = real'(bytes) / real'(cycle - start);
     sent_share = real'(sent_total - sent_before) / 20000.0;
-    $display("node: group_spend_at_apply group at %f B/cycle of 10, %0d wheel turns, %f sent",
+    $display("node: group_spend_at_apply group at %f B/cycle of 2, %0d wheel turns, %f sent",
              rate, pir_turns, sent_share);
-    check(near(rate, 10.0, 0.01), "spent group not within 1% of its PIR");
+    check(near(rate, 2.0, 0.01), "spent group not within 1% of its PIR");
     check(pir_turns > 100, "group not sent to the wheel by its spends");
     check(sent_share >= 0.95, "sibling group did not fill the port");
     clear_queues('{0, 1, 2, 3, 4 * SubsPerGroup});
