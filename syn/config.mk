@@ -12,9 +12,11 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= tu_tm_layout
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(TU_ROOT)/,$(TU_RTL)) $(TU_ROOT)/syn/tu_tm_layout.sv
+# Every layout top is read, and DESIGN_NAME picks the one that is built.
+export VERILOG_FILES = $(addprefix $(TU_ROOT)/,$(TU_RTL)) $(wildcard $(TU_ROOT)/syn/tu_*_layout.sv)
 export SDC_FILE = $(TU_ROOT)/syn/constraint.sdc
 export POST_SYNTH_TCL = $(TU_ROOT)/syn/synth_timing.tcl
+export POST_FINAL_REPORT_TCL = $(TU_ROOT)/syn/final_report.tcl
 export VERILOG_DEFINES = -D TU_ASAP7_MACROS -D SYNTHESIS
 
 export SYNTH_HDL_FRONTEND = slang

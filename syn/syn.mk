@@ -1,16 +1,23 @@
 # SYNTHESIS AND LAYOUT
 # Both run the stock OpenROAD flow from one config and SDC, outside CI. UNIT names the
-# top of a synthesis run, so a unit can be synthesized alone at product size.
+# top of a run: a module at product size, or one of the layout tops in syn/.
 UNIT ?= tu_tm
 SYN_BUILD := $(CURDIR)/$(BUILD)/syn
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
-SYN_VARIANT = $(if $(filter tu_tm_layout,$(UNIT)),layout,product)
+SYN_VARIANT = $(if $(filter %_layout,$(UNIT)),layout,product)
 SYN_REPORTS = $(SYN_BUILD)/reports/asap7/$(UNIT)/$(SYN_VARIANT)
 
-.PHONY: synth pnr
+# The layout runs of a release, one unit at a time at the layout configuration. The
+# whole layout top and the whole shaper engine are too large for one run.
+LAYOUT_UNITS := tu_qm_layout tu_class_sched_layout tu_node_sched_layout tu_admit_layout \
+  tu_meter_layout tu_port_layout tu_cfg_layout tu_stats_layout tu_shaper_subscriber_layout \
+  tu_shaper_group_layout tu_shaper_port_layout
+PNR_UNITS := $(if $(filter command line,$(origin UNIT)),$(UNIT),$(LAYOUT_UNITS))
 
-# Cells, area, macros and the worst setup slack after synthesis. The layout top shares
+.PHONY: synth pnr pnr-report lint-layout netlist-reset netlist-smoke
+
+# Cells, area, macros and the worst setup slack after synthesis. A layout top shares
 # its synthesis with pnr.
 synth:
 	test -n "$(FLOW_HOME)"
@@ -18,7 +25,50 @@ synth:
 	grep -E 'cells$$|fake|Chip area' $(SYN_REPORTS)/synth_stat.txt
 	cat $(SYN_REPORTS)/1_synth_endpoints.rpt
 
-# Reduced layout size, through to a routed and reported design.
+# Each layout top in turn through to a routed and reported design. A failed run does
+# not stop the next one, and the report marks it.
 pnr:
 	test -n "$(FLOW_HOME)"
-	$(SYN_FLOW) DESIGN_NAME=tu_tm_layout FLOW_VARIANT=layout finish
+	for unit in $(PNR_UNITS); do \
+	  case $$unit in *_layout) ;; *) echo "$$unit is not a layout top"; exit 1;; esac; \
+	done
+	for unit in $(PNR_UNITS); do \
+	  $(SYN_FLOW) DESIGN_NAME=$$unit FLOW_VARIANT=layout finish || echo "$$unit: flow stopped"; \
+	done
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	python3 syn/flow_report.py $(SYN_BUILD) $(PNR_UNITS)
+
+# Lint of the layout tops, which CI does not build. The package constants of the node
+# scheduler are unused in every top that leaves it out.
+lint-layout:
+	for unit in $(LAYOUT_UNITS); do \
+	  verilator --lint-only -Wall syn/layout.vlt --top-module $$unit -f $(TOP_F) syn/$$unit.sv; \
+	  slang --quiet --top $$unit -f $(TOP_F) syn/$$unit.sv; \
+	done
+
+# NETLIST CHECKS
+# The synthesized layout top in Icarus, with the ASAP7 cell models and the macro
+# models, from flops and RAMs at X. Verilator cannot run the cell models.
+NETLIST ?= $(SYN_BUILD)/results/asap7/tu_tm_layout/layout/1_2_yosys.v
+NETLIST_BUILD := $(BUILD)/netlist
+ASAP7_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_CELLS = $(addprefix $(ASAP7_MODELS)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+
+$(NETLIST):
+	@echo "$@ is missing: run make synth UNIT=tu_tm_layout, or give NETLIST"; exit 1
+
+$(NETLIST_BUILD)/tb_netlist: $(NETLIST) syn/tb_netlist.sv rtl/macros.f
+	test -n "$(FLOW_HOME)"
+	mkdir -p $(NETLIST_BUILD)
+	iverilog -g2012 -s tb_netlist -o $@ $(NETLIST) $(NETLIST_CELLS) $$(cat rtl/macros.f) \
+	  syn/tb_netlist.sv > $(NETLIST_BUILD)/build.log 2>&1 || { tail -20 $(NETLIST_BUILD)/build.log; exit 1; }
+
+# netlist-reset checks the control outputs through reset, netlist-smoke then sends
+# twenty descriptors through five queues and checks each one out.
+netlist-reset netlist-smoke: netlist-%: $(NETLIST_BUILD)/tb_netlist
+	vvp -n $(NETLIST_BUILD)/tb_netlist +TEST=$* | tee $(NETLIST_BUILD)/$*.log
+	grep -qx 'TEST netlist_$* PASSED' $(NETLIST_BUILD)/$*.log

@@ -1,0 +1,85 @@
+// Port level of the shaper engine alone at the layout size.
+module tu_shaper_port_layout
+  import tu_pkg::*;
+#(
+    localparam int unsigned Entries = TuLayoutCfg.NumPorts,
+    localparam bit HasWheel = 1'b0,
+    localparam int unsigned NodeWidth = width_of(Entries),
+    localparam int unsigned FlagEntries = HasWheel ? 1 : Entries,
+    localparam int unsigned ByteWidth = 24
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic phase_i,
+    output logic init_done_o,
+
+    input logic [ShaperTimeWidth-1:0] now_i,
+    input overhead_t overhead_i,
+    input logic [MarginSlots-1:0][ByteWidth-1:0] check_threshold_i,
+    input logic [MarginSlots-1:0][ByteWidth-1:0] return_threshold_i,
+
+    // DECISIONS
+    input logic dec_valid_i,
+    input logic [NodeWidth-1:0] dec_node_i,
+    input logic check_valid_i,
+    input length_t check_length_i,
+    output logic ok_o,
+    output logic hold_o,
+    output margin_t margin_o,
+    input logic squash_i,
+    input logic commit_valid_i,
+    input logic [NodeWidth-1:0] commit_node_i,
+
+    // TABLE
+    input logic table_valid_i,
+    input logic table_write_i,
+    input logic [NodeWidth-1:0] table_node_i,
+    input shaper_config_t table_config_i,
+    output logic table_done_o,
+    output shaper_entry_t table_entry_o,
+
+    // EVENTS AND LEVELS
+    output logic event_valid_o,
+    input logic event_ready_i,
+    output shaper_event_t event_o,
+    output logic [FlagEntries-1:0] pir_ok_o,
+    output logic [FlagEntries-1:0] cir_ok_o
+);
+
+  tu_shaper_level #(
+      .Entries(Entries),
+      .HasWheel(HasWheel),
+      .Level(LevelPort)
+  ) u_level (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .phase_i(phase_i),
+      .init_done_o(init_done_o),
+      .now_i(now_i),
+      .overhead_i(overhead_i),
+      .check_threshold_i(check_threshold_i),
+      .return_threshold_i(return_threshold_i),
+      .dec_valid_i(dec_valid_i),
+      .dec_node_i(dec_node_i),
+      .check_valid_i(check_valid_i),
+      .check_length_i(check_length_i),
+      .ok_o(ok_o),
+      .hold_o(hold_o),
+      .margin_o(margin_o),
+      .squash_i(squash_i),
+      .commit_valid_i(commit_valid_i),
+      .commit_node_i(commit_node_i),
+      .table_valid_i(table_valid_i),
+      .table_write_i(table_write_i),
+      .table_node_i(table_node_i),
+      .table_config_i(table_config_i),
+      .table_done_o(table_done_o),
+      .table_entry_o(table_entry_o),
+      .event_valid_o(event_valid_o),
+      .event_ready_i(event_ready_i),
+      .event_o(event_o),
+      .pir_ok_o(pir_ok_o),
+      .cir_ok_o(cir_ok_o)
+  );
+
+endmodule
