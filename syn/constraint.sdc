@@ -20,3 +20,73 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # delays above cover their recovery and removal checks. The synchronized reset
 # then drives every other clear pin from one flop and is timed as recovery and
 # removal only after placement, once the flow has buffered it.
+
+# UNIT BUDGETS
+# A unit laid out alone sees its neighbors only through its port delays. The delays
+# above hold where a flop drives or captures the port on the far side. A path that
+# crosses units without a flop is split below instead. On each such path the input
+# delay of a port equals the clock period less the output delay of the port that
+# drives it, so the unit runs together time the whole path.
+#   S4 loop: queue-row RAM to row_o by 700 ps, class pick by 2,100 ps, then the link
+#   RAM address and setup, which the synthesis segments (610, 1,347 and 296 ps) fit.
+#   S5 checks: class flops to the node scheduler by 300 ps, its decode by 1,300 ps,
+#   the credit or shaper check by 1,800 ps, and 700 ps to capture in the node scheduler.
+#   Early inputs: the slot phase, the control register and the pause levels come
+#   straight from flops and arrive by 300 ps.
+set unit_budgets {
+  tu_qm_layout {
+    output {row_o} 1800
+    input {link_req_i link_req_valid_i} 2100
+    input {s3_req_i s3_valid_i} 1300
+  }
+  tu_class_sched_layout {
+    input {row_i} 700
+    output {link_req_o link_req_valid_o} 400
+    input {s3_req_i s3_valid_i s4_kill_i s5_squash_i} 1300
+    input {phase_i pause_i} 300
+  }
+  tu_node_sched_layout {
+    input {s4_rsp_i s4_valid_i phase_i control_i pause_i} 300
+    output {s3_req_o s3_valid_o s4_kill_o s5_squash_o} 1200
+    output {credit_check_o credit_charge_valid_o credit_hold_valid_o credit_hold_o} 1200
+    output {shaper_check_o shaper_check_valid_o} 1200
+    input {credit_ok_i shaper_ok_i} 1800
+    output {table_rsp_o table_rsp_valid_o commit_valid_o shaper_event_ready_o} 1500
+  }
+  tu_port_layout {
+    input {credit_check_i credit_charge_valid_i credit_hold_valid_i credit_hold_i} 1300
+    output {credit_ok_o} 700
+  }
+  tu_shaper_layout {
+    input {s3_req_i s3_valid_i check_i check_valid_i s5_squash_i} 1300
+    output {ok_o} 700
+  }
+  tu_shaper_subscriber_layout {
+    input {dec_valid_i dec_node_i check_valid_i check_length_i squash_i} 1300
+    output {ok_o margin_o} 700
+  }
+  tu_shaper_group_layout {
+    input {dec_valid_i dec_node_i check_valid_i check_length_i squash_i} 1300
+    output {ok_o margin_o} 700
+  }
+  tu_shaper_port_layout {
+    input {dec_valid_i dec_node_i check_valid_i check_length_i squash_i} 1300
+    output {ok_o margin_o} 700
+  }
+  tu_admit_layout {
+    input {phase_i control_i start_i} 300
+    output {enq_valid_o discard_valid_o stat_valid_o meter_req_valid_o map_req_valid_o} 1500
+  }
+}
+
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $unit_budgets $::env(DESIGN_NAME)]} {
+  foreach {direction names delay} [dict get $unit_budgets $::env(DESIGN_NAME)] {
+    foreach name $names {
+      set ports [get_ports $name]
+      if {[llength $ports] == 0} {
+        error "$::env(DESIGN_NAME) has no port $name for its budget"
+      }
+      set_${direction}_delay -max $delay -clock clk_i $ports
+    }
+  }
+}

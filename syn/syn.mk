@@ -43,7 +43,7 @@ pnr-report:
 # Lint of the layout tops, which CI does not build. The package constants of the node
 # scheduler are unused in every top that leaves it out.
 lint-layout:
-	for unit in $(LAYOUT_UNITS); do \
+	for unit in $(basename $(notdir $(wildcard syn/tu_*_layout.sv))); do \
 	  verilator --lint-only -Wall syn/layout.vlt --top-module $$unit -f $(TOP_F) syn/$$unit.sv; \
 	  slang --quiet --top $$unit -f $(TOP_F) syn/$$unit.sv; \
 	done
