@@ -980,6 +980,30 @@ timed before placement. The figures below are from this hook at the slow
 corner, split by whether the path ends at a flop or at a macro pin. Cells are
 counted before the buffering and the area includes the macros.
 
+A unit laid out alone keeps these delays on the ports that a flop drives or
+captures on the far side. A port on a path that crosses units without a flop
+gets a budget instead, so that its input delay is the period less the output
+delay of the port that drives it. The budgets sit in the SDC with their
+reasons and cover two paths:
+
+- the S4 loop, split at 700 ps after the queue-row RAM and 2,100 ps after the
+  class pick, which the synthesis segments below fit,
+- the S5 credit and shaper checks, from the class scheduler's flops through the
+  node scheduler's decode and the port or shaper check back to the node
+  scheduler, split at 300, 1,300 and 1,800 ps.
+
+The slot phase, the control register and the pause levels come straight from
+flops and get 300 ps. Minimum delays keep their defaults in every run. The
+S5 split is a first allocation that the unit runs must confirm.
+
+The stock final report gives the slack over both corners together, so a hook
+after it (``syn/final_report.tcl``) writes the worst setup and hold slack of
+each corner, the cell count and the unrouted nets. ``syn/flow_report.py``
+prints these per run with the design area and the router's DRC count, checks
+them against the stock report, and fails a run whose report is missing or
+incomplete, whose slack is negative, or which has a DRC violation or an
+unrouted net.
+
 .. list-table::
    :header-rows: 1
 
@@ -1027,14 +1051,98 @@ before placement.
 Layout size
 -----------
 
-``make pnr`` places and routes ``tu_tm_layout``, which is ``tu_tm`` built
-with the package configuration ``TuLayoutCfg``. Its sizes are the
-smallest that keep every unit and every kind of RAM that the product uses
-(the 2048 × 39 SRAM, and the 128 × 64 and 64 × 64 register files, 44 macros
-in all). Note that a smaller count does not always remove cells. A RAM of
-4,096 bits or less stays in flops (``MaxFlopBits`` in ``tu_macro_pkg``), so
-below these counts the subscriber, meter and free-pointer RAMs move from
-macros into flops and the cell count grows.
+The design is laid out unit by unit at the package configuration
+``TuLayoutCfg``, which sets 32 subscribers (256 queues), 2 groups, 16 ports,
+512 descriptors and 32 meters. The whole layout top ``tu_tm_layout`` comes to
+about 360,000 cells by the estimate below, and most of that logic does not
+scale with the configuration, so no choice of the fields brings it near the
+40,000 cells that the stock flow routes in about an hour on our machines.
+
+Each unit has a thin top in ``syn/`` (``tu_<unit>_layout``) that builds it
+with ``TuLayoutCfg`` and brings its neighbors' signals out as ports. ``make
+pnr`` lays out the runs below one after the other and then prints the flow
+report, and ``make pnr UNIT=<top>`` lays out one of them. A failed run does
+not stop the next one. The shaper engine is about 117,000 cells as one run,
+so its three levels (``tu_shaper_level``) are laid out apart. The shaper's own
+logic around them (the two reciprocal units, the tick and the table decode,
+about 10,000 cells) is in no run until the engine fits in one, and
+``tu_shaper_layout`` is kept for that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Estimated cells
+     - Macros
+     - Flop bits
+   * - ``tu_qm_layout``
+     - 18,800
+     - 4 SRAM, 8 register files
+     - 3,100
+   * - ``tu_class_sched_layout``
+     - 45,100
+     - 8 register files
+     - 1,887
+   * - ``tu_node_sched_layout``
+     - 43,300
+     - none
+     - 7,242
+   * - ``tu_admit_layout``
+     - 61,400
+     - 4 register files
+     - 8,905
+   * - ``tu_meter_layout``
+     - 17,800
+     - 4 register files
+     - 2,314
+   * - ``tu_port_layout``
+     - 11,500
+     - none
+     - 1,143
+   * - ``tu_cfg_layout``
+     - 10,800
+     - none
+     - 2,015
+   * - ``tu_stats_layout``
+     - 31,100
+     - 12 register files
+     - 5,301
+   * - ``tu_shaper_subscriber_layout``
+     - 37,500
+     - 4 register files
+     - 6,574
+   * - ``tu_shaper_group_layout``
+     - 34,600
+     - none
+     - 5,518
+   * - ``tu_shaper_port_layout``
+     - 35,100
+     - none
+     - 7,801
+
+The admission run is past the limit because of its 16 threshold and 16 WRED
+profiles, and at about 60,000 cells it needs about 18 GB. The class and node
+scheduler runs are at the limit. The parameters that would shrink them are
+listed below.
+
+Estimate
+~~~~~~~~
+
+The counts come from Yosys at word level. We read each top the way ``make
+elab`` does with the macros enabled, run ``opt`` and ``memory -nomap``, and
+weigh each cell by its width: one cell per flop bit (1.8 with an enable or a
+synchronous reset), one per multiplexer bit, 0.3 per AND or OR bit, 5 per
+adder bit, 2 per comparator bit, one per bit pair of a multiplier, and the
+flop count plus the read multiplexer for a RAM left in flops. Multiplexer
+chains wider than 1,024 bits, which ``proc`` builds for an indexed write into
+a flop array, count 0.4 per bit. On the current tree the same weights give
+11,496 cells for ``tu_port``, 31,906 for ``tu_qm`` and 55,311 for
+``tu_class_sched`` at product size, against 11,412, 29,809 and 51,397 from
+their syntheses, which ran on older trees. We therefore expect the estimates
+to be high by up to about 10%.
+
+Sizes
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1052,12 +1160,11 @@ macros into flops and the cell count grows.
      - 8
      - 8
      - the class scheduler's S4 logic is built for eight classes whatever the
-       count, and the S4 loop keeps its product width
+       count
    * - Groups
      - 512
      - 2
-     - group lists stay in flops at any size, and at this size the group
-       shapers do too. Two is the fewest that the shaper wheel accepts
+     - two is the fewest that the shaper wheel accepts
    * - Ports
      - 16
      - 16
@@ -1071,78 +1178,101 @@ macros into flops and the cell count grows.
    * - Meters
      - 4,096
      - 32
-     - one per subscriber, as at product size, and the meter RAM stays on
-       register files
+     - one per subscriber, as at product size
    * - Intake FIFO
      - 4
      - 4
      - as at product size
 
-Synthesis of the layout top (``make synth UNIT=tu_tm_layout``) gave 109,573
-cells, 12,291 of them flops, and 21 macros (4 SRAM, 17 register files) in
-31,559 um2. That run had 8 groups and came before the shaper engine, the
-statistics, the meter bank and the admission thresholds were added, and
-before the hook replaced the synthesis buffers, so its buffering was added on
-top of them. The worst setup slack was +145.0 ps to flops and +580.9 ps to
-macros. The worst path to a flop starts
-at ``credit_valid_i`` and ends at a credit counter of the port unit, and the
-worst path between flops (+530.4 ps) is the subscriber deficit bypass of the
-node scheduler. The worst path to a macro is the S4 loop, from the class state
-RAM through the class pick to the link RAM's address (1,869 ps of 2,450 ps).
-At product size the same loop also passes the 32-row read muxes and the
-address fan-out to 32 link macros, which this size does not have.
+A RAM of up to ``MaxFlopBits`` (4,096 bits, in ``tu_macro_pkg``) is built in
+flops, matching the flow's limit on memories. A smaller count therefore does
+not always remove cells, because below these counts the subscriber, meter and
+free-pointer RAMs move from macros into flops. At the layout size the rule
+keeps these RAMs in flops:
 
-The layout top has not been synthesized since. We read it the way ``make
-elab`` does and then ran ``opt``, ``memory -nomap`` and ``stat`` in Yosys,
-without technology mapping. That count gives 52,658 flop bits (56,664 with 8
-groups), before synthesis removes constant and unused bits:
+- every RAM of the node scheduler (4,826 bits, of which the 32 × 29
+  subscriber configuration is the largest),
+- the group and port shaper states (2 × 236 and 16 × 236 bits) and the two
+  wheels' next pointers (4,708 bits in all).
+
+At product size only the port shaper state (3,776 bits) stays in flops.
+
+The 16 drop-reason counters of ``tu_stats`` (2,048 flop bits) are not a size.
+Every reason value from 0 to 15 is a counter that table 13 can write and read,
+so the count is fixed by the interface and does not follow the configuration.
+
+Parameters for a smaller layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These sizes are fixed in the unit RTL today. Each would become a field of
+``tu_cfg_t`` with the product value as its default, and ``TuLayoutCfg`` would
+then use the smaller value given.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Flop bits
-     - Logic that does not scale with the configuration
-   * - ``tu_shaper``
-     - 20,901
-     - per level a 54-bit bucket pipeline with a four-entry history and a
-       16-entry event FIFO, 16 port shapers of 236 bits (3,776 bits, just
-       under the macro limit), 256-slot wheel heads (``Slots`` in
-       ``tu_shaper_wheel``)
-   * - ``tu_admit``
-     - 8,903
-     - 16 threshold and 16 WRED profiles (4,656 bits, one per value of the
-       4-bit profile fields of ``queue_profile_t``), port limits and port bytes
-       for 16 ports (``MaxPorts``), the E3 and E4 copies, six 16 × 12 WRED
-       multipliers
-   * - ``tu_node_sched``
-     - 7,101
-     - port-level and pause lists for 16 ports. The subscriber and group
-       lists scale, but each is under 4,096 bits and so in flops
-   * - ``tu_stats``
-     - 5,301
-     - 16 drop-reason counters of two 64-bit words (``NumReasons``), the
-       forwarding stages of the three banks
-   * - ``tu_qm``
-     - 3,099
-     - three row copies of the decisions in flight, 8 classes wide
-   * - ``tu_meter``
-     - 2,313
-     - four 20 × 16 multipliers, the four-entry result history
-   * - ``tu_cfg``
-     - 2,008
-     - the 8-entry shadow batch (``BatchEntries``)
-   * - ``tu_class_sched``
-     - 1,886
-     - eight rounds multipliers and eight quantum multipliers at S4
-       (``ClassSlots``), most of the unit's logic
-   * - ``tu_port``
-     - 1,143
-     - credit counters and holds for 16 ports (``MaxPorts``)
+   * - Field
+     - Default
+     - Layout
+     - What it sizes
+   * - ``NumPorts`` honored below 16
+     - 16
+     - 2
+     - the node scheduler's port-level and pause lists, the credit counters
+       and holds of ``tu_port`` and the port limits and port byte counts of
+       ``tu_admit_check``, which are sized by ``MaxPorts`` today. The port
+       shaper count already follows ``NumPorts``
+   * - ``NumThresholdProfiles``
+     - 16
+     - 2
+     - the threshold profiles of ``tu_admit_check``
+   * - ``NumWredProfiles``
+     - 16
+     - 2
+     - the WRED profiles and their EWMA weights of ``tu_admit_check``
+   * - ``WheelSlots``
+     - 256
+     - 32
+     - the slot heads and occupancy of ``tu_shaper_wheel`` and the slot
+       arithmetic of ``tu_shaper_arm``
+   * - ``NumClasses`` honored below 8
+     - 8
+     - 4
+     - the rounds and quantum multipliers and the pick at S4 of
+       ``tu_class_sched``, which are sized by ``ClassSlots`` today
+   * - ``BatchEntries``
+     - 8
+     - 2
+     - the staged writes of ``tu_cfg_batch``
 
-Even if synthesis removes a large share of these bits, the flops and the
-fixed arithmetic beside them come to several times the 30,000 to 40,000
-cells that the stock flow routes in about an hour, so no choice of the
-configuration fields brings the whole top within it. A one-hour layout needs the units placed and routed one
-at a time, or parameters that the configuration struct does not have (listed
-in the known issues).
+The profile fields would remove most of the 4,656 profile bits of the
+admission run and the multiplexers around them. The shaper levels keep their
+bucket pipelines, checks and event FIFOs at any size, so they stay three runs.
+
+No layout or synthesis of these tops has been run yet. ``make lint-layout``
+checks them with Verilator and slang.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+``make netlist-reset`` and ``make netlist-smoke`` run the synthesized layout
+top in Icarus, with the ASAP7 cell models of the platform and the macro models
+in ``rtl/macros/``. The netlist is the one from ``make synth
+UNIT=tu_tm_layout`` unless ``NETLIST`` names another, for example a routed
+``6_final.v``. Verilator cannot run the cell models, because they use UDP
+tables.
+
+- Every flop and RAM starts at X, and reset is asserted after three cycles.
+  From two cycles into reset to the end of the run, ``s_axis_tready``,
+  ``deq_valid_o``, ``pready_o``, ``pslverr_o`` and ``credit_ready_o`` must be
+  0 or 1 on every falling edge.
+- The smoke run then returns 32,768 B of credit to every port, waits for
+  ``STATUS[0]``, and sends four descriptors to each of queues 5, 6, 70, 129
+  and 255. Each must leave exactly once, in order within its queue, on the
+  port of the reset tree map, with its length, queue and the color of its
+  precedence.
+
+No netlist of this tree exists, so neither target has been run. ``make
+netlist-rtl`` runs the same bench on the RTL of the layout top under
+Verilator, built with the flow's defines and the macro models, and passes
+both runs (20 of 20 descriptors out by cycle 477).

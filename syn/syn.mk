@@ -15,7 +15,7 @@ LAYOUT_UNITS := tu_qm_layout tu_class_sched_layout tu_node_sched_layout tu_admit
   tu_shaper_group_layout tu_shaper_port_layout
 PNR_UNITS := $(if $(filter command line,$(origin UNIT)),$(UNIT),$(LAYOUT_UNITS))
 
-.PHONY: synth pnr pnr-report lint-layout netlist-reset netlist-smoke
+.PHONY: synth pnr pnr-report lint-layout netlist-reset netlist-smoke netlist-rtl
 
 # Cells, area, macros and the worst setup slack after synthesis. A layout top shares
 # its synthesis with pnr.
@@ -72,3 +72,18 @@ $(NETLIST_BUILD)/tb_netlist: $(NETLIST) syn/tb_netlist.sv rtl/macros.f
 netlist-reset netlist-smoke: netlist-%: $(NETLIST_BUILD)/tb_netlist
 	vvp -n $(NETLIST_BUILD)/tb_netlist +TEST=$* | tee $(NETLIST_BUILD)/$*.log
 	grep -qx 'TEST netlist_$* PASSED' $(NETLIST_BUILD)/$*.log
+
+# The same bench on the RTL of the layout top under Verilator, built as the flow reads
+# it, to keep the bench in step with the design between netlists.
+netlist-rtl:
+	mkdir -p $(NETLIST_BUILD)/rtl
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --x-initial unique \
+	  --x-assign unique +define+TU_ASAP7_MACROS +define+SYNTHESIS --top-module tb_netlist \
+	  -f rtl/macros.f -f $(TOP_F) syn/tu_tm_layout.sv syn/tb_netlist.sv \
+	  --Mdir $(NETLIST_BUILD)/rtl/obj -o Vtb_netlist > $(NETLIST_BUILD)/rtl/build.log 2>&1 \
+	  || { tail -20 $(NETLIST_BUILD)/rtl/build.log; exit 1; }
+	for test in reset smoke; do \
+	  $(NETLIST_BUILD)/rtl/obj/Vtb_netlist +TEST=$$test +verilator+rand+reset+2 +verilator+seed+4099 \
+	    | tee $(NETLIST_BUILD)/rtl/$$test.log; \
+	  grep -qx "TEST netlist_$$test PASSED" $(NETLIST_BUILD)/rtl/$$test.log; \
+	done

@@ -3,8 +3,8 @@ JOBS ?= 4
 
 STATS_DIR := $(BUILD)/stats
 STATS_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cells.f) $(shell cat rtl/stats.f) dv/unit/stats/tb_stats.sv
-# Eight queues make every event collide with the ones in flight; 1,024 is the layout size.
-STATS_SIZES := 8 1024
+# Eight queues make every event collide with the ones in flight; 256 is the layout size.
+STATS_SIZES := 8 256
 
 .PHONY: test-stats
 
