@@ -1,10 +1,12 @@
-set clock_period 2500
+# The flow takes the period for ABC from the line that sets clk_period, so the name
+# must stay.
+set clk_period 2500
 set input_max 1000
 set input_min 100
 set output_max 1000
 set output_min -20
 
-create_clock -name clk_i -period $clock_period [get_ports clk_i]
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # PORT DELAYS
 # A negative minimum output delay is the hold time of the receiving flop.
