@@ -979,6 +979,8 @@ buffers with the flow's gain-based buffering before the netlist is timed. Recove
 timed before placement. The figures below are from this hook at the slow
 corner, split by whether the path ends at a flop or at a macro pin. Cells are
 counted before the buffering and the area includes the macros.
+Every synthesis figure in this section was taken before the period in the SDC
+reached ABC, which therefore mapped without a delay target.
 
 A unit laid out alone keeps these delays on the ports that a flop drives or
 captures on the far side. A port on a path that crosses units without a flop

@@ -21,7 +21,8 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # rst_ni only reaches the asynchronous clear of the two synchronizer flops, so its
 # delays above cover their recovery and removal checks. The synchronized reset
 # then drives every other clear pin from one flop and is timed as recovery and
-# removal only after placement, once the flow has buffered it.
+# removal only after placement, once the flow has buffered it. In a unit run rst_ni
+# stands for that synchronized reset and reaches every clear pin itself.
 
 # UNIT BUDGETS
 # A unit laid out alone sees its neighbors only through its port delays. The delays
