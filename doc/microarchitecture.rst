@@ -1059,6 +1059,9 @@ The design is laid out unit by unit at the package configuration
 about 360,000 cells by the estimate below, and most of that logic does not
 scale with the configuration, so no choice of the fields brings it near the
 40,000 cells that the stock flow routes in about an hour on our machines.
+Its one synthesis (``make synth UNIT=tu_tm_layout``, 109,573 cells with 8
+groups) came before the shaper engine, the statistics, the meter bank and the
+admission thresholds were added.
 
 Each unit has a thin top in ``syn/`` (``tu_<unit>_layout``) that builds it
 with ``TuLayoutCfg`` and brings its neighbors' signals out as ports. ``make
