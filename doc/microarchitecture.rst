@@ -1056,7 +1056,7 @@ Layout size
 The design is laid out unit by unit at the package configuration
 ``TuLayoutCfg``, which sets 32 subscribers (256 queues), 2 groups, 16 ports,
 512 descriptors and 32 meters. The whole layout top ``tu_tm_layout`` comes to
-about 360,000 cells by the estimate below, and most of that logic does not
+about 310,000 cells by the estimate below, and most of that logic does not
 scale with the configuration, so no choice of the fields brings it near the
 40,000 cells that the stock flow routes in about an hour on our machines.
 Its one synthesis (``make synth UNIT=tu_tm_layout``, 109,573 cells with 8
@@ -1067,10 +1067,10 @@ Each unit has a thin top in ``syn/`` (``tu_<unit>_layout``) that builds it
 with ``TuLayoutCfg`` and brings its neighbors' signals out as ports. ``make
 pnr`` lays out the runs below one after the other and then prints the flow
 report, and ``make pnr UNIT=<top>`` lays out one of them. A failed run does
-not stop the next one. The shaper engine is about 117,000 cells as one run,
+not stop the next one. The shaper engine is about 103,000 cells as one run,
 so its three levels (``tu_shaper_level``) are laid out apart. The shaper's own
 logic around them (the two reciprocal units, the tick and the table decode,
-about 10,000 cells) is in no run until the engine fits in one, and
+about 7,000 cells) is in no run until the engine fits in one, and
 ``tu_shaper_layout`` is kept for that run.
 
 .. list-table::
@@ -1079,72 +1079,60 @@ about 10,000 cells) is in no run until the engine fits in one, and
    * - Run
      - Estimated cells
      - Macros
-     - Flop bits
    * - ``tu_qm_layout``
-     - 18,800
+     - 16,800
      - 4 SRAM, 8 register files
-     - 3,100
    * - ``tu_class_sched_layout``
-     - 45,100
+     - 40,600
      - 8 register files
-     - 1,887
    * - ``tu_node_sched_layout``
-     - 43,300
+     - 33,100
      - none
-     - 7,242
    * - ``tu_admit_layout``
-     - 61,400
+     - 47,200
      - 4 register files
-     - 8,905
    * - ``tu_meter_layout``
-     - 17,800
+     - 17,700
      - 4 register files
-     - 2,314
    * - ``tu_port_layout``
      - 11,500
      - none
-     - 1,143
    * - ``tu_cfg_layout``
-     - 10,800
+     - 9,000
      - none
-     - 2,015
    * - ``tu_stats_layout``
-     - 31,100
+     - 27,500
      - 12 register files
-     - 5,301
    * - ``tu_shaper_subscriber_layout``
-     - 37,500
+     - 35,200
      - 4 register files
-     - 6,574
    * - ``tu_shaper_group_layout``
-     - 34,600
+     - 31,600
      - none
-     - 5,518
    * - ``tu_shaper_port_layout``
-     - 35,100
+     - 29,700
      - none
-     - 7,801
 
 The admission run is past the limit because of its 16 threshold and 16 WRED
-profiles, and at about 60,000 cells it needs about 18 GB. The class and node
-scheduler runs are at the limit. The parameters that would shrink them are
-listed below.
+profiles, and the class scheduler run is at it. The parameters that would
+shrink them are listed below.
 
 Estimate
 ~~~~~~~~
 
-The counts come from Yosys at word level. We read each top the way ``make
-elab`` does with the macros enabled, run ``opt`` and ``memory -nomap``, and
-weigh each cell by its width: one cell per flop bit (1.8 with an enable or a
-synchronous reset), one per multiplexer bit, 0.3 per AND or OR bit, 5 per
-adder bit, 2 per comparator bit, one per bit pair of a multiplier, and the
-flop count plus the read multiplexer for a RAM left in flops. Multiplexer
-chains wider than 1,024 bits, which ``proc`` builds for an indexed write into
-a flop array, count 0.4 per bit. On the current tree the same weights give
-11,496 cells for ``tu_port``, 31,906 for ``tu_qm`` and 55,311 for
-``tu_class_sched`` at product size, against 11,412, 29,809 and 51,397 from
-their syntheses, which ran on older trees. We therefore expect the estimates
-to be high by up to about 10%.
+The counts come from ``make layout-stat``, which reads each top in Yosys with
+the macros as black boxes, flattens it, and runs ``opt`` and ``memory -nomap``
+without technology mapping. We weigh each word-level cell by its width: one
+cell per flop bit (1.8 with an enable or a synchronous reset), one per
+multiplexer bit, 0.3 per AND or OR bit, 5 per adder bit, 2 per comparator bit,
+one per partial-product bit of a multiplier, and 1.8 per bit of a RAM left in
+flops plus 0.6 per bit for each of its read ports. Multiplexer chains wider
+than 1,024 bits, which
+``proc`` builds for an indexed write into a flop array, count 0.4 per bit. On
+the current tree the same weights give 11,452 cells for ``tu_port``, 30,045 for
+``tu_qm`` and 50,949 for ``tu_class_sched`` at product size, against 11,412,
+29,809 and 51,397 from their syntheses. Those syntheses ran on older trees, so
+the agreement within 1% is partly luck, and we allow about 10% either way.
 
 Sizes
 ~~~~~

@@ -15,7 +15,7 @@ LAYOUT_UNITS := tu_qm_layout tu_class_sched_layout tu_node_sched_layout tu_admit
   tu_shaper_group_layout tu_shaper_port_layout
 PNR_UNITS := $(if $(filter command line,$(origin UNIT)),$(UNIT),$(LAYOUT_UNITS))
 
-.PHONY: synth pnr pnr-report lint-layout netlist-reset netlist-smoke netlist-rtl
+.PHONY: synth pnr pnr-report layout-stat lint-layout netlist-reset netlist-smoke netlist-rtl
 
 # Cells, area, macros and the worst setup slack after synthesis. A layout top shares
 # its synthesis with pnr.
@@ -39,6 +39,20 @@ pnr:
 
 pnr-report:
 	python3 syn/flow_report.py $(SYN_BUILD) $(PNR_UNITS)
+
+# Word-level cell counts of the layout runs, without technology mapping, from which the
+# layout notes estimate their size. The macros are left as black boxes.
+LAYOUT_STAT := $(BUILD)/layout-stat
+MACRO_MODULES = $(basename $(notdir $(filter rtl/macros/fake%,$(shell cat rtl/macros.f))))
+
+layout-stat:
+	mkdir -p $(LAYOUT_STAT)
+	for unit in $(PNR_UNITS); do \
+	  TMPDIR=/tmp yosys -q -l $(LAYOUT_STAT)/$$unit.log -p "read_slang -D TU_ASAP7_MACROS -D SYNTHESIS \
+	    $(addprefix --blackboxed-module ,$(MACRO_MODULES)) --top $$unit -f rtl/macros.f -f $(TOP_F) \
+	    syn/$$unit.sv; hierarchy -check -top $$unit; proc; flatten; opt; memory -nomap; opt; \
+	    tee -q -o $(LAYOUT_STAT)/$$unit.txt stat -width; write_json $(LAYOUT_STAT)/$$unit.json"; \
+	done
 
 # Lint of the layout tops, which CI does not build. The package constants of the node
 # scheduler are unused in every top that leaves it out.
