@@ -1,6 +1,3 @@
-# The stock final report gives the worst slack over all corners together, so the
-# slack is reported here for each corner alone, with the cell count and the unrouted
-# nets.
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # CELLS
@@ -21,6 +18,7 @@ puts $report "cells $cells"
 puts $report "macros $macros"
 
 # SLACK PER CORNER
+# The stock report gives the worst slack over both corners together.
 foreach corner $::env(CORNERS) {
   puts $report [format "setup %s %.1f" $corner [sta::worst_slack -corner $corner -max]]
   puts $report [format "hold %s %.1f" $corner [sta::worst_slack -corner $corner -min]]

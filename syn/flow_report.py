@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Print cells, area, slack per corner, DRC count and unrouted nets of finished flow runs."""
 
 import argparse
 import re
@@ -63,7 +62,9 @@ def run_figures(work, platform, design, variant):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Cells, area, slack per corner, DRC count and unrouted nets of flow runs."
+    )
     parser.add_argument("work", type=Path, help="WORK_HOME of the runs")
     parser.add_argument("designs", nargs="+")
     parser.add_argument("--platform", default="asap7")

@@ -25,17 +25,19 @@ synth:
 	grep -E 'cells$$|fake|Chip area' $(SYN_REPORTS)/synth_stat.txt
 	cat $(SYN_REPORTS)/1_synth_endpoints.rpt
 
-# Each layout top in turn through to a routed and reported design. A failed run does
-# not stop the next one, and the report marks it.
+# Each layout top in turn through to a routed and reported design. A run that stops
+# does not stop the next one, but it fails pnr even if older reports of it remain.
 pnr:
 	test -n "$(FLOW_HOME)"
 	for unit in $(PNR_UNITS); do \
 	  case $$unit in *_layout) ;; *) echo "$$unit is not a layout top"; exit 1;; esac; \
 	done
-	for unit in $(PNR_UNITS); do \
-	  $(SYN_FLOW) DESIGN_NAME=$$unit FLOW_VARIANT=layout finish || echo "$$unit: flow stopped"; \
-	done
-	$(MAKE) --no-print-directory pnr-report
+	stopped=""; for unit in $(PNR_UNITS); do \
+	  $(SYN_FLOW) DESIGN_NAME=$$unit FLOW_VARIANT=layout finish || stopped="$$stopped $$unit"; \
+	done; \
+	status=0; $(MAKE) --no-print-directory pnr-report || status=1; \
+	if [ -n "$$stopped" ]; then echo "flow stopped for$$stopped"; status=1; fi; \
+	exit $$status
 
 pnr-report:
 	python3 syn/flow_report.py $(SYN_BUILD) $(PNR_UNITS)
