@@ -1,16 +1,23 @@
 # SYNTHESIS AND LAYOUT
 # Both run the stock OpenROAD flow from one config and SDC, outside CI. UNIT names the
-# top of a synthesis run, so a unit can be synthesized alone at product size.
+# top of a run: a module at product size, or one of the layout tops in syn/.
 UNIT ?= tu_tm
 SYN_BUILD := $(CURDIR)/$(BUILD)/syn
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
-SYN_VARIANT = $(if $(filter tu_tm_layout,$(UNIT)),layout,product)
+SYN_VARIANT = $(if $(filter %_layout,$(UNIT)),layout,product)
 SYN_REPORTS = $(SYN_BUILD)/reports/asap7/$(UNIT)/$(SYN_VARIANT)
 
-.PHONY: synth pnr
+# The layout runs of a release, one unit at a time at the layout configuration. The
+# whole layout top and the whole shaper engine are too large for one run.
+LAYOUT_UNITS := tu_qm_layout tu_class_sched_layout tu_node_sched_layout tu_admit_layout \
+  tu_meter_layout tu_port_layout tu_cfg_layout tu_stats_layout tu_shaper_subscriber_layout \
+  tu_shaper_group_layout tu_shaper_port_layout
+PNR_UNITS := $(if $(filter command line,$(origin UNIT)),$(UNIT),$(LAYOUT_UNITS))
 
-# Cells, area, macros and the worst setup slack after synthesis. The layout top shares
+.PHONY: synth pnr pnr-report layout-stat lint-layout netlist-reset netlist-smoke netlist-rtl
+
+# Cells, area, macros and the worst setup slack after synthesis. A layout top shares
 # its synthesis with pnr.
 synth:
 	test -n "$(FLOW_HOME)"
@@ -18,7 +25,81 @@ synth:
 	grep -E 'cells$$|fake|Chip area' $(SYN_REPORTS)/synth_stat.txt
 	cat $(SYN_REPORTS)/1_synth_endpoints.rpt
 
-# Reduced layout size, through to a routed and reported design.
+# Each layout top in turn through to a routed and reported design. A run that stops
+# does not stop the next one, but it fails pnr even if older reports of it remain.
 pnr:
 	test -n "$(FLOW_HOME)"
-	$(SYN_FLOW) DESIGN_NAME=tu_tm_layout FLOW_VARIANT=layout finish
+	for unit in $(PNR_UNITS); do \
+	  case $$unit in *_layout) ;; *) echo "$$unit is not a layout top"; exit 1;; esac; \
+	done
+	stopped=""; for unit in $(PNR_UNITS); do \
+	  $(SYN_FLOW) DESIGN_NAME=$$unit FLOW_VARIANT=layout finish || stopped="$$stopped $$unit"; \
+	done; \
+	status=0; $(MAKE) --no-print-directory pnr-report || status=1; \
+	if [ -n "$$stopped" ]; then echo "flow stopped for$$stopped"; status=1; fi; \
+	exit $$status
+
+pnr-report:
+	python3 syn/flow_report.py $(SYN_BUILD) $(PNR_UNITS)
+
+# Word-level cell counts of the layout runs, without technology mapping, from which the
+# layout notes estimate their size. The macros are left as black boxes.
+LAYOUT_STAT := $(BUILD)/layout-stat
+MACRO_MODULES = $(basename $(notdir $(filter rtl/macros/fake%,$(shell cat rtl/macros.f))))
+
+layout-stat:
+	mkdir -p $(LAYOUT_STAT)
+	for unit in $(PNR_UNITS); do \
+	  TMPDIR=/tmp yosys -q -l $(LAYOUT_STAT)/$$unit.log -p "read_slang -D TU_ASAP7_MACROS -D SYNTHESIS \
+	    $(addprefix --blackboxed-module ,$(MACRO_MODULES)) --top $$unit -f rtl/macros.f -f $(TOP_F) \
+	    syn/$$unit.sv; hierarchy -check -top $$unit; proc; flatten; opt; memory -nomap; opt; \
+	    tee -q -o $(LAYOUT_STAT)/$$unit.txt stat -width; write_json $(LAYOUT_STAT)/$$unit.json"; \
+	done
+
+# Lint of the layout tops, which CI does not build. The package constants of the node
+# scheduler are unused in every top that leaves it out.
+lint-layout:
+	for unit in $(basename $(notdir $(wildcard syn/tu_*_layout.sv))); do \
+	  verilator --lint-only -Wall syn/layout.vlt --top-module $$unit -f $(TOP_F) syn/$$unit.sv; \
+	  slang --quiet --top $$unit -f $(TOP_F) syn/$$unit.sv; \
+	done
+
+# NETLIST CHECKS
+# The synthesized layout top in Icarus, with the ASAP7 cell models and the macro
+# models, from flops and RAMs at X. Verilator cannot run the cell models.
+NETLIST ?= $(SYN_BUILD)/results/asap7/tu_tm_layout/layout/1_2_yosys.v
+NETLIST_BUILD := $(BUILD)/netlist
+ASAP7_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_CELLS = $(addprefix $(ASAP7_MODELS)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+
+$(NETLIST):
+	@echo "$@ is missing: run make synth UNIT=tu_tm_layout, or give NETLIST"; exit 1
+
+$(NETLIST_BUILD)/tb_netlist: $(NETLIST) syn/tb_netlist.sv rtl/macros.f
+	test -n "$(FLOW_HOME)"
+	mkdir -p $(NETLIST_BUILD)
+	iverilog -g2012 -s tb_netlist -o $@ $(NETLIST) $(NETLIST_CELLS) $$(cat rtl/macros.f) \
+	  syn/tb_netlist.sv > $(NETLIST_BUILD)/build.log 2>&1 || { tail -20 $(NETLIST_BUILD)/build.log; exit 1; }
+
+# netlist-reset checks the control outputs through reset, netlist-smoke then sends
+# twenty descriptors through five queues and checks each one out.
+netlist-reset netlist-smoke: netlist-%: $(NETLIST_BUILD)/tb_netlist
+	vvp -n $(NETLIST_BUILD)/tb_netlist +TEST=$* | tee $(NETLIST_BUILD)/$*.log
+	grep -qx 'TEST netlist_$* PASSED' $(NETLIST_BUILD)/$*.log
+
+# The same bench on the RTL of the layout top under Verilator, built as the flow reads
+# it, to keep the bench in step with the design between netlists.
+netlist-rtl:
+	mkdir -p $(NETLIST_BUILD)/rtl
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --x-initial unique \
+	  --x-assign unique +define+TU_ASAP7_MACROS +define+SYNTHESIS --top-module tb_netlist \
+	  -f rtl/macros.f -f $(TOP_F) syn/tu_tm_layout.sv syn/tb_netlist.sv \
+	  --Mdir $(NETLIST_BUILD)/rtl/obj -o Vtb_netlist > $(NETLIST_BUILD)/rtl/build.log 2>&1 \
+	  || { tail -20 $(NETLIST_BUILD)/rtl/build.log; exit 1; }
+	for test in reset smoke; do \
+	  $(NETLIST_BUILD)/rtl/obj/Vtb_netlist +TEST=$$test +verilator+rand+reset+2 +verilator+seed+4099 \
+	    | tee $(NETLIST_BUILD)/rtl/$$test.log; \
+	  grep -qx "TEST netlist_$$test PASSED" $(NETLIST_BUILD)/rtl/$$test.log; \
+	done
