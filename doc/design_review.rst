@@ -204,3 +204,174 @@ Cases found after the design landed, with the change that fixed them.
      - ``test-node`` flag-current assertions in cases ``wheel_returns`` and
        ``margin_skip``, which compare every merged read with a copy of the
        flags kept per child
+
+Shaped-throughput change
+------------------------
+
+The change of the node scheduler and the shaper for shaped throughput (see
+the section of that name in the microarchitecture notes) was reviewed twice.
+The plan of the change was read against the requirements before it was
+written up, which gave T1 to T5. The written mechanism was then given to a
+reviewer who had no part in it, before any of its RTL existed, which gave R1
+to R13. The text was fixed for each of them before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Every decision of the mixed port spends its subscriber. The spent head
+       stays listed until its apply three slots later, the pick can look one
+       entry past it, and with the second entry also spent the slot is lost,
+       giving 0.5 to 0.67 decisions per slot.
+     - high
+     - A pick whose bound less one minimum packet plus overhead is not
+       positive pops the node at once. The list apply puts it on the wheel,
+       and a squash or a decision that did not spend puts it back at the
+       head.
+     - COVER_T1
+   * - T2
+     - X is picked from the excess list and a strict packet links X into the
+       strict list before the apply, which pops X from the excess list only.
+       S2 keeps taking X's group for the strict tier and S3 finds X there with
+       no bucket, so the port sends nothing until X refills.
+     - high
+     - A PIR spend sets the node's location to the wheel, so every other
+       entry of it is stale until the return relinks it in each tier with
+       work. An insertion from below never links a parent on the wheel.
+     - COVER_T2
+   * - T3
+     - Excess list [S, A, B] with S stale. Two picks in a row pass over S and
+       take A. The first apply pops S and the second pops the new head A,
+       which is live and backlogged and is never linked again.
+     - high
+     - Every pop carries the node its pick saw and is dropped when the head
+       is another node by then or the node has already left.
+     - COVER_T3
+   * - T4
+     - A group at 100 Gb/s with a 1,500 B burst, its S3 decision counted as
+       9,236 B, is picked only every other slot, which caps it at 67 Gb/s.
+     - medium
+     - A length not yet known counts as one minimum packet plus overhead, and
+       the rare overdraw is refused at S5.
+     - COVER_T4
+   * - T5
+     - X at 200 Mb/s with a 1,500 B burst beside a greedy sibling in a 1 Gb/s
+       group. Returned behind the sibling's 74 us turn, X's bucket caps after
+       63 us and X gets 168 Mb/s.
+     - medium
+     - A node spent with its turn still open returns to the head, at
+       subscriber and group level. The remaining miss once its own turn has
+       ended is a known issue with its condition, and the target is
+       unchanged.
+     - COVER_T5
+   * - R1
+     - A wheel return of a 120 Mb/s subscriber finds its bucket at 0.9 B,
+       whose whole-byte bound is 0. A live head with bound 0 is never ready
+       and nothing writes its bound again, so its group list freezes.
+     - high
+     - A positive bucket is reported with a bound of at least 1 B. Every
+       decision that made a pop at its pick reaches the list apply, an idle
+       S3 included.
+     - COVER_R1
+   * - R2
+     - A list apply reads the list word in the cycle in which the apply of
+       the slot before writes it, and gets the old word. A child popped by
+       that older apply is written back into its list and linked again at
+       its return, which cuts the entries behind it off.
+     - high
+     - Each reader of the list RAM (pick, list apply, insertion) merges the
+       writes that land between its read and its use, and a pop record is
+       merged against the word that the reader holds.
+     - COVER_R2
+   * - R3
+     - A stale pop at the pick falls in the slot of a list-apply push at the
+       head of the same list and is dropped, while the clear of the child's
+       entry flag stands. Its return links it a second time.
+     - high
+     - The entry flag of a stale head is cleared only when its pop is
+       merged as a pop, and a dropped pop drops the clear.
+     - COVER_R3
+   * - R4
+     - A stale pop and an insertion that revives the same child fall in the
+       same cycle. The child ends with no place in any list while it is
+       backlogged, so no activation relinks it.
+     - high
+     - The pick compares the insertion child of the same cycle with the head
+       it pops and makes no stale pop of a child being revived.
+     - COVER_R4
+   * - R5
+     - A last-packet pop at the pick empties the parent's list view. A
+       younger S3 then pops the group from its port, and the child put back
+       after a credit squash sits under a group that no port lists.
+     - high
+     - A popped child whose decision is in flight counts as work of its list,
+       so no younger pick pops the parent while it can come back.
+     - COVER_R5
+   * - R6
+     - One charge spends CIR and PIR together. The node scheduler moves the
+       node to the excess tier but the shaper arms no CIR record, so no CIR
+       return ever comes and the node is held in excess below its CIR.
+     - high
+     - A CIR spend sets the shaper's excess flag and arms the CIR record
+       whether or not PIR is spent too, and the PIR return is preceded by a
+       CIR return when CIR is positive by then.
+     - COVER_R6
+   * - R7
+     - The interface still stated four decisions in flight and the old
+       resumed-turn rule, so a model written from it flags correct
+       behavior once the list apply moves to S7.
+     - medium
+     - The interface states five decisions in flight and the new rule at
+       both levels.
+     - COVER_R7
+   * - R8
+     - A shaper table write during the 28-cycle divide that follows a
+       ``TICK`` write uses an old or partial reciprocal, so a change from 64
+       to 8 gives a rate eight times too low.
+     - medium
+     - A shaper table command waits until the divide of the current
+       ``TICK`` has finished.
+     - COVER_R8
+   * - R9
+     - Waits beyond the wheel's horizon need a second visit through the
+       state RAM, which brings the subscriber level's service operations to
+       about one per slot on the mixed port, and returns then run late.
+     - medium
+     - A wheel word keeps its due step, so a record past the horizon is
+       pushed again by the scanner without a state-RAM operation.
+     - COVER_R9
+   * - R10
+     - A record pushed into a later wheel slot than its due slot comes back
+       8 steps late, beyond the stated lateness bound.
+     - low
+     - The record keeps its due step and is returned when that step is
+       reached, whatever slot holds it.
+     - COVER_R10
+   * - R11
+     - The bound on a return after a rate write fails when more than 24
+       returns are due in the same step.
+     - low
+     - The record of a node whose rate is written is expired and placed
+       again at the write, and the bound is stated with the returns due.
+     - COVER_R11
+   * - R12
+     - The two copies of the shared section disagreed on whether the spend
+       result is used in S6 or S7 and on the S1 event hold, which as written
+       could never fire.
+     - low
+     - One text, with the list apply in S7 and no event hold, because the
+       spends no longer pass through the event queue.
+     - COVER_R12
+   * - R13
+     - A last packet picked while other decisions of the same node are in
+       flight stays at the head, which costs up to three idle slots per
+       turn of several packets.
+     - low
+     - COVER_R13_FIX
+     - COVER_R13
