@@ -155,6 +155,12 @@ module tu_tm
   shaper_event_t                                shaper_event;
   logic                                         shaper_event_ready;
   shaper_port_t                                 shaper_port;
+  logic                                         shaper_spend_valid;
+  shaper_spend_t                                shaper_spend;
+
+  // Outcome of every decision slot, for the testbench to count
+  logic                                         slot_outcome_valid;
+  slot_outcome_e                                slot_outcome;
 
   out_desc_t                                    out_desc;
 
@@ -364,6 +370,7 @@ module tu_tm
       .shaper_ok_t(shaper_ok_t),
       .shaper_event_t(shaper_event_t),
       .shaper_port_t(shaper_port_t),
+      .shaper_spend_t(shaper_spend_t),
       .table_req_t(table_req_t),
       .table_rsp_t(table_rsp_t)
   ) u_node_sched (
@@ -403,10 +410,14 @@ module tu_tm
       .shaper_event_i       (shaper_event),
       .shaper_event_ready_o (shaper_event_ready),
       .shaper_port_i        (shaper_port),
+      .spend_valid_i        (shaper_spend_valid),
+      .spend_i              (shaper_spend),
       .commit_valid_o       (commit_valid),
       .commit_o             (commit),
       .apply_rsp_valid_i    (apply_rsp_valid),
-      .apply_rsp_i          (apply_rsp)
+      .apply_rsp_i          (apply_rsp),
+      .slot_outcome_valid_o (slot_outcome_valid),
+      .slot_outcome_o       (slot_outcome)
   );
 
   // SHAPER ENGINE
@@ -418,6 +429,7 @@ module tu_tm
       .shaper_ok_t(shaper_ok_t),
       .shaper_event_t(shaper_event_t),
       .shaper_port_t(shaper_port_t),
+      .shaper_spend_t(shaper_spend_t),
       .table_req_t(table_req_t),
       .table_rsp_t(table_rsp_t)
   ) u_shaper (
@@ -441,7 +453,9 @@ module tu_tm
       .event_valid_o    (shaper_event_valid),
       .event_o          (shaper_event),
       .event_ready_i    (shaper_event_ready),
-      .port_o           (shaper_port)
+      .port_o           (shaper_port),
+      .spend_valid_o    (shaper_spend_valid),
+      .spend_o          (shaper_spend)
   );
 
   // PORT DEQUEUE
@@ -515,9 +529,10 @@ module tu_tm
   assign deq_discard_o = out_desc.discard;
   assign deq_reason_o  = out_desc.reason;
 
-  // The enqueue port carries no packet boundaries.
+  // The enqueue port carries no packet boundaries, and the slot outcome is read only by the
+  // testbench.
   logic unused;
-  assign unused = ^{s_axis_tlast};
+  assign unused = ^{s_axis_tlast, slot_outcome_valid, slot_outcome};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
