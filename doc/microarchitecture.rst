@@ -915,8 +915,8 @@ Spend at apply
 
 Bounds
   ``shaper_spend_t`` and every ``ShaperPirReturn`` carry the node's PIR bucket
-  after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``). The
-  node scheduler stores at least 1 for a bucket that it knows is positive. The
+  after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``), and
+  1 for a positive bucket below 1 B. The
   node scheduler keeps it per child in place of the old margin. Refresh and
   wheel writes only add refill, so the stored value is a lower bound of the
   bucket until the next charge. S2 and S3 subtract the lengths of the

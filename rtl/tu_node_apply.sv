@@ -7,7 +7,9 @@ module tu_node_apply
 ) (
     // DECISION
     input logic              valid_i,         // a decision at S7 served a child at this level
-    input record_t           record_i,        // pop of the S7 decision's pick
+    input logic              held_i,          // the S7 decision's pick held a child
+    input tier_e             held_tier_i,
+    input node_t             held_node_i,
     input node_t             child_i,
     input tier_e             tier_i,
     input logic              rotate_i,
@@ -72,7 +74,7 @@ module tu_node_apply
   deficit_t refilled;
   deficit_t deficit;
 
-  assign held = record_i.pop && record_i.held;
+  assign held = held_i;
   assign bulk = tier_i != TierStrict;
   assign list = lists_i[tier_i];
   assign at_head = held || (list.nonempty && list.head == child_i);
@@ -163,7 +165,7 @@ module tu_node_apply
 
   always_comb begin
     move_link = '0;
-    for (int t = TierCommitted; t <= TierExcess; t++) begin
+    for (int t = int'(TierCommitted); t <= int'(TierExcess); t++) begin
       move_link[t] = t != int'(tier_i) && serving_new[t] && !flags_i.entry[t] && !wheel_new;
     end
     deficit_final = deficit;
@@ -236,7 +238,7 @@ module tu_node_apply
           link_data_o[tier_i] = list.head;
         end
       end
-      for (int t = TierCommitted; t <= TierExcess; t++) begin
+      for (int t = int'(TierCommitted); t <= int'(TierExcess); t++) begin
         if (move_link[t]) begin
           flags_o.entry[t] = 1'b1;
           linked_o[t] = 1'b1;
@@ -250,12 +252,12 @@ module tu_node_apply
       end
     end else if (held) begin
       // Restore of a killed or squashed decision: the child goes back at the head.
-      lists_o[record_i.tier] = list_push(lists_i[record_i.tier], record_i.node);
-      linked_o[record_i.tier] = 1'b1;
-      if (lists_i[record_i.tier].nonempty) begin
-        link_we_o[record_i.tier] = 1'b1;
-        link_addr_o[record_i.tier] = record_i.node;
-        link_data_o[record_i.tier] = lists_i[record_i.tier].head;
+      lists_o[held_tier_i] = list_push(lists_i[held_tier_i], held_node_i);
+      linked_o[held_tier_i] = 1'b1;
+      if (lists_i[held_tier_i].nonempty) begin
+        link_we_o[held_tier_i] = 1'b1;
+        link_addr_o[held_tier_i] = held_node_i;
+        link_data_o[held_tier_i] = lists_i[held_tier_i].head;
       end
     end
   end

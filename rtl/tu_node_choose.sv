@@ -121,12 +121,15 @@ module tu_node_choose
   endfunction
 
   // A node's last packet before the wheel goes to its strict work, so a bulk pick passes
-  // over a node with a live strict entry when the packet would be its last.
+  // over a node with a live strict entry when the packet would be its last. The flag word
+  // is read only in the fields named here.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic bulk_ready(flags_t flags, charge_t charge, tier_e tier);
     return bound_ready(flags.bound, charge) && (tier == TierStrict
         || !(flags.entry[TierStrict] && flags.listed[TierStrict] && !flags.wheel
         && bound_last(flags.bound, charge)));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ROTATIONS AND POPS IN FLIGHT
   function automatic logic group_turning(group_t group, tier_e tier);
@@ -170,6 +173,34 @@ module tu_node_choose
     return hit;
   endfunction
 
+  // GROUP WITHOUT A READY SUBSCRIBER
+  // When S3 finds no ready subscriber in a group, the group's next picks have decisions in
+  // flight until their list applies, so S2 prefers the second group for as many slots.
+  localparam int unsigned WaitSlots = FlightApply - FlightS3;
+
+  logic waiting_q;
+  group_t waiting_group_q;
+  logic [$clog2(WaitSlots+1)-1:0] waiting_count_q;
+  logic s3_found_none;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      waiting_group_q <= '0;
+      waiting_count_q <= '0;
+    end else if (phase_i) begin
+      if (s3_found_none) begin
+        waiting_q <= 1'b1;
+        waiting_group_q <= s3_i.group;
+        waiting_count_q <= $bits(waiting_count_q)'(WaitSlots);
+      end else if (waiting_count_q != 0) begin
+        waiting_count_q <= waiting_count_q - 1'b1;
+      end else begin
+        waiting_q <= 1'b0;
+      end
+    end
+  end
+
   // S2 GROUP
   // A head with a subscriber pop in flight gives way to a ready second group, because
   // until that pop is applied S3 sees the same stale subscriber and would spend the slot
@@ -192,7 +223,8 @@ module tu_node_choose
         && !group_turning(second, s2_tier_i)
         && bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i)
         && (!bulk || group_second_flags_i.positive);
-    prefer_second = group_popping(head) && !group_popping(second) && second_ready;
+    prefer_second = ((group_popping(head) && !group_popping(second))
+        || (waiting_q && waiting_group_q == head)) && second_ready;
     s2_pick_o = '0;
     s2_pick_o.port = s2_port_i;
     s2_pick_o.port_tier = s2_tier_i;
@@ -309,5 +341,7 @@ module tu_node_choose
       s3_pop_o = '0;
     end
   end
+
+  assign s3_found_none = flight_valid_i[FlightS3] && !s3_ok_o && s3_i.action == ActServe;
 
 endmodule

@@ -90,7 +90,7 @@ module tu_node_flags #(
 
       // Retire
       for (int i = 0; i < QueueDepth; i++) begin
-        if (queue_q[i].valid && ((drain && drain_index == i)
+        if (queue_q[i].valid && ((drain && drain_index == $clog2(QueueDepth)'(i))
             || (we_i && queue_q[i].child == waddr_i))) begin
           queue_q[i].valid <= 1'b0;
         end

@@ -108,9 +108,12 @@ module tu_node_list
     return deficit_t'({1'b0, quantum});
   endfunction
 
+  // Child numbers are kept at subscriber width, so the group level uses only the low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic child_t child_of(node_t node);
     return node[ChildWidth-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
   // its own CIR is spent its committed work is served from its port's excess list.
@@ -124,11 +127,14 @@ module tu_node_list
     return result;
   endfunction
 
+  // These functions read only the fields they need of a flag word or a record.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic live(flags_t flags, tier_e tier);
     logic [2:0] lists;
     lists = serving(flags.listed, flags.excess);
     return flags.entry[tier] && lists[tier] && !flags.wheel;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // STATE
   logic [2:0] nonempty_q[NumParents];  // summary for the parent's own parent
@@ -146,6 +152,7 @@ module tu_node_list
   child_t flags_waddr;
   flags_t flags_wdata;
   logic clear_valid;
+  child_t clear_child;
   flags_t clear_mask;
   logic clear_room;
 
@@ -167,7 +174,7 @@ module tu_node_list
       .wheel_set_i(wheel_set_i),
       .wheel_child_i(wheel_child_i),
       .clear_valid_i(clear_valid),
-      .clear_child_i(child_of(pick_list_q.head)),
+      .clear_child_i(clear_child),
       .clear_mask_i(clear_mask),
       .room_o(clear_room)
   );
@@ -213,9 +220,11 @@ module tu_node_list
 
   assign record_apply = record_q[PopStages-1];
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic record_on(record_t record, parent_t parent, tier_e tier);
     return record.pop && record.parent == node_t'(parent) && record.tier == tier;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic list_t merge_records(list_t list, parent_t parent, tier_e tier,
                                           logic [PopStages-1:0] skip);
@@ -385,6 +394,7 @@ module tu_node_list
   end
 
   assign clear_valid = phase_i && pick_pop_i.pop && !pick_pop_i.held;
+  assign clear_child = child_of(pick_list_q.head);
 
   always_comb begin
     clear_mask = '0;
@@ -581,7 +591,9 @@ module tu_node_list
       .SharedBulk(SharedBulk)
   ) u_apply (
       .valid_i       (apply_valid_i),
-      .record_i      (record_apply),
+      .held_i        (record_apply.pop && record_apply.held),
+      .held_tier_i   (record_apply.tier),
+      .held_node_i   (record_apply.node),
       .child_i       (node_t'(apply_child_i)),
       .tier_i        (apply_tier_i),
       .rotate_i      (apply_rotate_i),
@@ -793,7 +805,7 @@ module tu_node_list
       flags_model[wheel_child_i].wheel <= 1'b1;
     end
     if (clear_valid) begin
-      flags_model[child_of(pick_list_q.head)].entry[pick_tier_i] <= 1'b0;
+      flags_model[clear_child].entry[pick_tier_i] <= 1'b0;
     end
   end
 

@@ -27,7 +27,6 @@ module tu_node_pipe
     input  logic         [MaxPorts-1:0][2:0] port_nonempty_i,
     input  shaper_port_t                     shaper_port_i,
     output port_t                            s1_port_o,
-    output logic         [MaxPorts-1:0]      port_strict_o,
 
     // S2 AND S3 CHOICE
     output logic                     s2_valid_o,
@@ -185,7 +184,6 @@ module tu_node_pipe
 
   assign s1_killed = squash && fail_port && s1_port == s5_q.port;
   assign s1_port_o = s1_port;
-  assign port_strict_o = port_strict;
 
   // S2 AND S3
   logic s2_kill;
@@ -418,6 +416,10 @@ module tu_node_pipe
       end
     end
   end
+
+  // Decisions raise no shaper events, so the event hold is never seen high here.
+  logic unused;
+  assign unused = ^{control_i.enqueue_enable, control_i.tick, shaper_port_i.event_hold};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

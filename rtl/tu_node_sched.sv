@@ -191,7 +191,6 @@ module tu_node_sched
   // DECISION PIPELINE
   logic [MaxPorts-1:0] strict_pending;  // strict group insertion in flight
   port_t s1_port;
-  logic [MaxPorts-1:0] port_strict;
   logic s2_valid;
   port_t s2_port;
   tier_e s2_tier;
@@ -247,7 +246,6 @@ module tu_node_sched
       .port_nonempty_i(port_nonempty_all),
       .shaper_port_i(shaper_port_i),
       .s1_port_o(s1_port),
-      .port_strict_o(port_strict),
       .s2_valid_o(s2_valid),
       .s2_port_o(s2_port),
       .s2_tier_o(s2_tier),
@@ -671,11 +669,11 @@ module tu_node_sched
 
 
   // The drain port also follows from the map. Group strict flags, the groups' own held
-  // records and the shaper's event hold, which decisions never raise, are not needed.
+  // records and the fields of the stage copies that the engines do not take are not needed.
   logic unused;
   assign unused = ^{control_i.enqueue_enable, control_i.tick, drain_port, sub_ins_child,
                     group_ins_became_live, group_unused_held_in_flight, group_unused_config,
-                    group_unused_nonempty, shaper_port_i.event_hold};
+                    group_unused_nonempty, s5_pick, s6_pick, apply_pick.node_strict};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
