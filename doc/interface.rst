@@ -468,98 +468,86 @@ with 32 fraction bits. Shaping state lives in table 11 and is reached
 through the table window.
 
 Time base
-  The shaper counts time in ticks of ``TICK`` cycles (register ``TICK``,
-  reset 64). The shaper treats a value below 8 as 8. The full rate range fits
-  for ``TICK`` from 8 to 64. Rates are given per tick, so software
-  rewrites every rate after changing ``TICK``. Buckets are not rescaled.
-  Each bucket keeps a 20-bit timestamp in ticks, which wraps.
+  The shaper counts time in steps of 8 cycles. A 20-bit step count starts at
+  0 when the synchronized reset ends, so cycle c after reset (counting from
+  0) lies in step ⌊c / 8⌋, and it wraps after 2^20 steps. The step does not
+  depend on ``TICK``. ``TICK`` (reset 64, a value below 8 counts as 8) only
+  sets the unit in which rates are written.
+
+Step rate
+  A rate field (mantissa M, exponent E, below) is turned into a step rate
+  when the entry is written, with the ``TICK`` in force at that moment:
+
+  - T = max(``TICK``, 8) and S = ⌊2^27 / T⌋,
+  - Q = M × S, and L is the bit length of Q,
+  - the step rate is r = ⌊Q / 2^(L − 16)⌋ × 2^(E + L − 32) in units of
+    2^-32 B per step.
+
+  r is never above the written rate and is below it by less than 2^-15 of
+  the rate. A later ``TICK`` write changes no stored step rate, so a node
+  keeps its byte rate until its entry is written again. Software that
+  changes ``TICK`` rewrites every rate, so that the fields read back match
+  the new unit.
 
 Refill
-  A bucket is refilled only when it is accessed, by the whole ticks elapsed
-  since its timestamp times its rate, and never beyond its burst. A bucket
-  therefore grows in steps of one tick's worth. Accesses are the decisions
-  that pass through the node, wheel visits, table commands and a refresh
-  sweep. The sweep visits every entry at least once every 524,288 cycles.
-  At ``TICK`` of 8 or more that is less than a quarter of the timestamp wrap
-  (2^18 ticks), so the elapsed time is never aliased and a node idle for any
-  length of time comes back with exactly its burst, or less when the rate has
-  not yet refilled it.
-
-  Because a bucket gains a whole tick of refill at once, a burst that is
-  small against one tick of its rate loses refill at the cap. For the 1%
-  accuracy the burst must hold at least two ticks of refill plus 40 cycles at
-  the rate. At 100 Gb/s that is 1,750 B with ``TICK`` 8 and 5,250 B with
-  ``TICK`` 64, so a 1,500 B burst at 100 Gb/s needs ``TICK`` 8 and still
-  falls short of the rule.
+  Let a bucket have value b (units of 2^-32 B), burst B and step rate r, and
+  let t0 be the step of its last charge or table write. Its value at step t
+  is min(max(b, F) + r × (t − t0), B) with F = −1,048,576 B. An open bucket
+  (below) has the value B at every step. Refresh sweeps, wheel visits and
+  reads do not change this value, so a model needs only the charges and the
+  writes. A node idle for any length of time, timestamp wraps included,
+  comes back with exactly its burst, or less when the rate has not yet
+  refilled it. The whole-byte value of a bucket is ⌊value / 2^32⌋.
 
 Charge
-  Every dequeue of a packet of L bytes charges L + ``OVERHEAD`` bytes (signed)
-  to the CIR and PIR buckets of its subscriber, group and port, in the
-  decision that sends it. A bucket found below −1,048,576 B at an access is
-  raised to −1,048,576 B before the refill and the charge of that access, so
-  a CIR bucket charged in the excess tier never falls more than one packet
-  below that level.
+  Every dequeue of a packet of L bytes charges L + ``OVERHEAD`` bytes
+  (signed) to the CIR and PIR buckets of its subscriber, group and port, in
+  the decision that sends it, at the step of that decision's commit check
+  (S5). An open bucket is not charged.
 
 Sending rule
-  A decision sends only when the PIR buckets of its subscriber, group and port
-  are all positive after the charges of every decision sent before it. A PIR
-  bucket is therefore overdrawn by at most one packet plus ``OVERHEAD``. The
-  check counts the refill since the node's last access with the elapsed ticks
-  rounded down to their three leading bits. That is exact up to seven ticks
-  and at least four fifths of the refill beyond, so a decision can still be
-  refused for a bucket that the exact refill has made positive.
-  The node then leaves its lists and returns at once, behind its siblings. A
-  decision through a node whose table command is running is refused as well,
-  and that node keeps its place.
+  A decision sends only when the PIR buckets of its subscriber, group and
+  port are all positive at the step of its check, after the charges of every
+  decision sent before it. The check is exact, so a decision is refused only
+  when one of these buckets is not positive. A PIR bucket is therefore
+  overdrawn by at most one packet plus ``OVERHEAD``. A decision through a
+  node whose table command is running is refused as well, and that node
+  keeps its place.
 
 Tiers and returns
   A subscriber or group moves from the committed to the excess tier in the
   decision whose charge leaves its CIR bucket not positive, and leaves every
-  list in the decision whose charge leaves its PIR bucket not positive. It is
-  then placed on a timer wheel at its due tick, which is the tick at which its
-  PIR bucket turns positive. When that charge finds four or more event
-  entries of its level waiting for the node scheduler, the due tick is instead
-  the tick at which the bucket exceeds the return level, min(PBS / 2, 128 ×
-  PIR) with PIR in bytes per tick. The node then sends several packets per
-  wheel turn and raises fewer events, and the long-term rate is unchanged
-  because the level is below the burst. The node returns to its lists when its
-  wheel entry is examined with the PIR bucket positive, in the excess tier if
-  its CIR bucket is still not positive, and it then waits on the wheel for the
-  CIR refill, so a PIR wait never cancels the committed rate. A waiting node
-  is returned only by its own wheel entry or by a table command, never by the
-  refresh sweep. A node in the excess tier returns to the committed tier at
-  the first tick at which its CIR bucket is positive while its PIR bucket is
-  positive, either when it is next charged or from the wheel. Ports have no
-  wheel. A port's state is
-  re-examined at least once every 32 cycles while no decision passes through
-  it, and at every decision that does.
+  list in the decision whose charge leaves its PIR bucket not positive, or
+  that is refused for its PIR. It is then due back at the first step at which
+  its PIR bucket is positive. The node returns to its lists with a
+  ``ShaperPirReturn``, in the excess tier if its CIR bucket is still not
+  positive. A node in the excess tier is due back in the committed tier at
+  the first step at which its CIR bucket is positive, and returns then with
+  a ``ShaperCirReturn`` when its PIR bucket is positive, or together with its
+  PIR return. A waiting node is returned only when it is due or by a table
+  command. Ports have no returns. A port's state is re-examined at least once
+  every 32 cycles while no decision passes through it, and at every decision
+  that does.
 
-Wheel
-  The wheel has 256 buckets of one tick for each of the subscriber and group
-  levels. A node due 256 ticks or more ahead is placed 255 ticks ahead and
-  examined again then. A return is never before the tick at which the PIR
-  bucket turns positive, and it can come before the due tick of a return
-  level. It is late by at most 4 × n + 200 cycles after the start of the due
-  tick, where n is the number of wheel entries of both levels that are due at
-  or before that tick and not yet examined, counting a node waiting for PIR
-  and for CIR as two. With every subscriber and group waiting for the same
-  tick (n = 4,608) that is 18,632 cycles. The bound holds when the node
-  scheduler accepts a shaper event in every slot. Each slot in which it takes
-  an activation or a table command instead adds 2 cycles, and so does each
-  slot in which the level holds more than eight event entries. The event
-  entries are not visible at the pins, so a model can accept a return
-  anywhere from the tick at which the PIR bucket turns positive to the bound
-  after the tick at which the bucket exceeds the return level.
+Return lateness
+  A return is late by at most 16 + 2 × n cycles after the start of its due
+  step, where n counts the returns of both levels due at or before that
+  step and not yet made. The bound holds when the node scheduler accepts a
+  shaper event in every slot. Each slot in which it takes an activation or a
+  table command instead, each table command of the level and each refresh
+  of the level adds 2 cycles. A return is never before its due step. A node
+  due back within 16 steps of its spend, with nothing else due, is therefore
+  back within 16 cycles of its bucket turning positive.
 
 Rate and burst changes
-  A table write settles both buckets at the old rate up to the tick of the
-  write, caps them at the new bursts and applies the new rates from that tick
-  on. A backlogged node keeps sending under the new rate with no gap. A node
-  on the wheel is examined at once with the new rate. If its bucket is
-  positive it returns at once, and otherwise it stays on the wheel. Its entry
-  keeps its old place when that is earlier than the new due tick, and is
-  examined again there. When the new due tick is earlier, the return can be
-  late by up to 256 ticks.
+  A table write settles both buckets at the old rate up to the step of the
+  write, caps them at the new bursts and applies the new step rates from that
+  step on. A backlogged node keeps sending under the new rate with no gap. A
+  node waiting for PIR is examined at once with the new rate and returns at
+  once if its PIR bucket is positive. Otherwise it stays waiting and is due
+  at its new due step, but its return can then be as late as its old due
+  step plus the bound above when that is later, and never later than 16,384
+  cycles after the write.
 
 Rate format
   A rate field holds a 12-bit mantissa M and a 5-bit exponent E. The rate is
@@ -574,14 +562,27 @@ Rate format
   - E = floor(log2 x) + 13,
   - M = round(x × 2^(24 − E)), and when M is 4,096, M = 2,048 and E = E + 1.
 
-  The rounding error is at most 2^-12 (0.025%). A rate write is refused with
-  result 3 unless bit 11 of M is set and M × 2^(E + 8) lies between 85,856 ×
-  ``TICK`` and 134,284,836,864 × ``TICK``, which is 64 kb/s less 0.05% to
-  100 Gb/s plus 0.05% at 400 MHz.
+  The rounding error is at most 2^-12 (0.025%). A field of all zeros (M 0,
+  E 0) is the open setting. Any other rate is refused with result 3 unless
+  bit 11 of M is set and M × 2^(E + 8) lies between 85,856 × ``TICK`` and
+  134,284,836,864 × ``TICK``, which is 64 kb/s less 0.05% to 100 Gb/s plus
+  0.05% at 400 MHz.
+
+Open setting
+  An open bucket is never shaped. It holds its burst, is not charged, is
+  never spent and its node never waits for it. An open CIR keeps the node in
+  the committed tier and an open PIR never holds it back. Every entry is open
+  after reset, and the reset entry read back and written again keeps the node
+  open.
 
 Burst
   CBS and PBS are in bytes, from 1,500 to 1,048,576. A write with either
   outside that range is refused with result 3.
+
+Check only
+  A write with the check bit of the table request set (as the shadow batch
+  issues it) is answered with the result the write would get (1 for a bad
+  index, 3 for a refused value, 0 otherwise) and changes nothing.
 
 Table 11 entry
   Index 0 to 4,095 is a subscriber, 4,096 to 4,607 a group (index − 4,096)
@@ -597,19 +598,19 @@ Table 11 entry
      * - 11:0
        - CIR mantissa
        - RW
-       - 4,095
+       - 0 (open)
      * - 16:12
        - CIR exponent
        - RW
-       - 31
+       - 0 (open)
      * - 28:17
        - PIR mantissa
        - RW
-       - 4,095
+       - 0 (open)
      * - 33:29
        - PIR exponent
        - RW
-       - 31
+       - 0 (open)
      * - 54:34
        - CBS in bytes
        - RW
@@ -639,13 +640,9 @@ Table 11 entry
        - RO
        - 0
 
-  The reset rate is the top of the format (524,160 B per tick, above
-  25 Tb/s at the reset ``TICK``), which a write cannot set. An unconfigured
-  node is therefore never shaped, so an unconfigured block passes traffic at
-  whatever rate its ports take. A read returns both
-  buckets refilled up to the tick of the read. A write ignores the read-only
-  fields. A command takes effect atomically between two decisions and ends
-  about 80 cycles after it starts.
+  A read returns both buckets at the step of the read. A write ignores the
+  read-only fields. A command takes effect atomically between two decisions
+  and ends about 80 cycles after it starts.
 
 Registers
 ---------
@@ -706,7 +703,8 @@ in the setup phase of the transfer.
      - ``TICK``
      - RW
      - 0x40
-     - [15:0] clock cycles per tick of the shaper and meter timestamps
+     - [15:0] clock cycles per tick of the meter timestamps and of the shaper
+       rate fields
    * - 0x040
      - ``TABLE_INDEX``
      - RW

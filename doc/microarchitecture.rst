@@ -43,9 +43,10 @@ Units
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_shaper``
      - CIR and PIR buckets per level in ``tu_shaper_level``, the S5 check in
-       ``tu_shaper_check``, event queues in
-       ``tu_shaper_events``, timer wheels in ``tu_shaper_arm`` and
-       ``tu_shaper_wheel``, rate reciprocals in ``tu_shaper_recip``
+       ``tu_shaper_check``, the E5 update in ``tu_shaper_update``, event
+       queues in ``tu_shaper_events``, returns in ``tu_shaper_arm``,
+       ``tu_shaper_short`` and ``tu_shaper_wheel``, step rates and
+       reciprocals in ``tu_shaper_rate`` and ``tu_shaper_recip``
    * - ``tu_stats``
      - queue counter RAMs, drop-reason counters, counter table commands
    * - ``tu_ram_1rw``, ``tu_ram_1r1w``, ``tu_fifo``, ``tu_rst_sync``,
@@ -688,9 +689,9 @@ Stale heads
 Exact check
   The S5 check counts the refill up to its own cycle and every write made
   to the node before it, refresh, wheel and table writes included, so it
-  refuses only a packet longer than the pick assumed. A level whose event
-  queue is too full for the events of a decision holds back new decisions
-  through that level at S1 or S2 and never fails a check.
+  refuses only a packet longer than the pick assumed. Decisions raise no
+  shaper events, so a full event queue neither holds back nor fails a
+  decision.
 
 Time resolution
   Buckets refill from a time of at most 8 cycles of resolution at every
@@ -721,23 +722,60 @@ per slot instead of the 1.43 that spends and returns needed together.
 Shaper engine
 -------------
 
-``tu_shaper`` holds the tick counter, the table front end with its two
+``tu_shaper`` holds the step counter, the table front end with its
 reciprocal dividers (``tu_shaper_recip``) and one ``tu_shaper_level`` per
-level. A level keeps its S5 check in ``tu_shaper_check``, its event queue in
-``tu_shaper_events`` and its wheel in ``tu_shaper_arm`` (the wait) and
-``tu_shaper_wheel`` (the slots). The subscriber and group levels keep their state in ``tu_ram_1r1w``
-(4,096 and 512 entries of 236 bits) and each has a timer wheel
-(``tu_shaper_wheel``). The port level uses the same module with 16 entries,
-which stay in flops, and no wheel. An entry holds both buckets in bytes with
-32 fraction bits (54 bits, signed), the timestamp, the configuration with the
-two reciprocals, and four flags: waiting for PIR, in excess, and a wheel
-record present for PIR and for CIR.
+level. A level keeps its state RAM, op pipeline and write history in
+``tu_shaper_level``, the S5 check in ``tu_shaper_check``, the E5 update and
+its flags in ``tu_shaper_update``, its event queue in ``tu_shaper_events``
+and its returns in ``tu_shaper_arm`` (the wait), ``tu_shaper_short`` (the
+short-wait list) and ``tu_shaper_wheel`` (the slots). The subscriber and
+group levels keep their state in ``tu_ram_1r1w`` (4,096 and 512 entries) and
+have a wheel and a short-wait list. The port level uses the same module with
+16 entries, which stay in flops, and no returns. The state RAM is cleared by
+``tu_init_sweep``.
+
+An entry holds, per bucket, the value in bytes with 32 fraction bits (54
+bits, signed), the rate field as written, the step rate with its reciprocal
+and the burst, plus one timestamp for both buckets and four flags (waiting
+for PIR, in excess, PIR record linked, CIR record linked).
+
+Fine time
+  ``now`` counts steps of 8 cycles from the end of reset in 20 bits and
+  wraps every 8,388,608 cycles. It does not depend on ``TICK``. Every op
+  carries the step of the cycle three after its read, which for a decision
+  is the cycle of its S5 check. Op times therefore never decrease from one op
+  to the next, and a forwarded write is at most one step older than the op
+  that uses it.
+
+Step rate
+  The refill per step of a bucket is kept as a 16-bit mantissa ``Ms`` (bit
+  15 set) and a 5-bit exponent ``Es``, in units of 2^-32 B, so one step adds
+  ``Ms << Es``. When ``TICK`` changes, ``tu_shaper`` computes
+  S = floor(2^27 / T) with T = max(``TICK``, 8) in a restoring divider (28
+  cycles). A rate write forms M × S (37 bits) and keeps its 16 leading bits
+  as ``Ms``, with ``Es`` = E + L − 32 where L is the bit length of M × S.
+  Both floors round down, so a refill is never above the exact value of the
+  written rate, and the loss is below 2^-15 of the rate. Accepted rates give
+  ``Es`` from 4 to 25. A rate field of zero is the open setting and has no
+  step rate. The table command also computes floor(2^31 / ``Ms``) (17 bits)
+  for the wait. A ``TICK`` change leaves every stored step rate as it is.
+
+Refill
+  A bucket below −1,048,576 B is first raised to that floor. An access at
+  step t to an entry stamped t0 adds ``Ms`` × ((t − t0) mod 2^20), shifted
+  left by ``Es``, and caps the sum at the burst. The refresh sweep keeps
+  t − t0 below 2^18, so the elapsed time is taken as 18 bits and never
+  aliases. The product saturates at 2 MB, which fills any burst from the
+  floor. Because the refill is linear in the steps and the cap and floor
+  commute with it, a refresh or wheel write between two accesses changes no
+  later value, and a dropped refresh loses nothing. An open bucket is set to
+  its burst at every access and is not charged.
 
 Pipeline
-  Every access to a level is an op that reads its entry in E0 and writes it
-  back in E5, five cycles later. Decisions read in phase 1 and write in phase
-  0, and all other ops (called service ops here) read in phase 0 and write in
-  phase 1, so each RAM port is used once per cycle.
+  Every access is an op that reads its entry in E0 and writes it back in
+  E5. Decisions read in phase 1 and write in phase 0, and all other ops
+  (service ops) read in phase 0 and write in phase 1, so each RAM port is
+  used once per cycle.
 
   .. list-table::
      :header-rows: 1
@@ -747,151 +785,183 @@ Pipeline
        - Work
      * - E0
        - S3 phase 1 (``s3_valid_i``)
-       - RAM read, ``now`` sampled
+       - RAM read, op time sampled
      * - E1
        - S4 phase 0
-       - entry out of the RAM, elapsed ticks, check base and check product
+       - elapsed steps, the two partial products of ``Ms`` × elapsed, check
+         thresholds
      * - E2
        - S4 phase 1
-       - mantissa × elapsed, check refill shifted, check level less the older
-         charges
+       - check compare, product summed for the refill
      * - E3
        - S5 phase 0 (check)
-       - refill shifted and saturated, ``ok_o`` and margin answered
+       - ``ok_o`` from flops, refill shifted and saturated
      * - E4
        - S5 phase 1 (squash)
        - forwarding, burst and charge terms
      * - E5
        - S6 phase 0 (commit)
-       - min(previous + refill, burst) − charge, flags, events, RAM write
+       - min(previous + refill, burst) − charge, flags, wait, RAM write,
+         ``spend_o`` registered
 
   The E5 loop has one adder. E4 registers burst − refill, refill − charge and
   burst − charge, so E5 only compares the previous value with the first and
   adds the second.
 
-RAM use per slot
+Kills and forwarding
+  A refresh or wheel visit is dropped when a decision reads its node while
+  the service op is in E1 to E5, or when a decision writes its node while
+  the service op is in E0 to E4. A service op in E5 that meets a decision
+  read of its node does not write. The decision's own write carries the same
+  refill, so nothing is lost, and a dropped wheel visit is armed again at
+  the current step in the short-wait list. Table ops are never dropped,
+  because decisions through a node under a table command are held (below).
+  An op takes the youngest write to its node made after its read from a
+  four-entry history in E4, or else the RAM entry with its full refill. The
+  forwarded write is at most one step old, so its refill is zero or one step
+  (``Ms << Es``), a shift with no multiply.
+
+Exact check
+  With these kills, the only writes that a decision D (read in cycle c) can
+  miss are those of the two decisions ahead of it. D−2 writes in c + 1 and
+  D−1 in c + 3. The check of D is computed in E1 and E2 and registered, so
+  ``ok_o`` is a flop in phase 0 of S5.
+
+  - When D−2 wrote the node (passed or refused), E2 takes its write v2 from
+    the history. With r = one step when the op times differ and zero
+    otherwise, D passes without D−1 when v2 + r > 0 and with D−1 when
+    v2 + r > c1 and B + r1 > c1. Here c1 is the charge of D−1, B the PIR
+    burst and r1 the step between D−1 and D.
+  - Otherwise the base b is the RAM entry read in E0, raised to the floor,
+    and R is the full refill to D's time. D passes without D−1 when
+    b + R > 0 and with D−1 when b + R > c1 and B + r1 > c1.
+
+  The refill is never added in the check. E1 forms the thresholds −b and
+  c1 − b and shifts them right by ``Es`` (rounding down), and E2 compares the
+  product ``Ms`` × elapsed with them. For an integer product P,
+  P × 2^Es > X holds exactly when P > floor(X / 2^Es), so the compare is
+  exact. E1 splits the multiply into two 16 × 9 partial products, and E2 adds
+  them inside the compare as a three-input sum. ``s5_squash_i`` for D−1
+  arrives in E2 and only selects between the two answers. An open PIR
+  bucket always passes. The E1 path (RAM read mux, 18-bit subtract, 16 × 9
+  partial products) and the E2 compare have not been timed yet.
+
+  An assertion compares every check with the write of the same decision: a
+  decision that passed finds its PIR bucket positive before its own charge in
+  E5, and one that was refused writes a bucket that is not positive.
+
+Spend result
+  The E5 of a ``DecSend`` registers ``spend_o`` at the end of phase 0 of S6,
+  so ``spend_valid_o`` is high in phase 1. The bits come from the written
+  buckets of the subscriber and group levels, after the RAM-write mux and off
+  the E5 loop.
+
   .. list-table::
      :header-rows: 1
 
-     * - Port
-       - Phase 0
-       - Phase 1
-     * - read
-       - service op
-       - decision (S3 prefetch)
-     * - write
-       - decision charge
-       - service op
+     * - Field
+       - Value
+     * - ``subscriber_pir_spent``, ``group_pir_spent``
+       - PIR bucket after the charge not positive
+     * - ``subscriber_cir_spent``, ``group_cir_spent``
+       - CIR bucket after the charge not positive
+     * - ``subscriber_bound``, ``group_bound``
+       - PIR bucket after the charge in whole bytes (rounded down), clipped
+         to 0 .. 65,535
 
-  Service ops are, in priority order: a table command, a refresh (one every
-  64 slots, so the 4,096 subscribers are swept every 524,288 cycles), and a
-  wheel record. The port level refreshes one port in every slot. Service ops
-  wait while the level's event FIFO has fewer than eight free entries.
+Decision writes
+  A decision that passed charges both buckets of its node at each level.
+  When its PIR bucket is no longer positive, the node waits for PIR and a
+  PIR record is armed (unless one is linked). Otherwise, when its CIR bucket
+  is no longer positive and the node was not in excess, it moves to excess and
+  a CIR record is armed. A decision refused by this level writes its refill
+  with no charge, and the node waits for PIR with a PIR record, which the
+  node scheduler matches by parking the node at the squash. Decisions raise
+  no events.
 
-Forwarding
-  An op must see every write made between its read and its own write. The
-  last four writes are kept in a history, and E4 takes the youngest one to
-  the same node, or else the RAM entry with its refill. A forwarded write is at
-  most five cycles old, so with ``TICK`` of at least 8 it is at most one tick
-  old and its refill is one tick's rate, a shift of the rate with no multiply.
+Returns
+  Every return comes from a visit of a record, or from a table command. A
+  visit of a PIR record that finds the PIR bucket positive clears the wait
+  and raises ``ShaperPirReturn``. When the CIR bucket is positive too and
+  the node is in excess, ``ShaperCirReturn`` goes first in the same entry, so
+  the node is listed straight in the committed tier. A visit of a CIR
+  record that finds the CIR bucket positive while PIR is not waiting raises
+  ``ShaperCirReturn``. A visit that finds its bucket not positive arms the
+  record again. A refresh never returns a node. Each event carries the PIR
+  bucket after the write as ``bound``, clipped like ``spend_o``.
 
-  A refresh or a wheel visit is dropped (killed) when a decision reads or
-  writes its node while it is in flight, because the decision's own write
-  carries the same refill. A dropped wheel visit is armed again one tick
-  later. With these kills a decision is never forwarded a write from the
-  cycle just before its own, which keeps E4 free of a same-cycle bypass.
+Wait
+  ``tu_shaper_arm`` computes the wait of a record from the bucket b < 0 of
+  the E5 write in four cycles: a = (−b) >> ``Es``, k' = (a × floor(2^31 /
+  ``Ms``)) >> 31 and k = k' + 1 when (k' + 1) × ``Ms`` ≤ a. k' is never above
+  floor(a / ``Ms``) and at most one below it while a < 2^27, so k is exact
+  for every wait inside the horizon. The record is due at step t + k + 1, the
+  first step at which the bucket is positive. A wait of 2,048 steps or more is
+  placed 2,040 steps ahead and visited again then.
 
-Check
-  The check at E3 answers from flops. E1 takes the PIR bucket as read in E0,
-  less the charge of the decision two ahead (which wrote in E1), with the
-  burst less the same charge. The full multiply of the refill path ends only
-  in E3, so the check makes its own lower bound of the refill since the
-  entry's timestamp. E1 rounds the elapsed ticks down to their three leading
-  bits, which gives q × 2^s with q from 0 to 7, and selects M × q from the eight
-  multiples of the mantissa, which are built from the RAM output in parallel
-  with the subtract. E2 shifts that product left by E + 8 + s and saturates it
-  at 1 MB, adds it to the level, caps the sum at the burst and takes off the
-  charge of the decision one ahead when ``s5_squash`` shows that it committed.
-  The compare against the burst and the two sums run in parallel, in one bit
-  more than the bucket. The shift puts six multiplexer levels ahead of the E2
-  add, and that path has not been timed.
-
-  The bound is exact up to seven ticks and at least four fifths of the exact
-  refill beyond. The margins come from the same level in whole bytes without
-  the refill. E3 compares the margin levels with the length of the packet.
-  Each of these steps, and ignoring service writes in the window, can only
-  make the answer lower than the exact bucket, so the check can refuse a
-  decision but never send one on a spent bucket. An assertion compares the
-  check's refill with the exact product in every cycle. A node that
-  is not waiting always has a positive PIR bucket as last written, so a
-  refused node is never stuck: the older charge writes the exact value, and
-  the node either goes to the wheel or passes at its next pick.
-
-Table commands
-  A write is checked for range and the reciprocals floor(2^24 / M) are
-  computed one bit per cycle (25 cycles). The level then holds the node. Every
-  decision through it that reads the entry from then on answers its own check
-  high and raises ``hold_o``, which the top turns into a low ``port_ok``, so
-  the node scheduler squashes the decision without parking the node and the
-  decision writes nothing. After eight cycles every older decision has
-  written, and the command goes in as a service op, which settles both buckets
-  at the old rate, caps them at the new bursts and writes the new
-  configuration. The hold ends with that write. A read is the same op with the
-  configuration unchanged.
-
-Events
-  E5 decides the tier moves of its node (at most two events, CirSpent then
-  PirSpent, or CirReturn then PirReturn when both buckets come back together) and at most one wheel record to arm.
-  Each op's events go into the level's 16-entry FIFO as one entry, so the
-  events of a node stay in order.
-
-  The node scheduler parks a node whose own check was low in a squashed
-  decision, and the squash sets its wheel flag. That decision then writes its
-  refill with no charge and puts the node in the PIR wait, with no PirSpent.
-  A node that is in fact positive (the check left out the latest refill) is
-  answered at once with a PirReturn, and one that is not gets a wheel record.
-  When the FIFO is too full for the event, the record is placed at the current
-  tick, so the node is visited as soon as the FIFO drains. The two levels
-  share the event channel and take turns. A check fails while its level's FIFO
-  has fewer than eight free entries, which keeps the FIFO from overflowing.
-
-  The channel takes one event per slot, behind activations. A node that sends
-  one minimum packet per wheel turn costs a PirSpent and a PirReturn per
-  packet, which the mixed port of 3,596 subscribers at 10 Mb/s and 500 at
-  120 Mb/s turns into 1.43 events per slot. A spend whose E5 finds four or
-  more entries in the FIFO (``busy_q``, registered in E4) therefore places its
-  PIR record at the return level min(PBS / 2, 128 ticks of PIR) instead of at
-  zero. E4 registers that level, and E5 subtracts the new bucket from it in
-  place of the negation, so the loop gains no adder. The node then sends
-  about level / packet packets per turn. Only a spend raises the level, so a
-  lone node, whose FIFO is empty, still sends one packet per turn, evenly
-  spaced.
+Short-wait list
+  A record due within 16 steps of the current step goes into the
+  ``tu_shaper_short`` list of its level, 16 entries of record and due step.
+  Every cycle the list compares each due step with the op time of the next
+  service op and offers the first ready entry. Service ops issue in this
+  order: a table command, a refresh (one every 64 slots at subscriber and
+  group level), then a ready short-list entry. A record that finds the list
+  full goes onto the wheel in the slot of its due step, or into the slot
+  being scanned when that is later.
 
 Wheel
-  Each level has 256 slots of one tick, each a linked list of records. A
-  record is a node with the bucket it waits for, so a node has at most one
-  record per bucket. Heads are in flops and the next pointers in a
-  ``tu_ram_1r1w`` of twice the node count. A record is pushed at the head of
-  its slot list. The scanner follows the tick: when it reaches a slot it takes
-  the whole list at once and walks it, one record per slot, so a push never
-  races a pop on the same list. It moves to the next slot when the list is
-  empty and its tick has passed.
+  The wheel has 256 slots of 8 steps (64 cycles), each a linked list of
+  records, with heads in flops and next pointers in a ``tu_ram_1r1w`` of two
+  records per node. A record keeps the low three bits of its due step. The
+  scanner takes slot s once ``now`` has reached the first step of slot
+  s − 1, walks its list one record every two cycles and moves each record
+  into the short-wait list with its due step, stalling while the list is
+  full. A record therefore reaches the list up to one slot early and is
+  visited at its due step, and a wheel record needs no state-RAM op of its
+  own. A push into the slot being walked starts a new list that the scanner
+  takes again.
 
-  The wait is computed in three cycles after E5: the shortfall shifted by the
-  rate exponent plus 8, times floor(2^24 / M), divided by 2^24, plus one tick. The
-  estimate is never above the exact wait, so a record can come up early, in
-  which case the visit arms it again for the rest. A wait of 256 ticks or
-  more is placed 255 ticks ahead. A record due at or before the scanner's
-  tick goes into the current slot, which the scanner then takes again.
+Return lateness
+  A record ready at the start of its due step is visited within two cycles
+  when no other entry of its level is ready, reaches E5 five cycles later and
+  the head of the event queue two cycles after that. The bound below is
+  asserted per record in ``tu_shaper_short`` (visit within 2 × n + 4 cycles
+  of ready, with n the entries ready ahead of it) and checked end to end by
+  the shaper bench. From the start of the step in which the bucket turns
+  positive, a ``ShaperPirReturn`` is offered on ``event_o`` within
+  16 + 2 × n cycles, where n counts the returns of both levels due at or
+  before that step and not yet offered. Each slot in which the node scheduler
+  takes no shaper event, and each table command or refresh of the level, adds
+  2 cycles. A node spent with a short wait and nothing else due is therefore
+  offered back within 16 cycles, inside the 32 cycles that the shaped
+  throughput rules need.
 
-  A node whose record is still on the wheel (a stale one after a table
-  command returned it early, or a CIR record while PIR is spent) is not
-  pushed again, and the existing record is examined when it comes up. To
-  keep such records rare, a waiting node is returned only by a visit of its
-  PIR record or by a table command. A refresh or a CIR visit that finds its
-  PIR bucket positive leaves it waiting, because a node returned ahead of a
-  record placed at the return level would otherwise wait for that record at
-  its next spend.
+Events
+  Each op's events go into the level's 32-entry FIFO as one entry, so the
+  events of a node stay in order. The two levels share the event channel
+  and take turns, and the channel takes one event per slot behind
+  activations. Service ops issue only while the FIFO has at least eight free
+  entries, which covers the three service ops in flight with two events each
+  and the registered push. Decisions raise no events, so the FIFO never
+  limits a decision and ``event_hold`` in ``shaper_port_t`` is never
+  asserted. A return costs one event, so the mixed port of the section on
+  shaped throughput needs about 0.71 events per slot, and the return level
+  of earlier versions is no longer used.
+
+Table commands
+  A write is checked for range, which answers at once when ``check`` is set
+  in the request or the value is refused. An accepted write computes the two
+  step rates (a 12-cycle shift-and-add of M × S) and their reciprocals (a
+  17-cycle restoring divider). The level then holds the node. Every decision
+  through it that reads the entry from then on answers its own check high and
+  raises ``hold_o``, which the top turns into a low ``port_ok``, so the node
+  scheduler squashes the decision without parking the node and the decision
+  writes nothing. After eight cycles every older decision has written, and
+  the command goes in as a service op, which settles both buckets at the old
+  rate up to its op time, caps them at the new bursts and writes the new
+  configuration. A waiting node whose PIR bucket is then positive returns at
+  once, and otherwise its existing record stays where it is. The hold ends
+  with that write. A read is the same op with the configuration unchanged.
 
 RAMs
 ----

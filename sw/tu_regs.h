@@ -234,7 +234,8 @@
  * Index: subscribers, then groups from TU_SHAPER_GROUP_BASE, then ports from
  * TU_SHAPER_PORT_BASE. Fields are given by their entry bit and width, since
  * several cross a data word. A rate is M x 2^(E - 24) bytes per tick with bit
- * 11 of M set. The buckets (signed whole bytes) and the flags are read only. */
+ * 11 of M set, or zero for an open bucket, which is never shaped. The buckets
+ * (signed whole bytes) and the flags are read only. */
 #define TU_SHAPER_GROUP_BASE 4096u
 #define TU_SHAPER_PORT_BASE  4608u
 
@@ -260,8 +261,8 @@
 #define TU_SHAPER_RATE_MIN_PER_TICK 85856ull        /* M x 2^(E + 8) at least this times TICK */
 #define TU_SHAPER_RATE_MAX_PER_TICK 134284836864ull /* M x 2^(E + 8) at most this times TICK */
 #define TU_SHAPER_TICK_MIN          8u
-#define TU_SHAPER_RESET_MANTISSA    4095u /* top of the format, not shaped */
-#define TU_SHAPER_RESET_EXPONENT    31u
+#define TU_SHAPER_RATE_OPEN         0u /* rate field of an open bucket, the reset value */
+#define TU_SHAPER_STEP_CYCLES       8u /* buckets refill once per step */
 
 /* DROP REASONS, as seen on deq_reason_o and as table 13 index */
 #define TU_DROP_NONE          0u
