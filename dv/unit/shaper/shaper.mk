@@ -13,10 +13,10 @@ $(SHAPER_DIR)/Vtb_shaper: $(SHAPER_SOURCES) rtl/shaper.f dv/unit/shaper/shaper.m
 	  -Wno-SYMRSVDWORD --timescale 1ns/1ps --top-module tb_shaper \
 	  -Mdir $(SHAPER_DIR) -o Vtb_shaper $(SHAPER_SOURCES) > $(SHAPER_DIR)/build.log
 
-# The summary is the last line printed. A run that ends without it (an assertion,
+# CASE=<name> runs one case of the bench. The summary is the last line printed. A run that ends without it (an assertion,
 # the watchdog or a crash) is reported as one failure.
 test-shaper: $(SHAPER_DIR)/Vtb_shaper
-	@status=0; $(SHAPER_DIR)/Vtb_shaper +verilator+quiet $(call coverage_file,shaper) > $(SHAPER_DIR)/sim.log 2>&1 || status=$$?; \
+	@status=0; $(SHAPER_DIR)/Vtb_shaper +verilator+quiet $(if $(CASE),+CASE=$(CASE)) $(call coverage_file,shaper) > $(SHAPER_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(SHAPER_DIR)/sim.log > $(SHAPER_DIR)/result.log || true; \
 	cat $(SHAPER_DIR)/result.log; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $(SHAPER_DIR)/result.log | grep -q '^shaper: [0-9]* passed, [0-9]* failed$$'; then \

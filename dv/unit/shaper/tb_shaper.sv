@@ -18,28 +18,33 @@ module tb_shaper;
   localparam int Groups = ShaperCfg.NumGroups;
   localparam int Ports = ShaperCfg.NumPorts;
   localparam int Nodes = Subscribers + Groups + Ports;  // table 11 order
+  localparam int Waiters = Subscribers + Groups;
   localparam int Overhead = 20;
+  localparam int StepCycles = 8;
+  localparam int StampSteps = 1 << 20;
   localparam longint Unit = 64'sd1 <<< 32;
   localparam longint BurstMaxUnits = 64'sd1 <<< 52;
   localparam longint Floor = -BurstMaxUnits;
   localparam real ClockHz = 400.0e6;
-  localparam longint WatchdogCycles = 80_000_000;
+  localparam longint WatchdogCycles = 120_000_000;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
-  localparam int ReturnSlackCycles = 200;
-  localparam int WheelTicks = 256;
-  localparam int ReturnTicks = 128;  // return level in ticks of PIR, when the events back up
+  localparam int ReturnBaseCycles = 16;  // return lateness with nothing else due
+  localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
+  localparam int RevolutionCycles = 16384;  // one turn of the wheel
+  localparam int LogSteps = 8192;
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h5a9e_0001;
   localparam int unsigned SeedRateDecades = 32'h5a9e_0002;
   localparam int unsigned SeedRateChange = 32'h5a9e_0003;
-  localparam int unsigned SeedReturnLevel = 32'h5a9e_0004;
+  localparam int unsigned SeedExactCheck = 32'h5a9e_0004;
+  localparam int unsigned SeedFineRefill = 32'h5a9e_0005;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
   logic   rst_n;
   logic   phase_q;
-  longint cycle;  // rising edges since reset release
+  longint cycle;  // cycle index since reset release, as the step count sees it
 
   always #1 clk = ~clk;
 
@@ -78,6 +83,8 @@ module tb_shaper;
   logic s5_squash;
   logic commit_valid;
   commit_t commit;
+  logic spend_valid;
+  shaper_spend_t spend;
   logic event_valid;
   shaper_event_t event_info;
   logic event_ready;
@@ -104,6 +111,8 @@ module tb_shaper;
       .s5_squash_i      (s5_squash),
       .commit_valid_i   (commit_valid),
       .commit_i         (commit),
+      .spend_valid_o    (spend_valid),
+      .spend_o          (spend),
       .event_valid_o    (event_valid),
       .event_o          (event_info),
       .event_ready_i    (event_ready),
@@ -114,66 +123,111 @@ module tb_shaper;
   int passed = 0;
   int failed = 0;
   int errors = 0;
+  string only_case;
 
   function automatic void error(string text);
     errors++;
     if (errors <= 10) $display("shaper: error at cycle %0d: %s", cycle, text);
   endfunction
 
+  function automatic bit selected(string name);
+    return only_case == "" || only_case == name;
+  endfunction
+
   // BUCKET MODEL
-  // Exact arithmetic in 2^-32 B, with unwrapped ticks.
+  // Exact arithmetic in 2^-32 B with unwrapped steps, written from the Shaping
+  // section of the interface specification.
+  typedef struct {
+    longint value;
+    longint rate;   // 2^-32 B per step
+    longint burst;
+    bit     open;
+  } bucket_t;
+
   longint tick_cycles;
-  longint cir_value[Nodes];
-  longint pir_value[Nodes];
+  bucket_t cir[Nodes];
+  bucket_t pir[Nodes];
   longint stamp[Nodes];
-  longint cir_rate[Nodes];
-  longint pir_rate[Nodes];
-  longint cir_burst[Nodes];
-  longint pir_burst[Nodes];
-  bit waiting[Nodes];  // PirSpent seen, no PirReturn yet
-  bit excess[Nodes];  // CirSpent seen, no CirReturn yet
-  bit spend_due[Nodes];  // a charge left PIR not positive and its event is awaited
-  longint due_tick[Nodes];
-  longint due_cycle[Nodes];  // start of the due tick, or the refusal of a node still positive
-  bit level_armed[Nodes];  // record placed at the return level
-  longint level_returns;
-  longint slack_ticks[Nodes];  // a raised rate can leave a return behind an older record
+  shaper_rate_t cir_field[Nodes];
+  shaper_rate_t pir_field[Nodes];
+  bit waiting[Nodes];  // PIR spent, no PirReturn yet
+  bit excess[Nodes];  // CIR spent, no CirReturn yet
+  longint pir_due[Nodes];  // first step of a positive PIR bucket while waiting
+  longint slack_cycles[Nodes];  // a rate raised while waiting can leave an older record
+  longint cir_due[Nodes];
   longint sent_bytes[Nodes];
-  longint first_spend_tick[Nodes];
+  longint first_spend_step[Nodes];
   longint last_return_cycle[Nodes];
   longint last_cir_return_cycle[Nodes];
   longint max_lateness;
+  longint max_short_lateness;
+  longint short_returns;
   int waits_now;
   int waits_most;
   longint return_cycle_log[$];
   longint return_due_log[$];
+  longint checks_compared;
+  longint refusals;
 
-  function automatic longint tick_of(longint at_cycle);
-    return at_cycle / tick_cycles;
+  function automatic longint step_of(longint at_cycle);
+    return at_cycle / StepCycles;
   endfunction
 
-  function automatic longint refill(longint value, longint rate, longint burst, longint elapsed);
+  function automatic longint value_at(bucket_t bucket, longint from_step, longint at_step);
     longint base;
-    base = value < Floor ? Floor : value;
+    longint elapsed;
+    if (bucket.open) return bucket.burst;
+    base = bucket.value < Floor ? Floor : bucket.value;
+    elapsed = at_step - from_step;
     if (elapsed < 0) elapsed = 0;
-    if (rate != 0 && elapsed > (4 * BurstMaxUnits) / rate) return burst;
-    return (base + rate * elapsed > burst) ? burst : base + rate * elapsed;
+    if (bucket.rate != 0 && elapsed > (4 * BurstMaxUnits) / bucket.rate) return bucket.burst;
+    return (base + bucket.rate * elapsed > bucket.burst) ? bucket.burst : base + bucket.rate * elapsed;
   endfunction
 
-  function automatic longint pir_at(int node, longint at_tick);
-    return refill(pir_value[node], pir_rate[node], pir_burst[node], at_tick - stamp[node]);
+  function automatic longint pir_at(int node, longint at_step);
+    return value_at(pir[node], stamp[node], at_step);
   endfunction
 
-  function automatic longint cir_at(int node, longint at_tick);
-    return refill(cir_value[node], cir_rate[node], cir_burst[node], at_tick - stamp[node]);
+  function automatic longint cir_at(int node, longint at_step);
+    return value_at(cir[node], stamp[node], at_step);
+  endfunction
+
+  // First step at which a bucket that is not positive at its stamp turns positive.
+  function automatic longint due_of(bucket_t bucket, longint from_step);
+    longint base;
+    if (bucket.open) return from_step;
+    base = bucket.value < Floor ? Floor : bucket.value;
+    if (base > 0) return from_step;
+    return from_step + (-base) / bucket.rate + 1;
   endfunction
 
   function automatic longint floor_bytes(longint value);
     return value >>> 32;
   endfunction
 
-  function automatic longint rate_units(shaper_rate_t rate);
-    return longint'(rate.mantissa) <<< (rate.exponent + 8);
+  function automatic bound_t bound_of(longint value);
+    longint bytes;
+    bytes = floor_bytes(value);
+    if (bytes < 0) return '0;
+    if (bytes > 65535) return '1;
+    return bound_t'(bytes);
+  endfunction
+
+  // Step rate of a rate field, with the TICK in force at the write.
+  function automatic longint step_rate(shaper_rate_t rate, longint tick);
+    longint t;
+    longint s;
+    longint q;
+    int length;
+    int shift;
+    t = tick < 8 ? 8 : tick;
+    s = (64'sd1 <<< 27) / t;
+    q = longint'(rate.mantissa) * s;
+    length = 0;
+    while ((q >> length) != 0) length++;
+    shift = int'(rate.exponent) + length - 32;
+    q = q >> (length - 16);
+    return shift >= 0 ? q <<< shift : q >>> (-shift);
   endfunction
 
   // Rate field for a rate in bit/s, as the register header computes it.
@@ -199,117 +253,197 @@ module tb_shaper;
     return '{exponent: 5'(exponent), mantissa: 12'(mantissa)};
   endfunction
 
-  function automatic real rate_bits(longint units_per_tick);
-    return real'(units_per_tick) / real'(Unit) * 8.0 * ClockHz / real'(tick_cycles);
+  function automatic real step_bits(longint units_per_step);
+    return real'(units_per_step) / real'(Unit) * 8.0 * ClockHz / real'(StepCycles);
   endfunction
 
   function automatic void model_reset();
     for (int n = 0; n < Nodes; n++) begin
-      cir_value[n] = BurstMaxUnits;
-      pir_value[n] = BurstMaxUnits;
+      cir[n] = '{value: BurstMaxUnits, rate: 0, burst: BurstMaxUnits, open: 1'b1};
+      pir[n] = cir[n];
       stamp[n] = 0;
-      cir_rate[n] = longint'(4095) <<< 39;
-      pir_rate[n] = longint'(4095) <<< 39;
-      cir_burst[n] = BurstMaxUnits;
-      pir_burst[n] = BurstMaxUnits;
+      cir_field[n] = '0;
+      pir_field[n] = '0;
       waiting[n] = 1'b0;
-      level_armed[n] = 1'b0;
       excess[n] = 1'b0;
-      spend_due[n] = 1'b0;
-      due_tick[n] = 0;
-      slack_ticks[n] = 0;
+      pir_due[n] = 0;
+      slack_cycles[n] = 0;
+      cir_due[n] = 0;
       sent_bytes[n] = 0;
-      first_spend_tick[n] = -1;
+      first_spend_step[n] = -1;
       last_return_cycle[n] = 0;
+      last_cir_return_cycle[n] = 0;
     end
     max_lateness = 0;
-    level_returns = 0;
+    max_short_lateness = 0;
+    short_returns = 0;
     waits_now = 0;
     waits_most = 0;
+    checks_compared = 0;
+    refusals = 0;
     return_cycle_log.delete();
     return_due_log.delete();
   endfunction
 
-  // Charge of one committed decision to one node.
-  function automatic void model_charge(int node, longint at_tick, int charge_bytes, bit check_send);
+  function automatic void start_wait(int node, longint at_step);
+    if (waiting[node]) return;
+    waiting[node] = 1'b1;
+    pir_due[node] = due_of(pir[node], stamp[node]);
+    slack_cycles[node] = 0;
+    if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
+    waits_now++;
+    if (waits_now > waits_most) waits_most = waits_now;
+  endfunction
+
+  // Charge of one committed decision to one node, at the step of its check.
+  function automatic void model_charge(int node, longint at_step, int charge_bytes);
     longint cir_before;
     longint pir_before;
-    cir_before = cir_at(node, at_tick);
-    pir_before = pir_at(node, at_tick);
-    if (check_send && pir_before <= 0) begin
+    cir_before = cir_at(node, at_step);
+    pir_before = pir_at(node, at_step);
+    if (!pir[node].open && pir_before <= 0) begin
       error($sformatf("node %0d sent with PIR %0d", node, pir_before));
     end
-    cir_value[node] = cir_before - longint'(charge_bytes) * Unit;
-    pir_value[node] = pir_before - longint'(charge_bytes) * Unit;
-    stamp[node] = at_tick;
+    cir[node].value = cir[node].open ? cir_before : cir_before - longint'(charge_bytes) * Unit;
+    pir[node].value = pir[node].open ? pir_before : pir_before - longint'(charge_bytes) * Unit;
+    stamp[node] = at_step;
     sent_bytes[node] += charge_bytes;
-    if (pir_value[node] <= 0 && node < Subscribers + Groups) begin
-      spend_due[node] = 1'b1;
-      if (first_spend_tick[node] < 0) first_spend_tick[node] = at_tick;
-    end
+    if (node >= Waiters) return;
+    if (waiting[node]) pir_due[node] = due_of(pir[node], at_step);
+    if (pir[node].value <= 0) start_wait(node, at_step);
+    if (cir[node].value <= 0 && !excess[node]) excess[node] = 1'b1;
+    if (excess[node]) cir_due[node] = due_of(cir[node], at_step);
   endfunction
 
-  // First tick at which a spent PIR bucket is positive again, or above its return
-  // level when the record was placed there.
-  function automatic longint pir_due(int node);
-    longint base;
-    base = pir_value[node] < Floor ? Floor : pir_value[node];
-    return stamp[node] + (level_of(node) - base) / pir_rate[node] + 1;
-  endfunction
-
-  function automatic longint level_of(int node);
-    longint level;
-    if (!level_armed[node]) return 0;
-    level = pir_rate[node] * ReturnTicks;
-    return level < pir_burst[node] / 2 ? level : pir_burst[node] / 2;
-  endfunction
-
-  // Service slots that a level loses to a full event FIFO, counted up to the start
-  // of each tick. Each one adds two cycles to the lateness bound.
-  localparam int FullLogTicks = 4096;
-  longint full_slots[2];
-  longint full_at_tick[2][FullLogTicks];
+  // LATENESS ALLOWANCES
+  // Slots in which an offered event was not taken and table commands, counted up
+  // to the start of each step, so that a return can be given its allowance.
+  longint stall_slots;
+  longint table_commands;
+  longint stalls_at[LogSteps];
+  longint tables_at[LogSteps];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      full_slots = '{0, 0};
+      stall_slots = 0;
+      table_commands = 0;
     end else begin
-      if (cycle % tick_cycles == 0) begin
-        full_at_tick[0][tick_of(cycle)%FullLogTicks] = full_slots[0];
-        full_at_tick[1][tick_of(cycle)%FullLogTicks] = full_slots[1];
+      if (cycle % StepCycles == 0) begin
+        stalls_at[step_of(cycle)%LogSteps] = stall_slots;
+        tables_at[step_of(cycle)%LogSteps] = table_commands;
       end
-      if (!phase_q && dut.u_subscriber.init_done_q && !dut.u_subscriber.fifo_room) full_slots[0]++;
-      if (!phase_q && dut.u_group.init_done_q && !dut.u_group.fifo_room) full_slots[1]++;
+      if (phase_q && event_valid && !event_ready) stall_slots++;
+      if (table_req_valid) table_commands++;
     end
   end
 
-  function automatic longint full_since(int node, longint at_tick);
-    int level;
-    level = node < Subscribers ? 0 : 1;
-    if (at_tick < 0 || tick_of(cycle) - at_tick >= FullLogTicks) return 0;
-    return full_slots[level] - full_at_tick[level][at_tick%FullLogTicks];
+  function automatic longint allowance_since(longint due_step);
+    longint elapsed;
+    longint counted;
+    elapsed = cycle - due_step * StepCycles;
+    if (due_step < 0 || step_of(cycle) - due_step >= LogSteps) return 4 * elapsed;
+    counted = 2 * (stall_slots - stalls_at[due_step%LogSteps]) +
+        2 * (table_commands - tables_at[due_step%LogSteps]);
+    // one refresh of each level per 128 cycles
+    return counted + 2 * (elapsed / 128 + 1);
   endfunction
 
-  // A charge that spends PIR while the event FIFO backs up arms its record at the
-  // return level. The bench learns of it at the arm, ahead of the PirSpent but
-  // possibly after a younger decision through the node was refused.
-  function automatic void arm_at_level(int node);
-    level_armed[node] = 1'b1;
-    if (waiting[node]) begin
-      due_tick[node]  = pir_due(node);
-      due_cycle[node] = due_tick[node] * tick_cycles;
+  // Returns of both levels due at or before a step and not yet made when it began.
+  function automatic longint returns_due_by(longint due_step, int self);
+    longint count;
+    count = 0;
+    for (int n = 0; n < Waiters; n++) begin
+      if (n == self) continue;
+      if (waiting[n] && pir_due[n] <= due_step) count++;
+      if (excess[n] && cir_due[n] <= due_step && !(waiting[n] && pir_due[n] <= due_step)) count++;
+    end
+    foreach (return_cycle_log[k]) begin
+      if (return_due_log[k] <= due_step && return_cycle_log[k] >= due_step * StepCycles) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic longint return_bound(longint due_step, int self);
+    return ReturnBaseCycles + 2 * returns_due_by(due_step, self) + allowance_since(due_step);
+  endfunction
+
+  function automatic void log_return(longint due_step);
+    return_cycle_log.push_back(cycle);
+    return_due_log.push_back(due_step);
+    while (return_cycle_log.size() > 4096) begin
+      void'(return_cycle_log.pop_front());
+      void'(return_due_log.pop_front());
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && dut.u_subscriber.arm && !dut.u_subscriber.arm_cir
-        && dut.u_subscriber.spend_level != 0) begin
-      arm_at_level(int'(dut.u_subscriber.op5.node));
+  // EVENTS
+  task automatic handle_event(shaper_event_t info);
+    int node;
+    longint now_step;
+    longint lateness;
+    longint bound;
+    node = info.level == LevelSubscriber ? int'(info.node) : Subscribers + int'(info.node);
+    now_step = step_of(cycle);
+    unique case (info.kind)
+      ShaperPirReturn: begin
+        if (!waiting[node]) begin
+          error($sformatf("PirReturn for node %0d that is not waiting", node));
+        end else begin
+          lateness = cycle - pir_due[node] * StepCycles;
+          bound = return_bound(pir_due[node], node) + slack_cycles[node];
+          if (lateness < 0) error($sformatf("PirReturn for node %0d before its due step", node));
+          if (lateness > bound) begin
+            error($sformatf("PirReturn for node %0d late by %0d cycles, bound %0d", node, lateness,
+                            bound));
+          end
+          if (info.bound > bound_of(pir_at(node, now_step)) ||
+              info.bound < bound_of(pir_at(node, pir_due[node]))) begin
+            error($sformatf("PirReturn for node %0d with bound %0d, model %0d", node, info.bound,
+                            bound_of(pir_at(node, now_step))));
+          end
+          if (lateness > max_lateness) max_lateness = lateness;
+          if (pir_due[node] - stamp[node] <= 8) begin
+            short_returns++;
+            if (lateness > max_short_lateness) max_short_lateness = lateness;
+          end
+          log_return(pir_due[node]);
+        end
+        waiting[node] = 1'b0;
+        last_return_cycle[node] = cycle;
+        waits_now--;
+      end
+      ShaperCirReturn: begin
+        if (!excess[node]) begin
+          error($sformatf("CirReturn for node %0d not in excess", node));
+        end else begin
+          lateness = cycle - cir_due[node] * StepCycles;
+          bound = return_bound(cir_due[node], node);
+          if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
+          if (!waiting[node] && lateness > bound) begin
+            error($sformatf("CirReturn for node %0d late by %0d cycles, bound %0d", node, lateness,
+                            bound));
+          end
+          if (!waiting[node]) log_return(cir_due[node]);
+        end
+        excess[node] = 1'b0;
+        last_cir_return_cycle[node] = cycle;
+      end
+      default: error($sformatf("event kind %0d raised", info.kind));
+    endcase
+  endtask
+
+  // Excess nodes not waiting for PIR must be back by the bound.
+  task automatic check_overdue();
+    for (int n = 0; n < Waiters; n++) begin
+      if (waiting[n] &&
+          cycle - pir_due[n] * StepCycles > return_bound(pir_due[n], n) + slack_cycles[n] + 2) begin
+        error($sformatf("node %0d not returned %0d cycles after its due step", n,
+                        cycle - pir_due[n] * StepCycles));
+        waiting[n] = 1'b0;
+        waits_now--;
+      end
     end
-    if (rst_n && dut.u_group.arm && !dut.u_group.arm_cir && dut.u_group.spend_level != 0) begin
-      arm_at_level(Subscribers + int'(dut.u_group.op5.node));
-    end
-  end
+  endtask
 
   // DECISION PIPELINE MODEL
   typedef struct {
@@ -317,11 +451,12 @@ module tb_shaper;
     bit send;
     bit killed;
     bit passed;
+    bit held;
     int subscriber;
     int group;
     int port;
     int length;
-    longint at_tick;
+    longint at_step;
     bit sub_ok;
     bit group_ok;
     bit port_ok;
@@ -333,6 +468,7 @@ module tb_shaper;
   bit traffic_on;
   int length_min;
   int length_max;
+  int length_choice[$];  // lengths drawn from when not empty
   int credit_fail_percent;
   int idle_percent;
   int ready_percent;
@@ -341,6 +477,11 @@ module tb_shaper;
   longint decisions;
   longint squashes;
   longint event_count[4];
+  longint overdue_count;
+  bit table_busy;
+  int table_node;
+  bit spend_expected;
+  shaper_spend_t spend_model;
 
   function automatic int group_of(int subscriber);
     return subscriber % Groups;
@@ -367,117 +508,60 @@ module tb_shaper;
     return -1;
   endfunction
 
+  function automatic bit on_path(decision_t decision, int node);
+    return node == decision.subscriber || node == Subscribers + decision.group ||
+        node == Subscribers + Groups + decision.port;
+  endfunction
+
   function automatic void kill_younger(decision_t failed_decision, bit credit);
-    decision_t younger[1];
-    younger[0] = stage3;
-    for (int k = 0; k < 1; k++) begin
-      if (younger[k].valid && ((!failed_decision.sub_ok && younger[k].subscriber == failed_decision.subscriber)
-          || (!failed_decision.group_ok && younger[k].group == failed_decision.group)
-          || ((!failed_decision.port_ok || credit) && younger[k].port == failed_decision.port))) begin
-        younger[k].killed = 1'b1;
-      end
+    if (stage3.valid && ((!failed_decision.sub_ok && stage3.subscriber == failed_decision.subscriber)
+        || (!failed_decision.group_ok && stage3.group == failed_decision.group)
+        || ((!failed_decision.port_ok || credit) && stage3.port == failed_decision.port))) begin
+      stage3.killed = 1'b1;
     end
-    stage3 = younger[0];
   endfunction
 
-  // Wheel records due at or before a tick and still waiting when it began, two per
-  // node, for the lateness bound.
-  function automatic longint records_due_by(longint at_tick);
-    longint count;
-    count = 0;
-    for (int n = 0; n < Subscribers + Groups; n++) begin
-      if (waiting[n] && due_tick[n] <= at_tick) count += 2;
+  // The check is exact: it must agree with the model bucket at the step of the check,
+  // after every older charge. A decision through a node under a table command is held.
+  function automatic void compare_check(ref decision_t decision);
+    bit sub_expected;
+    bit group_expected;
+    bit port_expected;
+    decision.held = table_busy && on_path(decision, table_node);
+    if (decision.held) return;
+    sub_expected = pir[decision.subscriber].open || pir_at(decision.subscriber, decision.at_step) > 0;
+    group_expected = pir[Subscribers+decision.group].open ||
+        pir_at(Subscribers + decision.group, decision.at_step) > 0;
+    port_expected = pir[Subscribers+Groups+decision.port].open ||
+        pir_at(Subscribers + Groups + decision.port, decision.at_step) > 0;
+    checks_compared++;
+    if ({decision.sub_ok, decision.group_ok, decision.port_ok} !=
+        {sub_expected, group_expected, port_expected}) begin
+      error($sformatf("check of subscriber %0d group %0d port %0d gave %b%b%b, model %b%b%b",
+                      decision.subscriber, decision.group, decision.port, decision.sub_ok,
+                      decision.group_ok, decision.port_ok, sub_expected, group_expected,
+                      port_expected));
     end
-    foreach (return_cycle_log[k]) begin
-      if (return_due_log[k] <= at_tick && return_cycle_log[k] >= at_tick * tick_cycles) count += 2;
-    end
-    return count;
   endfunction
 
-  // The node scheduler puts a node on the wheel at a PirSpent or when its check
-  // was low in a squashed decision.
-  // A refused node still positive is due at once, and one spent by a charge at the
-  // tick its bucket turns positive.
-  function automatic void start_wait(int node, bit refused);
-    bit positive;
-    if (waiting[node]) return;
-    positive = refused && pir_at(node, tick_of(cycle)) > 0;
-    waiting[node] = 1'b1;
-    due_tick[node] = positive ? tick_of(cycle) : pir_due(node);
-    due_cycle[node] = positive ? cycle : due_tick[node] * tick_cycles;
-    slack_ticks[node] = 0;
-    waits_now++;
-    if (waits_now > waits_most) waits_most = waits_now;
+  function automatic void expect_spend(decision_t decision);
+    int group_node;
+    group_node = Subscribers + decision.group;
+    spend_expected = 1'b1;
+    spend_model = '0;
+    spend_model.subscriber_pir_spent = !pir[decision.subscriber].open &&
+        pir[decision.subscriber].value <= 0;
+    spend_model.subscriber_cir_spent = !cir[decision.subscriber].open &&
+        cir[decision.subscriber].value <= 0;
+    spend_model.subscriber_bound = bound_of(pir[decision.subscriber].value);
+    spend_model.group_pir_spent = !pir[group_node].open && pir[group_node].value <= 0;
+    spend_model.group_cir_spent = !cir[group_node].open && cir[group_node].value <= 0;
+    spend_model.group_bound = bound_of(pir[group_node].value);
   endfunction
 
-  task automatic handle_event(shaper_event_t info);
-    int node;
-    longint now_tick;
-    node = info.level == LevelSubscriber ? int'(info.node) : Subscribers + int'(info.node);
-    event_count[info.kind]++;
-    now_tick = tick_of(cycle);
-    unique case (info.kind)
-      ShaperPirSpent: begin
-        // A younger decision checked after the next tick's refill can still be sent
-        // before this event arrives, so the model's bucket may be positive again.
-        if (spend_due[node]) begin
-          spend_due[node] = 1'b0;
-          start_wait(node, 1'b0);
-        end else if (!waiting[node]) begin
-          error($sformatf("PirSpent for node %0d without a spending charge or a refused check", node
-                ));
-        end
-      end
-      ShaperCirSpent: begin
-        if (excess[node]) error($sformatf("second CirSpent for node %0d", node));
-        excess[node] = 1'b1;
-      end
-      ShaperPirReturn: begin
-        longint lateness;
-        longint bound;
-        if (!waiting[node]) error($sformatf("PirReturn for node %0d that is not waiting", node));
-        if (pir_at(node, now_tick) <= 0)
-          error($sformatf("PirReturn for node %0d before its bucket is positive", node));
-        lateness = cycle - due_cycle[node];
-        bound = 4 * records_due_by(due_tick[node]) + ReturnSlackCycles +
-            slack_ticks[node] * tick_cycles + 2 * full_since(node, due_tick[node]);
-        if (lateness > bound) begin
-          error($sformatf(
-                "PirReturn for node %0d late by %0d cycles, bound %0d", node, lateness, bound));
-        end
-        if (lateness > max_lateness) max_lateness = lateness;
-        if (level_armed[node]) level_returns++;
-        level_armed[node] = 1'b0;
-        waiting[node] = 1'b0;
-        last_return_cycle[node] = cycle;
-        return_cycle_log.push_back(cycle);
-        return_due_log.push_back(due_tick[node]);
-        waits_now--;
-      end
-      ShaperCirReturn: begin
-        longint bound;
-        longint late_tick;
-        if (!excess[node]) error($sformatf("CirReturn for node %0d not in excess", node));
-        if (cir_at(node, now_tick) <= 0)
-          error($sformatf("CirReturn for node %0d before its bucket is positive", node));
-        // A node not waiting for PIR returns by the wheel bound after the first tick
-        // of a positive CIR bucket, unless a charge since then restarts the count.
-        bound = 4 * records_due_by(now_tick) + ReturnSlackCycles;
-        late_tick = tick_of(cycle - bound) - 1;
-        if (!waiting[node] && cycle > bound + tick_cycles && stamp[node] <= late_tick
-            && cir_at(node, late_tick) > 0) begin
-          error($sformatf("CirReturn for node %0d later than %0d cycles", node, bound));
-        end
-        excess[node] = 1'b0;
-        last_cir_return_cycle[node] = cycle;
-      end
-      default: error("unknown event");
-    endcase
-  endtask
-
-  // One step per falling edge: phase 0 checks and commits, phase 1 squashes,
-  // issues and advances the pipeline. stage3 holds the decision in S4, stage4
-  // the one in S5 and stage5 the one in S6.
+  // One step per falling edge: phase 0 commits and then checks, phase 1 squashes,
+  // issues and advances the pipeline. stage3 holds the decision in S4, stage4 the
+  // one in S5 and stage5 the one in S6.
   always @(negedge clk) begin
     if (!rst_n) begin
       s3_valid = 1'b0;
@@ -485,18 +569,10 @@ module tb_shaper;
       s5_squash = 1'b0;
       commit_valid = 1'b0;
       event_ready = 1'b0;
+      spend_expected = 1'b0;
     end else if (!phase_q) begin
-      // S5 CHECK
-      check_valid = stage4.valid && stage4.send && !stage4.killed;
-      check = '0;
-      check.subscriber = subscriber_t'(stage4.subscriber);
-      check.group = group_t'(stage4.group);
-      check.port = port_t'(stage4.port);
-      check.length = length_t'(stage4.length);
-      #0.25;
-      stage4.sub_ok = ok.subscriber_ok;
-      stage4.group_ok = ok.group_ok;
-      stage4.port_ok = ok.port_ok;
+      if (spend_valid) error("spend result outside phase 1 of S6");
+      if (port_levels.event_hold) error("event_hold asserted");
 
       // S6 COMMIT
       commit_valid = stage5.valid && stage5.passed;
@@ -506,12 +582,27 @@ module tb_shaper;
       commit.group = group_t'(stage5.group);
       commit.port = port_t'(stage5.port);
       commit.length = length_t'(stage5.length);
+      spend_expected = 1'b0;
       if (commit_valid) begin
-        model_charge(stage5.subscriber, stage5.at_tick, stage5.length + Overhead, 1'b1);
-        model_charge(Subscribers + stage5.group, stage5.at_tick, stage5.length + Overhead, 1'b1);
-        model_charge(Subscribers + Groups + stage5.port, stage5.at_tick, stage5.length + Overhead,
-                     1'b1);
+        model_charge(stage5.subscriber, stage5.at_step, stage5.length + Overhead);
+        model_charge(Subscribers + stage5.group, stage5.at_step, stage5.length + Overhead);
+        model_charge(Subscribers + Groups + stage5.port, stage5.at_step, stage5.length + Overhead);
+        expect_spend(stage5);
       end
+
+      // S5 CHECK
+      check_valid = stage4.valid && stage4.send && !stage4.killed;
+      check = '0;
+      check.subscriber = subscriber_t'(stage4.subscriber);
+      check.group = group_t'(stage4.group);
+      check.port = port_t'(stage4.port);
+      check.length = length_t'(stage4.length);
+      stage4.at_step = step_of(cycle);
+      #0.25;
+      stage4.sub_ok = ok.subscriber_ok;
+      stage4.group_ok = ok.group_ok;
+      stage4.port_ok = ok.port_ok;
+      if (check_valid) compare_check(stage4);
       s3_valid = 1'b0;
       s5_squash = 1'b0;
       event_ready = 1'b0;
@@ -521,9 +612,22 @@ module tb_shaper;
       check_valid  = 1'b0;
       commit_valid = 1'b0;
 
+      // SPEND RESULT
+      if (spend_valid != spend_expected) begin
+        error($sformatf("spend_valid %0d, expected %0d", spend_valid, spend_expected));
+      end else if (spend_valid && spend != spend_model) begin
+        error($sformatf("spend %p, model %p", spend, spend_model));
+      end
+      spend_expected = 1'b0;
+
       // EVENTS
-      event_ready  = $urandom_range(99) < ready_percent;
-      if (event_valid && event_ready) handle_event(event_info);
+      event_ready = $urandom_range(99) < ready_percent;
+      if (event_valid && event_ready) begin
+        event_count[event_info.kind]++;
+        handle_event(event_info);
+      end
+      overdue_count++;
+      if (overdue_count % 128 == 0) check_overdue();
 
       // S5 SQUASH
       squash = 1'b0;
@@ -535,8 +639,14 @@ module tb_shaper;
         if (squash) begin
           squashes++;
           kill_younger(stage4, credit);
-          if (!stage4.sub_ok) start_wait(stage4.subscriber, 1'b1);
-          if (!stage4.group_ok) start_wait(Subscribers + stage4.group, 1'b1);
+          if (!stage4.sub_ok) begin
+            refusals++;
+            start_wait(stage4.subscriber, stage4.at_step);
+          end
+          if (!stage4.group_ok) begin
+            refusals++;
+            start_wait(Subscribers + stage4.group, stage4.at_step);
+          end
         end
         stage4.passed = !squash;
       end
@@ -556,8 +666,11 @@ module tb_shaper;
           stage3.subscriber = subscriber;
           stage3.group = group_of(subscriber);
           stage3.port = port_of(subscriber);
-          stage3.length = $urandom_range(length_max, length_min);
-          stage3.at_tick = tick_of(cycle);
+          if (length_choice.size() != 0) begin
+            stage3.length = length_choice[$urandom_range(length_choice.size()-1)];
+          end else begin
+            stage3.length = $urandom_range(length_max, length_min);
+          end
           decisions++;
         end
       end
@@ -570,101 +683,120 @@ module tb_shaper;
   end
 
   // TABLE ACCESS
-  task automatic table_command(input bit write, input int index, input shaper_entry_t entry,
-                               output table_status_e status, output shaper_entry_t answer);
+  task automatic table_command(input bit write, input bit check_only, input int index,
+                               input shaper_entry_t entry, output table_status_e status,
+                               output shaper_entry_t answer);
     @(negedge clk);
+    table_busy = 1'b1;
+    table_node = index;
     table_req_valid = 1'b1;
     table_req = '0;
     table_req.table_id = TableShaper;
     table_req.index = TableIndexWidth'(index);
     table_req.write = write;
+    table_req.check = check_only;
     table_req.data = TableDataWidth'(entry);
     @(negedge clk);
     table_req_valid = 1'b0;
     while (!table_rsp_valid) @(negedge clk);
     status = table_rsp.status;
     answer = shaper_entry_t'(table_rsp.data[$bits(shaper_entry_t)-1:0]);
+    // Decisions that read the node under the hold are still in flight.
+    repeat (6) @(negedge clk);
+    table_busy = 1'b0;
   endtask
 
-  // The op that applies a command reads the entry six cycles before the answer,
-  // which fixes the tick of the settle.
-  function automatic longint command_tick();
-    return tick_of(cycle - 6);
+  // The op of a command has the step of the cycle three before its answer.
+  function automatic longint command_step(longint answer_cycle);
+    return step_of(answer_cycle - 3);
   endfunction
 
-  task automatic check_readback(int node, shaper_entry_t answer, longint at_tick);
-    if (longint'(answer.pir_bucket) != floor_bytes(
-            pir_at(node, at_tick)
-        ) || longint'(answer.cir_bucket) != floor_bytes(
-            cir_at(node, at_tick)
-        )) begin
-      error($sformatf(
-            "node %0d reads CIR %0d PIR %0d, model %0d %0d",
-            node,
-            answer.cir_bucket,
-            answer.pir_bucket,
-            floor_bytes(
-                cir_at(node, at_tick)
-            ),
-            floor_bytes(
-                pir_at(node, at_tick)
-            )
-            ));
+  task automatic check_readback(int node, shaper_entry_t answer, longint at_step);
+    if (longint'(answer.pir_bucket) != floor_bytes(pir_at(node, at_step)) ||
+        longint'(answer.cir_bucket) != floor_bytes(cir_at(node, at_step)) ||
+        answer.pir != pir_field[node] || answer.cir != cir_field[node] ||
+        longint'(answer.pbs) * Unit != pir[node].burst ||
+        longint'(answer.cbs) * Unit != cir[node].burst ||
+        (node < Waiters && answer.pir_wait && !waiting[node])) begin
+      error($sformatf("node %0d reads CIR %0d PIR %0d wait %0d, model %0d %0d %0d", node,
+                      answer.cir_bucket, answer.pir_bucket, answer.pir_wait,
+                      floor_bytes(cir_at(node, at_step)), floor_bytes(pir_at(node, at_step)),
+                      waiting[node]));
     end
+  endtask
+
+  task automatic read_entry(int node, output shaper_entry_t answer);
+    table_status_e status;
+    longint answer_cycle;
+    table_command(1'b0, 1'b0, node, '0, status, answer);
+    answer_cycle = cycle - 6;
+    if (status != TableOk) error($sformatf("read of node %0d gave status %0d", node, status));
+    check_readback(node, answer, command_step(answer_cycle));
   endtask
 
   task automatic read_node(int node);
-    table_status_e status;
     shaper_entry_t answer;
-    table_command(1'b0, node, '0, status, answer);
-    if (status != TableOk) error($sformatf("read of node %0d gave status %0d", node, status));
-    check_readback(node, answer, command_tick());
+    read_entry(node, answer);
   endtask
 
-  task automatic configure(int node, shaper_rate_t cir, shaper_rate_t pir, int cbs, int pbs,
-                           table_status_e expected);
+  function automatic bit rate_open(shaper_rate_t rate);
+    return rate == '0;
+  endfunction
+
+  task automatic write_entry(int node, shaper_entry_t entry, bit check_only,
+                             table_status_e expected);
     table_status_e status;
-    shaper_entry_t entry;
     shaper_entry_t answer;
-    longint at_tick;
-    entry = '0;
-    entry.cir = cir;
-    entry.pir = pir;
-    entry.cbs = ShaperBurstWidth'(cbs);
-    entry.pbs = ShaperBurstWidth'(pbs);
-    table_command(1'b1, node, entry, status, answer);
+    longint at_step;
+    longint answer_cycle;
+    table_command(1'b1, check_only, node, entry, status, answer);
+    answer_cycle = cycle - 6;
     if (status != expected) begin
       error($sformatf("write of node %0d gave status %0d, expected %0d", node, status, expected));
     end
-    if (status == TableOk) begin
-      at_tick = command_tick();
-      cir_value[node] = cir_at(node, at_tick);
-      pir_value[node] = pir_at(node, at_tick);
-      if (cir_value[node] > longint'(cbs) * Unit && cir_burst[node] > longint'(cbs) * Unit) begin
-        cir_value[node] = longint'(cbs) * Unit;
-      end
-      if (pir_value[node] > longint'(pbs) * Unit && pir_burst[node] > longint'(pbs) * Unit) begin
-        pir_value[node] = longint'(pbs) * Unit;
-      end
-      stamp[node] = at_tick;
-      cir_rate[node] = rate_units(cir);
-      pir_rate[node] = rate_units(pir);
-      cir_burst[node] = longint'(cbs) * Unit;
-      pir_burst[node] = longint'(pbs) * Unit;
-      check_readback(node, answer, at_tick);
-      // The command examines a waiting node at once, and any later record is due
-      // when the bucket turns positive.
-      if (waiting[node] && level_armed[node] && pir_value[node] > 0) begin
-        due_tick[node]  = at_tick;
-        due_cycle[node] = cycle;
-      end
-      level_armed[node] = 1'b0;
-      if (waiting[node] && pir_value[node] <= 0) begin
-        if (pir_due(node) < due_tick[node]) slack_ticks[node] = WheelTicks;
-        due_tick[node]  = pir_due(node);
-        due_cycle[node] = due_tick[node] * tick_cycles;
+    if (status != TableOk || check_only) return;
+    at_step = command_step(answer_cycle);
+
+    // settle at the old rate, cap at the new burst, then the new rate
+    cir[node].value = cir_at(node, at_step);
+    pir[node].value = pir_at(node, at_step);
+    stamp[node] = at_step;
+    cir[node].burst = longint'(entry.cbs) * Unit;
+    pir[node].burst = longint'(entry.pbs) * Unit;
+    if (cir[node].value > cir[node].burst) cir[node].value = cir[node].burst;
+    if (pir[node].value > pir[node].burst) pir[node].value = pir[node].burst;
+    cir[node].open = rate_open(entry.cir);
+    pir[node].open = rate_open(entry.pir);
+    cir[node].rate = cir[node].open ? 0 : step_rate(entry.cir, tick_cycles);
+    pir[node].rate = pir[node].open ? 0 : step_rate(entry.pir, tick_cycles);
+    if (cir[node].open) cir[node].value = cir[node].burst;
+    if (pir[node].open) pir[node].value = pir[node].burst;
+    cir_field[node] = entry.cir;
+    pir_field[node] = entry.pir;
+    check_readback(node, answer, at_step);
+
+    // A waiting node is examined at once. One that stays waiting may come back as
+    // late as one revolution after the write.
+    if (node < Waiters && waiting[node]) begin
+      if (pir_at(node, at_step) > 0) begin
+        pir_due[node] = at_step;
+      end else begin
+        pir_due[node] = due_of(pir[node], at_step);
+        slack_cycles[node] = RevolutionCycles;
       end
     end
+    if (node < Waiters && excess[node]) cir_due[node] = due_of(cir[node], at_step);
+  endtask
+
+  task automatic configure(int node, shaper_rate_t cir_rate, shaper_rate_t pir_rate, int cbs,
+                           int pbs, table_status_e expected);
+    shaper_entry_t entry;
+    entry = '0;
+    entry.cir = cir_rate;
+    entry.pir = pir_rate;
+    entry.cbs = ShaperBurstWidth'(cbs);
+    entry.pbs = ShaperBurstWidth'(pbs);
+    write_entry(node, entry, 1'b0, expected);
   endtask
 
   task automatic start(int tick_length, int seed);
@@ -676,9 +808,12 @@ module tb_shaper;
     tick_cycles = tick_length;
     table_req_valid = 1'b0;
     table_req = '0;
+    table_busy = 1'b0;
+    table_node = -1;
     traffic_on = 1'b0;
     length_min = 64;
     length_max = 64;
+    length_choice.delete();
     credit_fail_percent = 0;
     idle_percent = 0;
     ready_percent = 100;
@@ -702,10 +837,22 @@ module tb_shaper;
     repeat (40) @(negedge clk);
   endtask
 
-  task automatic finish(string name, string detail);
-    for (int n = 0; n < Subscribers + Groups; n++) begin
-      if (spend_due[n]) error($sformatf("node %0d never raised PirSpent", n));
+  // Waits until every waiting node has returned, or the limit passes.
+  task automatic settle(longint limit_cycles);
+    longint until;
+    until = cycle + limit_cycles;
+    while ((waits_now != 0 || any_excess()) && cycle < until) @(negedge clk);
+    if (waits_now != 0) error($sformatf("%0d nodes never returned", waits_now));
+  endtask
+
+  function automatic bit any_excess();
+    for (int n = 0; n < Waiters; n++) begin
+      if (excess[n] && !cir[n].open && !waiting[n]) return 1'b1;
     end
+    return 1'b0;
+  endfunction
+
+  task automatic finish(string name, string detail);
     if (errors == 0) begin
       passed++;
       $display("shaper: %s passed (%s)", name, detail);
@@ -715,10 +862,35 @@ module tb_shaper;
     end
   endtask
 
+  // MEASUREMENT
+  // The rate is the bytes sent in a window, corrected by the change of the model's
+  // bucket over the window.
+  function automatic real window_rate(int node, longint sent_start, longint pir_start);
+    return real'(sent_bytes[node] - sent_start) +
+        real'(pir_at(node, step_of(cycle)) - pir_start) / real'(Unit);
+  endfunction
+
+  function automatic real bits_per_second(real bytes, longint cycle_start);
+    return bytes * 8.0 * ClockHz / real'(cycle - cycle_start);
+  endfunction
+
   // CASES
   task automatic case_open_reset();
+    shaper_entry_t answer;
+    shaper_entry_t again;
     start(64, SeedRandomTraffic);
-    for (int n = 0; n < Nodes; n += 13) read_node(n);
+    for (int n = 0; n < Nodes; n += 13) begin
+      read_entry(n, answer);
+      if (answer.cir != '0 || answer.pir != '0 || answer.cbs != ShaperBurstWidth'(1 << 20) ||
+          answer.pbs != ShaperBurstWidth'(1 << 20)) begin
+        error($sformatf("node %0d reads %p after reset", n, answer));
+      end
+      // the reset entry written back keeps the node open
+      write_entry(n, answer, 1'b0, TableOk);
+      read_entry(n, again);
+      if (again != answer) error($sformatf("node %0d reads %p after writing back %p", n, again,
+                                           answer));
+    end
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
     length_min = 64;
     length_max = 9216;
@@ -726,28 +898,48 @@ module tb_shaper;
     repeat (4000) @(negedge clk);
     drain();
     if (squashes != 0) error($sformatf("%0d squashes with every shaper open", squashes));
-    finish("open_reset", $sformatf("%0d decisions, no squash", decisions));
+    if (waits_most != 0) error("an open node waited");
+    finish("open_reset", $sformatf("%0d decisions, no squash, reset entries written back",
+                                   decisions));
   endtask
 
   task automatic case_refused_values();
     shaper_rate_t good;
+    shaper_entry_t before;
+    shaper_entry_t entry;
     start(64, SeedRandomTraffic);
     good = rate_field(10.0e6);
     configure(3, good, good, 1499, 1500, TableBadValue);
     configure(3, good, good, 1500, (1 << 20) + 1, TableBadValue);
     configure(3, '{exponent: 5'd20, mantissa: 12'd2047}, good, 1500, 1500, TableBadValue);
+    configure(3, '{exponent: 5'd0, mantissa: 12'd1}, good, 1500, 1500, TableBadValue);
     configure(3, good, rate_field(110.0e9), 1500, 1500, TableBadValue);
     configure(3, rate_field(60.0e3), good, 1500, 1500, TableBadValue);
+    configure(3, '{exponent: 5'd31, mantissa: 12'd4095}, good, 1500, 1500, TableBadValue);
     configure(3, rate_field(64.0e3), rate_field(100.0e9), 1500, 1 << 20, TableOk);
     read_node(3);
-    finish("refused_values", "bursts and rates outside the range refused");
+    configure(Nodes, good, good, 1500, 1500, TableBadIndex);
+
+    // a check-only write answers the status and changes nothing
+    read_entry(3, before);
+    entry = '0;
+    entry.cir = good;
+    entry.pir = good;
+    entry.cbs = 1500;
+    entry.pbs = 1499;
+    write_entry(3, entry, 1'b1, TableBadValue);
+    entry.pbs = 1500;
+    write_entry(3, entry, 1'b1, TableOk);
+    write_entry(Nodes + 1, entry, 1'b1, TableBadIndex);
+    read_node(3);
+    finish("refused_values", "bursts and rates outside the range refused, check-only writes");
   endtask
 
   // Random rates and bursts, mixed lengths, credit squashes and a slow event
-  // consumer, checked charge by charge against the model.
+  // consumer, checked decision by decision against the model.
   task automatic case_random_traffic();
     start(8, SeedRandomTraffic);
-    for (int n = 0; n < Subscribers + Groups; n++) begin
+    for (int n = 0; n < Waiters; n++) begin
       real rate;
       rate = 10.0e6 * (1 << $urandom_range(10));
       configure(n, rate_field(rate / 2.0), rate_field(rate), $urandom_range(20000, 1500),
@@ -772,45 +964,157 @@ module tb_shaper;
                 $urandom_range(20000, 1500), TableOk);
     end
     drain();
-    repeat (20000) @(negedge clk);
+    settle(400_000);
     finish("random_traffic", $sformatf(
-           "%0d decisions, %0d squashes, events PIR %0d/%0d CIR %0d/%0d, latest return %0d cycles",
-           decisions,
-           squashes,
-           event_count[ShaperPirSpent],
-           event_count[ShaperPirReturn],
-           event_count[ShaperCirSpent],
-           event_count[ShaperCirReturn],
-           max_lateness
-           ));
+           "%0d decisions, %0d checks compared, %0d refusals, returns PIR %0d CIR %0d, latest return %0d cycles",
+           decisions, checks_compared, refusals, event_count[ShaperPirReturn],
+           event_count[ShaperCirReturn], max_lateness));
   endtask
 
-  // Every subscriber spends its PIR in the same tick and waits for the same tick.
+  // Four subscribers under one shaped group and port, with bursts near one packet,
+  // so that most decisions meet a bucket near zero, with reads and refreshes of
+  // the same nodes in flight.
+  task automatic case_exact_check();
+    start(37, SeedExactCheck);
+    for (int s = 0; s < 4; s++) begin
+      configure(s * Groups, rate_field(5.0e9), rate_field(20.0e9 + 10.0e9 * s), 1500, 1500 + 700 * s,
+                TableOk);
+    end
+    configure(Subscribers, rate_field(30.0e9), rate_field(60.0e9), 1500, 3000, TableOk);
+    configure(Subscribers + Groups, rate_field(50.0e9), rate_field(80.0e9), 1500, 9300, TableOk);
+    for (int s = 0; s < 4; s++) eligible[s*Groups] = 1'b1;
+    length_min = 64;
+    length_max = 1500;
+    credit_fail_percent = 3;
+    traffic_on = 1'b1;
+    for (int round = 0; round < 40; round++) begin
+      repeat (2000) @(negedge clk);
+      read_node((round % 4) * Groups);
+      if (round % 8 == 0) read_node(Subscribers);
+    end
+    drain();
+    settle(100_000);
+    if (refusals == 0) error("no decision was refused");
+    finish("exact_check", $sformatf("%0d checks compared, %0d refusals, latest return %0d cycles",
+                                    checks_compared, refusals, max_lateness));
+  endtask
+
+  // A 100 Gb/s subscriber with a 1,500 B burst at TICK 8, 37 and 64, with 64 B,
+  // 9,216 B and mixed packets. Its rate must be within 1% and a short wait must
+  // come back within 32 cycles.
+  task automatic fine_refill_run(int tick_length, int kind, output real ratio);
+    longint sent_start;
+    longint pir_start;
+    longint cycle_start;
+    start(tick_length, SeedFineRefill);
+    configure(9, rate_field(100.0e9), rate_field(100.0e9), 1500, 1500, TableOk);
+    eligible[9] = 1'b1;
+    if (kind == 0) length_choice = '{64};
+    else if (kind == 1) length_choice = '{9216};
+    else length_choice = '{64, 500, 1500, 9216};
+    traffic_on = 1'b1;
+    repeat (4000) @(negedge clk);
+    cycle_start = cycle;
+    sent_start  = sent_bytes[9];
+    pir_start   = pir_at(9, step_of(cycle));
+    repeat (kind == 1 ? 200_000 : 60_000) @(negedge clk);
+    ratio = bits_per_second(window_rate(9, sent_start, pir_start), cycle_start) / 100.0e9;
+    drain();
+    settle(20_000);
+  endtask
+
+  task automatic case_fine_refill();
+    int ticks[3] = '{8, 37, 64};
+    string names[3] = '{"64 B", "9,216 B", "mixed"};
+    string detail;
+    int total_errors;
+    real ratio;
+    real worst;
+    longint short_worst;
+    total_errors = 0;
+    worst = 0.0;
+    short_worst = 0;
+    detail = "";
+    foreach (ticks[t]) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        fine_refill_run(ticks[t], kind, ratio);
+        if (ratio < 0.99 || ratio > 1.01) begin
+          error($sformatf("TICK %0d %s: %0.5f of the rate", ticks[t], names[kind], ratio));
+        end
+        if (max_short_lateness > ShortReturnCycles) begin
+          error($sformatf("TICK %0d %s: short wait returned after %0d cycles", ticks[t],
+                          names[kind], max_short_lateness));
+        end
+        if (kind != 1 && short_returns == 0) error("no short wait");
+        if (1.0 - ratio > worst) worst = 1.0 - ratio;
+        if (ratio - 1.0 > worst) worst = ratio - 1.0;
+        if (max_short_lateness > short_worst) short_worst = max_short_lateness;
+        detail = {detail, $sformatf(" %0d/%s %0.4f,", ticks[t], names[kind], ratio)};
+        total_errors += errors;
+      end
+    end
+    errors = total_errors;
+    finish("fine_refill", $sformatf("measured/configured%s worst %0.3f%%, short waits back within %0d cycles",
+                                    detail, worst * 100.0, short_worst));
+  endtask
+
+  // A TICK change leaves written rates as they are, and a rewrite at the new TICK
+  // gives the same byte rate.
+  task automatic case_tick_change();
+    longint sent_start;
+    longint pir_start;
+    longint cycle_start;
+    real before;
+    real after;
+    real rewritten;
+    start(64, SeedFineRefill);
+    configure(4, rate_field(100.0e9), rate_field(2.0e9), 1500, 1500, TableOk);
+    eligible[4] = 1'b1;
+    traffic_on  = 1'b1;
+    repeat (4000) @(negedge clk);
+    for (int phase = 0; phase < 3; phase++) begin
+      if (phase == 1) begin
+        control.tick = 16'd8;
+        tick_cycles  = 8;
+        repeat (100) @(negedge clk);
+      end else if (phase == 2) begin
+        configure(4, rate_field(100.0e9), rate_field(2.0e9), 1500, 1500, TableOk);
+      end
+      cycle_start = cycle;
+      sent_start  = sent_bytes[4];
+      pir_start   = pir_at(4, step_of(cycle));
+      repeat (100_000) @(negedge clk);
+      after = bits_per_second(window_rate(4, sent_start, pir_start), cycle_start) / 2.0e9;
+      if (after < 0.99 || after > 1.01) error($sformatf("phase %0d: %0.5f of 2 Gb/s", phase, after));
+      if (phase == 0) before = after;
+      if (phase == 2) rewritten = after;
+    end
+    drain();
+    settle(20_000);
+    finish("tick_change", $sformatf("2 Gb/s at TICK 64 %0.5f, after TICK 8 %0.5f, rewritten %0.5f",
+                                    before, after, rewritten));
+  endtask
+
+  // Every subscriber spends its PIR within a few steps and waits for about the
+  // same step.
   task automatic case_full_wheel();
     start(2000, SeedRandomTraffic);
     for (int s = 0; s < Subscribers; s++) begin
       configure(s, rate_field(1.0e9), rate_field(1.0e9), 1 << 20, 1500, TableOk);
     end
-    while (cycle % tick_cycles > 10) @(negedge clk);
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
-    length_min = 9216;
-    length_max = 9216;
+    length_choice = '{9216};
     traffic_on = 1'b1;
     repeat (2 * Subscribers + 20) @(negedge clk);
     traffic_on = 1'b0;
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
-    while (waits_now != 0 && cycle < 200 * tick_cycles) @(negedge clk);
-    if (waits_now != 0) error($sformatf("%0d nodes never returned", waits_now));
+    settle(20_000);
     if (waits_most != Subscribers) error($sformatf("only %0d nodes waited at once", waits_most));
-    finish("full_wheel", $sformatf(
-           "%0d nodes, latest return %0d cycles, bound %0d",
-           Subscribers,
-           max_lateness,
-           4 * 2 * Subscribers + ReturnSlackCycles
-           ));
+    finish("full_wheel", $sformatf("%0d nodes, latest return %0d cycles", Subscribers,
+                                   max_lateness));
   endtask
 
-  // Nodes with waits from one tick to past the horizon return in due order.
+  // Nodes with waits from a few steps to past the horizon return in due order.
   task automatic case_wheel_order();
     longint order_cycle[8];
     start(8, SeedRandomTraffic);
@@ -818,90 +1122,67 @@ module tb_shaper;
       configure(s, rate_field(100.0e9), rate_field(80.0e9 / (1 << s)), 1500, 1500, TableOk);
     end
     for (int s = 0; s < 8; s++) eligible[s] = 1'b1;
-    length_min = 9216;
-    length_max = 9216;
+    length_choice = '{9216};
     traffic_on = 1'b1;
     repeat (40) @(negedge clk);
     traffic_on = 1'b0;
     for (int s = 0; s < 8; s++) eligible[s] = 1'b0;
-    while (waits_now != 0 && cycle < 400_000) @(negedge clk);
-    if (waits_now != 0) error($sformatf("%0d nodes never returned", waits_now));
+    settle(4_000_000);
     for (int s = 0; s < 8; s++) order_cycle[s] = last_return_cycle[s];
     for (int s = 1; s < 8; s++) begin
       if (order_cycle[s] < order_cycle[s-1])
         error($sformatf("node %0d returned before node %0d", s, s - 1));
     end
-    finish("wheel_order", $sformatf(
-           "waits up to %0d ticks, latest return %0d cycles",
-           due_tick[7] - first_spend_tick[7],
-           max_lateness
-           ));
+    finish("wheel_order", $sformatf("waits up to %0d steps, latest return %0d cycles",
+                                    pir_due[7] - first_spend_step[7], max_lateness));
   endtask
 
   // A node is read back to back while it waits, so that table commands meet its
-  // own wheel visits, in rounds of one spend and one return. Each packet spends
-  // both buckets, so both of its wheel records fall due in the same tick. The long
-  // tick makes a missed visit cost a whole tick, far past the lateness bound.
+  // own visits, in rounds of one spend and one return.
   task automatic case_wheel_reads();
     int rounds;
-    start(2000, SeedRandomTraffic);
+    start(64, SeedRandomTraffic);
     configure(5, rate_field(2.0e9), rate_field(2.0e9), 1500, 1500, TableOk);
-    length_min = 9216;
-    length_max = 9216;
+    length_choice = '{9216};
     for (rounds = 0; rounds < 24; rounds++) begin
       eligible[5] = 1'b1;
       traffic_on = 1'b1;
-      while (!waiting[5] && cycle < 2_000_000) @(negedge clk);
+      while (!waiting[5] && cycle < 4_000_000) @(negedge clk);
       traffic_on = 1'b0;
       eligible[5] = 1'b0;
-      while (waiting[5] && cycle < 2_000_000) read_node(5);
+      while (waiting[5] && cycle < 4_000_000) read_node(5);
     end
-    if (waits_now != 0) error($sformatf("%0d nodes never returned", waits_now));
+    settle(20_000);
     finish("wheel_reads", $sformatf("%0d returns under reads, latest return %0d cycles", rounds,
                                     max_lateness));
   endtask
 
-  // Every group waits on the wheel at TICK 1024, which is also the period of the
-  // refresh sweep over the eight groups, so the same group is refreshed in a
-  // service slot at every tick boundary, next to the wheel visits of that tick.
+  // Every group waits while the refresh sweep of the eight groups passes them.
   task automatic case_refresh_meets_wheel();
-    start(1024, SeedRandomTraffic);
+    start(64, SeedRandomTraffic);
     for (int g = 0; g < Groups; g++) begin
       configure(Subscribers + g, rate_field(1.0e9), rate_field(1.0e9), 1500, 1500, TableOk);
     end
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
-    length_min = 9216;
-    length_max = 9216;
+    length_choice = '{9216};
     traffic_on = 1'b1;
-    repeat (200) @(negedge clk);
+    repeat (20000) @(negedge clk);
     traffic_on = 1'b0;
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
-    while (waits_now != 0 && cycle < 2_000_000) @(negedge clk);
-    if (waits_now != 0) error($sformatf("%0d nodes never returned", waits_now));
+    settle(200_000);
     finish("refresh_meets_wheel", $sformatf("%0d nodes waited at once, latest return %0d cycles",
                                             waits_most, max_lateness));
   endtask
 
   // A node in the excess tier meets one decision squashed for credit next to its
-  // CIR wheel visit, at offsets swept across the tick boundary. Only a decision
-  // that reads the node while the visit is in flight may drop it, so a decision
-  // that leaves before the visit must not delay the return.
-  function automatic longint cir_due(int node);
-    longint base;
-    base = cir_value[node] < Floor ? Floor : cir_value[node];
-    return stamp[node] + (-base) / cir_rate[node] + 1;
-  endfunction
-
+  // CIR return, at offsets swept across the due step.
   task automatic case_cir_return_squash();
     longint due;
     longint offset;
-    longint lateness;
-    longint bound;
     longint latest = 0;
-    start(2000, SeedRandomTraffic);
+    start(64, SeedRandomTraffic);
     configure(5, rate_field(1.0e9), rate_field(100.0e9), 1500, 1 << 20, TableOk);
-    length_min = 9216;
-    length_max = 9216;
+    length_choice = '{9216};
     for (int round = 0; round < 16; round++) begin
       eligible[5] = 1'b1;
       credit_fail_percent = 0;
@@ -909,48 +1190,31 @@ module tb_shaper;
       while (!excess[5] && cycle < 4_000_000) @(negedge clk);
       traffic_on = 1'b0;
       repeat (20) @(negedge clk);
-      due = cir_due(5);
+      due = cir_due[5];
       offset = longint'(round) - 12;
-      while (cycle < due * tick_cycles + offset - 2) @(negedge clk);
+      while (cycle < due * StepCycles + offset - 2) @(negedge clk);
       while (!phase_q) @(negedge clk);
       credit_fail_percent = 100;
       traffic_on = 1'b1;
       @(negedge clk);
       @(negedge clk);
       traffic_on = 1'b0;
-      while (excess[5] && cycle < due * tick_cycles + 4 * tick_cycles) @(negedge clk);
-      lateness = last_cir_return_cycle[5] - due * tick_cycles;
-      bound = 4 * records_due_by(due) + ReturnSlackCycles;
-      if (excess[5]) begin
-        error("node 5 still in excess four ticks after its CIR refill");
-      end else if (lateness > bound) begin
-        error($sformatf("CIR return of node 5 late by %0d cycles with the decision at %0d, bound %0d",
-                        lateness, offset, bound));
+      while (excess[5] && cycle < due * StepCycles + 4000) @(negedge clk);
+      if (excess[5]) error("node 5 still in excess 4,000 cycles after its CIR refill");
+      if (last_cir_return_cycle[5] - due * StepCycles > latest) begin
+        latest = last_cir_return_cycle[5] - due * StepCycles;
       end
-      if (lateness > latest) latest = lateness;
       eligible[5] = 1'b0;
       repeat (20) @(negedge clk);
     end
     credit_fail_percent = 0;
     finish("cir_return_squash", $sformatf(
-           "16 CIR returns with a squashed decision swept across the visit, latest %0d cycles",
+           "16 CIR returns with a squashed decision swept across the due step, latest %0d cycles",
            latest));
   endtask
 
   // Long-run rate of backlogged subscribers at each decade, 1,500 B bursts. The
-  // rate is the bytes sent in a window after the first burst, corrected by the
-  // change of the model's bucket over the window.
-  function automatic real window_rate(int node, longint sent_start, longint pir_start);
-    return real'(sent_bytes[node] - sent_start) +
-        real'(pir_at(node, tick_of(cycle)) - pir_start) / real'(Unit);
-  endfunction
-
-  function automatic real bits_per_second(real bytes, longint tick_start);
-    return bytes * 8.0 * ClockHz / (real'(tick_of(cycle) - tick_start) * real'(tick_cycles));
-  endfunction
-
-  // The long run puts every subscriber at 1 Mb/s or 64 kb/s, so that the slow
-  // decades get many nodes and about 28 packets each at 64 kb/s within the run.
+  // long run puts every subscriber at 1 Mb/s or 64 kb/s.
   task automatic case_rate_decades(bit long_run);
     real rates[7] = '{100.0e9, 10.0e9, 1.0e9, 100.0e6, 10.0e6, 1.0e6, 64.0e3};
     real node_rate[Subscribers];
@@ -960,7 +1224,7 @@ module tb_shaper;
     real high[7];
     int count;
     longint run_cycles;
-    longint tick_start;
+    longint cycle_start;
     real worst;
     string detail;
     start(8, SeedRateDecades);
@@ -971,14 +1235,12 @@ module tb_shaper;
       configure(k, rate_field(100.0e9), rate_field(node_rate[k]), 1500, 1500, TableOk);
     end
     for (int k = 0; k < count; k++) eligible[k] = 1'b1;
-    length_min = 64;
-    length_max = 64;
     traffic_on = 1'b1;
     repeat (20_000) @(negedge clk);
-    tick_start = tick_of(cycle);
+    cycle_start = cycle;
     for (int k = 0; k < count; k++) begin
       sent_start[k] = sent_bytes[k];
-      pir_start[k]  = pir_at(k, tick_start);
+      pir_start[k]  = pir_at(k, step_of(cycle));
     end
     repeat (run_cycles) @(negedge clk);
     traffic_on = 1'b0;
@@ -989,12 +1251,12 @@ module tb_shaper;
     end
     for (int k = 0; k < count; k++) begin
       real measured;
-      measured = bits_per_second(window_rate(k, sent_start[k], pir_start[k]), tick_start);
+      measured = bits_per_second(window_rate(k, sent_start[k], pir_start[k]), cycle_start);
       if (measured / node_rate[k] - 1.0 > worst) worst = measured / node_rate[k] - 1.0;
       if (1.0 - measured / node_rate[k] > worst) worst = 1.0 - measured / node_rate[k];
       if (measured > node_rate[k] * 1.01 || measured < node_rate[k] * 0.99) begin
-        error($sformatf("rate %0.0f measured %0.1f, field %0.1f", node_rate[k], measured,
-                        rate_bits(pir_rate[k])));
+        error($sformatf("rate %0.0f measured %0.1f, step rate %0.1f", node_rate[k], measured,
+                        step_bits(pir[k].rate)));
       end
       foreach (rates[r]) begin
         if (rates[r] == node_rate[k]) begin
@@ -1005,19 +1267,21 @@ module tb_shaper;
     end
     detail = "";
     foreach (rates[r]) begin
-      if (high[r] > 0.0) detail = {detail, $sformatf(" %0.0f b/s %0.5f to %0.5f,", rates[r], low[r], high[r])};
+      if (high[r] > 0.0) begin
+        detail = {detail, $sformatf(" %0.0f b/s %0.5f to %0.5f,", rates[r], low[r], high[r])};
+      end
     end
     drain();
     finish(long_run ? "rate_decades_long" : "rate_decades", $sformatf(
            "measured/configured%s worst %0.3f%%", detail, worst * 100.0));
   endtask
 
-  // A backlogged node changes rate, and a node on the wheel comes back at once
-  // when its rate is raised.
+  // A backlogged node changes rate, and a node on the wheel comes back when its
+  // rate is raised.
   task automatic case_rate_change();
     longint sent_start;
     longint pir_start;
-    longint tick_start;
+    longint cycle_start;
     longint returned_by;
     real measured;
     start(8, SeedRateChange);
@@ -1028,76 +1292,22 @@ module tb_shaper;
     traffic_on  = 1'b1;
     repeat (200_000) @(negedge clk);
     configure(0, rate_field(100.0e9), rate_field(20.0e6), 1500, 1500, TableOk);
-    sent_start = sent_bytes[0];
-    tick_start = tick_of(cycle);
-    pir_start  = pir_at(0, tick_start);
+    sent_start  = sent_bytes[0];
+    cycle_start = cycle;
+    pir_start   = pir_at(0, step_of(cycle));
     repeat (600_000) @(negedge clk);
-    measured = bits_per_second(window_rate(0, sent_start, pir_start), tick_start);
+    measured = bits_per_second(window_rate(0, sent_start, pir_start), cycle_start);
     if (measured > 20.0e6 * 1.01 || measured < 20.0e6 * 0.99) begin
       error($sformatf("rate after the change %0.1f", measured));
     end
     if (!waiting[1]) error("the 64 kb/s node is not waiting");
-    // The settle at the old rate leaves the bucket short, so the node comes back from
-    // its existing wheel record, at most one revolution later.
     configure(1, rate_field(100.0e9), rate_field(10.0e9), 1500, 1500, TableOk);
-    returned_by = cycle + WheelTicks * tick_cycles + ReturnSlackCycles;
+    returned_by = cycle + RevolutionCycles + 200;
     while (waiting[1] && cycle < returned_by) @(negedge clk);
     if (waiting[1]) error("a node on the wheel did not come back after its rate was raised");
     drain();
+    settle(20_000);
     finish("rate_change", $sformatf("20 Mb/s after the change measured %0.5f", measured / 20.0e6));
-  endtask
-
-  // Every subscriber at 1.5 Gb/s with 64 B packets, 0.71 packets per slot in all.
-  // With one packet per wheel turn that would be 1.43 events per slot, which backs
-  // up the event FIFO. Spends then place their records at the return level, so
-  // each wheel turn carries several packets, and no refill is lost at the cap.
-  task automatic case_return_level();
-    localparam real Rate = 1.5e9;
-    longint sent_start[Subscribers];
-    longint pir_start[Subscribers];
-    longint tick_start;
-    longint events_start;
-    longint packets;
-    real worst;
-    real events_per_packet;
-    start(64, SeedReturnLevel);
-    for (int s = 0; s < Subscribers; s++) begin
-      configure(s, rate_field(100.0e9), rate_field(Rate), 1500, 1500, TableOk);
-    end
-    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
-    length_min = 64;
-    length_max = 64;
-    traffic_on = 1'b1;
-    repeat (100_000) @(negedge clk);
-    tick_start = tick_of(cycle);
-    events_start = event_count[ShaperPirSpent] + event_count[ShaperPirReturn];
-    packets = 0;
-    for (int s = 0; s < Subscribers; s++) begin
-      sent_start[s] = sent_bytes[s];
-      pir_start[s]  = pir_at(s, tick_start);
-    end
-    repeat (400_000) @(negedge clk);
-    worst = 0.0;
-    for (int s = 0; s < Subscribers; s++) begin
-      real measured;
-      measured = bits_per_second(window_rate(s, sent_start[s], pir_start[s]), tick_start);
-      packets += (sent_bytes[s] - sent_start[s]) / (64 + Overhead);
-      if (1.0 - measured / Rate > worst) worst = 1.0 - measured / Rate;
-      if (measured > Rate * 1.01 || measured < Rate * 0.99) begin
-        error($sformatf("subscriber %0d measured %0.1f", s, measured));
-      end
-    end
-    events_per_packet = real'(event_count[ShaperPirSpent] + event_count[ShaperPirReturn]
-        - events_start) / real'(packets);
-    if (level_returns == 0) error("no record was placed at the return level");
-    if (events_per_packet >= 1.0) begin
-      error($sformatf("%0.3f PIR events per packet", events_per_packet));
-    end
-    drain();
-    repeat (20_000) @(negedge clk);
-    finish("return_level", $sformatf(
-           "%0d packets, %0.3f PIR events per packet, %0d returns at the level, worst shortfall %0.3f%%, latest return %0d cycles",
-           packets, events_per_packet, level_returns, worst * 100.0, max_lateness));
   endtask
 
   // A subscriber idle for three timestamp wraps comes back with its burst exactly.
@@ -1111,7 +1321,7 @@ module tb_shaper;
     while (!waiting[5]) @(negedge clk);
     traffic_on  = 1'b0;
     eligible[5] = 1'b0;
-    repeat (3 * (1 << ShaperTimeWidth) * 8 + 1000) @(negedge clk);
+    repeat (3 * StampSteps * StepCycles + 1000) @(negedge clk);
     read_node(5);
     if (waiting[5]) error("node still waiting after three wraps");
     sent_start  = sent_bytes[5];
@@ -1123,28 +1333,36 @@ module tb_shaper;
     if (packets != 18)
       error($sformatf("sent %0d packets of 64 B after the idle time, burst holds 18", packets));
     drain();
-    finish("timestamp_wrap", $sformatf(
-           "idle %0d ticks, then %0d packets", 3 << ShaperTimeWidth, packets));
+    settle(200_000);
+    finish("timestamp_wrap", $sformatf("idle %0d steps, then %0d packets", 3 * StampSteps,
+                                       packets));
   endtask
 
   initial begin
     rst_n = 1'b0;
+    if (!$value$plusargs("CASE=%s", only_case)) only_case = "";
     if ($test$plusargs("long")) begin
       watchdog_limit = LongWatchdogCycles;
       case_rate_decades(1'b1);
     end else begin
-      case_open_reset();
-      case_refused_values();
-      case_random_traffic();
-      case_full_wheel();
-      case_wheel_order();
-      case_wheel_reads();
-      case_refresh_meets_wheel();
-      case_cir_return_squash();
-      case_rate_decades(1'b0);
-      case_rate_change();
-      case_return_level();
-      case_timestamp_wrap();
+      if (selected("open_reset")) case_open_reset();
+      if (selected("refused_values")) case_refused_values();
+      if (selected("random_traffic")) case_random_traffic();
+      if (selected("exact_check")) case_exact_check();
+      if (selected("fine_refill")) case_fine_refill();
+      if (selected("tick_change")) case_tick_change();
+      if (selected("full_wheel")) case_full_wheel();
+      if (selected("wheel_order")) case_wheel_order();
+      if (selected("wheel_reads")) case_wheel_reads();
+      if (selected("refresh_meets_wheel")) case_refresh_meets_wheel();
+      if (selected("cir_return_squash")) case_cir_return_squash();
+      if (selected("rate_decades")) case_rate_decades(1'b0);
+      if (selected("rate_change")) case_rate_change();
+      if (selected("timestamp_wrap")) case_timestamp_wrap();
+      if (passed + failed == 0) begin
+        $display("shaper: no case named %s", only_case);
+        failed++;
+      end
     end
     $display("shaper: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
