@@ -703,22 +703,27 @@ Shaper unit bench
 
 ``make test-shaper`` runs ``dv/unit/shaper/tb_shaper.sv`` against
 ``tu_shaper`` at 64 subscribers, 8 groups and 4 ports (subscriber s is in group
-s mod 8, group g on port g mod 4). The bench plays the node scheduler: it
-issues one S3 request per slot for the next subscriber that is not waiting,
-sends the check in S5, squashes on a low ok bit (and at random for credit,
-killing the younger decision through the failing node), commits in S6 and
-takes events with a random ready. An exact bucket model in the bench, with
-unwrapped ticks and 2^-32 B units, is charged at every commit. It is written
-from the interface specification. The bench checks at every commit that the
-model's PIR bucket of the subscriber, group and port was positive, and at
-every event that a spend follows a charge that left PIR not positive, that a
-return comes no earlier than the model's first positive tick and no later
-than the specified bound after its due tick, and that CIR events alternate.
-The bench learns that a record was placed at the return level from the arm
-inside the level, and counts the service slots lost to a full event FIFO for
-the bound. Table reads are
-compared with the model at the tick of the op that served them, which the
-bench takes as six cycles before the answer.
+s mod 8, group g on port g mod 4). ``CASE=<name>`` runs one case. The bench
+plays the node scheduler: it issues one S3 request per slot for the next
+subscriber that is not waiting, sends the check in S5, squashes on a low ok
+bit (and at random for credit, killing the younger decision through the
+failing node), commits in S6 and takes events with a random ready. It parks
+a node when its spend result or its own check says so, and lists it again
+at its return.
+
+An exact bucket model in the bench, in 2^-32 B with unwrapped steps, is
+written from the Shaping section of the interface specification and charged
+at the step of every check. The bench checks, in every case:
+
+- every check bit of subscriber, group and port against the model bucket at
+  the step of the check, after every older charge (decisions through a node
+  under a table command are left out, because they are held),
+- every ``spend_o`` against the model after the charge,
+- every return no earlier than the model's due step and within
+  16 + 2 × n cycles of it plus the stated allowances (slots with an event
+  not taken, table commands, one refresh per 128 cycles),
+- every table read against the model at the step three cycles before the
+  answer, and that ``event_hold`` stays low.
 
 .. list-table::
    :header-rows: 1
@@ -727,41 +732,57 @@ bench takes as six cycles before the answer.
      - Stimulus
      - Pass condition
    * - ``open_reset``
-     - reads of reset entries, then 64 to 9,216 B decisions in every slot
-     - reset values read back, no squash
+     - reads of reset entries, each written back and read again, then 64 to
+       9,216 B decisions in every slot
+     - open rates and 1 MB bursts read back, the same entry after the write,
+       no squash and no wait
    * - ``refused_values``
-     - bursts of 1,499 B and 1 MB + 1, an unnormalized mantissa, 110 Gb/s,
-       60 kb/s, then 64 kb/s and 100 Gb/s
-     - result 3 for the first five, 0 and exact read-back for the last
+     - bursts of 1,499 B and 1 MB + 1, unnormalized mantissas, the old reset
+       rate, 110 Gb/s, 60 kb/s, a bad index, then check-only writes
+     - result 3 (or 1 for the index), check-only writes answer 3, 0 and 1 and
+       leave the entry unchanged
    * - ``random_traffic``
-     - random CIR (half of PIR) and PIR from 10 Mb/s to 10 Gb/s and bursts
-       from 1,500 to 20,000 B on every subscriber and group, 64 to 2,000 B
-       packets, 5% credit squashes, 10% idle slots, events taken 70% of the
-       time, a table read and a rate change of a recently picked subscriber
-       every 10,000 cycles
-     - every model check, every spend answered by one PirSpent
+     - ``TICK`` 8, random CIR (half of PIR) and PIR from 10 Mb/s to 10 Gb/s
+       and bursts from 1,500 to 20,000 B on every subscriber and group, 64 to
+       2,000 B packets, 5% credit squashes, 10% idle slots, events taken 70%
+       of the time, a table read and a rate change of a recently picked
+       subscriber every 10,000 cycles
+     - every check, spend and return
+   * - ``exact_check``
+     - ``TICK`` 37, four subscribers of one shaped group and port with bursts
+       near one packet, 64 to 1,500 B packets, 3% credit squashes, table reads
+       of the same nodes every 2,000 cycles
+     - every check equal to the model, at least one refusal
+   * - ``fine_refill``
+     - ``TICK`` 8, 37 and 64, one subscriber at 100 Gb/s with a 1,500 B burst
+       and 64 B, 9,216 B or mixed (64, 500, 1,500, 9,216 B) packets
+     - within 1% of 100 Gb/s, every return after a wait of at most 8 steps
+       within 32 cycles of its due step
+   * - ``tick_change``
+     - a 2 Gb/s subscriber written at ``TICK`` 64, ``TICK`` set to 8, then
+       the rate written again
+     - within 1% of 2 Gb/s in each of the three windows
    * - ``full_wheel``
-     - ``TICK`` 2,000, every subscriber at 1 Gb/s with a 1,500 B PBS charged
-       one 9,216 B packet in the same tick
-     - every return within 4 × n + 200 cycles of its tick (n = 128)
+     - every subscriber at 1 Gb/s with a 1,500 B PBS charged one 9,216 B
+       packet within 16 steps
+     - all 64 wait at once, every return within the bound
    * - ``wheel_order``
      - eight subscribers at 80 Gb/s down to 625 Mb/s spent together, waits
-       from a few ticks to 4,952 ticks (past the horizon)
-     - returns in due order, none early, within the bound
+       from a few steps to past the horizon
+     - returns in due order, within the bound
    * - ``wheel_reads``
-     - ``TICK`` 2,000, one subscriber at CIR and PIR 2 Gb/s with 1,500 B
-       bursts spends both buckets 24 times, and is read through table 11 back
-       to back while it waits
+     - one subscriber at CIR and PIR 2 Gb/s with 1,500 B bursts spends both
+       buckets 24 times and is read back to back while it waits
      - every return within the bound, every read equal to the model
    * - ``refresh_meets_wheel``
-     - ``TICK`` 1,024, the period of the refresh sweep over the eight groups,
-       every group at 1 Gb/s with a 1,500 B PBS spent together
+     - every group at 1 Gb/s with a 1,500 B PBS under traffic for 20,000
+       cycles while the refresh sweep passes
      - every return within the bound
    * - ``cir_return_squash``
-     - ``TICK`` 2,000, one subscriber in the excess tier meets a single
-       decision squashed for credit at 16 offsets from 12 cycles before to 3
-       cycles after the tick at which its CIR bucket turns positive
-     - every CIR return within 4 × n + 200 cycles of that tick
+     - one subscriber in the excess tier meets a single decision squashed for
+       credit at 16 offsets from 12 cycles before to 3 cycles after the step at
+       which its CIR bucket turns positive
+     - every CIR return within the bound
    * - ``rate_decades``
      - ``TICK`` 8, 100 Gb/s, 10 Gb/s, 1 Gb/s, 100 Mb/s and 10 Mb/s PIR with
        1,500 B bursts, 64 B packets, backlogged for 600,000 cycles
@@ -771,16 +792,10 @@ bench takes as six cycles before the answer.
      - a backlogged subscriber moved from 50 to 20 Mb/s, and a 64 kb/s
        subscriber on the wheel raised to 10 Gb/s
      - 20 Mb/s within 1% after the change, the waiting subscriber back within
-       one revolution (256 ticks) plus 200 cycles
-   * - ``return_level``
-     - ``TICK`` 64, every subscriber at 1.5 Gb/s PIR with a 1,500 B PBS and
-       64 B packets (0.71 packets per slot), events taken in every slot
-     - records placed at the return level, fewer than one PIR event per
-       packet, every subscriber within 1% over 400,000 cycles, every return
-       within the bound from its due tick
+       one revolution (16,384 cycles) of the write
    * - ``timestamp_wrap``
-     - ``TICK`` 8, a 1 Mb/s subscriber spent and then idle for three wraps of
-       the 20-bit timestamp (25 million cycles)
+     - a 1 Mb/s subscriber spent and then idle for three wraps of the 20-bit
+       step count (25 million cycles)
      - read-back equal to the model (a full bucket), then exactly 18 packets
        of 64 B (the 1,500 B burst) before the next spend
 
