@@ -487,7 +487,8 @@ Step rate
   the rate. A later ``TICK`` write changes no stored step rate, so a node
   keeps its byte rate until its entry is written again. Software that
   changes ``TICK`` rewrites every rate, so that the fields read back match
-  the new unit.
+  the new unit. A table command that starts within 32 cycles of a ``TICK``
+  write waits until S of the new value is ready.
 
 Refill
   Let a bucket have value b (units of 2^-32 B), burst B and step rate r, and
@@ -516,7 +517,8 @@ Sending rule
 
 Tiers and returns
   A subscriber or group moves from the committed to the excess tier in the
-  decision whose charge leaves its CIR bucket not positive, and leaves every
+  decision whose charge leaves its CIR bucket not positive, whether or not
+  the same charge spends its PIR bucket, and leaves every
   list in the decision whose charge leaves its PIR bucket not positive, or
   that is refused for its PIR. It is then due back at the first step at which
   its PIR bucket is positive. The node returns to its lists with a
@@ -530,14 +532,19 @@ Tiers and returns
   that does.
 
 Return lateness
-  A return is late by at most 16 + 2 × n cycles after the start of its due
+  A return is late by at most 24 + 2 × n cycles after the start of its due
   step, where n counts the returns of both levels due at or before that
   step and not yet made. The bound holds when the node scheduler accepts a
   shaper event in every slot. Each slot in which it takes an activation or a
   table command instead, each table command of the level and each refresh
   of the level adds 2 cycles. A return is never before its due step. A node
-  due back within 16 steps of its spend, with nothing else due, is therefore
-  back within 16 cycles of its bucket turning positive.
+  due back within 8 steps of its spend, with nothing else due, is therefore
+  back within 24 cycles of its bucket turning positive.
+
+Bound
+  ``ShaperPirReturn`` and the spend result of a decision carry the PIR
+  bucket after that write as a bound: its whole bytes (rounded down)
+  clipped to 0 .. 65,535, and 1 for a positive bucket below 1 B.
 
 Rate and burst changes
   A table write settles both buckets at the old rate up to the step of the
@@ -545,9 +552,11 @@ Rate and burst changes
   step on. A backlogged node keeps sending under the new rate with no gap. A
   node waiting for PIR is examined at once with the new rate and returns at
   once if its PIR bucket is positive. Otherwise it stays waiting and is due
-  at its new due step, but its return can then be as late as its old due
-  step plus the bound above when that is later, and never later than 16,384
-  cycles after the write.
+  at its new due step. A write of a node that was waiting, and any wait of
+  it that begins within 8,192 cycles after the write, can return later than
+  the bound above, but no later than 8,192 + 24 + 2 × n cycles after the
+  write or after the due step, whichever is later, with n counted as
+  above.
 
 Rate format
   A rate field holds a 12-bit mantissa M and a 5-bit exponent E. The rate is

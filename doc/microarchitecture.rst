@@ -650,9 +650,10 @@ shaper's part in the section on the shaper engine. This section gives the
 rules they share and the signals between them.
 
 Spend at apply
-  The commit (E5) of a decision registers the result of its own charge in
-  ``shaper_spend_t`` at the end of phase 0 of S6, and the node scheduler's
-  apply uses it in phase 1 of the same slot. A served child whose PIR bucket
+  The commit (E5) of a decision gives the result of its own charge in
+  ``shaper_spend_t`` in phase 1 of S6. The node scheduler registers it with
+  the decision and uses it in its list apply, in phase 1 of the next slot
+  (S7). A served child whose PIR bucket
   is no longer positive is popped from the list it was served from by that
   apply and its location becomes the wheel. Every other entry it has (a
   strict entry, say) is stale from then on, and the return relinks it in each
@@ -663,7 +664,8 @@ Spend at apply
 
 Bounds
   ``shaper_spend_t`` and every ``ShaperPirReturn`` carry the node's PIR bucket
-  after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``). The
+  after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``), and
+  1 for a positive bucket below 1 B. The
   node scheduler keeps it per child in place of the old margin. Refresh and
   wheel writes only add refill, so the stored value is a lower bound of the
   bucket until the next charge. S2 and S3 subtract the lengths of the
@@ -867,17 +869,21 @@ Spend result
        - CIR bucket after the charge not positive
      * - ``subscriber_bound``, ``group_bound``
        - PIR bucket after the charge in whole bytes (rounded down), clipped
-         to 0 .. 65,535
+         to 0 .. 65,535, and 1 for a positive bucket below 1 B, so a node
+         that can send never reads as empty
 
 Decision writes
   A decision that passed charges both buckets of its node at each level.
+  When its CIR bucket is no longer positive, the node is in excess from then
+  on, whatever happens to PIR, which matches the node scheduler's list apply.
   When its PIR bucket is no longer positive, the node waits for PIR and a
-  PIR record is armed (unless one is linked). Otherwise, when its CIR bucket
-  is no longer positive and the node was not in excess, it moves to excess and
-  a CIR record is armed. A decision refused by this level writes its refill
-  with no charge, and the node waits for PIR with a PIR record, which the
-  node scheduler matches by parking the node at the squash. Decisions raise
-  no events.
+  PIR record is armed, unless one is linked. Otherwise, when it has just
+  moved to excess, a CIR record is armed. Each op arms at most one record, so
+  a node that spends both buckets gets its CIR record when its PIR returns
+  with CIR still not positive. A decision refused by this level writes its
+  refill with no charge, and the node waits for PIR with a PIR record, which
+  the node scheduler matches by parking the node at the squash. Decisions
+  raise no events.
 
 Returns
   Every return comes from a visit of a record, or from a table command. A
@@ -894,51 +900,66 @@ Wait
   ``tu_shaper_arm`` computes the wait of a record from the bucket b < 0 of
   the E5 write in four cycles: a = (−b) >> ``Es``, k' = (a × floor(2^31 /
   ``Ms``)) >> 31 and k = k' + 1 when (k' + 1) × ``Ms`` ≤ a. k' is never above
-  floor(a / ``Ms``) and at most one below it while a < 2^27, so k is exact
-  for every wait inside the horizon. The record is due at step t + k + 1, the
-  first step at which the bucket is positive. A wait of 2,048 steps or more is
-  placed 2,040 steps ahead and visited again then.
+  floor(a / ``Ms``) and at most one below it while a < 2^31, so k is exact
+  for every wait up to 65,535 steps, where it is capped. The record is due at
+  step t + k + 1, the first step at which the bucket is positive. A capped
+  record is visited at its due step and armed again, which costs one service
+  op per 524,288 cycles of wait.
 
 Short-wait list
-  A record due within 16 steps of the current step goes into the
-  ``tu_shaper_short`` list of its level, 16 entries of record and due step.
+  A record due less than 8 steps after the current step goes into the
+  ``tu_shaper_short`` list of its level, 32 entries of record and due step.
   Every cycle the list compares each due step with the op time of the next
   service op and offers the first ready entry. Service ops issue in this
   order: a table command, a refresh (one every 64 slots at subscriber and
-  group level), then a ready short-list entry. A record that finds the list
-  full goes onto the wheel in the slot of its due step, or into the slot
-  being scanned when that is later.
+  group level, kept pending when it cannot issue), then a ready short-list
+  entry. A record that finds the list full goes onto the wheel.
 
 Wheel
-  The wheel has 256 slots of 8 steps (64 cycles), each a linked list of
-  records, with heads in flops and next pointers in a ``tu_ram_1r1w`` of two
-  records per node. A record keeps the low three bits of its due step. The
-  scanner takes slot s once ``now`` has reached the first step of slot
-  s − 1, walks its list one record every two cycles and moves each record
-  into the short-wait list with its due step, stalling while the list is
-  full. A record therefore reaches the list up to one slot early and is
-  visited at its due step, and a wheel record needs no state-RAM op of its
-  own. A push into the slot being walked starts a new list that the scanner
-  takes again.
+  The wheel has 256 slots of 4 steps (32 cycles), a horizon of 1,024 steps
+  (8,192 cycles). Each slot is a linked list of records, with heads in flops
+  and a ``tu_ram_1r1w`` word per record (two per node) that holds the next
+  record and the full 20-bit due step. A record is pushed into the slot of
+  its due step, or 255 slots ahead of the scanner when it is due past the
+  horizon, or into the slot being scanned when its due slot is already
+  behind. The scanner takes slot s once ``now`` has reached the first step
+  of slot s − 1 and walks its list, one record every two cycles. A record
+  due in slot s or earlier moves into the short-wait list with its due step,
+  and the scanner stalls while the list is full. A record due later is pushed
+  again further ahead by the scanner. Neither move needs a state-RAM op, so
+  every record costs exactly one service op, its visit at the due step. Arm
+  pushes take the wheel's write port first, and a re-push waits for a free
+  cycle. A push into the slot being walked starts a new list that the
+  scanner takes again.
+
+Service ops
+  A level has one service op per slot. On the mixed port of the section on
+  shaped throughput the subscriber level uses about 0.71 per slot for
+  returns and 1/64 for the refresh, whatever the waits, because horizon
+  passes are made by the scanner.
 
 Return lateness
-  A record ready at the start of its due step is visited within two cycles
-  when no other entry of its level is ready, reaches E5 five cycles later and
-  the head of the event queue two cycles after that. The bound below is
-  asserted per record in ``tu_shaper_short`` (visit within 2 × n + 4 cycles
-  of ready, with n the entries ready ahead of it) and checked end to end by
-  the shaper bench. From the start of the step in which the bucket turns
-  positive, a ``ShaperPirReturn`` is offered on ``event_o`` within
-  16 + 2 × n cycles, where n counts the returns of both levels due at or
-  before that step and not yet offered. Each slot in which the node scheduler
-  takes no shaper event, and each table command or refresh of the level, adds
-  2 cycles. A node spent with a short wait and nothing else due is therefore
-  offered back within 16 cycles, inside the 32 cycles that the shaped
-  throughput rules need.
+  A short wait is armed four cycles after its E5 and can therefore reach the
+  list up to five cycles after its due step has begun. A ready record is
+  visited within two cycles when no other entry of its level is ready,
+  reaches E5 five cycles later and the head of the event queue two cycles
+  after that. From the start of the step in which the bucket turns positive,
+  a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n cycles,
+  where n counts the returns of both levels due at or before that step and
+  not yet offered. Each slot in which the node scheduler takes no shaper
+  event, and each table command or refresh of the level, adds 2 cycles. A
+  node spent with a short wait and nothing else due is therefore offered
+  back within 24 cycles, inside the 32 cycles that the shaped throughput
+  rules need. ``tu_shaper_short`` asserts that a ready entry issues within
+  two cycles per entry ready ahead of it plus the slots lost to table
+  commands, refreshes and a full event queue, and the shaper bench checks
+  the end-to-end bound at every return.
 
 Events
   Each op's events go into the level's 32-entry FIFO as one entry, so the
-  events of a node stay in order. The two levels share the event channel
+  events of a node stay in order. A PIR visit that returns a node in excess
+  whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
+  ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
   activations. Service ops issue only while the FIFO has at least eight free
   entries, which covers the three service ops in flight with two events each
@@ -949,8 +970,10 @@ Events
   of earlier versions is no longer used.
 
 Table commands
-  A write is checked for range, which answers at once when ``check`` is set
-  in the request or the value is refused. An accepted write computes the two
+  A command waits while the ``TICK`` divider runs, so a rate write always
+  uses S of the ``TICK`` in force when it starts. A write is checked for
+  range, which answers at once when ``check`` is set in the request or the
+  value is refused. An accepted write computes the two
   step rates (a 12-cycle shift-and-add of M × S) and their reciprocals (a
   17-cycle restoring divider). The level then holds the node. Every decision
   through it that reads the entry from then on answers its own check high and
@@ -960,8 +983,12 @@ Table commands
   the command goes in as a service op, which settles both buckets at the old
   rate up to its op time, caps them at the new bursts and writes the new
   configuration. A waiting node whose PIR bucket is then positive returns at
-  once, and otherwise its existing record stays where it is. The hold ends
-  with that write. A read is the same op with the configuration unchanged.
+  once. A linked record cannot leave its slot list, so the write expires it
+  instead: its due step becomes the write's step, in the wheel word (a masked
+  write) or in the short-wait list. The scanner then moves it to the list
+  when it reaches the slot, within one revolution, and its visit returns the
+  node or arms it again with the new rate. The hold ends with the write. A
+  read is the same op with the configuration unchanged.
 
 RAMs
 ----
