@@ -335,24 +335,14 @@ package tu_pkg;
     length_t     length;
   } shaper_check_t;
 
-  // Margins count the minimum packets plus overhead left in the PIR bucket after the
-  // checked packet, saturated at the decisions in flight.
-  localparam int unsigned MarginWidth = 3;
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned MarginSlots = 1 << MarginWidth;
-  /* verilator lint_on UNUSEDPARAM */
-
-  typedef logic [MarginWidth-1:0] margin_t;
-
   typedef struct packed {
-    logic    subscriber_ok;
-    logic    group_ok;
-    logic    port_ok;
-    margin_t subscriber_margin;
-    margin_t group_margin;
+    logic subscriber_ok;
+    logic group_ok;
+    logic port_ok;
   } shaper_ok_t;
 
-  // PIR bucket seen by the picks at S2 and S3, in whole bytes, clipped to 0 .. 2^16 - 1.
+  // PIR bucket seen by the picks at S2 and S3, in whole bytes, clipped to 0 .. 2^16 - 1,
+  // and 1 for a positive bucket below one byte.
   localparam int unsigned BoundWidth = 16;
 
   typedef logic [BoundWidth-1:0] bound_t;
@@ -378,9 +368,11 @@ package tu_pkg;
     SlotStale       = 3'd6   // slot spent popping a stale head
   } slot_outcome_e;
 
+  // The shaper raises only the returns. Spends reach the node scheduler by the spend
+  // result of the decision.
   typedef enum logic [1:0] {
-    ShaperPirSpent  = 2'd0,  // leave every list, wait on the wheel
-    ShaperCirSpent  = 2'd1,  // move from committed to excess
+    ShaperPirSpent  = 2'd0,
+    ShaperCirSpent  = 2'd1,
     ShaperPirReturn = 2'd2,  // back into the lists
     ShaperCirReturn = 2'd3   // move from excess to committed
   } shaper_event_e;
@@ -388,17 +380,19 @@ package tu_pkg;
   typedef struct packed {
     shaper_event_e kind;
     level_e        level;
-    subscriber_t   node;    // group or port numbers use the low bits
-    margin_t       margin;  // PIR margin at a return
+    subscriber_t   node;   // group or port numbers use the low bits
+    bound_t        bound;  // PIR bucket after the return
   } shaper_event_t;
 
   // Per-port state summarised for S1.
   typedef struct packed {
     logic [MaxPorts-1:0] pir_ok;
     logic [MaxPorts-1:0] cir_ok;
+    logic                event_hold;  // an event queue cannot take a decision's events
   } shaper_port_t;
 
-  // Shaper rates are M x 2^(E - 24) bytes per tick, bursts are in bytes. Builds
+  // Shaper rates are M x 2^(E - 24) bytes per tick, bursts are in bytes. Buckets refill
+  // once per step of 8 cycles, by Ms x 2^Es in 2^-32 B, converted at the write. Builds
   // without the shaper leave some of these unused.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned ShaperMantissaWidth = 12;
@@ -406,14 +400,24 @@ package tu_pkg;
   localparam int unsigned ShaperRateShift = 8;  // rate in 2^-32 B per tick is M << (E + 8)
   localparam int unsigned ShaperBurstWidth = 21;  // 1,500 B to 1 MB
   localparam int unsigned ShaperBucketBytesWidth = 22;  // signed whole bytes
-  localparam int unsigned ShaperRecipWidth = 14;  // floor(2^24 / mantissa)
-  localparam int unsigned ShaperTimeWidth = 20;  // timestamp in ticks
+  localparam int unsigned ShaperStepCycles = 8;
+  localparam int unsigned ShaperTimeWidth = 20;  // timestamp in steps
+  localparam int unsigned ShaperStepMantissaWidth = 16;
+  localparam int unsigned ShaperStepExponentWidth = 5;
+  localparam int unsigned ShaperStepRecipWidth = 17;  // floor(2^31 / step mantissa)
+  localparam int unsigned ShaperScaleWidth = 25;  // floor(2^27 / TICK)
   /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
     logic [ShaperExponentWidth-1:0] exponent;
     logic [ShaperMantissaWidth-1:0] mantissa;
   } shaper_rate_t;
+
+  // Refill per step. A zero mantissa marks an open bucket.
+  typedef struct packed {
+    logic [ShaperStepExponentWidth-1:0] exponent;
+    logic [ShaperStepMantissaWidth-1:0] mantissa;
+  } shaper_step_t;
 
   // Table 11 entry. Buckets and flags are read only.
   typedef struct packed {
@@ -428,14 +432,17 @@ package tu_pkg;
     shaper_rate_t                             cir;
   } shaper_entry_t;
 
-  // Configuration held per shaper, with the reciprocals computed at the write.
+  // Configuration held per shaper, with the step rates and reciprocals computed at the
+  // write.
   typedef struct packed {
-    shaper_rate_t                cir;
-    shaper_rate_t                pir;
-    logic [ShaperBurstWidth-1:0] cbs;
-    logic [ShaperBurstWidth-1:0] pbs;
-    logic [ShaperRecipWidth-1:0] cir_recip;
-    logic [ShaperRecipWidth-1:0] pir_recip;
+    shaper_rate_t                     cir;
+    shaper_rate_t                     pir;
+    logic [ShaperBurstWidth-1:0]      cbs;
+    logic [ShaperBurstWidth-1:0]      pbs;
+    shaper_step_t                     cir_step;
+    shaper_step_t                     pir_step;
+    logic [ShaperStepRecipWidth-1:0]  cir_recip;
+    logic [ShaperStepRecipWidth-1:0]  pir_recip;
   } shaper_config_t;
 
   // STATISTICS

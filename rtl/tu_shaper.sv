@@ -7,6 +7,7 @@ module tu_shaper
     parameter type commit_t = tu_pkg::commit_t,
     parameter type shaper_check_t = tu_pkg::shaper_check_t,
     parameter type shaper_ok_t = tu_pkg::shaper_ok_t,
+    parameter type shaper_spend_t = tu_pkg::shaper_spend_t,
     parameter type shaper_event_t = tu_pkg::shaper_event_t,
     parameter type shaper_port_t = tu_pkg::shaper_port_t,
     parameter type table_req_t = tu_pkg::table_req_t,
@@ -33,6 +34,8 @@ module tu_shaper
     input  logic          s5_squash_i,
     input  logic          commit_valid_i,
     input  commit_t       commit_i,
+    output logic          spend_valid_o,
+    output shaper_spend_t spend_o,
 
     // EVENTS AND PORT LEVELS
     output logic          event_valid_o,
@@ -41,7 +44,6 @@ module tu_shaper
     output shaper_port_t  port_o
 );
 
-  localparam int unsigned ByteWidth = 24;
   localparam int unsigned MinTick = 8;
   localparam int unsigned NumShapers = Cfg.NumSubscribers + Cfg.NumGroups + Cfg.NumPorts;
   localparam int unsigned SubscriberNodeWidth = width_of(Cfg.NumSubscribers);
@@ -49,50 +51,74 @@ module tu_shaper
   localparam int unsigned PortNodeWidth = width_of(Cfg.NumPorts);
   localparam int unsigned MinBurst = 1500;
   localparam int unsigned MaxBurst = 1 << 20;
+  localparam int unsigned ScaleLog2 = 27;  // S = floor(2^27 / TICK)
+  localparam int unsigned RecipLog2 = 31;  // floor(2^31 / Ms)
   // Rate limits in 2^-32 B per tick for each cycle of the tick: 64 kb/s less 0.05%
   // and 100 Gb/s plus 0.05%, at 400 MHz.
   localparam logic [36:0] MinRatePerTick = 37'd85856;
   localparam logic [36:0] MaxRatePerTick = 37'd134284836864;
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
-  typedef logic signed [ByteWidth-1:0] bytes_t;
 
-  // TIME BASE
-  logic [TickWidth-1:0] tick_length;
-  stamp_t now;
+  // STEP COUNT
+  // The count runs three cycles ahead of the cycle of a read, so every op carries the
+  // step of its E3, which for a decision is the cycle of its check.
+  localparam int unsigned CycleWidth = $clog2(ShaperStepCycles);
+  localparam logic [CycleWidth-1:0] AheadCycles = CycleWidth'(3);
 
-  tu_tick #(
-      .TickWidth (TickWidth),
-      .MinTick   (MinTick),
-      .StampWidth(ShaperTimeWidth)
-  ) u_tick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .tick_i  (control_i.tick),
-      .length_o(tick_length),
-      .now_o   (now)
-  );
-
-  // MARGIN THRESHOLDS
-  // The check needs bucket - (length + overhead) - m x (64 + overhead) > 0, and a
-  // return the same without the packet.
-  logic [MarginSlots-1:0][ByteWidth-1:0] check_threshold_q;
-  logic [MarginSlots-1:0][ByteWidth-1:0] return_threshold_q;
-  logic [TickWidth+36:0] rate_min_q;
-  logic [TickWidth+36:0] rate_max_q;
+  logic [CycleWidth-1:0] cycle_q;
+  stamp_t now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_threshold_q <= '0;
-      return_threshold_q <= '0;
+      cycle_q <= AheadCycles;
+      now_q   <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (cycle_q == '1) now_q <= now_q + 1'b1;
+    end
+  end
+
+  // TICK SCALE
+  // A command waits while S of a new TICK is being divided.
+  logic [TickWidth-1:0] tick_length;
+  logic [TickWidth-1:0] scale_tick_q;
+  logic scale_start;
+  logic scale_busy;
+  logic scale_done;
+  logic [ShaperScaleWidth-1:0] scale;
+  logic [ShaperScaleWidth-1:0] scale_q;
+  logic scale_ready;
+  logic [TickWidth+36:0] rate_min_q;
+  logic [TickWidth+36:0] rate_max_q;
+
+  assign tick_length = (32'(control_i.tick) < MinTick) ? TickWidth'(MinTick) : control_i.tick;
+  assign scale_start = !scale_busy && !scale_done && scale_tick_q != tick_length;
+  assign scale_ready = !scale_busy && !scale_done && scale_tick_q == tick_length;
+
+  tu_shaper_recip #(
+      .DivisorWidth (TickWidth),
+      .QuotientWidth(ShaperScaleWidth),
+      .DividendLog2 (ScaleLog2)
+  ) u_scale (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (scale_start),
+      .divisor_i (tick_length),
+      .busy_o    (scale_busy),
+      .done_o    (scale_done),
+      .quotient_o(scale)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_tick_q <= '0;
+      scale_q <= '0;
       rate_min_q <= '0;
       rate_max_q <= '0;
     end else begin
-      for (int m = 0; m < MarginSlots; m++) begin
-        return_threshold_q[m] <= ByteWidth'(bytes_t'(m) * (bytes_t'(64) + bytes_t'(control_i.overhead)));
-        check_threshold_q[m] <= ByteWidth'(bytes_t'(control_i.overhead)
-            + bytes_t'(m) * (bytes_t'(64) + bytes_t'(control_i.overhead)));
-      end
+      if (scale_start) scale_tick_q <= tick_length;
+      if (scale_done) scale_q <= scale;
       rate_min_q <= (TickWidth + 37)'(tick_length) * (TickWidth + 37)'(MinRatePerTick);
       rate_max_q <= (TickWidth + 37)'(tick_length) * (TickWidth + 37)'(MaxRatePerTick);
     end
@@ -102,7 +128,8 @@ module tu_shaper
   typedef enum logic [2:0] {
     TableIdle,
     TableCheck,
-    TableDivide,
+    TableRate,
+    TableRecip,
     TableApply,
     TableWait,
     TableAnswer
@@ -118,14 +145,21 @@ module tu_shaper
   shaper_config_t config_q;
   logic entry_valid;
   logic index_valid;
+  logic rate_start;
+  logic cir_rate_done;
+  logic pir_rate_done;
+  shaper_step_t cir_step;
+  shaper_step_t pir_step;
+  logic cir_recip_start;
+  logic pir_recip_start;
   logic cir_recip_done;
   logic pir_recip_done;
-  logic cir_recip_seen_q;
-  logic pir_recip_seen_q;
-  logic [ShaperRecipWidth-1:0] cir_recip;
-  logic [ShaperRecipWidth-1:0] pir_recip;
   logic cir_recip_busy;
   logic pir_recip_busy;
+  logic cir_recip_seen_q;
+  logic pir_recip_seen_q;
+  logic [ShaperStepRecipWidth-1:0] cir_recip;
+  logic [ShaperStepRecipWidth-1:0] pir_recip;
   logic apply_subscriber;
   logic apply_group;
   logic apply_port;
@@ -136,11 +170,12 @@ module tu_shaper
   shaper_entry_t group_entry;
   shaper_entry_t port_entry;
 
+  // A rate of zero is the open setting.
   function automatic logic rate_valid(shaper_rate_t rate, logic [TickWidth+36:0] low,
                                       logic [TickWidth+36:0] high);
     logic [TickWidth+36:0] value;
     value = (TickWidth + 37)'(rate.mantissa) << (6'(rate.exponent) + 6'(ShaperRateShift));
-    return rate.mantissa[ShaperMantissaWidth-1] && value >= low && value <= high;
+    return rate == '0 || (rate.mantissa[ShaperMantissaWidth-1] && value >= low && value <= high);
   endfunction
 
   function automatic logic burst_valid(logic [ShaperBurstWidth-1:0] burst);
@@ -158,6 +193,11 @@ module tu_shaper
   ) && burst_valid(
       request_entry.pbs
   );
+
+  assign rate_start = table_state_q == TableCheck && scale_ready && request_q.write
+      && !request_q.check && index_valid && entry_valid;
+  assign cir_recip_start = table_state_q == TableRate && cir_rate_done && cir_step.mantissa != '0;
+  assign pir_recip_start = table_state_q == TableRate && pir_rate_done && pir_step.mantissa != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,8 +221,7 @@ module tu_shaper
         TableCheck: begin
           status_q <= TableOk;
           entry_q <= '0;
-          cir_recip_seen_q <= 1'b0;
-          pir_recip_seen_q <= 1'b0;
+          config_q <= '0;
           config_q.cir <= request_entry.cir;
           config_q.pir <= request_entry.pir;
           config_q.cbs <= request_entry.cbs;
@@ -203,13 +242,24 @@ module tu_shaper
           end else if (request_q.write && !entry_valid) begin
             status_q <= TableBadValue;
             table_state_q <= TableAnswer;
-          end else if (request_q.write) begin
-            table_state_q <= TableDivide;
-          end else begin
+          end else if (request_q.write && request_q.check) begin
+            table_state_q <= TableAnswer;
+          end else if (!request_q.write) begin
             table_state_q <= TableApply;
+          end else if (scale_ready) begin
+            table_state_q <= TableRate;
           end
         end
-        TableDivide: begin
+        TableRate: begin
+          cir_recip_seen_q <= cir_step.mantissa == '0;
+          pir_recip_seen_q <= pir_step.mantissa == '0;
+          if (pir_rate_done) begin
+            config_q.cir_step <= cir_step;
+            config_q.pir_step <= pir_step;
+            table_state_q <= TableRecip;
+          end
+        end
+        TableRecip: begin
           if (cir_recip_done) begin
             config_q.cir_recip <= cir_recip;
             cir_recip_seen_q   <= 1'b1;
@@ -244,24 +294,52 @@ module tu_shaper
     table_rsp_o.data = TableDataWidth'(entry_q);
   end
 
-  tu_shaper_recip u_cir_recip (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (table_state_q == TableCheck && request_q.write && index_valid && entry_valid),
-      .mantissa_i(request_entry.cir.mantissa),
-      .busy_o    (cir_recip_busy),
-      .done_o    (cir_recip_done),
-      .recip_o   (cir_recip)
+  tu_shaper_rate u_cir_rate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(rate_start),
+      .rate_i (request_entry.cir),
+      .scale_i(scale_q),
+      .done_o (cir_rate_done),
+      .step_o (cir_step)
   );
 
-  tu_shaper_recip u_pir_recip (
+  tu_shaper_rate u_pir_rate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(rate_start),
+      .rate_i (request_entry.pir),
+      .scale_i(scale_q),
+      .done_o (pir_rate_done),
+      .step_o (pir_step)
+  );
+
+  tu_shaper_recip #(
+      .DivisorWidth (ShaperStepMantissaWidth),
+      .QuotientWidth(ShaperStepRecipWidth),
+      .DividendLog2 (RecipLog2)
+  ) u_cir_recip (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .start_i   (table_state_q == TableCheck && request_q.write && index_valid && entry_valid),
-      .mantissa_i(request_entry.pir.mantissa),
+      .start_i   (cir_recip_start),
+      .divisor_i (cir_step.mantissa),
+      .busy_o    (cir_recip_busy),
+      .done_o    (cir_recip_done),
+      .quotient_o(cir_recip)
+  );
+
+  tu_shaper_recip #(
+      .DivisorWidth (ShaperStepMantissaWidth),
+      .QuotientWidth(ShaperStepRecipWidth),
+      .DividendLog2 (RecipLog2)
+  ) u_pir_recip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (pir_recip_start),
+      .divisor_i (pir_step.mantissa),
       .busy_o    (pir_recip_busy),
       .done_o    (pir_recip_done),
-      .recip_o   (pir_recip)
+      .quotient_o(pir_recip)
   );
 
   // LEVELS
@@ -279,11 +357,16 @@ module tu_shaper
   logic group_event_ready;
   logic [Cfg.NumPorts-1:0] port_pir_ok;
   logic [Cfg.NumPorts-1:0] port_cir_ok;
-  margin_t port_margin;
   logic port_ok;
   logic subscriber_hold;
   logic group_hold;
   logic port_hold;
+  logic subscriber_spend_valid;
+  logic group_spend_valid;
+  logic port_spend_valid;
+  logic port_spend_pir;
+  logic port_spend_cir;
+  bound_t port_spend_bound;
   logic [1:0] unused_subscriber_flags;
   logic [1:0] unused_group_flags;
 
@@ -295,35 +378,36 @@ module tu_shaper
       .Level(LevelSubscriber),
       .shaper_event_t(shaper_event_t)
   ) u_subscriber (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .phase_i           (phase_i),
-      .init_done_o       (subscriber_init_done),
-      .now_i             (now),
-      .overhead_i        (control_i.overhead),
-      .check_threshold_i (check_threshold_q),
-      .return_threshold_i(return_threshold_q),
-      .dec_valid_i       (s3_valid_i),
-      .dec_node_i        (SubscriberNodeWidth'(s3_req_i.subscriber)),
-      .check_valid_i     (check_valid_i),
-      .check_length_i    (check_i.length),
-      .ok_o              (ok_o.subscriber_ok),
-      .hold_o            (subscriber_hold),
-      .margin_o          (ok_o.subscriber_margin),
-      .squash_i          (s5_squash_i),
-      .commit_valid_i    (charge_valid),
-      .commit_node_i     (SubscriberNodeWidth'(commit_i.subscriber)),
-      .table_valid_i     (apply_subscriber),
-      .table_write_i     (request_q.write),
-      .table_node_i      (SubscriberNodeWidth'(request_node_q)),
-      .table_config_i    (config_q),
-      .table_done_o      (subscriber_done),
-      .table_entry_o     (subscriber_entry),
-      .event_valid_o     (subscriber_event_valid),
-      .event_ready_i     (subscriber_event_ready),
-      .event_o           (subscriber_event),
-      .pir_ok_o          (unused_subscriber_flags[0]),
-      .cir_ok_o          (unused_subscriber_flags[1])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .init_done_o   (subscriber_init_done),
+      .now_i         (now_q),
+      .overhead_i    (control_i.overhead),
+      .dec_valid_i   (s3_valid_i),
+      .dec_node_i    (SubscriberNodeWidth'(s3_req_i.subscriber)),
+      .check_valid_i (check_valid_i),
+      .check_length_i(check_i.length),
+      .ok_o          (ok_o.subscriber_ok),
+      .hold_o        (subscriber_hold),
+      .squash_i      (s5_squash_i),
+      .commit_valid_i(charge_valid),
+      .commit_node_i (SubscriberNodeWidth'(commit_i.subscriber)),
+      .spend_valid_o (subscriber_spend_valid),
+      .spend_pir_o   (spend_o.subscriber_pir_spent),
+      .spend_cir_o   (spend_o.subscriber_cir_spent),
+      .spend_bound_o (spend_o.subscriber_bound),
+      .table_valid_i (apply_subscriber),
+      .table_write_i (request_q.write),
+      .table_node_i  (SubscriberNodeWidth'(request_node_q)),
+      .table_config_i(config_q),
+      .table_done_o  (subscriber_done),
+      .table_entry_o (subscriber_entry),
+      .event_valid_o (subscriber_event_valid),
+      .event_ready_i (subscriber_event_ready),
+      .event_o       (subscriber_event),
+      .pir_ok_o      (unused_subscriber_flags[0]),
+      .cir_ok_o      (unused_subscriber_flags[1])
   );
 
   tu_shaper_level #(
@@ -332,35 +416,36 @@ module tu_shaper
       .Level(LevelGroup),
       .shaper_event_t(shaper_event_t)
   ) u_group (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .phase_i           (phase_i),
-      .init_done_o       (group_init_done),
-      .now_i             (now),
-      .overhead_i        (control_i.overhead),
-      .check_threshold_i (check_threshold_q),
-      .return_threshold_i(return_threshold_q),
-      .dec_valid_i       (s3_valid_i),
-      .dec_node_i        (GroupNodeWidth'(s3_req_i.group)),
-      .check_valid_i     (check_valid_i),
-      .check_length_i    (check_i.length),
-      .ok_o              (ok_o.group_ok),
-      .hold_o            (group_hold),
-      .margin_o          (ok_o.group_margin),
-      .squash_i          (s5_squash_i),
-      .commit_valid_i    (charge_valid),
-      .commit_node_i     (GroupNodeWidth'(commit_i.group)),
-      .table_valid_i     (apply_group),
-      .table_write_i     (request_q.write),
-      .table_node_i      (GroupNodeWidth'(request_node_q)),
-      .table_config_i    (config_q),
-      .table_done_o      (group_done),
-      .table_entry_o     (group_entry),
-      .event_valid_o     (group_event_valid),
-      .event_ready_i     (group_event_ready),
-      .event_o           (group_event),
-      .pir_ok_o          (unused_group_flags[0]),
-      .cir_ok_o          (unused_group_flags[1])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .init_done_o   (group_init_done),
+      .now_i         (now_q),
+      .overhead_i    (control_i.overhead),
+      .dec_valid_i   (s3_valid_i),
+      .dec_node_i    (GroupNodeWidth'(s3_req_i.group)),
+      .check_valid_i (check_valid_i),
+      .check_length_i(check_i.length),
+      .ok_o          (ok_o.group_ok),
+      .hold_o        (group_hold),
+      .squash_i      (s5_squash_i),
+      .commit_valid_i(charge_valid),
+      .commit_node_i (GroupNodeWidth'(commit_i.group)),
+      .spend_valid_o (group_spend_valid),
+      .spend_pir_o   (spend_o.group_pir_spent),
+      .spend_cir_o   (spend_o.group_cir_spent),
+      .spend_bound_o (spend_o.group_bound),
+      .table_valid_i (apply_group),
+      .table_write_i (request_q.write),
+      .table_node_i  (GroupNodeWidth'(request_node_q)),
+      .table_config_i(config_q),
+      .table_done_o  (group_done),
+      .table_entry_o (group_entry),
+      .event_valid_o (group_event_valid),
+      .event_ready_i (group_event_ready),
+      .event_o       (group_event),
+      .pir_ok_o      (unused_group_flags[0]),
+      .cir_ok_o      (unused_group_flags[1])
   );
 
   tu_shaper_level #(
@@ -369,46 +454,50 @@ module tu_shaper
       .Level(LevelPort),
       .shaper_event_t(shaper_event_t)
   ) u_port (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .phase_i           (phase_i),
-      .init_done_o       (port_init_done),
-      .now_i             (now),
-      .overhead_i        (control_i.overhead),
-      .check_threshold_i (check_threshold_q),
-      .return_threshold_i(return_threshold_q),
-      .dec_valid_i       (s3_valid_i),
-      .dec_node_i        (PortNodeWidth'(s3_req_i.port)),
-      .check_valid_i     (check_valid_i),
-      .check_length_i    (check_i.length),
-      .ok_o              (port_ok),
-      .hold_o            (port_hold),
-      .margin_o          (port_margin),
-      .squash_i          (s5_squash_i),
-      .commit_valid_i    (charge_valid),
-      .commit_node_i     (PortNodeWidth'(commit_i.port)),
-      .table_valid_i     (apply_port),
-      .table_write_i     (request_q.write),
-      .table_node_i      (PortNodeWidth'(request_node_q)),
-      .table_config_i    (config_q),
-      .table_done_o      (port_done),
-      .table_entry_o     (port_entry),
-      .event_valid_o     (port_event_valid),
-      .event_ready_i     (1'b1),
-      .event_o           (port_event),
-      .pir_ok_o          (port_pir_ok),
-      .cir_ok_o          (port_cir_ok)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .init_done_o   (port_init_done),
+      .now_i         (now_q),
+      .overhead_i    (control_i.overhead),
+      .dec_valid_i   (s3_valid_i),
+      .dec_node_i    (PortNodeWidth'(s3_req_i.port)),
+      .check_valid_i (check_valid_i),
+      .check_length_i(check_i.length),
+      .ok_o          (port_ok),
+      .hold_o        (port_hold),
+      .squash_i      (s5_squash_i),
+      .commit_valid_i(charge_valid),
+      .commit_node_i (PortNodeWidth'(commit_i.port)),
+      .spend_valid_o (port_spend_valid),
+      .spend_pir_o   (port_spend_pir),
+      .spend_cir_o   (port_spend_cir),
+      .spend_bound_o (port_spend_bound),
+      .table_valid_i (apply_port),
+      .table_write_i (request_q.write),
+      .table_node_i  (PortNodeWidth'(request_node_q)),
+      .table_config_i(config_q),
+      .table_done_o  (port_done),
+      .table_entry_o (port_entry),
+      .event_valid_o (port_event_valid),
+      .event_ready_i (1'b1),
+      .event_o       (port_event),
+      .pir_ok_o      (port_pir_ok),
+      .cir_ok_o      (port_cir_ok)
   );
 
-  assign init_done_o  = subscriber_init_done && group_init_done && port_init_done;
+  assign init_done_o = subscriber_init_done && group_init_done && port_init_done;
+  assign spend_valid_o = subscriber_spend_valid;
 
   // A decision through a node held by a table command fails at port level.
   assign ok_o.port_ok = port_ok && !subscriber_hold && !group_hold && !port_hold;
 
+  // Decisions raise no events, so nothing ever holds them back at S1.
   always_comb begin
     port_o = '0;
     port_o.pir_ok = MaxPorts'(port_pir_ok);
     port_o.cir_ok = MaxPorts'(port_cir_ok);
+    port_o.event_hold = 1'b0;
   end
 
   // EVENT CHANNEL
@@ -442,10 +531,11 @@ module tu_shaper
   // The tier bits of the request, the read-only entry fields, the enables and the
   // high index bits of a shaper number play no part here.
   logic unused;
-  assign unused = ^{port_margin, port_event_valid, port_event, unused_subscriber_flags, unused_group_flags,
+  assign unused = ^{port_event_valid, port_event, unused_subscriber_flags, unused_group_flags,
                     check_i, commit_i, cir_recip_busy, pir_recip_busy, request_q.clear,
-                    request_q.check, request_q.table_id, s3_req_i, control_i, request_node_q,
-                    request_entry};
+                    request_q.table_id, s3_req_i, control_i, request_node_q, request_entry,
+                    group_spend_valid, port_spend_valid, port_spend_pir, port_spend_cir,
+                    port_spend_bound};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -466,6 +556,10 @@ module tu_shaper
   ports_raise_no_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !port_event_valid);
 
+  levels_spend_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      subscriber_spend_valid == group_spend_valid && group_spend_valid == port_spend_valid);
+
   event_held_until_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_o && !event_ready_i |=> event_valid_o && $stable(
@@ -476,6 +570,9 @@ module tu_shaper
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {subscriber_done, group_done, port_done}
   ));
+
+  commands_use_settled_scale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rate_start |-> scale_ready);
 `endif
 
 endmodule

@@ -4,33 +4,24 @@ module tu_shaper_events
 #(
     parameter level_e Level = LevelSubscriber,
     parameter int unsigned NodeWidth = 12,
-    parameter int unsigned Depth = 16,
+    parameter int unsigned Depth = 32,
     parameter type shaper_event_t = tu_pkg::shaper_event_t,
-    localparam int unsigned BucketWidth = 54,
-    localparam int unsigned ByteWidth = 24,
     localparam int unsigned FillWidth = $clog2(Depth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                           count_i,
-    input logic                                           second_i,
-    input shaper_event_e                                  first_kind_i,
-    input shaper_event_e                                  second_kind_i,
-    input logic          [  NodeWidth-1:0]                node_i,
-    input logic signed   [BucketWidth-1:0]                pir_i,
-    input logic          [MarginSlots-1:0][ByteWidth-1:0] return_threshold_i,
+    input logic                          push_i,
+    input logic                          pair_i,        // a CIR return, then a PIR return
+    input shaper_event_e                 first_kind_i,
+    input logic          [NodeWidth-1:0] node_i,
+    input bound_t                        bound_i,
 
     output logic                           event_valid_o,
     input  logic                           event_ready_i,
     output shaper_event_t                  event_o,
-    output logic          [FillWidth-1:0] count_o
+    output logic          [FillWidth-1:0]  count_o
 );
-
-  localparam int unsigned FractionBits = 32;
-
-  typedef logic signed [BucketWidth-1:0] bucket_t;
-  typedef logic signed [ByteWidth-1:0] bytes_t;
 
   typedef struct packed {
     logic          second_valid;
@@ -38,24 +29,8 @@ module tu_shaper_events
     shaper_event_t second;
   } event_pair_t;
 
-  // Margin of a return: how many minimum packets plus overhead still fit.
-  function automatic margin_t margin_of(bucket_t value,
-                                        logic [MarginSlots-1:0][ByteWidth-1:0] limit);
-    bytes_t  level;
-    margin_t margin;
-    level  = bytes_t'((value - bucket_t'(1)) >>> FractionBits);
-    margin = '0;
-    for (int m = 0; m < MarginSlots; m++) begin
-      if (level >= bytes_t'(limit[m])) margin = margin_t'(m);
-    end
-    return margin;
-  endfunction
-
   logic push_q;
   event_pair_t pair_q;
-  logic margin_q;
-  bucket_t pir_q;
-  event_pair_t pair;
   event_pair_t head;
   logic head_valid;
   logic second_q;
@@ -66,34 +41,13 @@ module tu_shaper_events
     if (!rst_ni) begin
       push_q <= 1'b0;
       pair_q <= '0;
-      margin_q <= 1'b0;
-      pir_q <= '0;
     end else begin
-      push_q <= count_i;
-      pair_q.second_valid <= second_i;
-      pair_q.first <= '{
-          kind: first_kind_i,
-          level: Level,
-          node: SubscriberWidth'(node_i),
-          margin: '0
-      };
-      pair_q.second <= '{
-          kind: second_kind_i,
-          level: Level,
-          node: SubscriberWidth'(node_i),
-          margin: '0
-      };
-      margin_q <= first_kind_i == ShaperPirReturn || (second_i && second_kind_i == ShaperPirReturn);
-      pir_q <= pir_i;
-    end
-  end
-
-  // The margin is worked out one cycle after the op, off its registered bucket.
-  always_comb begin
-    pair = pair_q;
-    if (margin_q) begin
-      pair.first.margin  = margin_of(pir_q, return_threshold_i);
-      pair.second.margin = margin_of(pir_q, return_threshold_i);
+      push_q <= push_i;
+      pair_q.second_valid <= pair_i;
+      pair_q.first <= '{kind: first_kind_i, level: Level, node: SubscriberWidth'(node_i),
+                        bound: bound_i};
+      pair_q.second <= '{kind: ShaperPirReturn, level: Level, node: SubscriberWidth'(node_i),
+                         bound: bound_i};
     end
   end
 
@@ -105,7 +59,7 @@ module tu_shaper_events
       .rst_ni      (rst_ni),
       .push_valid_i(push_q),
       .push_ready_o(push_ready),
-      .push_data_i (pair),
+      .push_data_i (pair_q),
       .pop_valid_o (head_valid),
       .pop_ready_i (pop),
       .pop_data_o  (head),
@@ -130,8 +84,8 @@ module tu_shaper_events
   never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_q |-> push_ready);
 
-  second_only_with_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) second_i |-> count_i);
+  pair_only_with_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_i |-> push_i);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// CIR and PIR buckets of one level of the tree, with their update pipeline and wheel.
+// CIR and PIR buckets of one level of the tree, with their update pipeline and returns.
 module tu_shaper_level
   import tu_pkg::*;
 #(
@@ -7,18 +7,15 @@ module tu_shaper_level
     parameter level_e Level = LevelSubscriber,
     parameter type shaper_event_t = tu_pkg::shaper_event_t,
     localparam int unsigned NodeWidth = width_of(Entries),
-    localparam int unsigned FlagEntries = HasWheel ? 1 : Entries,
-    localparam int unsigned ByteWidth = 24
+    localparam int unsigned FlagEntries = HasWheel ? 1 : Entries
 ) (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic phase_i,
     output logic init_done_o,
 
-    input logic      [ShaperTimeWidth-1:0]                now_i,
-    input overhead_t                                      overhead_i,
-    input logic      [    MarginSlots-1:0][ByteWidth-1:0] check_threshold_i,
-    input logic      [    MarginSlots-1:0][ByteWidth-1:0] return_threshold_i,
+    input logic      [ShaperTimeWidth-1:0] now_i,  // op time, three cycles ahead
+    input overhead_t                       overhead_i,
 
     // DECISIONS
     input  logic                    dec_valid_i,
@@ -27,10 +24,13 @@ module tu_shaper_level
     input  length_t                 check_length_i,
     output logic                    ok_o,
     output logic                    hold_o,
-    output margin_t                 margin_o,
     input  logic                    squash_i,
     input  logic                    commit_valid_i,
     input  logic    [NodeWidth-1:0] commit_node_i,
+    output logic                    spend_valid_o,
+    output logic                    spend_pir_o,
+    output logic                    spend_cir_o,
+    output bound_t                  spend_bound_o,
 
     // TABLE
     input  logic                           table_valid_i,
@@ -48,45 +48,47 @@ module tu_shaper_level
     output logic          [FlagEntries-1:0] cir_ok_o
 );
 
-  localparam int unsigned BucketWidth = 54;  // bytes with 32 fraction bits
+  localparam int unsigned BucketWidth = 55;  // bytes with 32 fraction bits, one spare
   localparam int unsigned FractionBits = 32;
+  localparam int unsigned ByteWidth = 24;
   localparam int unsigned HistoryDepth = 4;
-  localparam int unsigned FifoDepth = 16;
+  localparam int unsigned FifoDepth = 32;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned FifoReserve = 8;  // three service ops in flight, two events each
   localparam int unsigned RefreshPeriodWidth = 6;  // one refresh every 64 slots
   localparam int unsigned TableWaitCycles = 8;
-  localparam int unsigned BusyEntries = 4;  // event FIFO fill that raises the return level
-  localparam int unsigned ReturnTicksShift = 7;  // return level of 128 ticks of PIR
+  localparam int unsigned ShortSteps = 8;  // a record due sooner goes to the short-wait list
+  localparam int unsigned ShortEntries = 32;
+  localparam int unsigned PartialWidth = 25;
+  localparam int unsigned Stages = 5;
 
   typedef logic signed [BucketWidth-1:0] bucket_t;
   typedef logic signed [ByteWidth-1:0] bytes_t;
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
   typedef logic [NodeWidth-1:0] node_t;
-
-  // Every op leaves its pipeline this many cycles after its read, so the writes
-  // that an op must see are the ones made during its own flight.
-  localparam int unsigned Stages = 6;
+  typedef logic [NodeWidth:0] record_t;  // {waits for CIR, node}
 
   localparam bucket_t BurstMaxUnits = bucket_t'(1) <<< (20 + FractionBits);
   localparam bucket_t Floor = -BurstMaxUnits;
-  // The reset rate is the top of the format, far above any port, so an
-  // unconfigured node never waits.
-  localparam logic [ShaperRecipWidth-1:0] ResetRecip = ShaperRecipWidth'(4097);
-  localparam shaper_rate_t ResetRate = '{exponent: 5'd31, mantissa: 12'd4095};
+  localparam bucket_t Saturated = bucket_t'(1) <<< 53;
+
+  // Every entry is open after reset, with full 1 MB buckets.
   localparam shaper_config_t ResetConfig = '{
-      cir: ResetRate,
-      pir: ResetRate,
+      cir: '0,
+      pir: '0,
       cbs: ShaperBurstWidth'(1 << 20),
       pbs: ShaperBurstWidth'(1 << 20),
-      cir_recip: ResetRecip,
-      pir_recip: ResetRecip
+      cir_step: '0,
+      pir_step: '0,
+      cir_recip: '0,
+      pir_recip: '0
   };
 
   typedef struct packed {
     logic           pir_wait;    // PIR spent, in no list
     logic           cir_wait;    // CIR spent, in the excess tier
-    logic           pir_linked;  // PIR record on the wheel
-    logic           cir_linked;  // CIR record on the wheel
+    logic           pir_linked;  // PIR record on the wheel or the short-wait list
+    logic           cir_linked;  // CIR record likewise
     stamp_t         stamp;
     bucket_t        cir;
     bucket_t        pir;
@@ -117,7 +119,7 @@ module tu_shaper_level
     op_kind_e kind;
     node_t    node;
     stamp_t   now;
-    logic     killed;   // a decision met the node in flight, so the refill op is dropped
+    logic     killed;   // a decision met the node in flight, so the op writes nothing
     logic     blocked;  // decision read while a table command holds the node
     logic     checked;  // decision reached the S5 check
     logic     refused;  // this level's check was low
@@ -132,55 +134,46 @@ module tu_shaper_level
     state_t state;
   } history_t;
 
-
   // FUNCTIONS
   function automatic bucket_t burst_units(logic [ShaperBurstWidth-1:0] burst);
     return bucket_t'(burst) <<< FractionBits;
   endfunction
 
-  function automatic bucket_t one_tick(shaper_rate_t rate);
-    return bucket_t'(rate.mantissa) <<< (6'(rate.exponent) + 6'(ShaperRateShift));
+  function automatic bucket_t step_units(shaper_step_t step);
+    return (step.mantissa == '0) ? Saturated : bucket_t'(step.mantissa) <<< step.exponent;
   endfunction
 
-  // Return level of a node spent while the events back up: 128 ticks of its PIR,
-  // at most half its burst so that the wait never loses refill at the cap.
-  function automatic bucket_t return_level(shaper_rate_t rate,
-                                           logic [ShaperBurstWidth-1:0] burst);
-    logic [63:0] ticks_worth;
-    logic [63:0] half_burst;
-    ticks_worth = 64'(rate.mantissa)
-        << (7'(rate.exponent) + 7'(ShaperRateShift) + 7'(ReturnTicksShift));
-    half_burst = 64'(burst) << (FractionBits - 1);
-    return bucket_t'((ticks_worth < half_burst) ? ticks_worth : half_burst);
-  endfunction
-
-  // Refill of a product (mantissa x ticks) shifted by the exponent, saturated at the
-  // largest burst so that a long idle time cannot wrap.
-  function automatic bucket_t refill_units(logic [31:0] product, logic [4:0] exponent);
-    logic [79:0] wide;
-    wide = 80'(product) << (6'(exponent) + 6'(ShaperRateShift));
-    return (wide > 80'(BurstMaxUnits)) ? BurstMaxUnits : bucket_t'(wide);
+  // Whole bytes, clipped, and 1 for a positive bucket below one byte so that a node
+  // that can send never reads as empty.
+  function automatic bound_t bound_of(bucket_t value);
+    bucket_t bytes;
+    bytes = value >>> FractionBits;
+    if (value <= 0) return '0;
+    if (bytes == 0) return bound_t'(1);
+    if (bytes > bucket_t'({BoundWidth{1'b1}})) return '1;
+    return bound_t'(bytes);
   endfunction
 
   // INITIALIZATION
-  logic  init_done_q;
-  node_t init_node_q;
+  logic  init_valid;
+  node_t init_node;
+  logic  init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_node_q <= '0;
-    end else if (!init_done_q) begin
-      init_node_q <= init_node_q + 1'b1;
-      if (32'(init_node_q) == Entries - 1) init_done_q <= 1'b1;
-    end
-  end
+  tu_init_sweep #(
+      .Entries(Entries)
+  ) u_init (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_o(init_valid),
+      .addr_o (init_node),
+      .done_o (init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // OP ISSUE
   // Decisions read in phase 1 of S3. Phase 0 carries one service op: a table
-  // command, a refresh every 64 slots, or a wheel record.
+  // command, a refresh, or a ready record of the short-wait list.
   op_t op_issue;
   op_t op_q[1:Stages];
   logic [FifoCountWidth-1:0] fifo_count;
@@ -194,17 +187,18 @@ module tu_shaper_level
   logic block_q;
   logic table_issue;
   logic [RefreshPeriodWidth-1:0] refresh_count_q;
+  logic refresh_pending_q;
   node_t refresh_node_q;
   logic refresh_issue;
-  logic wheel_pop_valid;
-  logic [NodeWidth:0] wheel_pop_record;
-  logic wheel_issue;
+  logic short_valid;
+  record_t short_record;
+  logic short_issue;
 
-  assign fifo_room = 32'(fifo_count) + Stages + 2 <= FifoDepth;
-  assign service_slot = !phase_i && init_done_q && fifo_room;
+  assign fifo_room = 32'(fifo_count) + FifoReserve <= FifoDepth;
+  assign service_slot = !phase_i && init_done && fifo_room;
   assign table_issue = service_slot && table_pending_q && table_wait_q == '0;
-  assign refresh_issue = service_slot && !table_issue && (!HasWheel || refresh_count_q == '0);
-  assign wheel_issue = service_slot && !table_issue && !refresh_issue && wheel_pop_valid;
+  assign refresh_issue = service_slot && !table_issue && refresh_pending_q;
+  assign short_issue = service_slot && !table_issue && !refresh_issue && short_valid;
 
   always_comb begin
     op_issue = '0;
@@ -222,19 +216,23 @@ module tu_shaper_level
       op_issue.valid = 1'b1;
       op_issue.kind  = OpRefresh;
       op_issue.node  = refresh_node_q;
-    end else if (wheel_issue) begin
+    end else if (short_issue) begin
       op_issue.valid = 1'b1;
-      op_issue.kind  = wheel_pop_record[NodeWidth] ? OpExamCir : OpExamPir;
-      op_issue.node  = wheel_pop_record[NodeWidth-1:0];
+      op_issue.kind  = short_record[NodeWidth] ? OpExamCir : OpExamPir;
+      op_issue.node  = short_record[NodeWidth-1:0];
     end
   end
 
+  // A refresh that cannot issue in its slot stays pending, so the sweep period holds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refresh_count_q <= '0;
-      refresh_node_q  <= '0;
+      refresh_pending_q <= 1'b0;
+      refresh_node_q <= '0;
     end else begin
       if (!phase_i) refresh_count_q <= refresh_count_q + 1'b1;
+      if (!phase_i && (!HasWheel || refresh_count_q == '0)) refresh_pending_q <= 1'b1;
+      else if (refresh_issue) refresh_pending_q <= 1'b0;
       if (refresh_issue) begin
         refresh_node_q <= (32'(refresh_node_q) == Entries - 1) ? '0 : refresh_node_q + 1'b1;
       end
@@ -242,33 +240,32 @@ module tu_shaper_level
   end
 
   // KILLS
-  // A refill op is dropped when a decision reads or writes its node during its
-  // flight, because the decision's own write carries the refill. Decisions are
-  // then never forwarded a write from the cycle just before their own.
+  // A refresh or wheel visit is dropped when a decision reads its node while it is in
+  // E1 to E5, or writes its node while it is in E0 to E4, because the decision's own
+  // write carries the same refill. A decision therefore never misses a write other
+  // than those of the two decisions ahead of it.
   logic dec_write;
   logic dec_charge;
   node_t dec_write_node;
-  logic kill_issue;
-  logic [Stages:1] kill_stage;
+  logic [Stages:0] kill;
 
-  // A decision refused by this level writes its refill with no charge, so that the
-  // node can be put on the wheel.
   assign dec_charge = op_q[5].valid && op_q[5].kind == OpDecision && op_q[5].passed;
   assign dec_write = dec_charge || (op_q[5].valid && op_q[5].kind == OpDecision && op_q[5].failed);
   assign dec_write_node = op_q[5].node;
 
   // Only the op's identity is compared.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic kill_hit(op_t op);
-    return op.valid && op.kind != OpDecision && op.kind != OpTable
-        && ((dec_valid_i && phase_i && op.node == dec_node_i)
-        || (dec_write && op.node == dec_write_node));
+  function automatic logic service_op(op_t op);
+    return op.valid && op.kind != OpDecision && op.kind != OpTable;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign kill_issue = kill_hit(op_issue);
   always_comb begin
-    for (int k = 1; k <= Stages; k++) kill_stage[k] = k <= 4 && kill_hit(op_q[k]);
+    kill[0] = service_op(op_issue) && dec_write && op_issue.node == dec_write_node;
+    for (int k = 1; k <= Stages; k++) begin
+      kill[k] = service_op(op_q[k]) && ((dec_valid_i && phase_i && op_q[k].node == dec_node_i)
+          || (k < Stages && dec_write && op_q[k].node == dec_write_node));
+    end
   end
 
   // PIPELINE REGISTERS
@@ -285,10 +282,10 @@ module tu_shaper_level
       for (int k = 1; k <= Stages; k++) op_q[k] <= '0;
     end else begin
       op_q[1] <= op_issue;
-      op_q[1].killed <= kill_issue;
+      op_q[1].killed <= kill[0];
       for (int k = 2; k <= Stages; k++) begin
         op_q[k] <= op_q[k-1];
-        op_q[k].killed <= op_q[k-1].killed || kill_stage[k-1];
+        op_q[k].killed <= op_q[k-1].killed || kill[k-1];
       end
       op_q[4].checked <= check_valid_i;
       op_q[4].refused <= check_valid_i && !check_ok;
@@ -299,17 +296,10 @@ module tu_shaper_level
   end
 
   // STATE RAM
-  logic   ram_write;
-  node_t  ram_write_node;
-  state_t ram_write_state;
   state_t ram_read_state;
   logic   e5_write;
   node_t  e5_node;
   state_t e5_state;
-
-  assign ram_write = !init_done_q || e5_write;
-  assign ram_write_node = init_done_q ? e5_node : init_node_q;
-  assign ram_write_state = init_done_q ? e5_state : ResetState;
 
   tu_ram_1r1w #(
       .Depth(Entries),
@@ -319,9 +309,9 @@ module tu_shaper_level
       .re_i   (op_issue.valid),
       .raddr_i(op_issue.node),
       .rdata_o(ram_read_state),
-      .we_i   (ram_write),
-      .waddr_i(ram_write_node),
-      .wdata_i(ram_write_state),
+      .we_i   (init_valid || e5_write),
+      .waddr_i(init_valid ? init_node : e5_node),
+      .wdata_i(init_valid ? ResetState : e5_state),
       .wmask_i('1)
   );
 
@@ -337,69 +327,85 @@ module tu_shaper_level
     end
   end
 
-  // CHECK
-  // E1 takes off the decision two ahead, which writes in E1, and E2 the one ahead,
-  // whose squash comes in E2.
-  logic older_passed;
-  logic newer_passed;
+  // REFILL
+  logic [PartialWidth-1:0] pir_low;
+  logic [PartialWidth-1:0] pir_high;
+  logic [PartialWidth-1:0] cir_low;
+  logic [PartialWidth-1:0] cir_high;
+  bucket_t cir_refill;
+  bucket_t pir_refill;
 
-  assign older_passed = op_q[5].valid && op_q[5].kind == OpDecision && op_q[5].passed
-      && op_q[5].node == op_q[1].node;
-  assign newer_passed = passed_now && op_q[4].node == op_q[2].node;
+  tu_shaper_refill u_cir_refill (
+      .clk_i   (clk_i),
+      .step_i  (ram_read_state.setting.cir_step),
+      .now_i   (op_q[1].now),
+      .stamp_i (ram_read_state.stamp),
+      .low_o   (cir_low),
+      .high_o  (cir_high),
+      .refill_o(cir_refill)
+  );
+
+  tu_shaper_refill u_pir_refill (
+      .clk_i   (clk_i),
+      .step_i  (ram_read_state.setting.pir_step),
+      .now_i   (op_q[1].now),
+      .stamp_i (ram_read_state.stamp),
+      .low_o   (pir_low),
+      .high_o  (pir_high),
+      .refill_o(pir_refill)
+  );
+
+  // CHECK
+  // In E1 the decision two ahead is in E5 and the one ahead is checked.
+  logic older_write;
+  logic newer_same;
+
+  assign older_write = dec_write && dec_write_node == op_q[1].node;
+  assign newer_same = op_q[3].valid && op_q[3].kind == OpDecision && check_valid_i
+      && op_q[3].node == op_q[1].node;
 
   tu_shaper_check u_check (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pir_i         (ram_read_state.pir),
-      .pbs_i         (ram_read_state.setting.pbs),
-      .rate_i        (ram_read_state.setting.pir),
-      .elapsed_i     (op_q[1].now - ram_read_state.stamp),
-      .older_valid_i (older_passed),
-      .older_charge_i(op_q[5].charge),
-      .newer_valid_i (newer_passed),
-      .newer_charge_i(op_q[4].charge),
-      .blocked_i     (op_q[2].blocked),
-      .room_i        (fifo_room),
-      .threshold_i   (check_threshold_i),
-      .length_i      (check_length_i),
-      .ok_o          (check_ok),
-      .hold_o        (hold_o),
-      .margin_o      (margin_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pir_i          (ram_read_state.pir),
+      .pbs_i          (ram_read_state.setting.pbs),
+      .step_i         (ram_read_state.setting.pir_step),
+      .now_i          (op_q[1].now),
+      .older_write_i  (older_write),
+      .newer_same_i   (newer_same),
+      .newer_now_i    (op_q[3].now),
+      .newer_charge_i (bytes_t'(check_length_i) + bytes_t'(overhead_i)),
+      .history_pir_i  (history_q[0].state.pir),
+      .history_stamp_i(history_q[0].state.stamp),
+      .low_i          (pir_low),
+      .high_i         (pir_high),
+      .newer_passed_i (passed_now),
+      .blocked_i      (op_q[2].blocked),
+      .ok_o           (check_ok),
+      .hold_o         (hold_o)
   );
 
   assign ok_o = check_ok;
 
-  // REFILL
-  // E1 takes the RAM entry and the elapsed ticks, E2 multiplies, E3 shifts.
-  state_t state_q[2:4];
-  stamp_t elapsed_q;
-  logic [31:0] cir_product_q;
-  logic [31:0] pir_product_q;
-  bucket_t cir_refill_q;
-  bucket_t pir_refill_q;
-
-  always_ff @(posedge clk_i) begin
-    state_q[2] <= ram_read_state;
-    state_q[3] <= state_q[2];
-    state_q[4] <= state_q[3];
-    elapsed_q <= op_q[1].now - ram_read_state.stamp;
-    cir_product_q <= 32'(state_q[2].setting.cir.mantissa) * 32'(elapsed_q);
-    pir_product_q <= 32'(state_q[2].setting.pir.mantissa) * 32'(elapsed_q);
-    cir_refill_q <= refill_units(cir_product_q, state_q[3].setting.cir.exponent);
-    pir_refill_q <= refill_units(pir_product_q, state_q[3].setting.pir.exponent);
-  end
-
   // FORWARDING
-  // E4 takes the youngest write to the node made during the op's flight, or else
-  // the RAM entry with its refill. A forwarded write is at most one tick old.
+  // E4 takes the youngest write to the node made during the op's flight, or else the
+  // RAM entry with its refill. A forwarded write is at most one step old.
+  state_t state_q[2:4];
   state_t previous;
   bucket_t cir_step;
   bucket_t pir_step;
   shaper_config_t config_next;
   bucket_t cir_burst;
   bucket_t pir_burst;
-  bucket_t charge_units;
+  bucket_t cir_charge;
+  bucket_t pir_charge;
   logic forwarded;
+
+  always_ff @(posedge clk_i) begin
+    state_q[2] <= ram_read_state;
+    state_q[3] <= state_q[2];
+    state_q[4] <= state_q[3];
+  end
 
   always_comb begin
     previous  = state_q[4];
@@ -412,17 +418,18 @@ module tu_shaper_level
     end
 
     if (!forwarded) begin
-      cir_step = cir_refill_q;
-      pir_step = pir_refill_q;
+      cir_step = cir_refill;
+      pir_step = pir_refill;
     end else if (previous.stamp != op_q[4].now) begin
-      cir_step = one_tick(previous.setting.cir);
-      pir_step = one_tick(previous.setting.pir);
+      cir_step = step_units(previous.setting.cir_step);
+      pir_step = step_units(previous.setting.pir_step);
     end else begin
-      cir_step = '0;
-      pir_step = '0;
+      cir_step = (previous.setting.cir_step.mantissa == '0) ? Saturated : '0;
+      pir_step = (previous.setting.pir_step.mantissa == '0) ? Saturated : '0;
     end
 
-    // A table write settles at the old rate and burst, then caps at the new burst.
+    // A table write settles at the old rate, caps at the new burst, and fills a bucket
+    // that it opens.
     config_next = previous.setting;
     cir_burst   = burst_units(previous.setting.cbs);
     pir_burst   = burst_units(previous.setting.pbs);
@@ -430,11 +437,16 @@ module tu_shaper_level
       config_next = table_config_q;
       if (table_config_q.cbs < previous.setting.cbs) cir_burst = burst_units(table_config_q.cbs);
       if (table_config_q.pbs < previous.setting.pbs) pir_burst = burst_units(table_config_q.pbs);
+      if (table_config_q.cir_step.mantissa == '0) cir_step = Saturated;
+      if (table_config_q.pir_step.mantissa == '0) pir_step = Saturated;
     end
 
-    charge_units = '0;
+    // An open bucket is not charged.
+    cir_charge = '0;
+    pir_charge = '0;
     if (passed_now && op_q[4].charge > 0) begin
-      charge_units = bucket_t'(op_q[4].charge) <<< FractionBits;
+      if (previous.setting.cir_step.mantissa != '0) cir_charge = bucket_t'(op_q[4].charge) <<< FractionBits;
+      if (previous.setting.pir_step.mantissa != '0) pir_charge = bucket_t'(op_q[4].charge) <<< FractionBits;
     end
 
     // A bucket below the floor is raised to it before the refill and the charge.
@@ -451,24 +463,16 @@ module tu_shaper_level
   bucket_t pir_step_less_charge_q;
   bucket_t cir_burst_less_charge_q;
   bucket_t pir_burst_less_charge_q;
-  bucket_t return_level_q;
-  logic busy_q;
 
   always_ff @(posedge clk_i) begin
     previous_q <= previous;
-    return_level_q <= return_level(config_next.pir, config_next.pbs);
     config_q <= config_next;
     cir_burst_less_step_q <= cir_burst - cir_step;
     pir_burst_less_step_q <= pir_burst - pir_step;
-    cir_step_less_charge_q <= cir_step - charge_units;
-    pir_step_less_charge_q <= pir_step - charge_units;
-    cir_burst_less_charge_q <= cir_burst - charge_units;
-    pir_burst_less_charge_q <= pir_burst - charge_units;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) busy_q <= 1'b0;
-    else busy_q <= 32'(fifo_count) >= BusyEntries;
+    cir_step_less_charge_q <= cir_step - cir_charge;
+    pir_step_less_charge_q <= pir_step - pir_charge;
+    cir_burst_less_charge_q <= cir_burst - cir_charge;
+    pir_burst_less_charge_q <= pir_burst - pir_charge;
   end
 
   // UPDATE
@@ -477,138 +481,58 @@ module tu_shaper_level
   bucket_t pir_next;
   logic cir_positive;
   logic pir_positive;
+  logic retry;
   logic pir_wait;
   logic cir_wait;
   logic pir_linked;
   logic cir_linked;
-  logic arm;
-  logic arm_cir;
-  logic arm_retry;
-  logic arm_now;
-  logic event_room;
-  bucket_t arm_shortfall;
   logic [1:0] event_count;
   shaper_event_e first_kind;
-  shaper_event_e second_kind;
-
-  bucket_t spend_level;
-  bucket_t cir_shortfall;
-  bucket_t pir_shortfall;
+  logic arm;
+  logic arm_cir;
+  logic arm_now;
+  logic expire_pir;
+  logic expire_cir;
 
   assign op5 = op_q[5];
-  assign event_room = 32'(fifo_count) + 4 <= FifoDepth;
-
-  // A charge that spends PIR while the event FIFO backs up places the record at
-  // the return level, so that the node sends several packets per wheel turn and
-  // raises fewer events. Every other record is due when its bucket turns positive.
-  assign spend_level = (op5.kind == OpDecision && op5.passed && busy_q) ? return_level_q : '0;
-  assign cir_shortfall = cir_next > 0 ? '0 : -cir_next;
-  assign pir_shortfall = pir_next > spend_level ? '0 : spend_level - pir_next;
-  assign arm_shortfall = arm_cir ? cir_shortfall : pir_shortfall;
   assign cir_next = previous_q.cir > cir_burst_less_step_q ? cir_burst_less_charge_q
                                                          : previous_q.cir + cir_step_less_charge_q;
   assign pir_next = previous_q.pir > pir_burst_less_step_q ? pir_burst_less_charge_q
                                                          : previous_q.pir + pir_step_less_charge_q;
   assign cir_positive = cir_next > 0;
   assign pir_positive = pir_next > 0;
-  assign e5_write = op5.valid && !op5.killed
+  assign e5_write = op5.valid && !op5.killed && !kill[Stages]
       && (op5.kind != OpDecision || op5.passed || op5.failed);
   assign e5_node = op5.node;
+  assign retry = HasWheel && op5.valid && (op5.killed || kill[Stages])
+      && op5.kind inside {OpExamPir, OpExamCir};
 
-  // Tier moves and wheel arming. Each op raises at most two events and arms at most
-  // one record.
-  always_comb begin
-    pir_wait = previous_q.pir_wait;
-    cir_wait = previous_q.cir_wait;
-    pir_linked = previous_q.pir_linked && op5.kind != OpExamPir;
-    cir_linked = previous_q.cir_linked && op5.kind != OpExamCir;
-    arm = 1'b0;
-    arm_cir = 1'b0;
-    arm_retry = 1'b0;
-    arm_now = 1'b0;
-    event_count = '0;
-    first_kind = ShaperPirSpent;
-    second_kind = ShaperPirSpent;
-
-    if (HasWheel && op5.valid && op5.killed && op5.kind inside {OpExamPir, OpExamCir}) begin
-      // A dropped wheel visit is retried at the next tick.
-      arm = 1'b1;
-      arm_cir = op5.kind == OpExamCir;
-      arm_retry = 1'b1;
-    end else if (HasWheel && e5_write && op5.kind == OpDecision && op5.failed) begin
-      // The squash has already put a refused node on the wheel, so it needs no
-      // PirSpent. One still positive is returned at once when the FIFO has room.
-      if (!pir_wait && pir_positive && event_room) begin
-        event_count = 2'd1;
-        first_kind  = ShaperPirReturn;
-      end else if (!pir_wait) begin
-        pir_wait = 1'b1;
-        arm = !pir_linked;
-        arm_now = pir_positive;
-        pir_linked = 1'b1;
-      end
-    end else if (HasWheel && e5_write && op5.kind == OpDecision) begin
-      if (!pir_positive && pir_wait) begin
-        // already on the wheel
-      end else if (!pir_positive) begin
-        if (!cir_wait && !cir_positive) begin
-          cir_wait = 1'b1;
-          event_count = 2'd2;
-          first_kind = ShaperCirSpent;
-          second_kind = ShaperPirSpent;
-        end else begin
-          event_count = 2'd1;
-          first_kind  = ShaperPirSpent;
-        end
-        pir_wait = 1'b1;
-        arm = !pir_linked;
-        pir_linked = 1'b1;
-      end else if (!cir_positive && !cir_wait) begin
-        cir_wait = 1'b1;
-        event_count = 2'd1;
-        first_kind = ShaperCirSpent;
-        arm = !cir_linked;
-        arm_cir = 1'b1;
-        cir_linked = 1'b1;
-      end else if (cir_positive && cir_wait) begin
-        cir_wait = 1'b0;
-        event_count = 2'd1;
-        first_kind = ShaperCirReturn;
-      end
-    end else if (HasWheel && e5_write) begin
-      // A waiting node returns from its own PIR record or a table command only.
-      // Returned by a refresh or a CIR visit, it would leave a PIR record on the
-      // wheel that delays its next wait.
-      if (pir_wait && pir_positive && op5.kind inside {OpExamPir, OpTable}) begin
-        pir_wait = 1'b0;
-        event_count = 2'd1;
-        first_kind = ShaperPirReturn;
-        // When both buckets come back together the CIR return goes first, so the
-        // node scheduler lists the node straight in the committed tier.
-        if (cir_wait && cir_positive) begin
-          cir_wait = 1'b0;
-          event_count = 2'd2;
-          first_kind = ShaperCirReturn;
-          second_kind = ShaperPirReturn;
-        end else if (cir_wait && !cir_linked) begin
-          arm = 1'b1;
-          arm_cir = 1'b1;
-          cir_linked = 1'b1;
-        end
-      end else if (pir_wait) begin
-        arm = !pir_linked;
-        pir_linked = 1'b1;
-      end else if (cir_wait && cir_positive) begin
-        cir_wait = 1'b0;
-        event_count = 2'd1;
-        first_kind = ShaperCirReturn;
-      end else if (cir_wait && !cir_linked) begin
-        arm = 1'b1;
-        arm_cir = 1'b1;
-        cir_linked = 1'b1;
-      end
-    end
-  end
+  tu_shaper_update u_update (
+      .write_i       (HasWheel && e5_write),
+      .retry_i       (retry),
+      .decision_i    (op5.kind == OpDecision),
+      .passed_i      (op5.passed),
+      .exam_pir_i    (op5.kind == OpExamPir),
+      .exam_cir_i    (op5.kind == OpExamCir),
+      .table_i       (op5.kind == OpTable),
+      .pir_positive_i(pir_positive),
+      .cir_positive_i(cir_positive),
+      .pir_wait_i    (previous_q.pir_wait),
+      .cir_wait_i    (previous_q.cir_wait),
+      .pir_linked_i  (previous_q.pir_linked),
+      .cir_linked_i  (previous_q.cir_linked),
+      .pir_wait_o    (pir_wait),
+      .cir_wait_o    (cir_wait),
+      .pir_linked_o  (pir_linked),
+      .cir_linked_o  (cir_linked),
+      .event_count_o (event_count),
+      .first_kind_o  (first_kind),
+      .arm_o         (arm),
+      .arm_cir_o     (arm_cir),
+      .arm_now_o     (arm_now),
+      .expire_pir_o  (expire_pir),
+      .expire_cir_o  (expire_cir)
+  );
 
   always_comb begin
     e5_state = previous_q;
@@ -622,9 +546,34 @@ module tu_shaper_level
     e5_state.cir_linked = cir_linked;
   end
 
+  // SPEND RESULT
+  logic spend_valid_q;
+  logic spend_pir_q;
+  logic spend_cir_q;
+  bound_t spend_bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spend_valid_q <= 1'b0;
+      spend_pir_q <= 1'b0;
+      spend_cir_q <= 1'b0;
+      spend_bound_q <= '0;
+    end else begin
+      spend_valid_q <= dec_charge;
+      spend_pir_q <= !pir_positive;
+      spend_cir_q <= !cir_positive;
+      spend_bound_q <= bound_of(pir_next);
+    end
+  end
+
+  assign spend_valid_o = spend_valid_q;
+  assign spend_pir_o = spend_pir_q;
+  assign spend_cir_o = spend_cir_q;
+  assign spend_bound_o = spend_bound_q;
+
   // TABLE COMMANDS
-  // The node is held out of decisions from the request until the write, and the
-  // op starts once every decision that read the node before the hold has written.
+  // The node is held out of decisions from the request until the write, and the op
+  // starts once every decision that read the node before the hold has written.
   logic table_end;
 
   assign table_end = op5.valid && op5.kind == OpTable;
@@ -696,26 +645,32 @@ module tu_shaper_level
       .Depth(FifoDepth),
       .shaper_event_t(shaper_event_t)
   ) u_events (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .count_i           (event_count != '0),
-      .second_i          (event_count == 2'd2),
-      .first_kind_i      (first_kind),
-      .second_kind_i     (second_kind),
-      .node_i            (op5.node),
-      .pir_i             (pir_next),
-      .return_threshold_i(return_threshold_i),
-      .event_valid_o     (event_valid_o),
-      .event_ready_i     (event_ready_i),
-      .event_o           (event_o),
-      .count_o           (fifo_count)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (event_count != '0),
+      .pair_i       (event_count == 2'd2),
+      .first_kind_i (first_kind),
+      .node_i       (op5.node),
+      .bound_i      (bound_of(pir_next)),
+      .event_valid_o(event_valid_o),
+      .event_ready_i(event_ready_i),
+      .event_o      (event_o),
+      .count_o      (fifo_count)
   );
 
-  // WHEEL
-  if (HasWheel) begin : gen_wheel
+  // RETURNS
+  if (HasWheel) begin : gen_returns
     logic push_valid;
-    logic [NodeWidth:0] push_record;
+    record_t push_record;
     stamp_t push_due;
+    logic push_short;
+    logic short_room;
+    logic move_valid;
+    record_t move_record;
+    stamp_t move_due;
+    logic expire_valid;
+
+    assign expire_valid = expire_pir || expire_cir;
 
     tu_shaper_arm #(
         .RecordWidth(NodeWidth + 1)
@@ -725,38 +680,72 @@ module tu_shaper_level
         .arm_valid_i    (arm),
         .arm_record_i   ({arm_cir, op5.node}),
         .arm_stamp_i    (op5.now),
-        .arm_retry_i    (arm_retry),
         .arm_now_i      (arm_now),
-        .arm_exponent_i (arm_cir ? config_q.cir.exponent : config_q.pir.exponent),
+        .arm_step_i     (arm_cir ? config_q.cir_step : config_q.pir_step),
         .arm_recip_i    (arm_cir ? config_q.cir_recip : config_q.pir_recip),
-        .arm_shortfall_i(arm_shortfall),
+        .arm_shortfall_i(arm_cir ? -cir_next : -pir_next),
+        .expire_pir_i   (expire_pir),
+        .expire_cir_i   (expire_cir),
+        .expire_node_i  (op5.node),
         .push_valid_o   (push_valid),
         .push_record_o  (push_record),
         .push_due_o     (push_due)
     );
 
+    // A record due within the next eight steps waits in the short-wait list.
+    assign push_short = push_valid && short_room
+        && $signed(push_due - now_i) < $signed(stamp_t'(ShortSteps));
+
+    tu_shaper_short #(
+        .RecordWidth(NodeWidth + 1),
+        .Entries(ShortEntries)
+    ) u_short (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .now_i          (now_i),
+        .push_valid_i   (push_short || (move_valid && !push_short && short_room)),
+        .push_record_i  (push_short ? push_record : move_record),
+        .push_due_i     (push_short ? push_due : move_due),
+        .room_o         (short_room),
+        .expire_pir_i   (expire_pir),
+        .expire_cir_i   (expire_cir),
+        .expire_node_i  (op5.node),
+        .expire_due_i   (op5.now),
+        .pop_valid_o    (short_valid),
+        .pop_record_o   (short_record),
+        .pop_i          (short_issue),
+        .stall_i        (!service_slot || table_issue || refresh_issue)
+    );
+
     tu_shaper_wheel #(
         .Entries(Entries)
     ) u_wheel (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .now_i        (now_i),
-        .push_valid_i (push_valid),
-        .push_record_i(push_record),
-        .push_due_i   (push_due),
-        .pop_valid_o  (wheel_pop_valid),
-        .pop_record_o (wheel_pop_record),
-        .pop_ready_i  (wheel_issue)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .now_i         (now_i),
+        .push_valid_i  (push_valid && !push_short),
+        .push_record_i (push_record),
+        .push_due_i    (push_due),
+        .expire_valid_i(expire_valid),
+        .expire_node_i (op5.node),
+        .expire_pir_i  (expire_pir),
+        .expire_cir_i  (expire_cir),
+        .expire_due_i  (op5.now),
+        .move_valid_o  (move_valid),
+        .move_record_o (move_record),
+        .move_due_o    (move_due),
+        .move_ready_i  (!push_short && short_room)
     );
-  end else begin : gen_no_wheel
-    assign wheel_pop_valid  = 1'b0;
-    assign wheel_pop_record = '0;
+  end else begin : gen_no_returns
+    assign short_valid  = 1'b0;
+    assign short_record = '0;
   end
 
-  // Commit records are checked against the pipeline by an assertion only, the
-  // FIFO has room by construction, and a level without a wheel arms nothing.
+  // Commit records are checked against the pipeline by an assertion only, and a
+  // level without returns arms nothing.
   logic unused;
-  assign unused = ^{commit_node_i, op5, arm, arm_cir, arm_retry, arm_now, arm_shortfall};
+  assign unused = ^{commit_node_i, arm, arm_cir, arm_now, expire_pir, expire_cir, cir_low, cir_high,
+                    op5};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -772,29 +761,42 @@ module tu_shaper_level
   charge_has_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_charge |-> commit_valid_i);
 
-  // No decision is sent through a node whose PIR bucket is not positive, so a
-  // bucket is overdrawn by at most one packet.
-  bucket_t pir_before_charge;
-  assign pir_before_charge = pir_next + ((op5.charge > 0) ? bucket_t'(op5.charge) <<< FractionBits : '0);
-
-  no_send_without_pir :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_charge |-> pir_before_charge > 0);
-
-
   no_decision_during_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !dec_valid_i && !table_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done |-> !dec_valid_i && !table_valid_i);
 
   one_table_command :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_valid_i |-> !table_pending_q && !block_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_valid_i |-> !table_pending_q && !block_q);
+
+  // The check is exact: a decision that passed finds its PIR bucket positive before its
+  // own charge, and one refused by this level writes a bucket that is not positive.
+  bucket_t pir_before_charge;
+  assign pir_before_charge = pir_next + ((op5.charge > 0 && config_q.pir_step.mantissa != '0)
+                                         ? bucket_t'(op5.charge) <<< FractionBits : '0);
+
+  passed_check_matches_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_charge |-> pir_before_charge > 0);
+
+  refused_check_matches_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_write && op5.failed |-> !pir_positive);
 
   if (HasWheel) begin : gen_wheel_assertions
-    // A wheel visit or refresh returns every waiting node whose bucket is positive.
-    visit_returns_positive :
+    // A node that starts to wait, or that a visit leaves waiting, has a spent bucket.
+    wait_starts_spent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        e5_write && pir_wait && !previous_q.pir_wait |-> !pir_positive);
+
+    visit_keeps_spent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         e5_write && op5.kind inside {OpExamPir, OpTable} && pir_wait |-> !pir_positive);
 
     wait_is_armed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) e5_write && pir_wait |-> pir_linked);
+
+    excess_is_armed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        e5_write && cir_wait && !pir_wait |-> cir_linked);
   end
 `endif
 

@@ -1,4 +1,4 @@
-// Timer wheel of one shaper level, with one linked list of wheel records per tick.
+// Timer wheel of one shaper level, with one linked list of records per slot of four steps.
 module tu_shaper_wheel
   import tu_pkg::*;
 #(
@@ -11,27 +11,56 @@ module tu_shaper_wheel
 
     input logic [ShaperTimeWidth-1:0] now_i,
 
+    // records from the arm, taken in every cycle
     input logic                       push_valid_i,
     input logic [    RecordWidth-1:0] push_record_i,
     input logic [ShaperTimeWidth-1:0] push_due_i,
 
-    output logic                   pop_valid_o,
-    output logic [RecordWidth-1:0] pop_record_o,
-    input  logic                   pop_ready_i
+    // a table write makes the node's records due at once
+    input logic                       expire_valid_i,
+    input logic [      NodeWidth-1:0] expire_node_i,
+    input logic                       expire_pir_i,
+    input logic                       expire_cir_i,
+    input logic [ShaperTimeWidth-1:0] expire_due_i,
+
+    // records due by the slot being scanned, into the short-wait list
+    output logic                       move_valid_o,
+    output logic [    RecordWidth-1:0] move_record_o,
+    output logic [ShaperTimeWidth-1:0] move_due_o,
+    input  logic                       move_ready_i
 );
 
   localparam int unsigned Slots = 256;
   localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned StepsLog2 = 2;  // steps per slot
+  localparam int unsigned NumberWidth = ShaperTimeWidth - StepsLog2;
   localparam int unsigned Records = 2 * Entries;
+  localparam logic [NumberWidth-1:0] Horizon = NumberWidth'(Slots - 1);
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
+  typedef logic [NumberWidth-1:0] number_t;  // slot number, unwrapped
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [RecordWidth-1:0] record_t;
 
   typedef struct packed {
-    logic    valid;
-    record_t record;
-  } next_t;
+    logic    next_valid;
+    record_t next;
+    stamp_t  due;
+  } word_t;
+
+  typedef enum logic [1:0] {
+    WalkIdle,
+    WalkRead,
+    WalkMove,
+    WalkHold
+  } walk_e;
+
+  // The steps inside a slot play no part in its number.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic number_t number_of(stamp_t due);
+    return due[ShaperTimeWidth-1:StepsLog2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SLOT HEADS
   // Head records are data qualified by head_valid_q and need no reset.
@@ -39,103 +68,186 @@ module tu_shaper_wheel
   record_t head_q[Slots];
 
   // SCANNER
-  // The scanner takes a whole slot list at once (detach) and then walks it,
-  // so a push never races a pop on the same list.
-  slot_t slot_q;
-  stamp_t scan_q;
-  logic fresh_q;  // slot not yet detached since the scanner arrived
-  logic drain_valid_q;
+  number_t scan_q;
+  logic fresh_q;  // slot not yet detached since the scanner arrived or a push landed in it
+  walk_e walk_q;
   record_t drain_q;
-  logic next_pending_q;
+  word_t hold_q;
+  logic patch_q;
+  stamp_t patch_due_q;
 
+  word_t read_word;
+  word_t word;
+  stamp_t word_due;
   logic detach;
   logic advance;
-  logic pop;
-  logic behind;
+  logic walking;
+  logic to_list;
+  logic repush;
+  logic record_done;
+  number_t push_number;
+  logic push_current;
   slot_t push_slot;
-  next_t next_write;
-  next_t next_read;
+  number_t repush_number;
+  slot_t repush_slot;
 
-  assign behind = $signed(push_due_i - scan_q) <= 0;
-  assign push_slot = behind ? slot_q : slot_t'(push_due_i);
-  assign detach = fresh_q && !drain_valid_q && !next_pending_q;
-  assign advance = !fresh_q && !drain_valid_q && !next_pending_q && scan_q != now_i;
-  assign pop = pop_valid_o && pop_ready_i;
+  // expiry waiting for the write port
+  logic expire_pir_q;
+  logic expire_cir_q;
+  logic [NodeWidth-1:0] expire_node_q;
+  stamp_t expire_due_q;
+  logic expire_write;
+  record_t expire_record;
+
+  assign walking = walk_q == WalkMove || walk_q == WalkHold;
+  assign word = (walk_q == WalkMove) ? read_word : hold_q;
+
+  // An expiry that has not reached the RAM yet, or that reached it during the read,
+  // still applies to the record being walked.
+  always_comb begin
+    word_due = word.due;
+    if (patch_q) word_due = patch_due_q;
+    if ((expire_pir_q && drain_q == {1'b0, expire_node_q}) ||
+        (expire_cir_q && drain_q == {1'b1, expire_node_q})) begin
+      word_due = expire_due_q;
+    end
+    if (expire_valid_i && ((expire_pir_i && drain_q == {1'b0, expire_node_i}) ||
+                           (expire_cir_i && drain_q == {1'b1, expire_node_i}))) begin
+      word_due = expire_due_i;
+    end
+  end
+
+  // A record due by the scanned slot goes to the list, and a later one is pushed again
+  // further ahead. The arm takes the write port first.
+  assign to_list = walking && $signed(number_of(word_due) - scan_q) <= 0;
+  assign repush = walking && !to_list && !push_valid_i;
+  assign record_done = (to_list && move_ready_i) || repush;
+
+  assign move_valid_o = to_list;
+  assign move_record_o = drain_q;
+  assign move_due_o = word_due;
+
+  // Pushes past the horizon wait at its end, and pushes behind the scanner go into the
+  // slot being scanned, which is then taken again.
+  always_comb begin
+    push_number = number_of(push_due_i);
+    push_current = $signed(push_number - scan_q) <= 0;
+    if (push_current) push_number = scan_q;
+    else if (push_number - scan_q > Horizon) push_number = scan_q + Horizon;
+    push_slot = slot_t'(push_number);
+
+    repush_number = number_of(word_due);
+    if (repush_number - scan_q > Horizon) repush_number = scan_q + Horizon;
+    repush_slot = slot_t'(repush_number);
+  end
+
+  assign detach = walk_q == WalkIdle && fresh_q;
+  assign advance = walk_q == WalkIdle && !fresh_q && $signed(scan_q - number_of(now_i)) <= 0
+      && !(push_valid_i && push_current);
+
+  // WORD RAM
+  logic ram_write;
+  record_t ram_address;
+  word_t ram_data;
+  word_t ram_mask;
+  slot_t write_slot;
+
+  assign expire_write = !push_valid_i && !repush && (expire_pir_q || expire_cir_q);
+  assign expire_record = expire_pir_q ? {1'b0, expire_node_q} : {1'b1, expire_node_q};
+  assign write_slot = push_valid_i ? push_slot : repush_slot;
 
   // A record pushed into the slot being detached starts the slot's new list.
   always_comb begin
-    next_write.valid  = head_valid_q[push_slot] && !(detach && push_slot == slot_q);
-    next_write.record = head_q[push_slot];
+    ram_write = push_valid_i || repush || expire_write;
+    ram_address = push_valid_i ? push_record_i : repush ? drain_q : expire_record;
+    ram_data = '0;
+    ram_mask = '1;
+    if (push_valid_i || repush) begin
+      ram_data.next_valid = head_valid_q[write_slot] && !(detach && write_slot == slot_t'(scan_q));
+      ram_data.next = head_q[write_slot];
+      ram_data.due = push_valid_i ? push_due_i : word_due;
+    end else begin
+      ram_data.due = expire_due_q;
+      ram_mask = '0;
+      ram_mask.due = '1;
+    end
   end
 
+  tu_ram_1r1w #(
+      .Depth(Records),
+      .Width($bits(word_t))
+  ) u_words (
+      .clk_i  (clk_i),
+      .re_i   (walk_q == WalkRead),
+      .raddr_i(drain_q),
+      .rdata_o(read_word),
+      .we_i   (ram_write),
+      .waddr_i(ram_address),
+      .wdata_i(ram_data),
+      .wmask_i(ram_mask)
+  );
+
   always_ff @(posedge clk_i) begin
-    if (push_valid_i) begin
-      head_q[push_slot] <= push_record_i;
-    end
+    if (push_valid_i || repush) head_q[write_slot] <= ram_address;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= '0;
-      slot_q <= '0;
       scan_q <= '0;
       fresh_q <= 1'b1;
-      drain_valid_q <= 1'b0;
+      walk_q <= WalkIdle;
       drain_q <= '0;
-      next_pending_q <= 1'b0;
+      hold_q <= '0;
+      patch_q <= 1'b0;
+      patch_due_q <= '0;
+      expire_pir_q <= 1'b0;
+      expire_cir_q <= 1'b0;
+      expire_node_q <= '0;
+      expire_due_q <= '0;
     end else begin
       if (detach) begin
         fresh_q <= 1'b0;
-        if (head_valid_q[slot_q]) begin
-          drain_valid_q <= 1'b1;
-          drain_q <= head_q[slot_q];
-          head_valid_q[slot_q] <= 1'b0;
+        if (head_valid_q[slot_t'(scan_q)]) begin
+          walk_q <= WalkRead;
+          drain_q <= head_q[slot_t'(scan_q)];
+          head_valid_q[slot_t'(scan_q)] <= 1'b0;
         end
       end
 
       if (advance) begin
-        slot_q  <= slot_q + 1'b1;
         scan_q  <= scan_q + 1'b1;
         fresh_q <= 1'b1;
       end
 
-      if (pop) begin
-        drain_valid_q  <= 1'b0;
-        next_pending_q <= 1'b1;
-      end
-      if (next_pending_q) begin
-        next_pending_q <= 1'b0;
-        drain_valid_q <= next_read.valid;
-        drain_q <= next_read.record;
+      if (walk_q == WalkRead) begin
+        walk_q  <= WalkMove;
+        patch_q <= expire_write && expire_record == drain_q;
+        patch_due_q <= expire_due_q;
+      end else if (walking && record_done) begin
+        walk_q  <= word.next_valid ? WalkRead : WalkIdle;
+        drain_q <= word.next;
+        patch_q <= 1'b0;
+      end else if (walk_q == WalkMove) begin
+        walk_q <= WalkHold;
+        hold_q <= read_word;
       end
 
-      // A push behind the scanner goes into the current slot, which is then taken again.
-      if (push_valid_i) begin
-        head_valid_q[push_slot] <= 1'b1;
-        if (behind) begin
-          fresh_q <= 1'b1;
-        end
+      if (push_valid_i || repush) head_valid_q[write_slot] <= 1'b1;
+      if (push_valid_i && push_current) fresh_q <= 1'b1;
+
+      if (expire_write) begin
+        if (expire_pir_q) expire_pir_q <= 1'b0;
+        else expire_cir_q <= 1'b0;
+      end
+      if (expire_valid_i) begin
+        expire_pir_q  <= expire_pir_i;
+        expire_cir_q  <= expire_cir_i;
+        expire_node_q <= expire_node_i;
+        expire_due_q  <= expire_due_i;
       end
     end
   end
-
-  assign pop_valid_o  = drain_valid_q && !next_pending_q;
-  assign pop_record_o = drain_q;
-
-  // NEXT RECORDS
-  tu_ram_1r1w #(
-      .Depth(Records),
-      .Width($bits(next_t))
-  ) u_next (
-      .clk_i  (clk_i),
-      .re_i   (pop),
-      .raddr_i(drain_q),
-      .rdata_o(next_read),
-      .we_i   (push_valid_i),
-      .waddr_i(push_record_i),
-      .wdata_i(next_write),
-      .wmask_i('1)
-  );
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -147,25 +259,27 @@ module tu_shaper_wheel
     if (!rst_ni) begin
       linked_q <= '0;
     end else begin
-      if (pop) linked_q[drain_q] <= 1'b0;
+      if (walking && to_list && move_ready_i) linked_q[drain_q] <= 1'b0;
       if (push_valid_i) linked_q[push_record_i] <= 1'b1;
     end
   end
 
   one_record_per_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_valid_i |-> !linked_q[push_record_i] || (pop && drain_q == push_record_i));
+      push_valid_i |-> !linked_q[push_record_i]);
 
-  popped_record_was_pushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> linked_q[drain_q]);
+  walked_record_was_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking |-> linked_q[drain_q]);
 
-  // A record is examined no later than its due tick plus the scanner's lag, and the
-  // lag stays under one tick per record of the level.
-  scanner_lag_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(
-      now_i - scan_q
-  ) >= 0 && now_i - scan_q <= stamp_t'(Records));
+  expiry_not_overlapping :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      expire_valid_i |-> !expire_pir_q && !expire_cir_q);
 
+  // The scanner stays within one slot of the step count while the short-wait list has
+  // room, so a record is moved before its due step.
+  scanner_not_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $signed(scan_q - number_of(now_i)) <= 1);
 `endif
 
 endmodule

@@ -28,9 +28,9 @@ module tb_shaper;
   localparam real ClockHz = 400.0e6;
   localparam longint WatchdogCycles = 120_000_000;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
-  localparam int ReturnBaseCycles = 16;  // return lateness with nothing else due
+  localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
-  localparam int RevolutionCycles = 16384;  // one turn of the wheel
+  localparam int RevolutionCycles = 8192;  // one turn of the wheel
   localparam int LogSteps = 8192;
 
   // SEEDS
@@ -153,7 +153,9 @@ module tb_shaper;
   bit waiting[Nodes];  // PIR spent, no PirReturn yet
   bit excess[Nodes];  // CIR spent, no CirReturn yet
   longint pir_due[Nodes];  // first step of a positive PIR bucket while waiting
-  longint slack_cycles[Nodes];  // a rate raised while waiting can leave an older record
+  longint slack_cycles[Nodes];  // a table write can leave an older record on the wheel
+  longint stale_until[Nodes];
+  longint last_table_cycle[Nodes];
   longint cir_due[Nodes];
   longint sent_bytes[Nodes];
   longint first_spend_step[Nodes];
@@ -208,7 +210,8 @@ module tb_shaper;
   function automatic bound_t bound_of(longint value);
     longint bytes;
     bytes = floor_bytes(value);
-    if (bytes < 0) return '0;
+    if (value <= 0) return '0;
+    if (bytes == 0) return bound_t'(1);
     if (bytes > 65535) return '1;
     return bound_t'(bytes);
   endfunction
@@ -268,6 +271,8 @@ module tb_shaper;
       excess[n] = 1'b0;
       pir_due[n] = 0;
       slack_cycles[n] = 0;
+      stale_until[n] = 0;
+      last_table_cycle[n] = -RevolutionCycles;
       cir_due[n] = 0;
       sent_bytes[n] = 0;
       first_spend_step[n] = -1;
@@ -289,7 +294,7 @@ module tb_shaper;
     if (waiting[node]) return;
     waiting[node] = 1'b1;
     pir_due[node] = due_of(pir[node], stamp[node]);
-    slack_cycles[node] = 0;
+    slack_cycles[node] = cycle < stale_until[node] ? RevolutionCycles : 0;
     if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
     waits_now++;
     if (waits_now > waits_most) waits_most = waits_now;
@@ -417,7 +422,8 @@ module tb_shaper;
           error($sformatf("CirReturn for node %0d not in excess", node));
         end else begin
           lateness = cycle - cir_due[node] * StepCycles;
-          bound = return_bound(cir_due[node], node);
+          bound = return_bound(cir_due[node], node) +
+              (last_table_cycle[node] + RevolutionCycles > cycle ? RevolutionCycles : 0);
           if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
           if (!waiting[node] && lateness > bound) begin
             error($sformatf("CirReturn for node %0d late by %0d cycles, bound %0d", node, lateness,
@@ -775,8 +781,11 @@ module tb_shaper;
     pir_field[node] = entry.pir;
     check_readback(node, answer, at_step);
 
-    // A waiting node is examined at once. One that stays waiting may come back as
-    // late as one revolution after the write.
+    // A waiting node is examined at once. One that stays waiting, and any wait that
+    // begins within one revolution, may come back as late as one revolution after
+    // the write.
+    if (node < Waiters) stale_until[node] = answer_cycle + RevolutionCycles;
+    last_table_cycle[node] = answer_cycle;
     if (node < Waiters && waiting[node]) begin
       if (pir_at(node, at_step) > 0) begin
         pir_due[node] = at_step;
@@ -839,9 +848,9 @@ module tb_shaper;
 
   // Waits until every waiting node has returned, or the limit passes.
   task automatic settle(longint limit_cycles);
-    longint until;
-    until = cycle + limit_cycles;
-    while ((waits_now != 0 || any_excess()) && cycle < until) @(negedge clk);
+    longint limit;
+    limit = cycle + limit_cycles;
+    while ((waits_now != 0 || any_excess()) && cycle < limit) @(negedge clk);
     if (waits_now != 0) error($sformatf("%0d nodes never returned", waits_now));
   endtask
 
@@ -905,7 +914,7 @@ module tb_shaper;
 
   task automatic case_refused_values();
     shaper_rate_t good;
-    shaper_entry_t before;
+    shaper_entry_t earlier;
     shaper_entry_t entry;
     start(64, SeedRandomTraffic);
     good = rate_field(10.0e6);
@@ -921,7 +930,7 @@ module tb_shaper;
     configure(Nodes, good, good, 1500, 1500, TableBadIndex);
 
     // a check-only write answers the status and changes nothing
-    read_entry(3, before);
+    read_entry(3, earlier);
     entry = '0;
     entry.cir = good;
     entry.pir = good;
@@ -1064,35 +1073,65 @@ module tb_shaper;
     longint sent_start;
     longint pir_start;
     longint cycle_start;
-    real before;
-    real after;
+    real first_rate;
+    real measured;
     real rewritten;
     start(64, SeedFineRefill);
     configure(4, rate_field(100.0e9), rate_field(2.0e9), 1500, 1500, TableOk);
     eligible[4] = 1'b1;
     traffic_on  = 1'b1;
     repeat (4000) @(negedge clk);
-    for (int phase = 0; phase < 3; phase++) begin
+    for (int phase = 0; phase < 4; phase++) begin
       if (phase == 1) begin
         control.tick = 16'd8;
         tick_cycles  = 8;
         repeat (100) @(negedge clk);
       end else if (phase == 2) begin
         configure(4, rate_field(100.0e9), rate_field(2.0e9), 1500, 1500, TableOk);
+      end else if (phase == 3) begin
+        // a write that starts while the new TICK is being divided
+        control.tick = 16'd16;
+        tick_cycles  = 16;
+        configure(4, rate_field(100.0e9), rate_field(2.0e9), 1500, 1500, TableOk);
       end
       cycle_start = cycle;
       sent_start  = sent_bytes[4];
       pir_start   = pir_at(4, step_of(cycle));
       repeat (100_000) @(negedge clk);
-      after = bits_per_second(window_rate(4, sent_start, pir_start), cycle_start) / 2.0e9;
-      if (after < 0.99 || after > 1.01) error($sformatf("phase %0d: %0.5f of 2 Gb/s", phase, after));
-      if (phase == 0) before = after;
-      if (phase == 2) rewritten = after;
+      measured = bits_per_second(window_rate(4, sent_start, pir_start), cycle_start) / 2.0e9;
+      if (measured < 0.99 || measured > 1.01) error($sformatf("phase %0d: %0.5f of 2 Gb/s", phase, measured));
+      if (phase == 0) first_rate = measured;
+      if (phase == 2) rewritten = measured;
     end
     drain();
     settle(20_000);
-    finish("tick_change", $sformatf("2 Gb/s at TICK 64 %0.5f, after TICK 8 %0.5f, rewritten %0.5f",
-                                    before, after, rewritten));
+    finish("tick_change", $sformatf(
+           "2 Gb/s at TICK 64 %0.5f, at TICK 8 first_rate the rewrite and measured it %0.5f, written during the divide %0.5f",
+           first_rate, rewritten, measured));
+  endtask
+
+  // One charge spends both buckets. With CIR faster than PIR the CIR bucket is
+  // positive again while PIR waits, and the PIR return brings a CIR return ahead of
+  // it; with CIR slower the CIR record is armed at the PIR return.
+  task automatic case_spend_both();
+    longint cir_returns;
+    start(64, SeedRandomTraffic);
+    length_choice = '{9216};
+    for (int round = 0; round < 2; round++) begin
+      if (round == 0) configure(6, rate_field(2.0e9), rate_field(1.0e9), 1500, 1500, TableOk);
+      else configure(6, rate_field(1.0e9), rate_field(1.2e9), 1500, 1500, TableOk);
+      eligible[6] = 1'b1;
+      traffic_on  = 1'b1;
+      while (!waiting[6] && cycle < 4_000_000) @(negedge clk);
+      traffic_on  = 1'b0;
+      eligible[6] = 1'b0;
+      if (!excess[6]) error("a charge that spent both buckets left the node out of excess");
+      settle(200_000);
+      if (excess[6]) error("no CIR return after both buckets were spent");
+    end
+    cir_returns = event_count[ShaperCirReturn];
+    finish("spend_both", $sformatf("%0d CIR returns after charges that spent both buckets",
+                                   cir_returns));
   endtask
 
   // Every subscriber spends its PIR within a few steps and waits for about the
@@ -1351,6 +1390,7 @@ module tb_shaper;
       if (selected("exact_check")) case_exact_check();
       if (selected("fine_refill")) case_fine_refill();
       if (selected("tick_change")) case_tick_change();
+      if (selected("spend_both")) case_spend_both();
       if (selected("full_wheel")) case_full_wheel();
       if (selected("wheel_order")) case_wheel_order();
       if (selected("wheel_reads")) case_wheel_reads();
