@@ -79,7 +79,7 @@ module tu_shaper_check
     product = sum_t'(low_i) + (sum_t'(high_i) <<< HalfWidth);
     if (older_write_q) begin
       history_value = sum_t'(history_pir_i);
-      alone_ok = history_value + ((history_stamp_i != now_q) ? sum_t'(step_q) : '0) > 0;
+      alone_ok = history_value + ((history_stamp_i != now_q) ? sum_t'(step_q) : sum_t'(0)) > 0;
       behind_ok = history_value + ((history_stamp_i != now_q) ? sum_t'(step_less_charge_q)
                                                               : sum_t'(less_charge_q)) > 0;
     end else begin

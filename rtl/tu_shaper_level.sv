@@ -773,7 +773,7 @@ module tu_shaper_level
   // own charge, and one refused by this level writes a bucket that is not positive.
   bucket_t pir_before_charge;
   assign pir_before_charge = pir_next + ((op5.charge > 0 && config_q.pir_step.mantissa != '0)
-                                         ? bucket_t'(op5.charge) <<< FractionBits : '0);
+                                         ? bucket_t'(op5.charge) <<< FractionBits : bucket_t'(0));
 
   passed_check_matches_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_charge |-> pir_before_charge > 0);

@@ -290,7 +290,10 @@ module tb_shaper;
     return_due_log.delete();
   endfunction
 
+  int trace_node = -1;
+
   function automatic void start_wait(int node, longint at_step);
+    if (node == trace_node) $display("trace %0d: wait at step %0d, waiting %0d", cycle, at_step, waiting[node]);
     if (waiting[node]) return;
     waiting[node] = 1'b1;
     pir_due[node] = due_of(pir[node], stamp[node]);
@@ -306,6 +309,7 @@ module tb_shaper;
     longint pir_before;
     cir_before = cir_at(node, at_step);
     pir_before = pir_at(node, at_step);
+    if (node == trace_node) $display("trace %0d: charge %0d at step %0d, pir %0d", cycle, charge_bytes, at_step, pir_before);
     if (!pir[node].open && pir_before <= 0) begin
       error($sformatf("node %0d sent with PIR %0d", node, pir_before));
     end
@@ -389,6 +393,7 @@ module tb_shaper;
     longint bound;
     node = info.level == LevelSubscriber ? int'(info.node) : Subscribers + int'(info.node);
     now_step = step_of(cycle);
+    if (node == trace_node) $display("trace %0d: event %0d bound %0d pir %0d", cycle, info.kind, info.bound, pir_at(node, now_step));
     unique case (info.kind)
       ShaperPirReturn: begin
         if (!waiting[node]) begin
@@ -484,6 +489,7 @@ module tb_shaper;
   longint squashes;
   longint event_count[4];
   longint overdue_count;
+  bit waiting_at_answer;  // the model's wait when the last table command answered
   bit table_busy;
   int table_node;
   bit spend_expected;
@@ -705,6 +711,7 @@ module tb_shaper;
     @(negedge clk);
     table_req_valid = 1'b0;
     while (!table_rsp_valid) @(negedge clk);
+    waiting_at_answer = index < Waiters && waiting[index];
     status = table_rsp.status;
     answer = shaper_entry_t'(table_rsp.data[$bits(shaper_entry_t)-1:0]);
     // Decisions that read the node under the hold are still in flight.
@@ -723,7 +730,7 @@ module tb_shaper;
         answer.pir != pir_field[node] || answer.cir != cir_field[node] ||
         longint'(answer.pbs) * Unit != pir[node].burst ||
         longint'(answer.cbs) * Unit != cir[node].burst ||
-        (node < Waiters && answer.pir_wait && !waiting[node])) begin
+        (answer.pir_wait && !waiting_at_answer)) begin
       error($sformatf("node %0d reads CIR %0d PIR %0d wait %0d, model %0d %0d %0d", node,
                       answer.cir_bucket, answer.pir_bucket, answer.pir_wait,
                       floor_bytes(cir_at(node, at_step)), floor_bytes(pir_at(node, at_step)),
@@ -846,12 +853,37 @@ module tb_shaper;
     repeat (40) @(negedge clk);
   endtask
 
-  // Waits until every waiting node has returned, or the limit passes.
+  // Waits until every waiting node has returned, or the limit passes. The limit is
+  // pushed out to the latest due step plus the slack of a table write.
+  function automatic longint latest_due_cycle();
+    longint latest;
+    latest = 0;
+    for (int n = 0; n < Waiters; n++) begin
+      if (waiting[n] && pir_due[n] * StepCycles + slack_cycles[n] > latest) begin
+        latest = pir_due[n] * StepCycles + slack_cycles[n];
+      end
+      if (excess[n] && cir_due[n] * StepCycles + RevolutionCycles > latest) begin
+        latest = cir_due[n] * StepCycles + RevolutionCycles;
+      end
+    end
+    return latest;
+  endfunction
+
   task automatic settle(longint limit_cycles);
     longint limit;
     limit = cycle + limit_cycles;
-    while ((waits_now != 0 || any_excess()) && cycle < limit) @(negedge clk);
-    if (waits_now != 0) error($sformatf("%0d nodes never returned", waits_now));
+    while ((waits_now != 0 || any_excess()) &&
+           (cycle < limit || cycle < latest_due_cycle() + 20_000)) begin
+      @(negedge clk);
+    end
+    if (waits_now != 0) begin
+      for (int n = 0; n < Waiters; n++) begin
+        if (waiting[n]) begin
+          error($sformatf("node %0d never returned, due at step %0d, PIR %0d", n, pir_due[n],
+                          pir_at(n, step_of(cycle))));
+        end
+      end
+    end
   endtask
 
   function automatic bit any_excess();
@@ -1380,6 +1412,7 @@ module tb_shaper;
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("CASE=%s", only_case)) only_case = "";
+    void'($value$plusargs("TRACE=%d", trace_node));
     if ($test$plusargs("long")) begin
       watchdog_limit = LongWatchdogCycles;
       case_rate_decades(1'b1);
