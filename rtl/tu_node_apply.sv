@@ -42,13 +42,7 @@ module tu_node_apply
 );
 
   function automatic logic [2:0] serving(logic [2:0] listed, logic excess);
-    logic [2:0] result;
-    result = listed;
-    if (!SharedBulk) begin
-      result[TierCommitted] = listed[TierCommitted] && !excess;
-      result[TierExcess] = listed[TierExcess] || (listed[TierCommitted] && excess);
-    end
-    return result;
+    return serving_tiers(listed, excess, SharedBulk);
   endfunction
 
   // SERVED TIER

@@ -115,16 +115,8 @@ module tu_node_list
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
-  // its own CIR is spent its committed work is served from its port's excess list.
   function automatic logic [2:0] serving(logic [2:0] listed, logic excess);
-    logic [2:0] result;
-    result = listed;
-    if (!SharedBulk) begin
-      result[TierCommitted] = listed[TierCommitted] && !excess;
-      result[TierExcess] = listed[TierExcess] || (listed[TierCommitted] && excess);
-    end
-    return result;
+    return serving_tiers(listed, excess, SharedBulk);
   endfunction
 
   // These functions read only the fields they need of a flag word or a record.
@@ -409,7 +401,6 @@ module tu_node_list
   child_t deficit_waddr;
   deficit_t deficit_wdata;
 
-  logic config_re;
   logic [ConfigWidth-1:0] config_rdata;
   logic config_we;
   child_t config_waddr;
@@ -423,77 +414,54 @@ module tu_node_list
   child_t [2:0] link_pick_rdata;
 
   // List apply reads in phase 0 and writes in phase 1; insertion reads in phase 1 and
-  // writes in the following phase 0. The bypass in tu_node_ram covers the overlap.
-  assign deficit_re = phase_i ? ins_read_i : apply_valid_i;
-  assign deficit_raddr = phase_i ? ins_child_i : apply_child_i;
-  assign config_re = deficit_re;
-
-  tu_node_ram #(
-      .Depth(NumChildren),
-      .Width(DeficitWidth)
-  ) u_deficit_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (deficit_re),
-      .raddr_i(deficit_raddr),
-      .rdata_o(deficit_rdata),
-      .we_i   (deficit_we),
-      .waddr_i(deficit_waddr),
-      .wdata_i(deficit_wdata),
-      .wmask_i('1)
-  );
-
-  tu_node_ram #(
-      .Depth(NumChildren),
-      .Width(ConfigWidth)
-  ) u_config_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (config_re),
-      .raddr_i(deficit_raddr),
-      .rdata_o(config_rdata),
-      .we_i   (config_we),
-      .waddr_i(config_waddr),
-      .wdata_i(config_wdata),
-      .wmask_i(config_wmask)
-  );
-
-  // Next pointers per tier, one copy for the list apply and one for the pick, both read in
-  // phase 0 at the second entry of their view.
+  // writes in the following phase 0. The bypass in tu_node_ram covers the overlap. The next
+  // pointers are read in phase 0 at the second entry of the list apply's and the pick's view.
   lists_t apply_lists_early;
   lists_t apply_lists_q;
+  logic [2:0] apply_link_re;
+  child_t [2:0] apply_link_raddr;
+  logic [2:0] pick_link_re;
+  child_t [2:0] pick_link_raddr;
 
-  for (genvar t = 0; t < 3; t++) begin : gen_link
-    tu_node_ram #(
-        .Depth(NumChildren),
-        .Width(ChildWidth)
-    ) u_apply_link_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (!phase_i && apply_tier_i == tier_e'(t)),
-        .raddr_i(child_of(apply_lists_early[t].second)),
-        .rdata_o(link_apply_rdata[t]),
-        .we_i   (link_we[t]),
-        .waddr_i(link_waddr[t]),
-        .wdata_i(link_wdata[t]),
-        .wmask_i('1)
-    );
+  assign deficit_re = phase_i ? ins_read_i : apply_valid_i;
+  assign deficit_raddr = phase_i ? ins_child_i : apply_child_i;
 
-    tu_node_ram #(
-        .Depth(NumChildren),
-        .Width(ChildWidth)
-    ) u_pick_link_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (!phase_i && pick_tier_i == tier_e'(t)),
-        .raddr_i(child_of(pick_list_early.second)),
-        .rdata_o(link_pick_rdata[t]),
-        .we_i   (link_we[t]),
-        .waddr_i(link_waddr[t]),
-        .wdata_i(link_wdata[t]),
-        .wmask_i('1)
-    );
+  always_comb begin
+    for (int t = 0; t < 3; t++) begin
+      apply_link_re[t] = !phase_i && apply_tier_i == tier_e'(t);
+      apply_link_raddr[t] = child_of(apply_lists_early[t].second);
+      pick_link_re[t] = !phase_i && pick_tier_i == tier_e'(t);
+      pick_link_raddr[t] = child_of(pick_list_early.second);
+    end
   end
+
+  tu_node_child_ram #(
+      .NumChildren(NumChildren),
+      .ConfigWidth(ConfigWidth)
+  ) u_child_ram (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .re_i              (deficit_re),
+      .raddr_i           (deficit_raddr),
+      .deficit_o         (deficit_rdata),
+      .config_o          (config_rdata),
+      .deficit_we_i      (deficit_we),
+      .deficit_waddr_i   (deficit_waddr),
+      .deficit_wdata_i   (deficit_wdata),
+      .config_we_i       (config_we),
+      .config_waddr_i    (config_waddr),
+      .config_wdata_i    (config_wdata),
+      .config_wmask_i    (config_wmask),
+      .apply_link_re_i   (apply_link_re),
+      .apply_link_raddr_i(apply_link_raddr),
+      .apply_link_o      (link_apply_rdata),
+      .pick_link_re_i    (pick_link_re),
+      .pick_link_raddr_i (pick_link_raddr),
+      .pick_link_o       (link_pick_rdata),
+      .link_we_i         (link_we),
+      .link_waddr_i      (link_waddr),
+      .link_wdata_i      (link_wdata)
+  );
 
   assign pick_next = pick_next_forward_q ? node_t'(pick_next_child_q)
       : node_t'(link_pick_rdata[pick_tier_i]);
@@ -503,63 +471,37 @@ module tu_node_list
 
   // INSERTION COMMIT
   child_t ins_child;
-  logic [2:0] ins_listed;
-  logic [2:0] ins_serving;
-  logic ins_excess;
-  logic ins_wheel;
-  logic [2:0] ins_live_old;
-  logic [2:0] ins_live_new;
   deficit_t ins_deficit;
   logic ins_deficit_write;
-  logic ins_resume;
   flags_t ins_flags_new;
 
   assign ins_child  = ins_child_q;
   assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || ins_flags.wheel;
 
-  always_comb begin
-    logic bulk;
-    ins_excess = ins_to_excess_i ? 1'b1 : ins_to_committed_i ? 1'b0 : ins_flags.excess;
-    ins_wheel  = ins_wheel_set_i ? 1'b1 : ins_wheel_clear_i ? 1'b0 : ins_flags.wheel;
-    ins_listed = ins_flags.listed | ins_set_listed_i;
-    if (SharedBulk) begin
-      bulk = ins_listed[TierCommitted] || ins_listed[TierExcess] || ins_set_bulk_i;
-      ins_listed[TierCommitted] = bulk && !ins_excess;
-      ins_listed[TierExcess] = bulk && ins_excess;
-    end
-    ins_serving = serving(ins_listed, ins_excess);
-    for (int t = 0; t < 3; t++) begin
-      ins_live_old[t] = live(ins_flags, tier_e'(t));
-      ins_link[t] = ins_commit_i && ins_serving[t] && !ins_wheel && !ins_flags.entry[t];
-      ins_live_new[t] = (ins_flags.entry[t] || ins_link[t]) && ins_serving[t] && !ins_wheel;
-    end
-    // A wheel return or a tier move in the middle of a DRR turn resumes the turn at the
-    // head of its bulk list. Strict lists stay round robin by packet.
-    ins_resume = ins_wheel_clear_i || ins_to_excess_i || ins_to_committed_i;
-    ins_front = '0;
-    ins_front[TierCommitted] = ins_resume && deficit_rdata > 0;
-    ins_front[TierExcess] = ins_resume && deficit_rdata > 0;
-    ins_front = ins_front & ins_link;
-    ins_deficit = deficit_rdata;
-    ins_deficit_write = (ins_link[TierCommitted] || ins_link[TierExcess]) && deficit_rdata <= 0;
-    if (ins_deficit_write) begin
-      ins_deficit = deficit_rdata + quantum_of(config_rdata[NodeQuantumWidth-1:0]);
-    end
-    ins_flags_new = ins_flags;
-    ins_flags_new.entry = ins_flags.entry | ins_link;
-    ins_flags_new.listed = ins_listed;
-    ins_flags_new.excess = ins_excess;
-    ins_flags_new.wheel = ins_wheel;
-    ins_flags_new.bound = ins_bound_we_i ? bound_floor(ins_bound_i) : ins_flags.bound;
-    if (ins_deficit_write) begin
-      ins_flags_new.positive = ins_deficit > 0;
-    end
-    if (ins_config_we_i && ins_config_mask_i[StrictBit]) begin
-      ins_flags_new.strict = ins_config_data_i[StrictBit];
-    end
-  end
-
-  assign ins_became_live_o = ins_commit_i ? ins_live_new & ~ins_live_old : '0;
+  tu_node_link #(
+      .SharedBulk(SharedBulk)
+  ) u_link (
+      .commit_i       (ins_commit_i),
+      .flags_i        (ins_flags),
+      .deficit_i      (deficit_rdata),
+      .quantum_i      (quantum_of(config_rdata[NodeQuantumWidth-1:0])),
+      .set_listed_i   (ins_set_listed_i),
+      .set_bulk_i     (ins_set_bulk_i),
+      .to_excess_i    (ins_to_excess_i),
+      .to_committed_i (ins_to_committed_i),
+      .wheel_set_i    (ins_wheel_set_i),
+      .wheel_clear_i  (ins_wheel_clear_i),
+      .bound_we_i     (ins_bound_we_i),
+      .bound_i        (ins_bound_i),
+      .strict_we_i    (ins_config_we_i && ins_config_mask_i[StrictBit]),
+      .strict_i       (ins_config_data_i[StrictBit]),
+      .link_o         (ins_link),
+      .front_o        (ins_front),
+      .deficit_write_o(ins_deficit_write),
+      .deficit_o      (ins_deficit),
+      .flags_o        (ins_flags_new),
+      .became_live_o  (ins_became_live_o)
+  );
 
   // LIST APPLY
   logic apply_commit;

@@ -13,7 +13,9 @@ module tu_node_pipe
     parameter type shaper_check_t = tu_pkg::shaper_check_t,
     parameter type shaper_ok_t = tu_pkg::shaper_ok_t,
     parameter type shaper_port_t = tu_pkg::shaper_port_t,
-    parameter type shaper_spend_t = tu_pkg::shaper_spend_t
+    parameter type shaper_spend_t = tu_pkg::shaper_spend_t,
+    localparam int unsigned GroupIndexWidth = (Cfg.NumGroups > 1) ? $clog2(Cfg.NumGroups) : 1,
+    localparam int unsigned SubWidth = (Cfg.NumSubscribers > 1) ? $clog2(Cfg.NumSubscribers) : 1
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -28,21 +30,42 @@ module tu_node_pipe
     input  shaper_port_t                     shaper_port_i,
     output port_t                            s1_port_o,
 
-    // S2 AND S3 CHOICE
-    output logic                     s2_valid_o,
-    output port_t                    s2_port_o,
-    output tier_e                    s2_tier_o,
-    input  logic                     s2_ok_i,
-    input  pick_t                    s2_pick_i,
-    output logic                     s2_live_o,         // S2 choice goes on to S3
-    output pick_t                    s3_o,
-    input  logic                     s3_ok_i,
-    input  pick_t                    s3_pick_i,
-    output logic                     s3_live_o,         // S3 choice goes on to S4
-    output logic  [FlightStages-1:0] flight_valid_o,
-    output pick_t [FlightStages-1:0] flight_o,
-    output logic  [FlightStages-1:0] flight_drained_o,
-    output charge_t [FlightStages-1:0] flight_charge_o,
+    // S2 GROUP
+    output port_t                                    s2_port_o,
+    output tier_e                                    s2_tier_o,
+    input  logic      [GroupIndexWidth-1:0]          group_early_head_i,
+    input  logic      [GroupIndexWidth-1:0]          group_early_second_i,
+    input  logic                                     group_nonempty_i,
+    input  logic      [GroupIndexWidth-1:0]          group_head_i,
+    input  logic                                     group_head_live_i,
+    input  flags_t                                   group_head_flags_i,
+    input  logic                                     group_has_second_i,
+    input  logic      [GroupIndexWidth-1:0]          group_second_i,
+    input  logic                                     group_second_live_i,
+    input  flags_t                                   group_second_flags_i,
+    input  logic                                     group_pop_allowed_i,
+    input  logic                                     group_clear_room_i,
+    input  logic      [    Cfg.NumGroups-1:0][2:0]   sub_parent_nonempty_i,
+    output pick_t                                    s2_pick_o,
+    output pick_pop_t                                group_pop_o,
+
+    // S3 SUBSCRIBER
+    output pick_t                         s3_o,
+    input  logic      [SubWidth-1:0]      sub_early_head_i,
+    input  logic      [SubWidth-1:0]      sub_early_second_i,
+    input  logic                          sub_nonempty_i,
+    input  logic      [SubWidth-1:0]      sub_head_i,
+    input  logic                          sub_head_live_i,
+    input  flags_t                        sub_head_flags_i,
+    input  logic                          sub_has_second_i,
+    input  logic      [SubWidth-1:0]      sub_second_i,
+    input  logic                          sub_second_live_i,
+    input  flags_t                        sub_second_flags_i,
+    input  logic                          sub_pop_allowed_i,
+    input  logic                          sub_clear_room_i,
+    input  logic                          sub_held_in_flight_i,
+    output pick_t                         s3_pick_o,
+    output pick_pop_t                     sub_pop_o,
 
     // DECISION PIPELINE
     output logic       s3_valid_o,
@@ -186,47 +209,114 @@ module tu_node_pipe
   assign s1_port_o = s1_port;
 
   // S2 AND S3
+  logic s2_ok;
+  pick_t s2_pick;
+  pick_pop_t s2_pop;
+  logic s2_live;  // the S2 choice goes on to S3
+  logic s3_ok;
+  pick_t s3_pick;
+  pick_pop_t s3_pop;
+  logic s3_live;  // the S3 choice goes on to S4
+  logic [FlightStages-1:0] flight_valid;
+  pick_t [FlightStages-1:0] flight;
+  logic [FlightStages-1:0] flight_drained;
+  charge_t [FlightStages-1:0] flight_charge;
   logic s2_kill;
   logic s3_kill;
   charge_t overhead_charge;
   charge_t min_charge;
 
-  assign s2_valid_o = s2_valid_q;
   assign s2_port_o = s2_port_q;
   assign s2_tier_o = s2_tier_q;
   assign s3_o = s3_q;
-  assign s2_kill = squash && squash_hits(s2_pick_i.port, s2_pick_i.group, s2_pick_i.subscriber);
-  assign s3_kill = squash && squash_hits(s3_pick_i.port, s3_pick_i.group, s3_pick_i.subscriber);
-  assign s2_live_o = s2_valid_q && s2_ok_i && !s2_kill;
-  assign s3_live_o = s3_valid_q && s3_ok_i && !s3_kill;
-  assign s3_valid_o = phase_i && s3_live_o;
+  assign s2_kill = squash && squash_hits(s2_pick.port, s2_pick.group, s2_pick.subscriber);
+  assign s3_kill = squash && squash_hits(s3_pick.port, s3_pick.group, s3_pick.subscriber);
+  assign s2_live = s2_valid_q && s2_ok && !s2_kill;
+  assign s3_live = s3_valid_q && s3_ok && !s3_kill;
+  assign s3_valid_o = phase_i && s3_live;
+  assign s2_pick_o = s2_pick;
+  assign s3_pick_o = s3_pick;
+
+  // Pops are recorded only for choices that go on.
+  assign group_pop_o = s2_live ? s2_pop : '0;
+  assign sub_pop_o = s3_live ? s3_pop : '0;
   assign overhead_charge = charge_t'(ChargeWidth'(signed'(control_i.overhead)));
   assign min_charge = charge_t'(64) + overhead_charge;
 
   // A decision takes one minimum packet plus overhead off a bound until its length is
   // known at S5, and nothing when it turns out not to send.
   always_comb begin
-    flight_valid_o[FlightS3] = s3_valid_q;
-    flight_valid_o[FlightS4] = s4_valid_q;
-    flight_valid_o[FlightS5] = s5_valid_q;
-    flight_valid_o[FlightS6] = s6_valid_q;
-    flight_valid_o[FlightApply] = apply_valid_q;
-    flight_o[FlightS3] = s3_q;
-    flight_o[FlightS4] = s4_q;
-    flight_o[FlightS5] = s5_q;
-    flight_o[FlightS6] = s6_q.pick;
-    flight_o[FlightApply] = apply_q.pick;
-    flight_drained_o = '0;
-    flight_drained_o[FlightS5] = s4_valid_i && s4_rsp_i.tier_drained;
-    flight_drained_o[FlightS6] = s6_q.rsp.tier_drained;
-    flight_drained_o[FlightApply] = apply_q.rsp.tier_drained;
-    flight_charge_o[FlightS3] = s3_q.action == ActServe ? min_charge : '0;
-    flight_charge_o[FlightS4] = s4_q.action == ActServe ? min_charge : '0;
-    flight_charge_o[FlightS5] = s4_valid_i && s4_rsp_i.kind == DecSend
+    flight_valid[FlightS3] = s3_valid_q;
+    flight_valid[FlightS4] = s4_valid_q;
+    flight_valid[FlightS5] = s5_valid_q;
+    flight_valid[FlightS6] = s6_valid_q;
+    flight_valid[FlightApply] = apply_valid_q;
+    flight[FlightS3] = s3_q;
+    flight[FlightS4] = s4_q;
+    flight[FlightS5] = s5_q;
+    flight[FlightS6] = s6_q.pick;
+    flight[FlightApply] = apply_q.pick;
+    flight_drained = '0;
+    flight_drained[FlightS5] = s4_valid_i && s4_rsp_i.tier_drained;
+    flight_drained[FlightS6] = s6_q.rsp.tier_drained;
+    flight_drained[FlightApply] = apply_q.rsp.tier_drained;
+    flight_charge[FlightS3] = s3_q.action == ActServe ? min_charge : '0;
+    flight_charge[FlightS4] = s4_q.action == ActServe ? min_charge : '0;
+    flight_charge[FlightS5] = s4_valid_i && s4_rsp_i.kind == DecSend
         ? charge_t'(s4_rsp_i.length) + overhead_charge : '0;
-    flight_charge_o[FlightS6] = charge_t'(s6_q.charge);
-    flight_charge_o[FlightApply] = charge_t'(apply_q.charge);
+    flight_charge[FlightS6] = charge_t'(s6_q.charge);
+    flight_charge[FlightApply] = charge_t'(apply_q.charge);
   end
+
+  tu_node_choose #(
+      .NumGroups(Cfg.NumGroups),
+      .NumSubscribers(Cfg.NumSubscribers)
+  ) u_choose (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .phase_i(phase_i),
+      .overhead_i(control_i.overhead),
+      .flight_valid_i(flight_valid),
+      .flight_i(flight),
+      .flight_drained_i(flight_drained),
+      .flight_charge_i(flight_charge),
+      .s2_valid_i(s2_valid_q),
+      .s2_port_i(s2_port_q),
+      .s2_tier_i(s2_tier_q),
+      .group_early_head_i(group_early_head_i),
+      .group_early_second_i(group_early_second_i),
+      .group_nonempty_i(group_nonempty_i),
+      .group_head_i(group_head_i),
+      .group_head_live_i(group_head_live_i),
+      .group_head_flags_i(group_head_flags_i),
+      .group_has_second_i(group_has_second_i),
+      .group_second_i(group_second_i),
+      .group_second_live_i(group_second_live_i),
+      .group_second_flags_i(group_second_flags_i),
+      .group_pop_allowed_i(group_pop_allowed_i),
+      .group_clear_room_i(group_clear_room_i),
+      .sub_parent_nonempty_i(sub_parent_nonempty_i),
+      .s2_ok_o(s2_ok),
+      .s2_pick_o(s2_pick),
+      .s2_pop_o(s2_pop),
+      .s3_i(s3_q),
+      .sub_early_head_i(sub_early_head_i),
+      .sub_early_second_i(sub_early_second_i),
+      .sub_nonempty_i(sub_nonempty_i),
+      .sub_head_i(sub_head_i),
+      .sub_head_live_i(sub_head_live_i),
+      .sub_head_flags_i(sub_head_flags_i),
+      .sub_has_second_i(sub_has_second_i),
+      .sub_second_i(sub_second_i),
+      .sub_second_live_i(sub_second_live_i),
+      .sub_second_flags_i(sub_second_flags_i),
+      .sub_pop_allowed_i(sub_pop_allowed_i),
+      .sub_clear_room_i(sub_clear_room_i),
+      .sub_held_in_flight_i(sub_held_in_flight_i),
+      .s3_ok_o(s3_ok),
+      .s3_pick_o(s3_pick),
+      .s3_pop_o(s3_pop)
+  );
 
   // S4 CLASS
   assign s4_kill_o = phase_i && s4_valid_q && squash && squash_hits(
@@ -376,14 +466,14 @@ module tu_node_pipe
         s2_tier_q <= s1_tier;
         s2_slot_q <= !s1_valid ? SlotIdle : s1_killed ? SlotKilled : SlotSent;
 
-        s3_valid_q <= s2_live_o;
-        s3_q <= s2_pick_i;
-        s3_slot_q <= !s2_valid_q ? s2_slot_q : !s2_ok_i ? SlotIdle : s2_kill ? SlotKilled
+        s3_valid_q <= s2_live;
+        s3_q <= s2_pick;
+        s3_slot_q <= !s2_valid_q ? s2_slot_q : !s2_ok ? SlotIdle : s2_kill ? SlotKilled
             : SlotSent;
 
-        s4_valid_q <= s3_live_o;
-        s4_q <= s3_pick_i;
-        s4_slot_q <= !s3_valid_q ? s3_slot_q : !s3_ok_i ? SlotIdle : s3_kill ? SlotKilled
+        s4_valid_q <= s3_live;
+        s4_q <= s3_pick;
+        s4_slot_q <= !s3_valid_q ? s3_slot_q : !s3_ok ? SlotIdle : s3_kill ? SlotKilled
             : SlotSent;
 
         s5_valid_q <= s4_valid_q && !s4_kill_o;
@@ -424,6 +514,20 @@ module tu_node_pipe
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  // A decision is picked only for a live node whose bound covers the decisions in flight.
+  a_s3_pick_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      phase_i && s3_live && s3_pick.action == ActServe |->
+      (s3_pick.subscriber[SubWidth-1:0] == sub_head_i ? sub_head_live_i
+      && !sub_head_flags_i.wheel && sub_head_flags_i.bound != 0
+      : sub_second_live_i && !sub_second_flags_i.wheel && sub_second_flags_i.bound != 0));
+
+  a_s2_pick_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      phase_i && s2_live && s2_pick.action == ActServe |->
+      (s2_pick.group[GroupIndexWidth-1:0] == group_head_i ? group_head_live_i
+      && !group_head_flags_i.wheel && group_head_flags_i.bound != 0
+      : group_second_live_i && !group_second_flags_i.wheel && group_second_flags_i.bound != 0));
   a_s3_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_o |-> phase_i);
 

@@ -126,6 +126,19 @@ package tu_node_pkg;
     return result;
   endfunction
 
+  // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
+  // its own CIR is spent its committed work is served from its port's excess list.
+  function automatic logic [2:0] serving_tiers(logic [2:0] listed, logic excess,
+                                               bit shared_bulk);
+    logic [2:0] result;
+    result = listed;
+    if (!shared_bulk) begin
+      result[TierCommitted] = listed[TierCommitted] && !excess;
+      result[TierExcess] = listed[TierExcess] || (listed[TierCommitted] && excess);
+    end
+    return result;
+  endfunction
+
   // A positive bucket below one byte still counts as positive.
   function automatic bound_t bound_floor(bound_t bound);
     return bound == '0 ? bound_t'(1) : bound;

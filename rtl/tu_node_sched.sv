@@ -191,22 +191,11 @@ module tu_node_sched
   // DECISION PIPELINE
   logic [MaxPorts-1:0] strict_pending;  // strict group insertion in flight
   port_t s1_port;
-  logic s2_valid;
   port_t s2_port;
   tier_e s2_tier;
-  logic s2_ok;
   pick_t s2_pick;
-  pick_pop_t s2_pop;
-  logic s2_live;
   pick_t s3_q;
-  logic s3_ok;
   pick_t s3_pick;
-  pick_pop_t s3_pop;
-  logic s3_live;
-  logic [FlightStages-1:0] flight_valid;
-  pick_t [FlightStages-1:0] flight;
-  logic [FlightStages-1:0] flight_drained;
-  charge_t [FlightStages-1:0] flight_charge;
   logic squash_subscriber;
   logic squash_group;
   pick_t s5_pick;
@@ -246,20 +235,39 @@ module tu_node_sched
       .port_nonempty_i(port_nonempty_all),
       .shaper_port_i(shaper_port_i),
       .s1_port_o(s1_port),
-      .s2_valid_o(s2_valid),
       .s2_port_o(s2_port),
       .s2_tier_o(s2_tier),
-      .s2_ok_i(s2_ok),
-      .s2_pick_i(s2_pick),
-      .s2_live_o(s2_live),
+      .group_early_head_i(group_pick_early_head),
+      .group_early_second_i(group_pick_early_second),
+      .group_nonempty_i(group_pick_nonempty),
+      .group_head_i(group_pick_head),
+      .group_head_live_i(group_pick_head_live),
+      .group_head_flags_i(group_pick_head_flags),
+      .group_has_second_i(group_pick_has_second),
+      .group_second_i(group_pick_second),
+      .group_second_live_i(group_pick_second_live),
+      .group_second_flags_i(group_pick_second_flags),
+      .group_pop_allowed_i(group_pick_pop_allowed),
+      .group_clear_room_i(group_pick_clear_room),
+      .sub_parent_nonempty_i(sub_parent_nonempty),
+      .s2_pick_o(s2_pick),
+      .group_pop_o(group_pick_pop),
       .s3_o(s3_q),
-      .s3_ok_i(s3_ok),
-      .s3_pick_i(s3_pick),
-      .s3_live_o(s3_live),
-      .flight_valid_o(flight_valid),
-      .flight_o(flight),
-      .flight_drained_o(flight_drained),
-      .flight_charge_o(flight_charge),
+      .sub_early_head_i(sub_pick_early_head),
+      .sub_early_second_i(sub_pick_early_second),
+      .sub_nonempty_i(sub_pick_nonempty),
+      .sub_head_i(sub_pick_head),
+      .sub_head_live_i(sub_pick_head_live),
+      .sub_head_flags_i(sub_pick_head_flags),
+      .sub_has_second_i(sub_pick_has_second),
+      .sub_second_i(sub_pick_second),
+      .sub_second_live_i(sub_pick_second_live),
+      .sub_second_flags_i(sub_pick_second_flags),
+      .sub_pop_allowed_i(sub_pick_pop_allowed),
+      .sub_clear_room_i(sub_pick_clear_room),
+      .sub_held_in_flight_i(sub_pick_held_in_flight),
+      .s3_pick_o(s3_pick),
+      .sub_pop_o(sub_pick_pop),
       .s3_valid_o(s3_valid_o),
       .s4_valid_i(s4_valid_i),
       .s4_rsp_i(s4_rsp_i),
@@ -294,61 +302,6 @@ module tu_node_sched
       .slot_outcome_valid_o(slot_outcome_valid_o),
       .slot_outcome_o(slot_outcome_o)
   );
-
-  // S2 GROUP AND S3 SUBSCRIBER
-  tu_node_choose #(
-      .NumGroups(NumGroups),
-      .NumSubscribers(NumSubscribers)
-  ) u_choose (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .phase_i(phase_i),
-      .overhead_i(control_i.overhead),
-      .flight_valid_i(flight_valid),
-      .flight_i(flight),
-      .flight_drained_i(flight_drained),
-      .flight_charge_i(flight_charge),
-      .s2_valid_i(s2_valid),
-      .s2_port_i(s2_port),
-      .s2_tier_i(s2_tier),
-      .group_early_head_i(group_pick_early_head),
-      .group_early_second_i(group_pick_early_second),
-      .group_nonempty_i(group_pick_nonempty),
-      .group_head_i(group_pick_head),
-      .group_head_live_i(group_pick_head_live),
-      .group_head_flags_i(group_pick_head_flags),
-      .group_has_second_i(group_pick_has_second),
-      .group_second_i(group_pick_second),
-      .group_second_live_i(group_pick_second_live),
-      .group_second_flags_i(group_pick_second_flags),
-      .group_pop_allowed_i(group_pick_pop_allowed),
-      .group_clear_room_i(group_pick_clear_room),
-      .sub_parent_nonempty_i(sub_parent_nonempty),
-      .s2_ok_o(s2_ok),
-      .s2_pick_o(s2_pick),
-      .s2_pop_o(s2_pop),
-      .s3_i(s3_q),
-      .sub_early_head_i(sub_pick_early_head),
-      .sub_early_second_i(sub_pick_early_second),
-      .sub_nonempty_i(sub_pick_nonempty),
-      .sub_head_i(sub_pick_head),
-      .sub_head_live_i(sub_pick_head_live),
-      .sub_head_flags_i(sub_pick_head_flags),
-      .sub_has_second_i(sub_pick_has_second),
-      .sub_second_i(sub_pick_second),
-      .sub_second_live_i(sub_pick_second_live),
-      .sub_second_flags_i(sub_pick_second_flags),
-      .sub_pop_allowed_i(sub_pick_pop_allowed),
-      .sub_clear_room_i(sub_pick_clear_room),
-      .sub_held_in_flight_i(sub_pick_held_in_flight),
-      .s3_ok_o(s3_ok),
-      .s3_pick_o(s3_pick),
-      .s3_pop_o(s3_pop)
-  );
-
-  // Pops are recorded only for choices that go on.
-  assign group_pick_pop = s2_live ? s2_pop : '0;
-  assign sub_pick_pop = s3_live ? s3_pop : '0;
 
   always_comb begin
     s3_req_o = '0;
@@ -678,19 +631,13 @@ module tu_node_sched
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
-  // A decision is picked only for a live node whose bound covers the decisions in flight.
-  a_s3_pick_bound :
+  // A wheel return must not overtake the list apply of the decision that spent the node,
+  // which the shaper's step of eight cycles to the earliest return guarantees.
+  a_return_after_spend :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done)
-      phase_i && s3_live && s3_pick.action == ActServe |->
-      (s3_pick.subscriber[SubWidth-1:0] == sub_pick_head ? sub_pick_head_live
-      && !sub_pick_head_flags.wheel : sub_pick_second_live && !sub_pick_second_flags.wheel));
-
-  a_s2_pick_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done)
-      phase_i && s2_live && s2_pick.action == ActServe |->
-      (s2_pick.group[GroupIndexWidth-1:0] == group_pick_head ? group_pick_head_live
-      && !group_pick_head_flags.wheel
-      : group_pick_second_live && !group_pick_second_flags.wheel));
+      sub_ins_commit && sub_ins_wheel_clear |-> !(apply_valid && sub_apply_valid
+      && apply_pick.subscriber[SubWidth-1:0] == op_child && apply_sent
+      && apply_spend.subscriber_pir_spent));
 `endif
 
 endmodule
