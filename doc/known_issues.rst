@@ -199,35 +199,43 @@ Configuration and statistics
 
 Decision pipeline
 
-- Timing of the node scheduler's S2 and S3 paths, from the flag RAM outputs
-  and the merge of the held wheel sets to the pick, has not been measured.
-  Nor has the push decision of a resuming subscriber, which runs from a flag
-  RAM output through the merged list view to the flag and link RAM
-  addresses in one phase 0.
-- The node scheduler's flag RAMs are kept in three copies and its list RAMs in
-  two, to give the reads of a slot on one-read one-write RAMs.
+- Timing of the node scheduler's S2 and S3 paths has not been measured. In
+  phase 0 the list RAM output goes through the merge of the deferred
+  insertion write and of up to five pop records to the flag and next-pointer
+  RAM addresses, and in phase 1 the flag RAM outputs go through the bound
+  compares to the pick and its pop record. The list apply's view has the same
+  phase 0 chain, and a held pick feeds the list apply's nonempty bits only
+  through registers.
+- The node scheduler keeps its flag RAMs in three copies, its list RAMs in
+  two and its next-pointer RAMs in two per tier, to give the reads of a slot
+  on one-read one-write RAMs.
 - A node rotation costs a decision slot, and picks made before an apply can
-  run a head into debt that needs more rotations. With all packets 9,216 B and
-  the minimum node quantum, only about 53% of slots send (node bench).
-- The margin that a node stores at a wheel return is taken when its bucket
-  has just turned positive, and it is stale by the time the node reaches the
-  head of its list. S2 and S3 therefore also take the second entry when it
-  has fewer picks in flight than the head. With PIR-limited 64 B senders
-  summed to 93% of the slot rate, the node bench (``make test-node``,
-  ``margin_skip``) carries 99.84% of the summed PIR at subscriber level but
-  only 97.6% at group level, with 0.30 and 0.74 squashes per PIR turn. Only
-  the subscriber-level figure is checked. Resuming turns at the head cost
-  the subscriber level 0.14 points of that figure.
-- Groups do not resume their turn at the head after a wheel return or a
-  tier move, so a shaped group beside a DRR sibling group with a larger
-  quantum waits out the sibling's turn as subscribers did before
-  design-review finding 17. Pushing groups as well carried 90.9% of the
-  summed PIR in ``margin_skip``. No top test covers the group case.
-- A node that sends one minimum packet per wheel turn needs a
-  ``ShaperPirSpent`` and a ``ShaperPirReturn`` per packet, and the insertion
-  channel takes one event per slot behind activations. Under the mixed load
-  of design-review finding 10 that is more than one event per slot, so wheel
-  returns fall behind. The lateness reached there has not been measured.
+  run a head into debt that needs more rotations. With all packets 9,216 B
+  and the minimum node quantum, 55.6% of slots send in the node bench
+  (``make test-node``, ``drr_minimum_quantum``).
+- S3 sees only the head and the second entry of a list. When both have
+  decisions in flight the slot is idle even if entries further back are
+  ready, and S2 then prefers the second group for four slots. In the node
+  bench (``spend_every_decision``, 256 PIR-limited subscribers at 75% of the
+  slot rate) this is the only loss, and the subscribers carry 104% of their
+  summed PIR in the window because backlog from the start is drained in it.
+- The list apply unlinks a spent child only from the head or the second
+  entry. A child served deeper in the list cannot be, because only the head
+  and the second entry are picked, but a child that was pushed over twice
+  before its apply keeps a stale entry until it reaches the head.
+- A second entry behind a head that waits for its bucket takes its quantum in
+  place (rule 5 of the picks), so a DRR sibling of a shaped node can get more
+  than its share while the shaped node waits. No test measures this share.
+- A bulk pick passes over a child whose packet would be its last while it has
+  strict work, so the packet goes to the strict tier. When nothing else in
+  the list is ready that costs an idle slot.
+- A wheel return must reach the insertion channel no earlier than three
+  cycles after the spend, which the shaper's step of eight cycles gives. An
+  assertion checks it, and the node bench's shaper model holds each return
+  for eight cycles.
+- The node bench case ``margin_skip`` was replaced by ``bound_skip``, which
+  checks 99% of the summed PIR at both levels (100.0% and 99.99%). The
+  design review table still names ``margin_skip``.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
@@ -280,9 +288,8 @@ Shaper engine
 - The reset rate of every shaper is the top of the rate format (about 25 Tb/s
   at ``TICK`` 64), which software cannot write back. The open setting is
   therefore not 100 Gb/s with 1 MB bursts as first planned.
-- Three modules are past the 600-line split, counting the non-blank,
-  non-comment lines ahead of their assertions: ``tu_node_sched`` (724, about
-  half of them instance port lists), ``tu_node_list`` (652) and
+- Two modules are past the 600-line split, counting the non-blank,
+  non-comment lines ahead of their assertions: ``tu_node_list`` (609) and
   ``tu_shaper_level`` (626).
 - The wheel heads (two levels × 256 slots × 13 bits) and the port buckets are
   in flops.

@@ -34,11 +34,14 @@ Units
    * - ``tu_class_sched``
      - class configuration and state per subscriber, the S4 class choice
    * - ``tu_node_sched``
-     - S1 to S3, S5 commit, S6 apply, node lists and node DRR, with the S2
-       and S3 choice in ``tu_node_choose``, the list engine of a level in
-       ``tu_node_list`` and its flag RAMs in ``tu_node_flags``, the pause
-       lists in ``tu_node_pause``, and the insertion channel, table commands
-       and tree map in ``tu_node_insert``
+     - S1 to S3, S5 commit, S6 and S7 apply, node lists and node DRR, with
+       the stage registers, S1 and the commit in ``tu_node_pipe``, the S2 and
+       S3 choice in ``tu_node_choose``, the list engine of a level in
+       ``tu_node_list`` with its list apply in ``tu_node_apply``, insertion
+       links in ``tu_node_link``, child RAMs in ``tu_node_child_ram`` and
+       flag RAMs in ``tu_node_flags``, the pause lists in ``tu_node_pause``,
+       and the insertion channel, table commands and tree map in
+       ``tu_node_insert``
    * - ``tu_port``
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_shaper``
@@ -385,7 +388,8 @@ State and RAM ports
        - activation or drain (phase 0), park (phase 1)
 
   The group level has the same list, flag, deficit, configuration and link
-  RAMs at 16 ports and 512 groups (lists 16 × 87, flags 512 × 26). Arrays
+  RAMs at 16 ports and 512 groups (lists 16 × 114, because child numbers are
+  kept at subscriber width in both engines, flags 512 × 26). Arrays
   of up to 4,096 bits, such as the port lists, map to flops inside the RAM
   wrapper. The nonempty bits per tier of each port (read by S1) and of each
   group (read by S2 for the group it takes), the group-to-port map and the
@@ -465,13 +469,32 @@ Pick rules
 
   #. An empty list gives a group pop (``ActGroupPop``), unless a held pop of
      that list is in flight (below). The pick then makes no decision.
-  #. A ready head is served. In a bulk tier a head whose deficit is not
+  #. A ready head is served. In a bulk tier a live head whose deficit is not
      positive is rotated instead (``ActSubRotate``).
   #. Otherwise a ready second entry is served. When the head is stale and
      has no pop in flight, the pick also pops the head (a stale pop).
   #. Otherwise a stale head with no pop in flight is popped by a decision
      slot of its own (``ActSubPop``).
+  #. Otherwise, in a bulk tier, a live second entry whose deficit is not
+     positive is rotated. Behind a head whose rotation is in flight, this
+     rotation is applied only if the second entry is the head by its list
+     apply. Behind a head that is ready except for its bound, the second entry
+     takes its quantum in place, because the head may keep its place for a
+     long time while it waits for its bucket.
+  #. Otherwise a live head whose rotation is in flight is served if its
+     bound allows.
   #. Otherwise the pick makes no decision, and the slot is reported idle.
+
+  In a bulk tier, a child with a live strict entry is not ready when the
+  pick would be its last packet, so that packet goes to its strict work.
+  Without this a subscriber that gets one packet per wheel return would
+  send only bulk packets, because its bulk pick is always one slot ahead of
+  the strict one.
+
+  S2 also prefers a ready second group for four slots after S3 found no
+  ready subscriber in the head group. The group's next subscribers have
+  decisions in flight until their list applies, and S3 sees only two entries
+  of a list.
 
   A served head that is a last packet is also popped by its own pick (a held
   pop), whatever else of it is in flight. A served second entry is never
@@ -491,8 +514,8 @@ Pick rules
   revive of the same child in the phase 0 of the pick is seen by the pick,
   because the flag RAMs return a write made in the cycle of the read, and
   the head is then live and not popped. The
-  pick makes a stale pop only while the queue has two free entries, which
-  keeps room for the wheel set of a squash. Otherwise it serves the second
+  pick makes a stale pop only while the queue has three free entries, which
+  keeps room for the wheel sets of squashes. Otherwise it serves the second
   entry and leaves the head.
 
 Pops in flight
@@ -568,13 +591,18 @@ Pops in flight
   same phase 0 and the second entry is the old tail, ``next`` is the child
   being linked, whose link is written only in the next phase 0.
 
+  The insertion's deferred write merges the records older than its commit
+  slot, then links the child, then merges the record of the pick in the
+  commit slot, because that pick saw the child appended in its own view. A
+  push is placed after all the records.
+
   The merge is a chain of up to four compares at subscriber level and five
   at group level in front of the flag RAM addresses. It has not been timed.
 
 Flag queue
   Squashes for PIR and stale pops set or clear flag bits in phase 1, where
   the list apply owns the flag write port. ``tu_node_flags`` keeps them in a
-  queue of four masked writes and writes the oldest one in a cycle without
+  queue of eight masked writes and writes the oldest one in a cycle without
   an insertion or a list apply write. Until then every flag read merges the
   queued bits when its data is used, so an insertion that read the flags in
   the phase 1 of a stale pop sees the clear at its commit and links the
@@ -601,14 +629,23 @@ List apply
      the head. The view is popped when the child is its head and not held.
      A child served as the second entry keeps a stale entry, as do its
      entries in other tiers. Nothing is linked, and no event is needed.
-  #. Otherwise a CIR spend clears the committed entry as above when served
-     at the head, and links the child into the excess list of the same parent
-     unless it has an entry there. A positive deficit pushes it at the head
-     of that list, and otherwise it is appended.
   #. Otherwise a child served at the head is popped when its tier has no
-     work left, rotated to the tail when its deficit is not positive (bulk)
-     or when it sent (strict), and else left at the head. For a held child
-     these become: clear the entry, append, and push back at the head.
+     work left (a CIR spend leaves the committed tier without work), rotated
+     to the tail when its deficit is not positive (bulk) or when it sent
+     (strict), and else left at the head. For a held child these become:
+     clear the entry, append, and push back at the head. A child served as
+     the second entry that leaves its tier is unlinked from there, and the
+     head's next pointer takes the entry behind it.
+  #. A child that now serves in a bulk list of the same parent where it has
+     no entry is linked there, at the head while its deficit is positive.
+     That is a CIR spend for a subscriber. A group is listed in each tier
+     whose subscriber list holds work after the subscriber's apply (held
+     records count), so a subscriber moved into an excess list that was
+     empty also links its group into the port's excess list.
+
+  A rotation applied to a child that is no longer the head does nothing,
+  unless the pick asked for it in place (rule 5 of the picks), which adds
+  the quantum without moving the child.
 
   A push sets the head to the child and the second entry to the old head,
   and writes the child's next pointer to the old head. An append writes the
@@ -636,6 +673,12 @@ Wheel
 
   The squash comes in phase 1, where the list apply holds the flag write
   port, so its wheel set goes through the flag queue.
+
+  A wheel return must come after the list apply of the decision that spent
+  the node, or the apply would set the wheel flag after the return had
+  cleared it. The shaper's earliest return is a step of eight cycles after
+  the spend, and the list apply follows ``spend_valid_o`` by at most three
+  cycles. An assertion checks the order.
 
 Resumed turns
   A ``ShaperPirReturn`` or ``ShaperCirReturn`` that links a child into its
@@ -690,24 +733,26 @@ Slot outcome
        - a group or subscriber pop decision (``ActGroupPop``, ``ActSubPop``)
 
 Assertions
-  Besides the list and flag checks against the RAM copies, each list engine
-  asserts that:
+  Besides the list and flag checks against copies of the RAMs (the flag copy
+  applies the queued bits when they are queued), the node scheduler asserts
+  that:
 
-  - a picked child (served or popped as held) is live, is not on the wheel,
-    and has ``B − F > 0``;
-  - a stale pop is made only of a head that is not live;
-  - the list apply never pops or pushes a child that is not its own, and a
-    held child is not the head, second entry or tail of the view of its list
-    at its list apply;
-  - no child has two records in flight for one list, and every record of a
-    list apply's decision is included after that apply;
-  - a child with ``wheel`` set is never linked by an insertion, and a
-    spent child's served entry is cleared at its list apply.
+  - a served child is live, is not on the wheel and has a bound above zero,
+    and a popped head is live for a held pop and not live for a stale one;
+  - every record that no write has merged finds its node at the head of the
+    view it is merged into, in the deferred insertion write and the list
+    apply;
+  - a held child is not the head, second entry or tail of its list at its
+    list apply, and the list apply links no child into a list where it
+    already has an entry;
+  - an insertion never links a child into a list where it has an entry;
+  - a wheel return never commits while the list apply of the decision that
+    spent the node is pending;
+  - the flag queue never overflows, and every spend comes with a sent
+    decision in S6.
 
-  A model of list membership in the engine (one bit per child and tier,
-  outside synthesis) is updated at every pop, link and push, and checks that
-  a child has an entry flag exactly when it is in the list or held by a
-  decision in flight, so no live backlogged child is ever left unlinked.
+  We did not build a model of list membership. A child lost from its list
+  shows in the node bench as a queue that does not drain.
 
 Statistics
 ----------

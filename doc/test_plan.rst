@@ -716,9 +716,10 @@ reports one. ``+CASE=<name>`` runs one case.
      - the two send in at least 280 of 300 slots, stale-head slots under 2%,
        everything drained after the return
    * - ``group_spend_at_apply``
-     - a PIR-limited group at 10 B per cycle beside an unshaped group on one
-       port
-     - the group within 1% of its PIR, at least 95% of slots sending
+     - a PIR-limited group at 2 B per cycle, slow enough that its last packet
+       spends it, beside an unshaped group on one port
+     - the group within 1% of its PIR, more than 100 wheel turns, at least
+       95% of slots sending
    * - ``group_resume_next``
      - a PIR-limited group returning beside a sibling group with a long
        turn
