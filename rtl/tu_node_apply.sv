@@ -6,22 +6,22 @@ module tu_node_apply
     parameter bit SharedBulk = 1'b1  // committed and excess listings exclude each other
 ) (
     // DECISION
-    input logic              valid_i,         // a decision at S7 served a child at this level
-    input logic              held_i,          // the S7 decision's pick held a child
-    input tier_e             held_tier_i,
-    input node_t             held_node_i,
-    input node_t             child_i,
-    input tier_e             tier_i,
-    input logic              rotate_i,
-    input logic              in_place_i,      // rotation of a second entry
-    input logic              pop_i,
-    input logic              sent_i,
-    input deficit_t          charge_i,
-    input logic        [2:0] work_i,          // per tier of this level's children
-    input logic              keep_deficit_i,
-    input logic              pir_spent_i,
-    input logic              cir_spent_i,
-    input bound_t            bound_i,
+    input logic           valid_i,         // a decision at S7 served a child at this level
+    input logic           held_i,          // the S7 decision's pick held a child
+    input tier_e          held_tier_i,
+    input node_t          held_node_i,
+    input node_t          child_i,
+    input tier_e          tier_i,
+    input logic           rotate_i,
+    input logic           in_place_i,      // rotation of a second entry
+    input logic           pop_i,
+    input logic           sent_i,
+    input deficit_t       charge_i,
+    input logic     [2:0] work_i,          // per tier of this level's children
+    input logic           keep_deficit_i,
+    input logic           pir_spent_i,
+    input logic           cir_spent_i,
+    input bound_t         bound_i,
 
     // STATE READ IN PHASE 0
     input flags_t   flags_i,
@@ -37,8 +37,8 @@ module tu_node_apply
     output logic     [2:0] link_we_o,
     output node_t    [2:0] link_addr_o,
     output node_t    [2:0] link_data_o,
-    output logic     [2:0] linked_o,   // child linked into the tier
-    output logic     [2:0] popped_o    // child left the tier
+    output logic     [2:0] linked_o,     // child linked into the tier
+    output logic     [2:0] popped_o      // child left the tier
 );
 
   function automatic logic [2:0] serving(logic [2:0] listed, logic excess);
@@ -145,7 +145,7 @@ module tu_node_apply
 
     // A held child is out of the list already: a pop only clears its entry, a rotation
     // appends it and staying at the head pushes it back.
-    do_push = held && at_head && !do_pop && !do_rotate;
+    do_push   = held && at_head && !do_pop && !do_rotate;
     do_append = held && do_rotate;
   end
 
@@ -202,32 +202,32 @@ module tu_node_apply
           lists_o[tier_i].has_second = 1'b0;
           lists_o[tier_i].tail = list.head;
         end else begin
-          link_we_o[tier_i] = 1'b1;
+          link_we_o[tier_i]   = 1'b1;
           link_addr_o[tier_i] = list.head;
           link_data_o[tier_i] = next_i;
         end
       end else if (do_rotate && !held) begin
-        lists_o[tier_i] = list_append(list_pop(list, next_i), child_i);
+        lists_o[tier_i]  = list_append(list_pop(list, next_i), child_i);
         popped_o[tier_i] = 1'b1;
         linked_o[tier_i] = 1'b1;
         if (list.has_second) begin
-          link_we_o[tier_i] = 1'b1;
+          link_we_o[tier_i]   = 1'b1;
           link_addr_o[tier_i] = list.tail;
           link_data_o[tier_i] = child_i;
         end
       end else if (do_append) begin
-        lists_o[tier_i] = list_append(list, child_i);
+        lists_o[tier_i]  = list_append(list, child_i);
         linked_o[tier_i] = 1'b1;
         if (list.nonempty) begin
-          link_we_o[tier_i] = 1'b1;
+          link_we_o[tier_i]   = 1'b1;
           link_addr_o[tier_i] = list.tail;
           link_data_o[tier_i] = child_i;
         end
       end else if (do_push) begin
-        lists_o[tier_i] = list_push(list, child_i);
+        lists_o[tier_i]  = list_push(list, child_i);
         linked_o[tier_i] = 1'b1;
         if (list.nonempty) begin
-          link_we_o[tier_i] = 1'b1;
+          link_we_o[tier_i]   = 1'b1;
           link_addr_o[tier_i] = child_i;
           link_data_o[tier_i] = list.head;
         end
@@ -236,9 +236,10 @@ module tu_node_apply
         if (move_link[t]) begin
           flags_o.entry[t] = 1'b1;
           linked_o[t] = 1'b1;
-          lists_o[t] = move_push ? list_push(lists_i[t], child_i) : list_append(lists_i[t], child_i);
+          lists_o[t] = move_push ? list_push(lists_i[t], child_i) :
+              list_append(lists_i[t], child_i);
           if (lists_i[t].nonempty) begin
-            link_we_o[t] = 1'b1;
+            link_we_o[t]   = 1'b1;
             link_addr_o[t] = move_push ? child_i : lists_i[t].tail;
             link_data_o[t] = move_push ? lists_i[t].head : child_i;
           end
@@ -246,10 +247,10 @@ module tu_node_apply
       end
     end else if (held) begin
       // Restore of a killed or squashed decision: the child goes back at the head.
-      lists_o[held_tier_i] = list_push(lists_i[held_tier_i], held_node_i);
+      lists_o[held_tier_i]  = list_push(lists_i[held_tier_i], held_node_i);
       linked_o[held_tier_i] = 1'b1;
       if (lists_i[held_tier_i].nonempty) begin
-        link_we_o[held_tier_i] = 1'b1;
+        link_we_o[held_tier_i]   = 1'b1;
         link_addr_o[held_tier_i] = held_node_i;
         link_data_o[held_tier_i] = lists_i[held_tier_i].head;
       end

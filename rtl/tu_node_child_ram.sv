@@ -11,17 +11,17 @@ module tu_node_child_ram
     input logic rst_ni,
 
     // DEFICIT AND CONFIGURATION, READ TOGETHER
-    input  logic                                  re_i,
-    input  logic     [ChildWidth-1:0]             raddr_i,
-    output deficit_t                              deficit_o,
-    output logic     [ConfigWidth-1:0]            config_o,
-    input  logic                                  deficit_we_i,
-    input  logic     [ChildWidth-1:0]             deficit_waddr_i,
-    input  deficit_t                              deficit_wdata_i,
-    input  logic                                  config_we_i,
-    input  logic     [ChildWidth-1:0]             config_waddr_i,
-    input  logic     [ConfigWidth-1:0]            config_wdata_i,
-    input  logic     [ConfigWidth-1:0]            config_wmask_i,
+    input  logic                       re_i,
+    input  logic     [ ChildWidth-1:0] raddr_i,
+    output deficit_t                   deficit_o,
+    output logic     [ConfigWidth-1:0] config_o,
+    input  logic                       deficit_we_i,
+    input  logic     [ ChildWidth-1:0] deficit_waddr_i,
+    input  deficit_t                   deficit_wdata_i,
+    input  logic                       config_we_i,
+    input  logic     [ ChildWidth-1:0] config_waddr_i,
+    input  logic     [ConfigWidth-1:0] config_wdata_i,
+    input  logic     [ConfigWidth-1:0] config_wmask_i,
 
     // NEXT POINTERS PER TIER, ONE COPY FOR THE LIST APPLY AND ONE FOR THE PICK
     input  logic [2:0]                 apply_link_re_i,

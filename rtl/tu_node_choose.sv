@@ -23,7 +23,7 @@ module tu_node_choose
     input  logic                                 s2_valid_i,
     input  port_t                                s2_port_i,
     input  tier_e                                s2_tier_i,
-    input  logic      [GroupIndexWidth-1:0]      group_early_head_i,       // phase 0
+    input  logic      [GroupIndexWidth-1:0]      group_early_head_i,     // phase 0
     input  logic      [GroupIndexWidth-1:0]      group_early_second_i,
     input  logic                                 group_nonempty_i,
     input  logic      [GroupIndexWidth-1:0]      group_head_i,
@@ -125,9 +125,9 @@ module tu_node_choose
   // is read only in the fields named here.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic bulk_ready(flags_t flags, charge_t charge, tier_e tier);
-    return bound_ready(flags.bound, charge) && (tier == TierStrict
-        || !(flags.entry[TierStrict] && flags.listed[TierStrict] && !flags.wheel
-        && bound_last(flags.bound, charge)));
+    return bound_ready(flags.bound, charge) &&
+        (tier == TierStrict || !(flags.entry[TierStrict] && flags.listed[TierStrict] &&
+                                 !flags.wheel && bound_last(flags.bound, charge)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -208,23 +208,22 @@ module tu_node_choose
   always_comb begin
     group_t head;
     group_t second;
-    logic bulk;
-    logic head_usable;
-    logic head_turning;
-    logic second_ready;
-    logic prefer_second;
-    logic excess;
+    logic   bulk;
+    logic   head_usable;
+    logic   head_turning;
+    logic   second_ready;
+    logic   prefer_second;
+    logic   excess;
     head = group_t'(group_head_i);
     second = group_t'(group_second_i);
     bulk = s2_tier_i != TierStrict;
     head_turning = group_turning(head, s2_tier_i);
     head_usable = group_head_live_i && !head_turning;
-    second_ready = group_has_second_i && group_second_live_i
-        && !group_turning(second, s2_tier_i)
-        && bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i)
-        && (!bulk || group_second_flags_i.positive);
-    prefer_second = ((group_popping(head) && !group_popping(second))
-        || (waiting_q && waiting_group_q == head)) && second_ready;
+    second_ready = group_has_second_i && group_second_live_i && !group_turning(second, s2_tier_i) &&
+        bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i) &&
+        (!bulk || group_second_flags_i.positive);
+    prefer_second = ((group_popping(head) && !group_popping(second)) ||
+                     (waiting_q && waiting_group_q == head)) && second_ready;
     s2_pick_o = '0;
     s2_pick_o.port = s2_port_i;
     s2_pick_o.port_tier = s2_tier_i;
@@ -236,10 +235,11 @@ module tu_node_choose
     excess = group_head_flags_i.excess;
     if (head_usable && !prefer_second && bulk && !group_head_flags_i.positive) begin
       s2_pick_o.action = ActGroupRotate;
-    end else if (head_usable && !prefer_second
-                 && bulk_ready(group_head_flags_i, group_head_charge_q, s2_tier_i)) begin
-      s2_pop_o.pop = bound_last(group_head_flags_i.bound, group_head_charge_q)
-          && group_pop_allowed_i;
+    end else if (head_usable && !prefer_second && bulk_ready(
+            group_head_flags_i, group_head_charge_q, s2_tier_i
+        )) begin
+      s2_pop_o.pop = bound_last(group_head_flags_i.bound, group_head_charge_q) &&
+          group_pop_allowed_i;
       s2_pop_o.held = 1'b1;
     end else if (second_ready) begin
       s2_pick_o.group = second;
@@ -249,16 +249,18 @@ module tu_node_choose
           && group_clear_room_i;
     end else if (!group_head_live_i && !head_turning) begin
       s2_pick_o.action = ActGroupPop;
-    end else if (bulk && group_has_second_i && group_second_live_i
-                 && !group_turning(second, s2_tier_i) && !group_second_flags_i.positive
-                 && (head_turning || (head_usable && group_head_flags_i.positive))) begin
+    end else if (bulk && group_has_second_i && group_second_live_i && !group_turning(
+            second, s2_tier_i
+        ) && !group_second_flags_i.positive &&
+            (head_turning || (head_usable && group_head_flags_i.positive))) begin
       // Behind a head in rotation, the second entry's rotation is applied once it is the
       // head. Behind a head that waits for its bucket, it takes its quantum in place.
-      s2_pick_o.group = second;
+      s2_pick_o.group  = second;
       s2_pick_o.second = !head_turning;
       s2_pick_o.action = ActGroupRotate;
-    end else if (group_head_live_i && (!bulk || group_head_flags_i.positive)
-                 && bulk_ready(group_head_flags_i, group_head_charge_q, s2_tier_i)) begin
+    end else if (group_head_live_i && (!bulk || group_head_flags_i.positive) && bulk_ready(
+            group_head_flags_i, group_head_charge_q, s2_tier_i
+        )) begin
       // A head whose rotation is in flight is still served when nothing else is ready.
     end else begin
       s2_ok_o = 1'b0;
@@ -288,10 +290,10 @@ module tu_node_choose
     bulk = s3_i.tier != TierStrict;
     head_turning = subscriber_turning(head, s3_i.tier);
     head_usable = sub_head_live_i && !head_turning && !draining(head, s3_i.tier);
-    second_ready = sub_has_second_i && sub_second_live_i
-        && !draining(second, s3_i.tier) && !subscriber_turning(second, s3_i.tier)
-        && bulk_ready(sub_second_flags_i, sub_second_charge_q, s3_i.tier)
-        && (!bulk || sub_second_flags_i.positive);
+    second_ready = sub_has_second_i && sub_second_live_i && !draining(second, s3_i.tier) &&
+        !subscriber_turning(second, s3_i.tier) &&
+        bulk_ready(sub_second_flags_i, sub_second_charge_q, s3_i.tier) &&
+        (!bulk || sub_second_flags_i.positive);
     s3_pick_o = s3_i;
     s3_pick_o.subscriber = head;
     s3_pick_o.node_strict = sub_head_flags_i.strict;
@@ -309,29 +311,31 @@ module tu_node_choose
       end else if (head_usable && bulk && !sub_head_flags_i.positive) begin
         s3_pick_o.action = ActSubRotate;
       end else if (head_usable && bulk_ready(sub_head_flags_i, sub_head_charge_q, s3_i.tier)) begin
-        s3_pop_o.pop = bound_last(sub_head_flags_i.bound, sub_head_charge_q)
-            && sub_pop_allowed_i;
+        s3_pop_o.pop  = bound_last(sub_head_flags_i.bound, sub_head_charge_q) && sub_pop_allowed_i;
         s3_pop_o.held = 1'b1;
       end else if (second_ready) begin
         s3_pick_o.subscriber = second;
         s3_pick_o.second = 1'b1;
         s3_pick_o.node_strict = sub_second_flags_i.strict;
-        s3_pop_o.pop = !sub_head_live_i && !head_turning && sub_pop_allowed_i
-            && sub_clear_room_i;
+        s3_pop_o.pop = !sub_head_live_i && !head_turning && sub_pop_allowed_i && sub_clear_room_i;
       end else if (!sub_head_live_i && !head_turning) begin
         s3_pick_o.action = ActSubPop;
-      end else if (bulk && sub_has_second_i && sub_second_live_i
-                   && !subscriber_turning(second, s3_i.tier) && !draining(second, s3_i.tier)
-                   && !sub_second_flags_i.positive
-                   && (head_turning || (head_usable && sub_head_flags_i.positive))) begin
+      end else if (bulk && sub_has_second_i && sub_second_live_i && !subscriber_turning(
+              second, s3_i.tier
+          ) && !draining(
+              second, s3_i.tier
+          ) && !sub_second_flags_i.positive &&
+              (head_turning || (head_usable && sub_head_flags_i.positive))) begin
         // Behind a head in rotation, the second entry's rotation is applied once it is the
         // head. Behind a head that waits for its bucket, it takes its quantum in place.
         s3_pick_o.subscriber = second;
         s3_pick_o.second = !head_turning;
         s3_pick_o.action = ActSubRotate;
-      end else if (sub_head_live_i && !draining(head, s3_i.tier)
-                   && (!bulk || sub_head_flags_i.positive)
-                   && bulk_ready(sub_head_flags_i, sub_head_charge_q, s3_i.tier)) begin
+      end else if (sub_head_live_i && !draining(
+              head, s3_i.tier
+          ) && (!bulk || sub_head_flags_i.positive) && bulk_ready(
+              sub_head_flags_i, sub_head_charge_q, s3_i.tier
+          )) begin
         // A head whose rotation is in flight is still served when nothing else is ready.
       end else begin
         s3_ok_o = 1'b0;

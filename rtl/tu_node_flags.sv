@@ -90,8 +90,9 @@ module tu_node_flags #(
 
       // Retire
       for (int i = 0; i < QueueDepth; i++) begin
-        if (queue_q[i].valid && ((drain && drain_index == $clog2(QueueDepth)'(i))
-            || (we_i && queue_q[i].child == waddr_i))) begin
+        if (queue_q[i].valid && ((drain && drain_index == $clog2(
+                QueueDepth
+            )'(i)) || (we_i && queue_q[i].child == waddr_i))) begin
           queue_q[i].valid <= 1'b0;
         end
       end
@@ -105,7 +106,7 @@ module tu_node_flags #(
           if (incoming[n].valid && !placed && queue_free[i] && !taken[i]) begin
             queue_q[i] <= incoming[n];
             taken[i] = 1'b1;
-            placed = 1'b1;
+            placed   = 1'b1;
           end
         end
       end

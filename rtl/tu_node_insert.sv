@@ -355,7 +355,7 @@ module tu_node_insert
             ShaperPirSpent: sub_ins_wheel_set = 1'b1;
             ShaperPirReturn: begin
               sub_ins_wheel_clear = 1'b1;
-              sub_ins_bound_we   = 1'b1;
+              sub_ins_bound_we = 1'b1;
             end
             ShaperCirSpent: sub_ins_to_excess = 1'b1;
             default: sub_ins_to_committed = 1'b1;

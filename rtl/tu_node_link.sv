@@ -50,7 +50,7 @@ module tu_node_link
     serving_old = serving_tiers(flags_i.listed, flags_i.excess, SharedBulk);
     for (int t = 0; t < 3; t++) begin
       live_old[t] = flags_i.entry[t] && serving_old[t] && !flags_i.wheel;
-      link_o[t] = commit_i && serving[t] && !wheel && !flags_i.entry[t];
+      link_o[t]   = commit_i && serving[t] && !wheel && !flags_i.entry[t];
       live_new[t] = (flags_i.entry[t] || link_o[t]) && serving[t] && !wheel;
     end
 

@@ -43,45 +43,45 @@ module tu_node_list
     output logic      [ NumParents-1:0][2:0] parent_nonempty_o,
 
     // INSERTION
-    input  logic                      ins_read_i,          // phase 1
-    input  logic    [ ChildWidth-1:0] ins_child_i,
-    output logic    [ConfigWidth-1:0] ins_config_o,        // next phase 0
-    output logic                      ins_busy_o,
-    input  logic                      ins_commit_i,        // phase 0
-    input  logic    [ParentWidth-1:0] ins_parent_i,
-    input  logic    [            2:0] ins_set_listed_i,
-    input  logic                      ins_set_bulk_i,
-    input  logic                      ins_to_excess_i,
-    input  logic                      ins_to_committed_i,
-    input  logic                      ins_wheel_set_i,
-    input  logic                      ins_wheel_clear_i,
-    input  logic                      ins_bound_we_i,
-    input  bound_t                    ins_bound_i,
-    input  logic                      ins_config_we_i,
-    input  logic    [ConfigWidth-1:0] ins_config_data_i,
-    input  logic    [ConfigWidth-1:0] ins_config_mask_i,
-    output logic    [            2:0] ins_became_live_o,
+    input  logic                     ins_read_i,          // phase 1
+    input  logic   [ ChildWidth-1:0] ins_child_i,
+    output logic   [ConfigWidth-1:0] ins_config_o,        // next phase 0
+    output logic                     ins_busy_o,
+    input  logic                     ins_commit_i,        // phase 0
+    input  logic   [ParentWidth-1:0] ins_parent_i,
+    input  logic   [            2:0] ins_set_listed_i,
+    input  logic                     ins_set_bulk_i,
+    input  logic                     ins_to_excess_i,
+    input  logic                     ins_to_committed_i,
+    input  logic                     ins_wheel_set_i,
+    input  logic                     ins_wheel_clear_i,
+    input  logic                     ins_bound_we_i,
+    input  bound_t                   ins_bound_i,
+    input  logic                     ins_config_we_i,
+    input  logic   [ConfigWidth-1:0] ins_config_data_i,
+    input  logic   [ConfigWidth-1:0] ins_config_mask_i,
+    output logic   [            2:0] ins_became_live_o,
 
     // LIST APPLY
-    input  logic                         apply_read_parent_valid_i,  // phase 1 of the slot before
-    input  logic       [ParentWidth-1:0] apply_read_parent_i,
-    input  logic                         apply_valid_i,              // read in phase 0, write in phase 1
-    input  logic       [ ChildWidth-1:0] apply_child_i,
-    input  logic       [ParentWidth-1:0] apply_parent_i,
-    input  tier_e                        apply_tier_i,
-    input  logic                         apply_rotate_i,
-    input  logic                         apply_in_place_i,
-    input  logic                         apply_pop_i,
-    input  logic                         apply_sent_i,
-    input  deficit_t                     apply_charge_i,
-    input  logic       [            2:0] apply_work_i,               // phase 1
-    input  logic                         apply_keep_deficit_i,
-    input  logic                         apply_pir_spent_i,
-    input  logic                         apply_cir_spent_i,
-    input  logic                         apply_move_below_i,         // a tier move one level down
-    input  bound_t                       apply_bound_i,
-    output logic       [ConfigWidth-1:0] apply_config_o,             // phase 1
-    output logic       [            2:0] apply_parent_nonempty_o,
+    input logic apply_read_parent_valid_i,  // phase 1 of the slot before
+    input logic [ParentWidth-1:0] apply_read_parent_i,
+    input logic apply_valid_i,  // read in phase 0, write in phase 1
+    input logic [ChildWidth-1:0] apply_child_i,
+    input logic [ParentWidth-1:0] apply_parent_i,
+    input tier_e apply_tier_i,
+    input logic apply_rotate_i,
+    input logic apply_in_place_i,
+    input logic apply_pop_i,
+    input logic apply_sent_i,
+    input deficit_t apply_charge_i,
+    input logic [2:0] apply_work_i,  // phase 1
+    input logic apply_keep_deficit_i,
+    input logic apply_pir_spent_i,
+    input logic apply_cir_spent_i,
+    input logic apply_move_below_i,  // a tier move one level down
+    input bound_t apply_bound_i,
+    output logic [ConfigWidth-1:0] apply_config_o,  // phase 1
+    output logic [2:0] apply_parent_nonempty_o,
 
     // SQUASH FOR PIR
     input logic                  wheel_set_i,   // phase 1
@@ -223,8 +223,10 @@ module tu_node_list
     list_t result;
     result = list;
     for (int i = PopStages - 1; i >= 0; i--) begin
-      if (record_on(record_q[i], parent, tier) && !record_q[i].included && !skip[i]
-          && result.nonempty && result.head == record_q[i].node) begin
+      if (record_on(
+              record_q[i], parent, tier
+          ) && !record_q[i].included && !skip[i] && result.nonempty &&
+              result.head == record_q[i].node) begin
         result = list_pop(result, record_q[i].next);
       end
     end
@@ -248,21 +250,21 @@ module tu_node_list
 
   always_comb begin
     for (int t = 0; t < 3; t++) begin
-      deferred_merged[t] = merge_records(
-          deferred_lists_q[t], deferred_parent_q, tier_e'(t), Youngest
-      );
+      deferred_merged[t] =
+          merge_records(deferred_lists_q[t], deferred_parent_q, tier_e'(t), Youngest);
       deferred_push[t] = deferred_front_q[t] && deferred_merged[t].nonempty;
-      deferred_new[t] = merge_records(deferred_merged[t], deferred_parent_q, tier_e'(t),
-                                      ~Youngest);
+      deferred_new[t] = merge_records(deferred_merged[t], deferred_parent_q, tier_e'(t), ~Youngest);
       if (deferred_link_q[t]) begin
         if (deferred_push[t]) begin
           deferred_new[t] = list_push(deferred_new[t], node_t'(deferred_child_q));
         end else begin
           deferred_new[t] = merge_records(
-              list_append(deferred_merged[t], node_t'(deferred_child_q)),
-              deferred_parent_q,
-              tier_e'(t),
-              ~Youngest
+            list_append(
+              deferred_merged[t], node_t'(deferred_child_q)
+            ),
+            deferred_parent_q,
+            tier_e'(t),
+            ~Youngest
           );
         end
       end
@@ -300,10 +302,12 @@ module tu_node_list
 
   always_comb begin
     pick_list_merged = merge_records(
-        merge_deferred(list_rdata[0][pick_tier_i], pick_parent_i, pick_tier_i),
-        pick_parent_i,
-        pick_tier_i,
-        covered
+      merge_deferred(
+        list_rdata[0][pick_tier_i], pick_parent_i, pick_tier_i
+      ),
+      pick_parent_i,
+      pick_tier_i,
+      covered
     );
     pick_list_early = pick_list_merged;
     pick_next_forward = 1'b0;
@@ -374,15 +378,14 @@ module tu_node_list
   assign apply_active = apply_valid_i || record_apply.pop;
 
   always_comb begin
-    apply_links_here = (record_apply.held && record_on(record_apply, apply_parent_i, pick_tier_i)
-        && !(apply_valid_i && apply_sent_i && apply_pir_spent_i))
-        || (apply_valid_i && apply_sent_i && (apply_cir_spent_i || apply_move_below_i)
-        && pick_tier_i != TierStrict)
-        || (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
+    apply_links_here = (record_apply.held && record_on(record_apply, apply_parent_i, pick_tier_i) &&
+                        !(apply_valid_i && apply_sent_i && apply_pir_spent_i)) || (
+        apply_valid_i && apply_sent_i && (apply_cir_spent_i || apply_move_below_i) && pick_tier_i !=
+            TierStrict) || (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
     pick_pop_allowed_o = !(apply_active && apply_parent_i == pick_parent_i
         && (apply_links_here || !pick_list_q.has_second
-        || (apply_valid_i && (apply_child_i == child_of(pick_list_q.head)
-        || apply_child_i == child_of(pick_list_q.second)))));
+        || (apply_valid_i && (apply_child_i == child_of(pick_list_q.head) ||
+        apply_child_i == child_of(pick_list_q.second)))));
   end
 
   assign clear_valid = phase_i && pick_pop_i.pop && !pick_pop_i.held;
@@ -466,7 +469,7 @@ module tu_node_list
   assign pick_next = pick_next_forward_q ? node_t'(pick_next_child_q)
       : node_t'(link_pick_rdata[pick_tier_i]);
 
-  assign ins_config_o   = config_rdata;
+  assign ins_config_o = config_rdata;
   assign apply_config_o = config_rdata;
 
   // INSERTION COMMIT
@@ -521,10 +524,12 @@ module tu_node_list
   always_comb begin
     for (int t = 0; t < 3; t++) begin
       apply_lists_early[t] = merge_records(
-          merge_deferred(list_rdata[1][t], apply_parent_i, tier_e'(t)),
-          apply_parent_i,
-          tier_e'(t),
-          covered
+        merge_deferred(
+          list_rdata[1][t], apply_parent_i, tier_e'(t)
+        ),
+        apply_parent_i,
+        tier_e'(t),
+        covered
       );
     end
   end
@@ -565,8 +570,8 @@ module tu_node_list
 
   always_comb begin
     for (int t = 0; t < 3; t++) begin
-      apply_parent_nonempty_o[t] = apply_lists_new[t].nonempty
-          || held_on(apply_parent_i, tier_e'(t), PopStages - 1);
+      apply_parent_nonempty_o[t] = apply_lists_new[t].nonempty ||
+          held_on(apply_parent_i, tier_e'(t), PopStages - 1);
     end
   end
 
@@ -616,10 +621,9 @@ module tu_node_list
         // A push links the child to the old head, which a later push can make second.
         link_we[t] = deferred_q && deferred_link_q[t] && deferred_merged[t].nonempty;
         link_waddr[t] = deferred_push[t] ? deferred_child_q : child_of(deferred_merged[t].tail);
-        link_wdata[t] = deferred_push[t]
-            ? child_of(merge_records(deferred_merged[t], deferred_parent_q, tier_e'(t),
-                                     ~Youngest).head)
-            : deferred_child_q;
+        link_wdata[t] = deferred_push[t] ? child_of(
+            merge_records(deferred_merged[t], deferred_parent_q, tier_e'(t), ~Youngest).head) :
+            deferred_child_q;
       end
     end else begin
       list_we = apply_commit;
@@ -753,9 +757,11 @@ module tu_node_list
 
   a_pick_flags_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      phase_i && pick_list_q.nonempty |-> head_flags == flags_model[child_of(pick_list_q.head)]
-      && (!pick_list_q.has_second
-      || second_flags == flags_model[child_of(pick_list_q.second)]));
+      phase_i && pick_list_q.nonempty |-> head_flags == flags_model[child_of(
+      pick_list_q.head
+  )] && (!pick_list_q.has_second || second_flags == flags_model[child_of(
+      pick_list_q.second
+  )]));
 
   a_ins_flags_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
@@ -791,9 +797,9 @@ module tu_node_list
   function automatic logic record_lost(list_t list, parent_t parent, tier_e tier,
                                        logic [PopStages-1:0] skip);
     list_t result;
-    logic lost;
+    logic  lost;
     result = list;
-    lost = 1'b0;
+    lost   = 1'b0;
     for (int i = PopStages - 1; i >= 0; i--) begin
       if (record_on(record_q[i], parent, tier) && !record_q[i].included && !skip[i]) begin
         if (result.nonempty && result.head == record_q[i].node) begin
@@ -811,15 +817,23 @@ module tu_node_list
 
   always_comb begin
     for (int t = 0; t < 3; t++) begin
-      deferred_lost[t] = record_lost(deferred_lists_q[t], deferred_parent_q, tier_e'(t), Youngest)
-          || record_lost(deferred_link_q[t] && !deferred_push[t]
-          ? list_append(deferred_merged[t], node_t'(deferred_child_q)) : deferred_merged[t],
-                         deferred_parent_q, tier_e'(t), ~Youngest);
+      deferred_lost[t] = record_lost(
+        deferred_lists_q[t], deferred_parent_q, tier_e'(t), Youngest
+      ) || record_lost(
+        deferred_link_q[t] && !deferred_push[t] ? list_append(
+          deferred_merged[t], node_t'(deferred_child_q)
+        ) : deferred_merged[t],
+        deferred_parent_q,
+        tier_e'(t),
+        ~Youngest
+      );
       apply_lost[t] = record_lost(
-          merge_deferred(list_rdata[1][t], apply_parent_i, tier_e'(t)),
-          apply_parent_i,
-          tier_e'(t),
-          covered
+        merge_deferred(
+          list_rdata[1][t], apply_parent_i, tier_e'(t)
+        ),
+        apply_parent_i,
+        tier_e'(t),
+        covered
       );
     end
   end
@@ -849,7 +863,9 @@ module tu_node_list
   a_pop_live_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       phase_i && pick_pop_i.pop |-> pick_list_q.nonempty
-      && (pick_pop_i.held == live(head_flags, pick_tier_i)) && pick_pop_allowed_o);
+      && (pick_pop_i.held == live(
+      head_flags, pick_tier_i
+  )) && pick_pop_allowed_o);
 
   // A child is never linked into a list where it already has an entry.
   a_no_double_link :
@@ -865,8 +881,11 @@ module tu_node_list
   a_pick_head_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       phase_i && pick_list_q.nonempty |->
-      flags_model[child_of(pick_list_q.head)].entry[pick_tier_i]
-      && flags_model[child_of(pick_list_q.tail)].entry[pick_tier_i]);
+      flags_model[child_of(
+      pick_list_q.head
+  )].entry[pick_tier_i] && flags_model[child_of(
+      pick_list_q.tail
+  )].entry[pick_tier_i]);
 
   // An apply never lifts a deficit above one quantum. A deficit earned under a larger
   // quantum may stand above a lowered one and is charged down from there.

@@ -31,41 +31,41 @@ module tu_node_pipe
     output port_t                            s1_port_o,
 
     // S2 GROUP
-    output port_t                                    s2_port_o,
-    output tier_e                                    s2_tier_o,
-    input  logic      [GroupIndexWidth-1:0]          group_early_head_i,
-    input  logic      [GroupIndexWidth-1:0]          group_early_second_i,
-    input  logic                                     group_nonempty_i,
-    input  logic      [GroupIndexWidth-1:0]          group_head_i,
-    input  logic                                     group_head_live_i,
-    input  flags_t                                   group_head_flags_i,
-    input  logic                                     group_has_second_i,
-    input  logic      [GroupIndexWidth-1:0]          group_second_i,
-    input  logic                                     group_second_live_i,
-    input  flags_t                                   group_second_flags_i,
-    input  logic                                     group_pop_allowed_i,
-    input  logic                                     group_clear_room_i,
-    input  logic      [    Cfg.NumGroups-1:0][2:0]   sub_parent_nonempty_i,
-    output pick_t                                    s2_pick_o,
-    output pick_pop_t                                group_pop_o,
+    output port_t                                s2_port_o,
+    output tier_e                                s2_tier_o,
+    input  logic      [GroupIndexWidth-1:0]      group_early_head_i,
+    input  logic      [GroupIndexWidth-1:0]      group_early_second_i,
+    input  logic                                 group_nonempty_i,
+    input  logic      [GroupIndexWidth-1:0]      group_head_i,
+    input  logic                                 group_head_live_i,
+    input  flags_t                               group_head_flags_i,
+    input  logic                                 group_has_second_i,
+    input  logic      [GroupIndexWidth-1:0]      group_second_i,
+    input  logic                                 group_second_live_i,
+    input  flags_t                               group_second_flags_i,
+    input  logic                                 group_pop_allowed_i,
+    input  logic                                 group_clear_room_i,
+    input  logic      [  Cfg.NumGroups-1:0][2:0] sub_parent_nonempty_i,
+    output pick_t                                s2_pick_o,
+    output pick_pop_t                            group_pop_o,
 
     // S3 SUBSCRIBER
-    output pick_t                         s3_o,
-    input  logic      [SubWidth-1:0]      sub_early_head_i,
-    input  logic      [SubWidth-1:0]      sub_early_second_i,
-    input  logic                          sub_nonempty_i,
-    input  logic      [SubWidth-1:0]      sub_head_i,
-    input  logic                          sub_head_live_i,
-    input  flags_t                        sub_head_flags_i,
-    input  logic                          sub_has_second_i,
-    input  logic      [SubWidth-1:0]      sub_second_i,
-    input  logic                          sub_second_live_i,
-    input  flags_t                        sub_second_flags_i,
-    input  logic                          sub_pop_allowed_i,
-    input  logic                          sub_clear_room_i,
-    input  logic                          sub_held_in_flight_i,
-    output pick_t                         s3_pick_o,
-    output pick_pop_t                     sub_pop_o,
+    output pick_t                    s3_o,
+    input  logic      [SubWidth-1:0] sub_early_head_i,
+    input  logic      [SubWidth-1:0] sub_early_second_i,
+    input  logic                     sub_nonempty_i,
+    input  logic      [SubWidth-1:0] sub_head_i,
+    input  logic                     sub_head_live_i,
+    input  flags_t                   sub_head_flags_i,
+    input  logic                     sub_has_second_i,
+    input  logic      [SubWidth-1:0] sub_second_i,
+    input  logic                     sub_second_live_i,
+    input  flags_t                   sub_second_flags_i,
+    input  logic                     sub_pop_allowed_i,
+    input  logic                     sub_clear_room_i,
+    input  logic                     sub_held_in_flight_i,
+    output pick_t                    s3_pick_o,
+    output pick_pop_t                sub_pop_o,
 
     // DECISION PIPELINE
     output logic       s3_valid_o,
@@ -101,7 +101,7 @@ module tu_node_pipe
     output pick_t         apply_pick_o,
     output logic          apply_sent_o,
     output deficit_t      apply_charge_o,
-    output class_mask_t   apply_backlog_o,       // with activations seen after the class response
+    output class_mask_t   apply_backlog_o,     // with activations seen after the class response
     output shaper_spend_t apply_spend_o,
 
     // SLOT OUTCOME
@@ -468,13 +468,11 @@ module tu_node_pipe
 
         s3_valid_q <= s2_live;
         s3_q <= s2_pick;
-        s3_slot_q <= !s2_valid_q ? s2_slot_q : !s2_ok ? SlotIdle : s2_kill ? SlotKilled
-            : SlotSent;
+        s3_slot_q <= !s2_valid_q ? s2_slot_q : !s2_ok ? SlotIdle : s2_kill ? SlotKilled : SlotSent;
 
         s4_valid_q <= s3_live;
         s4_q <= s3_pick;
-        s4_slot_q <= !s3_valid_q ? s3_slot_q : !s3_ok ? SlotIdle : s3_kill ? SlotKilled
-            : SlotSent;
+        s4_slot_q <= !s3_valid_q ? s3_slot_q : !s3_ok ? SlotIdle : s3_kill ? SlotKilled : SlotSent;
 
         s5_valid_q <= s4_valid_q && !s4_kill_o;
         s5_q <= s4_q;

@@ -128,8 +128,7 @@ package tu_node_pkg;
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
   // its own CIR is spent its committed work is served from its port's excess list.
-  function automatic logic [2:0] serving_tiers(logic [2:0] listed, logic excess,
-                                               bit shared_bulk);
+  function automatic logic [2:0] serving_tiers(logic [2:0] listed, logic excess, bit shared_bulk);
     logic [2:0] result;
     result = listed;
     if (!shared_bulk) begin
