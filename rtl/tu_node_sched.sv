@@ -626,7 +626,8 @@ module tu_node_sched
   logic unused;
   assign unused = ^{control_i.enqueue_enable, control_i.tick, drain_port, sub_ins_child,
                     group_ins_became_live, group_unused_held_in_flight, group_unused_config,
-                    group_unused_nonempty, s5_pick, s6_pick, apply_pick.node_strict};
+                    group_unused_nonempty, s2_pick, s3_q, s3_pick, s5_pick, s6_pick,
+                    apply_pick.node_strict};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
