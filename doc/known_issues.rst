@@ -44,6 +44,12 @@ These shaping tests fail and stay in the suite, listed in
 - ``shape_range_fast_short_tick`` (``make test-shaping``): at ``TICK`` 8, 71
   of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
   1,500 B burst gets 0.9784.
+- ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
+  the four groups of one port with CIR equal to PIR and 64 B packets, summed
+  to 75% of the slot rate, carry 0.924 of their load, with 1.4% of slots on
+  stale heads. Every decision spends both buckets, so every return is a CIR
+  return followed by a PIR return. Taking the pair in one insertion op raised
+  the figure from 0.751. The rest of the loss has not been traced.
 - ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
   500 subscribers at 120 Mb/s get 0.764 to 0.799 of their rate, the 3,596 at
   10 Mb/s measure 0.985 to 1.050, and 86% of the offered load is carried,

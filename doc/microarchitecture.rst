@@ -674,6 +674,14 @@ Wheel
   The squash comes in phase 1, where the list apply holds the flag write
   port, so its wheel set goes through the flag queue.
 
+  When both buckets of a node come back together, the shaper sends its
+  ``ShaperCirReturn`` just ahead of its ``ShaperPirReturn``. The insertion
+  channel then takes the PIR return in the phase 0 that commits the CIR
+  return (``shaper_event_ready_o`` is high in that phase 0 only for this
+  pair) and applies both in one op. On a port where CIR equals PIR every
+  return is such a pair, and taken one per slot they would need twice the
+  channel.
+
   A wheel return must come after the list apply of the decision that spent
   the node, or the apply would set the wheel flag after the return had
   cleared it. The shaper's earliest return is a step of eight cycles after

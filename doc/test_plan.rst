@@ -705,6 +705,11 @@ reports one. ``+CASE=<name>`` runs one case.
        subscriber
      - at least 99% carried, PIR squashes and stale-head slots each under
        2% of slots
+   * - ``spend_cir_and_pir``
+     - the same port with CIR equal to PIR, so every return is a CIR return
+       followed by a PIR return
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings

@@ -135,6 +135,8 @@ module tu_node_insert
     port_t         port;
     logic [2:0]    tiers;
     shaper_event_t event_info;
+    logic          pir_return;  // a PIR return taken together with a CIR return
+    bound_t        pir_bound;
     table_req_t    request;
   } group_op_t;
 
@@ -220,8 +222,18 @@ module tu_node_insert
 
   assign take_activation = phase_i && init_done_i && act_valid;
   assign take_table = phase_i && init_done_i && !act_valid && table_pending_q;
-  assign shaper_event_ready_o = phase_i && init_done_i && !take_table && !act_valid;
-  assign take_event = shaper_event_ready_o && shaper_event_valid_i;
+  // The shaper sends a node's CIR return just ahead of its PIR return when both buckets
+  // come back together. The PIR return is then taken in the phase 0 that commits the CIR
+  // return and applied in the same op, so a pair costs one slot of the channel.
+  logic pair_take;
+
+  assign pair_take = !phase_i && op_valid_q
+      && (op_q.kind == OpSubEvent || op_q.kind == OpGroupEvent)
+      && op_q.event_info.kind == ShaperCirReturn && shaper_event_valid_i
+      && shaper_event_i.kind == ShaperPirReturn && shaper_event_i.level == op_q.event_info.level
+      && shaper_event_i.node == op_q.event_info.node;
+  assign shaper_event_ready_o = (phase_i && init_done_i && !take_table && !act_valid) || pair_take;
+  assign take_event = phase_i && shaper_event_ready_o && shaper_event_valid_i;
   assign take_drain = phase_i && init_done_i && !take_table && !act_valid
       && !shaper_event_valid_i && drain_valid_i;
   assign act_pop = take_activation;
@@ -358,7 +370,11 @@ module tu_node_insert
               sub_ins_bound_we = 1'b1;
             end
             ShaperCirSpent: sub_ins_to_excess = 1'b1;
-            default: sub_ins_to_committed = 1'b1;
+            default: begin
+              sub_ins_to_committed = 1'b1;
+              sub_ins_wheel_clear = pair_take;
+              sub_ins_bound_we = pair_take;
+            end
           endcase
         end
         OpDrain: begin
@@ -413,6 +429,8 @@ module tu_node_insert
     group_op_next.port = op_port;
     group_op_next.tiers = sub_ins_became_live_i;
     group_op_next.event_info = op_q.event_info;
+    group_op_next.pir_return = pair_take;
+    group_op_next.pir_bound = shaper_event_i.bound;
     group_op_next.request = op_q.request;
     group_op_next_valid = 1'b0;
     if (op_valid_q) begin
@@ -476,7 +494,8 @@ module tu_node_insert
         OpGroupEvent: begin
           group_ins_commit = 1'b1;
           group_ins_wheel_set = group_op_q.event_info.kind == ShaperPirSpent;
-          group_ins_wheel_clear = group_op_q.event_info.kind == ShaperPirReturn;
+          group_ins_wheel_clear = group_op_q.event_info.kind == ShaperPirReturn
+              || group_op_q.pir_return;
           group_ins_to_excess = group_op_q.event_info.kind == ShaperCirSpent;
           group_ins_to_committed = group_op_q.event_info.kind == ShaperCirReturn;
         end
@@ -592,7 +611,7 @@ module tu_node_insert
   assign sub_ins_wheel_set_o = sub_ins_wheel_set;
   assign sub_ins_wheel_clear_o = sub_ins_wheel_clear;
   assign sub_ins_bound_we_o = sub_ins_bound_we;
-  assign sub_ins_bound_o = op_q.event_info.bound;
+  assign sub_ins_bound_o = pair_take ? shaper_event_i.bound : op_q.event_info.bound;
   assign sub_ins_config_we_o = sub_ins_config_we;
   assign sub_ins_config_data_o = sub_ins_config_data;
   assign sub_ins_config_mask_o = sub_ins_config_mask;
@@ -608,7 +627,8 @@ module tu_node_insert
   assign group_ins_to_excess_o = group_ins_to_excess;
   assign group_ins_to_committed_o = group_ins_to_committed;
   assign group_ins_bound_we_o = group_ins_wheel_clear;
-  assign group_ins_bound_o = group_op_q.event_info.bound;
+  assign group_ins_bound_o = group_op_q.pir_return ? group_op_q.pir_bound
+      : group_op_q.event_info.bound;
   assign group_ins_config_we_o = group_ins_config_we;
   assign group_ins_config_data_o = group_ins_config_data;
 

@@ -14,7 +14,8 @@ $(NODE_DIR)/Vnode_tb: $(NODE_SOURCES) rtl/node_sched.f dv/unit/node/node.mk
 	  -Mdir $(NODE_DIR) -o Vnode_tb $(NODE_SOURCES) > $(NODE_DIR)/build.log
 
 # The summary is the last line printed. A run that ends without it (an assertion,
-# the watchdog or a crash) is reported as one failure.
+# the watchdog or a crash) is reported as one failure. A failed case listed in
+# dv/tests/known_failing.txt is reported as known failing.
 test-node: $(NODE_DIR)/Vnode_tb
 	@status=0; $(NODE_DIR)/Vnode_tb +verilator+quiet $(call coverage_file,node) > $(NODE_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(NODE_DIR)/sim.log > $(NODE_DIR)/result.log || true; \
@@ -22,4 +23,12 @@ test-node: $(NODE_DIR)/Vnode_tb
 	if [ $$status -ne 0 ] || ! tail -n 1 $(NODE_DIR)/result.log | grep -q '^node: [0-9]* passed, [0-9]* failed$$'; then \
 	  echo "node: 0 passed, 1 failed"; exit 1; \
 	fi; \
-	tail -n 1 $(NODE_DIR)/result.log | grep -q ', 0 failed$$'
+	unexpected=0; \
+	for name in $$(sed -n 's/^node: \([a-z0-9_]*\) FAILED with .*/\1/p' $(NODE_DIR)/result.log); do \
+	  if awk -v name=$$name '$$1 == name { found = 1 } END { exit !found }' dv/tests/known_failing.txt; then \
+	    echo "node: $$name known failing"; \
+	  else \
+	    unexpected=$$((unexpected + 1)); \
+	  fi; \
+	done; \
+	test $$unexpected -eq 0

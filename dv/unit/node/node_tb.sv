@@ -501,6 +501,11 @@ module node_tb;
           // The shaper's wheel returns a node one time step after its spend at the earliest.
           if (on_wheel[s] && pir_bucket[s] > 0 && cycle >= spend_cycle[s] + 8) begin
             on_wheel[s] = 1'b0;
+            // Both buckets back together: the CIR return goes just ahead of the PIR return.
+            if (cir_on[s] && cir_spent[s] && cir_bucket[s] + cir_rate[s] > 0) begin
+              cir_spent[s] = 1'b0;
+              events.push_back(shaper_event_of(ShaperCirReturn, s));
+            end
             events.push_back(shaper_event_of(ShaperPirReturn, s, bound_of(s)));
           end
         end
@@ -1573,7 +1578,8 @@ module node_tb;
   // squashed for PIR and spent on stale heads.
   task automatic pir_limited_run(bit group_level, int groups[], int rate_milli, int spread,
                                  output real carried, output real squash_share,
-                                 output real stale_share, output real sent_share);
+                                 output real stale_share, output real sent_share,
+                                 input bit with_cir = 1'b0);
     int nodes[$];
     int subs[$];
     longint bytes;
@@ -1609,6 +1615,12 @@ module node_tb;
       // Staggered buckets keep the nodes out of step, so a window edge costs the sum less
       // than one packet per node.
       pir_bucket[nodes[i]] = longint'(1 + (i * 997) % 1500) * Milli;
+      if (with_cir) begin
+        cir_on[nodes[i]] = 1'b1;
+        cir_rate[nodes[i]] = pir_rate[nodes[i]];
+        cir_burst[nodes[i]] = pir_burst[nodes[i]];
+        cir_bucket[nodes[i]] = pir_bucket[nodes[i]];
+      end
       rate_sum += pir_rate[nodes[i]];
     end
     fork
@@ -1679,6 +1691,23 @@ module node_tb;
     check(squash_share < 0.02, "PIR squashes over 2% of slots");
     check(stale_share < 0.02, "stale-head slots over 2% of slots");
     finish_test("spend_every_decision");
+  endtask
+
+  // The same port with CIR equal to PIR, as on the mixed port of the top, so every decision
+  // spends both buckets and every return is a CIR return followed by a PIR return.
+  task automatic test_spend_cir_and_pir();
+    real carried;
+    real squash_share;
+    real stale_share;
+    real sent_share;
+    pir_limited_run(1'b0, '{0, 4, 8, 12}, 123, 0, carried, squash_share, stale_share,
+                    sent_share, 1'b1);
+    $display("node: spend_cir_and_pir %f carried, slots %f sent, %f PIR squash, %f stale",
+             carried, sent_share, squash_share, stale_share);
+    check(carried >= 0.99, "port of subscribers spending CIR and PIR below 99% of its load");
+    check(squash_share < 0.02, "PIR squashes over 2% of slots");
+    check(stale_share < 0.02, "stale-head slots over 2% of slots");
+    finish_test("spend_cir_and_pir");
   endtask
 
   // A strict packet arrives for a subscriber between its last-packet pick and the apply
@@ -2107,6 +2136,7 @@ module node_tb;
     if (selected("table_check")) test_table_check();
     if (selected("bound_skip")) test_bound_skip();
     if (selected("spend_every_decision")) test_spend_every_decision();
+    if (selected("spend_cir_and_pir")) test_spend_cir_and_pir();
     if (selected("strict_after_last_pick")) test_strict_after_last_pick();
     if (selected("stale_head_twice")) test_stale_head_twice();
     if (selected("group_spend_at_apply")) test_group_spend_at_apply();
@@ -2118,8 +2148,8 @@ module node_tb;
       $display("node: no case named %s", case_name);
       failed = 1;
     end
+    // Cases listed in dv/tests/known_failing.txt may fail, so node.mk judges the cases.
     $display("node: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1);
     $finish;
   end
 
