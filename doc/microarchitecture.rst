@@ -602,7 +602,7 @@ Pops in flight
 Flag queue
   Squashes for PIR and stale pops set or clear flag bits in phase 1, where
   the list apply owns the flag write port. ``tu_node_flags`` keeps them in a
-  queue of eight masked writes and writes the oldest one in a cycle without
+  queue of eight masked writes and writes one of them in each cycle without
   an insertion or a list apply write. Until then every flag read merges the
   queued bits when its data is used, so an insertion that read the flags in
   the phase 1 of a stale pop sees the clear at its commit and links the
