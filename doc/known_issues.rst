@@ -239,6 +239,13 @@ Decision pipeline
   cycles after the spend, which the shaper's step of eight cycles gives. An
   assertion checks it, and the node bench's shaper model holds each return
   for eight cycles.
+- On a local merge with the reworked shaper (``make build-top``, state seed
+  4099), ``shape_mixed_port`` carried 0.619 of its offered load at 0.442
+  dequeues per slot, with the 120 Mb/s subscribers at 0.42 to 0.45 of their
+  rate, while ``drr_node``, ``throughput``, ``strict_wait``,
+  ``shape_strict_wait`` and ``drr_class`` passed. Taking CIR and PIR returns
+  as one op did not change the figure. The top has no slot outcome count
+  yet, so the loss is not traced.
 - The node bench case ``margin_skip`` was replaced by ``bound_skip``, which
   checks 99% of the summed PIR at both levels (100.0% and 99.99%). The
   design review table still names ``margin_skip``.
