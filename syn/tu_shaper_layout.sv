@@ -23,6 +23,8 @@ module tu_shaper_layout
     input  logic          s5_squash_i,
     input  logic          commit_valid_i,
     input  commit_t       commit_i,
+    output logic          spend_valid_o,
+    output shaper_spend_t spend_o,
 
     // EVENTS AND PORT LEVELS
     output logic          event_valid_o,
@@ -51,6 +53,8 @@ module tu_shaper_layout
       .s5_squash_i      (s5_squash_i),
       .commit_valid_i   (commit_valid_i),
       .commit_i         (commit_i),
+      .spend_valid_o    (spend_valid_o),
+      .spend_o          (spend_o),
       .event_valid_o    (event_valid_o),
       .event_o          (event_o),
       .event_ready_i    (event_ready_i),

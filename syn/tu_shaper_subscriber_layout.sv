@@ -5,8 +5,7 @@ module tu_shaper_subscriber_layout
     localparam int unsigned Entries = TuLayoutCfg.NumSubscribers,
     localparam bit HasWheel = 1'b1,
     localparam int unsigned NodeWidth = width_of(Entries),
-    localparam int unsigned FlagEntries = HasWheel ? 1 : Entries,
-    localparam int unsigned ByteWidth = 24
+    localparam int unsigned FlagEntries = HasWheel ? 1 : Entries
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -15,8 +14,6 @@ module tu_shaper_subscriber_layout
 
     input logic [ShaperTimeWidth-1:0] now_i,
     input overhead_t overhead_i,
-    input logic [MarginSlots-1:0][ByteWidth-1:0] check_threshold_i,
-    input logic [MarginSlots-1:0][ByteWidth-1:0] return_threshold_i,
 
     // DECISIONS
     input logic dec_valid_i,
@@ -25,10 +22,13 @@ module tu_shaper_subscriber_layout
     input length_t check_length_i,
     output logic ok_o,
     output logic hold_o,
-    output margin_t margin_o,
     input logic squash_i,
     input logic commit_valid_i,
     input logic [NodeWidth-1:0] commit_node_i,
+    output logic spend_valid_o,
+    output logic spend_pir_o,
+    output logic spend_cir_o,
+    output bound_t spend_bound_o,
 
     // TABLE
     input logic table_valid_i,
@@ -57,18 +57,19 @@ module tu_shaper_subscriber_layout
       .init_done_o(init_done_o),
       .now_i(now_i),
       .overhead_i(overhead_i),
-      .check_threshold_i(check_threshold_i),
-      .return_threshold_i(return_threshold_i),
       .dec_valid_i(dec_valid_i),
       .dec_node_i(dec_node_i),
       .check_valid_i(check_valid_i),
       .check_length_i(check_length_i),
       .ok_o(ok_o),
       .hold_o(hold_o),
-      .margin_o(margin_o),
       .squash_i(squash_i),
       .commit_valid_i(commit_valid_i),
       .commit_node_i(commit_node_i),
+      .spend_valid_o(spend_valid_o),
+      .spend_pir_o(spend_pir_o),
+      .spend_cir_o(spend_cir_o),
+      .spend_bound_o(spend_bound_o),
       .table_valid_i(table_valid_i),
       .table_write_i(table_write_i),
       .table_node_i(table_node_i),

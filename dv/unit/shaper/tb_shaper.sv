@@ -309,7 +309,10 @@ module tb_shaper;
     longint pir_before;
     cir_before = cir_at(node, at_step);
     pir_before = pir_at(node, at_step);
-    if (node == trace_node) $display("trace %0d: charge %0d at step %0d, pir %0d", cycle, charge_bytes, at_step, pir_before);
+    if (node == trace_node) begin
+      $display("trace %0d: charge %0d at step %0d, pir %0d cir %0d", cycle, charge_bytes, at_step,
+               pir_before, cir_before);
+    end
     if (!pir[node].open && pir_before <= 0) begin
       error($sformatf("node %0d sent with PIR %0d", node, pir_before));
     end
@@ -393,7 +396,11 @@ module tb_shaper;
     longint bound;
     node = info.level == LevelSubscriber ? int'(info.node) : Subscribers + int'(info.node);
     now_step = step_of(cycle);
-    if (node == trace_node) $display("trace %0d: event %0d bound %0d pir %0d", cycle, info.kind, info.bound, pir_at(node, now_step));
+    if (node == trace_node) begin
+      $display("trace %0d: event %0d bound %0d pir %0d cir %0d cir due %0d waiting %0d excess %0d", cycle,
+               info.kind, info.bound, pir_at(node, now_step), cir_at(node, now_step), cir_due[node],
+               waiting[node], excess[node]);
+    end
     unique case (info.kind)
       ShaperPirReturn: begin
         if (!waiting[node]) begin
@@ -769,6 +776,7 @@ module tb_shaper;
     end
     if (status != TableOk || check_only) return;
     at_step = command_step(answer_cycle);
+    if (node == trace_node) $display("trace %0d: table write at step %0d", cycle, at_step);
 
     // settle at the old rate, cap at the new burst, then the new rate
     cir[node].value = cir_at(node, at_step);
@@ -1138,7 +1146,7 @@ module tb_shaper;
     drain();
     settle(20_000);
     finish("tick_change", $sformatf(
-           "2 Gb/s at TICK 64 %0.5f, at TICK 8 first_rate the rewrite and measured it %0.5f, written during the divide %0.5f",
+           "2 Gb/s at TICK 64 %0.5f, at TICK 8 after the rewrite %0.5f, written during the divide %0.5f",
            first_rate, rewritten, measured));
   endtask
 
