@@ -93,15 +93,14 @@ These shaping tests fail and stay in the suite, listed in
   the same flags) gives the shaped subscriber 0.9600 of 10 Gb/s over
   1,000,000 packets, for the reason given under ``shape_sibling_change``,
   and the 1:3 share after its PIR is opened at 2.9982.
-- A bucket gains a whole tick of refill at once. With the reset ``TICK`` of
-  64 a 100 Gb/s bucket gains 2,000 B per tick, more than a 1,500 B burst, and
-  even at ``TICK`` 8 the wheel return and the check's refill allowance lose
-  part of a 1,500 B burst at 100 Gb/s. The 1% shaping target is therefore
-  missed at 100 Gb/s with the smallest burst. A finer refill alone would not
-  close it, because a spent node also waits for whole ticks on the wheel and
-  its bucket reaches the cap within that tick. It would need a refill from a
-  sub-tick time (with the reciprocal of ``TICK``) together with a node that
-  stays listed while one tick of its rate covers its burst. Neither is built.
+- The shaping figures of ``shape_rates``, ``shape_empty_rounds``,
+  ``shape_range_fast``, ``shape_range_fast_short_tick`` and
+  ``shape_mixed_port`` above were measured before the shaper refilled in
+  steps of 8 cycles with an exact check and short-wait returns, and before
+  the node scheduler took the spend result. They have not been measured on
+  the reworked pair. The shaper alone now gives a 100 Gb/s subscriber with a
+  1,500 B burst its rate within 0.02% at ``TICK`` 8, 37 and 64 with 64 B,
+  9,216 B and mixed packets (``make test-shaper``, ``fine_refill``).
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
@@ -137,8 +136,9 @@ These shaping tests fail and stay in the suite, listed in
   - drop-reason counters: 16 (``NumReasons`` in ``tu_stats``)
   - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
   - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
-    ``tu_macro_pkg``), so the 16 port shapers (3,776 bits) and the WRED
-    table (4,096 bits) are flops at every size
+    ``tu_macro_pkg``), so the WRED table (4,096 bits) is flops at every
+    size. The 16 port shapers grew to 286 bits each (4,576 bits) with the
+    step rates, so they now go on a register-file macro
 
 Design weaknesses
 -----------------
@@ -175,9 +175,21 @@ Enqueue path
 - Descriptors in use, like the byte counts, see a release two cycles late, so
   reason 4 can fire for a descriptor that the queue manager could just have
   taken.
-- ``tu_shaper_level`` keeps an initialization sweep counter of its own
-  instead of ``tu_init_sweep``, and its address steps past the last entry
-  when the sweep ends.
+
+- The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
+  16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
+  with the squash of the decision ahead selecting the answer) have not been
+  timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
+  multiply and a compare in one cycle) and the 32-entry compare of
+  ``tu_shaper_short``.
+- A table write cannot take a linked wheel record out of its slot list. It
+  makes the record due at once, and the scanner reaches it within one
+  revolution (8,192 cycles), so a node left waiting by a rate write, or one
+  that starts a wait within a revolution after it, can return up to that
+  much later than its due step (shaper bench ``rate_change`` and
+  ``random_traffic``).
+- Decisions raise no shaper events, so ``event_hold`` in ``shaper_port_t`` is
+  never asserted and the hold at S1 that reads it never acts.
 
 Configuration and statistics
 
@@ -223,11 +235,11 @@ Decision pipeline
   quantum waits out the sibling's turn as subscribers did before
   design-review finding 17. Pushing groups as well carried 90.9% of the
   summed PIR in ``margin_skip``. No top test covers the group case.
-- A node that sends one minimum packet per wheel turn needs a
-  ``ShaperPirSpent`` and a ``ShaperPirReturn`` per packet, and the insertion
-  channel takes one event per slot behind activations. Under the mixed load
-  of design-review finding 10 that is more than one event per slot, so wheel
-  returns fall behind. The lateness reached there has not been measured.
+- A node that sends one minimum packet per wheel turn needs one
+  ``ShaperPirReturn`` per packet, and the insertion channel takes one event
+  per slot behind activations. The mixed load of design-review finding 10
+  needs about 0.71 per slot. The return lateness reached there has not been
+  measured at the top.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a

@@ -901,10 +901,11 @@ Wait
   the E5 write in four cycles: a = (−b) >> ``Es``, k' = (a × floor(2^31 /
   ``Ms``)) >> 31 and k = k' + 1 when (k' + 1) × ``Ms`` ≤ a. k' is never above
   floor(a / ``Ms``) and at most one below it while a < 2^31, so k is exact
-  for every wait up to 65,535 steps, where it is capped. The record is due at
-  step t + k + 1, the first step at which the bucket is positive. A capped
-  record is visited at its due step and armed again, which costs one service
-  op per 524,288 cycles of wait.
+  there, capped at 65,535 steps. The record is due at step t + k + 1, the
+  first step at which the bucket is positive. When a is 2^31 or more the wait
+  is at least 2^15 steps, and the record is placed 32,768 steps ahead, never
+  after its true due step. A capped record is visited and armed again, which
+  costs one service op per 262,144 cycles of wait.
 
 Short-wait list
   A record due less than 8 steps after the current step goes into the

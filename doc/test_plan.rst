@@ -720,8 +720,9 @@ at the step of every check. The bench checks, in every case:
   under a table command are left out, because they are held),
 - every ``spend_o`` against the model after the charge,
 - every return no earlier than the model's due step and within
-  16 + 2 × n cycles of it plus the stated allowances (slots with an event
-  not taken, table commands, one refresh per 128 cycles),
+  24 + 2 × n cycles of it plus the stated allowances (slots with an event
+  not taken, table commands, one refresh per 128 cycles, one revolution
+  after a table write of the node),
 - every table read against the model at the step three cycles before the
   answer, and that ``event_hold`` stays low.
 
@@ -759,9 +760,16 @@ at the step of every check. The bench checks, in every case:
      - within 1% of 100 Gb/s, every return after a wait of at most 8 steps
        within 32 cycles of its due step
    * - ``tick_change``
-     - a 2 Gb/s subscriber written at ``TICK`` 64, ``TICK`` set to 8, then
-       the rate written again
-     - within 1% of 2 Gb/s in each of the three windows
+     - a 2 Gb/s subscriber written at ``TICK`` 64, ``TICK`` set to 8, the rate
+       written again, then ``TICK`` set to 16 with the rate written in the
+       next cycle, while the new S is being divided
+     - within 1% of 2 Gb/s in each of the four windows
+   * - ``spend_both``
+     - one 9,216 B packet spends both buckets of a subscriber with 1,500 B
+       bursts, first with CIR 2 Gb/s above PIR 1 Gb/s, then with CIR 1 Gb/s
+       below PIR 1.2 Gb/s
+     - the node in excess after the charge, a CIR return within the bound in
+       both orders
    * - ``full_wheel``
      - every subscriber at 1 Gb/s with a 1,500 B PBS charged one 9,216 B
        packet within 16 steps

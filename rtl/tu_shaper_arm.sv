@@ -32,6 +32,9 @@ module tu_shaper_arm
   localparam int unsigned RecipShift = 31;
   localparam int unsigned WaitWidth = 17;
   localparam logic [WaitWidth-1:0] MaxWait = WaitWidth'(65535);
+  // A shortfall of 2^31 scaled units or more is at least 2^15 steps of refill, so a
+  // record placed that far ahead is never late and is armed again at its visit.
+  localparam logic [WaitWidth-1:0] FarWait = WaitWidth'(32767);
 
   typedef logic signed [BucketWidth-1:0] bucket_t;
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
@@ -124,8 +127,9 @@ module tu_shaper_arm
       far_q[4] <= far_q[3];
       scaled_q[4] <= scaled_q[3];
       step_q[4] <= step_q[3];
-      wait_q <= (far_q[3] || corrected >= (WaitWidth + 1)'(MaxWait)) ? MaxWait
-                                                                      : WaitWidth'(corrected);
+      if (far_q[3]) wait_q <= FarWait;
+      else if (corrected >= (WaitWidth + 1)'(MaxWait)) wait_q <= MaxWait;
+      else wait_q <= WaitWidth'(corrected);
     end
   end
 
