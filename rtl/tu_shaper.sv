@@ -486,11 +486,11 @@ module tu_shaper
       .cir_ok_o      (port_cir_ok)
   );
 
-  assign init_done_o = subscriber_init_done && group_init_done && port_init_done;
+  assign init_done_o   = subscriber_init_done && group_init_done && port_init_done;
   assign spend_valid_o = subscriber_spend_valid;
 
   // A decision through a node held by a table command fails at port level.
-  assign ok_o.port_ok = port_ok && !subscriber_hold && !group_hold && !port_hold;
+  assign ok_o.port_ok  = port_ok && !subscriber_hold && !group_hold && !port_hold;
 
   // Decisions raise no events, so nothing ever holds them back at S1.
   always_comb begin

@@ -9,17 +9,17 @@ module tu_shaper_arm
     input logic rst_ni,
 
     input logic                                    arm_valid_i,
-    input logic        [          RecordWidth-1:0] arm_record_i,
-    input logic        [      ShaperTimeWidth-1:0] arm_stamp_i,
-    input logic                                    arm_now_i,        // due at once
+    input logic         [         RecordWidth-1:0] arm_record_i,
+    input logic         [     ShaperTimeWidth-1:0] arm_stamp_i,
+    input logic                                    arm_now_i,       // due at once
     input shaper_step_t                            arm_step_i,
-    input logic        [ShaperStepRecipWidth-1:0]  arm_recip_i,
-    input logic signed [          BucketWidth-1:0] arm_shortfall_i,  // bucket below zero
+    input logic         [ShaperStepRecipWidth-1:0] arm_recip_i,
+    input logic signed  [         BucketWidth-1:0] arm_shortfall_i, // bucket below zero
 
     // a table write makes the node's records in flight due at once
-    input logic                       expire_pir_i,
-    input logic                       expire_cir_i,
-    input logic [    RecordWidth-2:0] expire_node_i,
+    input logic                   expire_pir_i,
+    input logic                   expire_cir_i,
+    input logic [RecordWidth-2:0] expire_node_i,
 
     output logic                       push_valid_o,
     output logic [    RecordWidth-1:0] push_record_o,
@@ -133,7 +133,7 @@ module tu_shaper_arm
     end
   end
 
-  assign push_valid_o  = valid_q[Stages];
+  assign push_valid_o = valid_q[Stages];
   assign push_record_o = record_q[Stages];
   assign push_due_o    = (now_q[Stages] || expired[Stages]) ? stamp_q[Stages]
                                                             : stamp_q[Stages] + stamp_t'(wait_q) + 1'b1;

@@ -20,12 +20,12 @@ module tu_shaper_check
     input logic signed  [       ByteWidth-1:0] newer_charge_i,
 
     // E2
-    input logic signed [     BucketWidth-1:0] history_pir_i,    // write of the decision two ahead
-    input logic        [ ShaperTimeWidth-1:0] history_stamp_i,
-    input logic        [    PartialWidth-1:0] low_i,
-    input logic        [    PartialWidth-1:0] high_i,
-    input logic                               newer_passed_i,   // decision one ahead committed
-    input logic                               blocked_i,
+    input logic signed [    BucketWidth-1:0] history_pir_i,    // write of the decision two ahead
+    input logic        [ShaperTimeWidth-1:0] history_stamp_i,
+    input logic        [   PartialWidth-1:0] low_i,
+    input logic        [   PartialWidth-1:0] high_i,
+    input logic                              newer_passed_i,   // decision one ahead committed
+    input logic                              blocked_i,
 
     // E3
     output logic ok_o,

@@ -17,10 +17,10 @@ module tu_shaper_events
     input logic          [NodeWidth-1:0] node_i,
     input bound_t                        bound_i,
 
-    output logic                           event_valid_o,
-    input  logic                           event_ready_i,
-    output shaper_event_t                  event_o,
-    output logic          [FillWidth-1:0]  count_o
+    output logic                          event_valid_o,
+    input  logic                          event_ready_i,
+    output shaper_event_t                 event_o,
+    output logic          [FillWidth-1:0] count_o
 );
 
   typedef struct packed {
@@ -44,10 +44,18 @@ module tu_shaper_events
     end else begin
       push_q <= push_i;
       pair_q.second_valid <= pair_i;
-      pair_q.first <= '{kind: first_kind_i, level: Level, node: SubscriberWidth'(node_i),
-                        bound: bound_i};
-      pair_q.second <= '{kind: ShaperPirReturn, level: Level, node: SubscriberWidth'(node_i),
-                         bound: bound_i};
+      pair_q.first <= '{
+          kind: first_kind_i,
+          level: Level,
+          node: SubscriberWidth'(node_i),
+          bound: bound_i
+      };
+      pair_q.second <= '{
+          kind: ShaperPirReturn,
+          level: Level,
+          node: SubscriberWidth'(node_i),
+          bound: bound_i
+      };
     end
   end
 

@@ -14,7 +14,7 @@ module tu_shaper_level
     input  logic phase_i,
     output logic init_done_o,
 
-    input logic      [ShaperTimeWidth-1:0] now_i,  // op time, three cycles ahead
+    input logic      [ShaperTimeWidth-1:0] now_i,      // op time, three cycles ahead
     input overhead_t                       overhead_i,
 
     // DECISIONS
@@ -263,8 +263,8 @@ module tu_shaper_level
   always_comb begin
     kill[0] = service_op(op_issue) && dec_write && op_issue.node == dec_write_node;
     for (int k = 1; k <= Stages; k++) begin
-      kill[k] = service_op(op_q[k]) && ((dec_valid_i && phase_i && op_q[k].node == dec_node_i)
-          || (k < Stages && dec_write && op_q[k].node == dec_write_node));
+      kill[k] = service_op(op_q[k]) && ((dec_valid_i && phase_i && op_q[k].node == dec_node_i) || (
+                                        k < Stages && dec_write && op_q[k].node == dec_write_node));
     end
   end
 
@@ -445,8 +445,10 @@ module tu_shaper_level
     cir_charge = '0;
     pir_charge = '0;
     if (passed_now && op_q[4].charge > 0) begin
-      if (previous.setting.cir_step.mantissa != '0) cir_charge = bucket_t'(op_q[4].charge) <<< FractionBits;
-      if (previous.setting.pir_step.mantissa != '0) pir_charge = bucket_t'(op_q[4].charge) <<< FractionBits;
+      if (previous.setting.cir_step.mantissa != '0)
+        cir_charge = bucket_t'(op_q[4].charge) <<< FractionBits;
+      if (previous.setting.pir_step.mantissa != '0)
+        pir_charge = bucket_t'(op_q[4].charge) <<< FractionBits;
     end
 
     // A bucket below the floor is raised to it before the refill and the charge.
@@ -547,28 +549,28 @@ module tu_shaper_level
   end
 
   // SPEND RESULT
-  logic spend_valid_q;
-  logic spend_pir_q;
-  logic spend_cir_q;
+  logic   spend_valid_q;
+  logic   spend_pir_q;
+  logic   spend_cir_q;
   bound_t spend_bound_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spend_valid_q <= 1'b0;
-      spend_pir_q <= 1'b0;
-      spend_cir_q <= 1'b0;
+      spend_pir_q   <= 1'b0;
+      spend_cir_q   <= 1'b0;
       spend_bound_q <= '0;
     end else begin
       spend_valid_q <= dec_charge;
-      spend_pir_q <= !pir_positive;
-      spend_cir_q <= !cir_positive;
+      spend_pir_q   <= !pir_positive;
+      spend_cir_q   <= !cir_positive;
       spend_bound_q <= bound_of(pir_next);
     end
   end
 
   assign spend_valid_o = spend_valid_q;
-  assign spend_pir_o = spend_pir_q;
-  assign spend_cir_o = spend_cir_q;
+  assign spend_pir_o   = spend_pir_q;
+  assign spend_cir_o   = spend_cir_q;
   assign spend_bound_o = spend_bound_q;
 
   // TABLE COMMANDS
@@ -693,28 +695,31 @@ module tu_shaper_level
     );
 
     // A record due within the next eight steps waits in the short-wait list.
-    assign push_short = push_valid && short_room
-        && $signed(push_due - now_i) < $signed(stamp_t'(ShortSteps));
+    assign push_short = push_valid && short_room && $signed(
+        push_due - now_i
+    ) < $signed(
+        stamp_t'(ShortSteps)
+    );
 
     tu_shaper_short #(
         .RecordWidth(NodeWidth + 1),
         .Entries(ShortEntries)
     ) u_short (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .now_i          (now_i),
-        .push_valid_i   (push_short || (move_valid && !push_short && short_room)),
-        .push_record_i  (push_short ? push_record : move_record),
-        .push_due_i     (push_short ? push_due : move_due),
-        .room_o         (short_room),
-        .expire_pir_i   (expire_pir),
-        .expire_cir_i   (expire_cir),
-        .expire_node_i  (op5.node),
-        .expire_due_i   (op5.now),
-        .pop_valid_o    (short_valid),
-        .pop_record_o   (short_record),
-        .pop_i          (short_issue),
-        .stall_i        (!service_slot || table_issue || refresh_issue)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .now_i        (now_i),
+        .push_valid_i (push_short || (move_valid && !push_short && short_room)),
+        .push_record_i(push_short ? push_record : move_record),
+        .push_due_i   (push_short ? push_due : move_due),
+        .room_o       (short_room),
+        .expire_pir_i (expire_pir),
+        .expire_cir_i (expire_cir),
+        .expire_node_i(op5.node),
+        .expire_due_i (op5.now),
+        .pop_valid_o  (short_valid),
+        .pop_record_o (short_record),
+        .pop_i        (short_issue),
+        .stall_i      (!service_slot || table_issue || refresh_issue)
     );
 
     tu_shaper_wheel #(

@@ -2,13 +2,13 @@
 module tu_shaper_rate
   import tu_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               start_i,
-    input  shaper_rate_t                       rate_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                start_i,
+    input  shaper_rate_t                        rate_i,
     input  logic         [ShaperScaleWidth-1:0] scale_i,  // floor(2^27 / TICK)
-    output logic                               done_o,
-    output shaper_step_t                       step_o
+    output logic                                done_o,
+    output shaper_step_t                        step_o
 );
 
   localparam int unsigned ProductWidth = ShaperMantissaWidth + ShaperScaleWidth;
@@ -48,7 +48,7 @@ module tu_shaper_rate
       product_q <= '0;
       step_q <= '0;
     end else begin
-      done_q <= 1'b0;
+      done_q   <= 1'b0;
       finish_q <= busy_q && bit_q == LastBit;
       if (start_i) begin
         busy_q <= 1'b1;
@@ -70,8 +70,7 @@ module tu_shaper_rate
           step_q <= '0;
         end else begin
           step_q.mantissa <= normalized;
-          step_q.exponent <= ShaperStepExponentWidth'(
-              32'(rate_q.exponent) + 32'(length) - 32);
+          step_q.exponent <= ShaperStepExponentWidth'(32'(rate_q.exponent) + 32'(length) - 32);
         end
       end
     end

@@ -1,8 +1,8 @@
 // Restoring divider for floor(2^DividendLog2 / divisor), one quotient bit per cycle.
 module tu_shaper_recip #(
-    parameter int unsigned DivisorWidth = 16,
+    parameter int unsigned DivisorWidth  = 16,
     parameter int unsigned QuotientWidth = 17,
-    parameter int unsigned DividendLog2 = 31
+    parameter int unsigned DividendLog2  = 31
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -74,8 +74,7 @@ module tu_shaper_recip #(
 
   // The caller sizes the quotient for its smallest divisor, so no set bit is shifted out.
   quotient_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> !quotient_q[QuotientWidth-1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !quotient_q[QuotientWidth-1]);
 `endif
 
 endmodule

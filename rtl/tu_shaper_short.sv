@@ -27,7 +27,7 @@ module tu_shaper_short
     output logic                   pop_valid_o,
     output logic [RecordWidth-1:0] pop_record_o,
     input  logic                   pop_i,
-    input  logic                   stall_i       // no service op can issue this cycle
+    input  logic                   stall_i        // no service op can issue this cycle
 );
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
@@ -46,9 +46,9 @@ module tu_shaper_short
   // reads the first step of its due. Ready records are taken round robin from the
   // entry after the last one taken.
   always_comb begin
-    pop_index = '0;
-    free_index = '0;
-    free_found = 1'b0;
+    pop_index   = '0;
+    free_index  = '0;
+    free_found  = 1'b0;
     found_after = 1'b0;
     for (int e = Entries - 1; e >= 0; e--) begin
       ready[e] = valid_q[e] && $signed(now_i - due_q[e]) >= 0;
@@ -59,7 +59,7 @@ module tu_shaper_short
     end
     for (int e = Entries - 1; e >= 0; e--) begin
       if (ready[e] && IndexWidth'(e) >= pointer_q) begin
-        pop_index = IndexWidth'(e);
+        pop_index   = IndexWidth'(e);
         found_after = 1'b1;
       end
     end
@@ -76,7 +76,7 @@ module tu_shaper_short
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q   <= '0;
       pointer_q <= '0;
     end else begin
       if (pop_i) begin

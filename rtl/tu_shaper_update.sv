@@ -3,7 +3,7 @@ module tu_shaper_update
   import tu_pkg::*;
 (
     input logic write_i,
-    input logic retry_i,       // a wheel visit dropped for a decision on its node
+    input logic retry_i,         // a wheel visit dropped for a decision on its node
     input logic decision_i,
     input logic passed_i,
     input logic exam_pir_i,
@@ -22,7 +22,7 @@ module tu_shaper_update
     output logic pir_linked_o,
     output logic cir_linked_o,
 
-    output logic [1:0]          event_count_o,  // 2 is a CIR return followed by a PIR return
+    output logic          [1:0] event_count_o,  // 2 is a CIR return followed by a PIR return
     output shaper_event_e       first_kind_o,
     output logic                arm_o,
     output logic                arm_cir_o,

@@ -130,7 +130,7 @@ module tu_shaper_wheel
   // Pushes past the horizon wait at its end, and pushes behind the scanner go into the
   // slot being scanned, which is then taken again.
   always_comb begin
-    push_number = number_of(push_due_i);
+    push_number  = number_of(push_due_i);
     push_current = $signed(push_number - scan_q) <= 0;
     if (push_current) push_number = scan_q;
     else if (push_number - scan_q > Horizon) push_number = scan_q + Horizon;
@@ -142,8 +142,9 @@ module tu_shaper_wheel
   end
 
   assign detach = walk_q == WalkIdle && fresh_q;
-  assign advance = walk_q == WalkIdle && !fresh_q && $signed(scan_q - number_of(now_i)) <= 0
-      && !(push_valid_i && push_current);
+  assign advance = walk_q == WalkIdle && !fresh_q && $signed(
+      scan_q - number_of(now_i)
+  ) <= 0 && !(push_valid_i && push_current);
 
   // WORD RAM
   logic ram_write;
@@ -221,7 +222,7 @@ module tu_shaper_wheel
       end
 
       if (walk_q == WalkRead) begin
-        walk_q  <= WalkMove;
+        walk_q <= WalkMove;
         patch_q <= expire_write && expire_record == drain_q;
         patch_due_q <= expire_due_q;
       end else if (walking && record_done) begin
@@ -278,8 +279,7 @@ module tu_shaper_wheel
   // The scanner stays within one slot of the step count while the short-wait list has
   // room, so a record is moved before its due step.
   scanner_not_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $signed(scan_q - number_of(now_i)) <= 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(scan_q - number_of(now_i)) <= 1);
 `endif
 
 endmodule

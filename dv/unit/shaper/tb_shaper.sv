@@ -293,7 +293,8 @@ module tb_shaper;
   int trace_node = -1;
 
   function automatic void start_wait(int node, longint at_step);
-    if (node == trace_node) $display("trace %0d: wait at step %0d, waiting %0d", cycle, at_step, waiting[node]);
+    if (node == trace_node)
+      $display("trace %0d: wait at step %0d, waiting %0d", cycle, at_step, waiting[node]);
     if (waiting[node]) return;
     waiting[node] = 1'b1;
     pir_due[node] = due_of(pir[node], stamp[node]);
@@ -397,9 +398,9 @@ module tb_shaper;
     node = info.level == LevelSubscriber ? int'(info.node) : Subscribers + int'(info.node);
     now_step = step_of(cycle);
     if (node == trace_node) begin
-      $display("trace %0d: event %0d bound %0d pir %0d cir %0d cir due %0d waiting %0d excess %0d", cycle,
-               info.kind, info.bound, pir_at(node, now_step), cir_at(node, now_step), cir_due[node],
-               waiting[node], excess[node]);
+      $display("trace %0d: event %0d bound %0d pir %0d cir %0d cir due %0d waiting %0d excess %0d",
+               cycle, info.kind, info.bound, pir_at(node, now_step), cir_at(node, now_step),
+               cir_due[node], waiting[node], excess[node]);
     end
     unique case (info.kind)
       ShaperPirReturn: begin
@@ -410,13 +411,22 @@ module tb_shaper;
           bound = return_bound(pir_due[node], node) + slack_cycles[node];
           if (lateness < 0) error($sformatf("PirReturn for node %0d before its due step", node));
           if (lateness > bound) begin
-            error($sformatf("PirReturn for node %0d late by %0d cycles, bound %0d", node, lateness,
-                            bound));
+            error($sformatf(
+                  "PirReturn for node %0d late by %0d cycles, bound %0d", node, lateness, bound));
           end
-          if (info.bound > bound_of(pir_at(node, now_step)) ||
-              info.bound < bound_of(pir_at(node, pir_due[node]))) begin
-            error($sformatf("PirReturn for node %0d with bound %0d, model %0d", node, info.bound,
-                            bound_of(pir_at(node, now_step))));
+          if (info.bound > bound_of(
+                  pir_at(node, now_step)
+              ) || info.bound < bound_of(
+                  pir_at(node, pir_due[node])
+              )) begin
+            error($sformatf(
+                  "PirReturn for node %0d with bound %0d, model %0d",
+                  node,
+                  info.bound,
+                  bound_of(
+                      pir_at(node, now_step)
+                  )
+                  ));
           end
           if (lateness > max_lateness) max_lateness = lateness;
           if (pir_due[node] - stamp[node] <= 8) begin
@@ -438,8 +448,8 @@ module tb_shaper;
               (last_table_cycle[node] + RevolutionCycles > cycle ? RevolutionCycles : 0);
           if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
           if (!waiting[node] && lateness > bound) begin
-            error($sformatf("CirReturn for node %0d late by %0d cycles, bound %0d", node, lateness,
-                            bound));
+            error($sformatf(
+                  "CirReturn for node %0d late by %0d cycles, bound %0d", node, lateness, bound));
           end
           if (!waiting[node]) log_return(cir_due[node]);
         end
@@ -453,10 +463,14 @@ module tb_shaper;
   // Excess nodes not waiting for PIR must be back by the bound.
   task automatic check_overdue();
     for (int n = 0; n < Waiters; n++) begin
-      if (waiting[n] &&
-          cycle - pir_due[n] * StepCycles > return_bound(pir_due[n], n) + slack_cycles[n] + 2) begin
-        error($sformatf("node %0d not returned %0d cycles after its due step", n,
-                        cycle - pir_due[n] * StepCycles));
+      if (waiting[n] && cycle - pir_due[n] * StepCycles > return_bound(
+              pir_due[n], n
+          ) + slack_cycles[n] + 2) begin
+        error($sformatf(
+              "node %0d not returned %0d cycles after its due step",
+              n,
+              cycle - pir_due[n] * StepCycles
+              ));
         waiting[n] = 1'b0;
         waits_now--;
       end
@@ -548,7 +562,8 @@ module tb_shaper;
     bit port_expected;
     decision.held = table_busy && on_path(decision, table_node);
     if (decision.held) return;
-    sub_expected = pir[decision.subscriber].open || pir_at(decision.subscriber, decision.at_step) > 0;
+    sub_expected = pir[decision.subscriber].open ||
+        pir_at(decision.subscriber, decision.at_step) > 0;
     group_expected = pir[Subscribers+decision.group].open ||
         pir_at(Subscribers + decision.group, decision.at_step) > 0;
     port_expected = pir[Subscribers+Groups+decision.port].open ||
@@ -556,10 +571,18 @@ module tb_shaper;
     checks_compared++;
     if ({decision.sub_ok, decision.group_ok, decision.port_ok} !=
         {sub_expected, group_expected, port_expected}) begin
-      error($sformatf("check of subscriber %0d group %0d port %0d gave %b%b%b, model %b%b%b",
-                      decision.subscriber, decision.group, decision.port, decision.sub_ok,
-                      decision.group_ok, decision.port_ok, sub_expected, group_expected,
-                      port_expected));
+      error($sformatf(
+            "check of subscriber %0d group %0d port %0d gave %b%b%b, model %b%b%b",
+            decision.subscriber,
+            decision.group,
+            decision.port,
+            decision.sub_ok,
+            decision.group_ok,
+            decision.port_ok,
+            sub_expected,
+            group_expected,
+            port_expected
+            ));
     end
   endfunction
 
@@ -618,9 +641,9 @@ module tb_shaper;
       check.length = length_t'(stage4.length);
       stage4.at_step = step_of(cycle);
       #0.25;
-      stage4.sub_ok = ok.subscriber_ok;
+      stage4.sub_ok   = ok.subscriber_ok;
       stage4.group_ok = ok.group_ok;
-      stage4.port_ok = ok.port_ok;
+      stage4.port_ok  = ok.port_ok;
       if (check_valid) compare_check(stage4);
       s3_valid = 1'b0;
       s5_squash = 1'b0;
@@ -732,16 +755,27 @@ module tb_shaper;
   endfunction
 
   task automatic check_readback(int node, shaper_entry_t answer, longint at_step);
-    if (longint'(answer.pir_bucket) != floor_bytes(pir_at(node, at_step)) ||
-        longint'(answer.cir_bucket) != floor_bytes(cir_at(node, at_step)) ||
-        answer.pir != pir_field[node] || answer.cir != cir_field[node] ||
-        longint'(answer.pbs) * Unit != pir[node].burst ||
-        longint'(answer.cbs) * Unit != cir[node].burst ||
-        (answer.pir_wait && !waiting_at_answer)) begin
-      error($sformatf("node %0d reads CIR %0d PIR %0d wait %0d, model %0d %0d %0d", node,
-                      answer.cir_bucket, answer.pir_bucket, answer.pir_wait,
-                      floor_bytes(cir_at(node, at_step)), floor_bytes(pir_at(node, at_step)),
-                      waiting[node]));
+    if (longint'(answer.pir_bucket) != floor_bytes(
+            pir_at(node, at_step)
+        ) || longint'(answer.cir_bucket) != floor_bytes(
+            cir_at(node, at_step)
+        ) || answer.pir != pir_field[node] || answer.cir != cir_field[node] ||
+            longint'(answer.pbs) * Unit != pir[node].burst || longint'(answer.cbs) * Unit !=
+            cir[node].burst || (answer.pir_wait && !waiting_at_answer)) begin
+      error($sformatf(
+            "node %0d reads CIR %0d PIR %0d wait %0d, model %0d %0d %0d",
+            node,
+            answer.cir_bucket,
+            answer.pir_bucket,
+            answer.pir_wait,
+            floor_bytes(
+                cir_at(node, at_step)
+            ),
+            floor_bytes(
+                pir_at(node, at_step)
+            ),
+            waiting[node]
+            ));
     end
   endtask
 
@@ -887,8 +921,14 @@ module tb_shaper;
     if (waits_now != 0) begin
       for (int n = 0; n < Waiters; n++) begin
         if (waiting[n]) begin
-          error($sformatf("node %0d never returned, due at step %0d, PIR %0d", n, pir_due[n],
-                          pir_at(n, step_of(cycle))));
+          error($sformatf(
+                "node %0d never returned, due at step %0d, PIR %0d",
+                n,
+                pir_due[n],
+                pir_at(
+                    n, step_of(cycle)
+                )
+                ));
         end
       end
     end
@@ -937,8 +977,8 @@ module tb_shaper;
       // the reset entry written back keeps the node open
       write_entry(n, answer, 1'b0, TableOk);
       read_entry(n, again);
-      if (again != answer) error($sformatf("node %0d reads %p after writing back %p", n, again,
-                                           answer));
+      if (again != answer)
+        error($sformatf("node %0d reads %p after writing back %p", n, again, answer));
     end
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
     length_min = 64;
@@ -948,12 +988,12 @@ module tb_shaper;
     drain();
     if (squashes != 0) error($sformatf("%0d squashes with every shaper open", squashes));
     if (waits_most != 0) error("an open node waited");
-    finish("open_reset", $sformatf("%0d decisions, no squash, reset entries written back",
-                                   decisions));
+    finish("open_reset", $sformatf("%0d decisions, no squash, reset entries written back", decisions
+           ));
   endtask
 
   task automatic case_refused_values();
-    shaper_rate_t good;
+    shaper_rate_t  good;
     shaper_entry_t earlier;
     shaper_entry_t entry;
     start(64, SeedRandomTraffic);
@@ -1016,8 +1056,13 @@ module tb_shaper;
     settle(400_000);
     finish("random_traffic", $sformatf(
            "%0d decisions, %0d checks compared, %0d refusals, returns PIR %0d CIR %0d, latest return %0d cycles",
-           decisions, checks_compared, refusals, event_count[ShaperPirReturn],
-           event_count[ShaperCirReturn], max_lateness));
+           decisions,
+           checks_compared,
+           refusals,
+           event_count[ShaperPirReturn],
+           event_count[ShaperCirReturn],
+           max_lateness
+           ));
   endtask
 
   // Four subscribers under one shaped group and port, with bursts near one packet,
@@ -1026,8 +1071,8 @@ module tb_shaper;
   task automatic case_exact_check();
     start(37, SeedExactCheck);
     for (int s = 0; s < 4; s++) begin
-      configure(s * Groups, rate_field(5.0e9), rate_field(20.0e9 + 10.0e9 * s), 1500, 1500 + 700 * s,
-                TableOk);
+      configure(s * Groups, rate_field(5.0e9), rate_field(20.0e9 + 10.0e9 * s), 1500,
+                1500 + 700 * s, TableOk);
     end
     configure(Subscribers, rate_field(30.0e9), rate_field(60.0e9), 1500, 3000, TableOk);
     configure(Subscribers + Groups, rate_field(50.0e9), rate_field(80.0e9), 1500, 9300, TableOk);
@@ -1044,8 +1089,12 @@ module tb_shaper;
     drain();
     settle(100_000);
     if (refusals == 0) error("no decision was refused");
-    finish("exact_check", $sformatf("%0d checks compared, %0d refusals, latest return %0d cycles",
-                                    checks_compared, refusals, max_lateness));
+    finish("exact_check", $sformatf(
+           "%0d checks compared, %0d refusals, latest return %0d cycles",
+           checks_compared,
+           refusals,
+           max_lateness
+           ));
   endtask
 
   // A 100 Gb/s subscriber with a 1,500 B burst at TICK 8, 37 and 64, with 64 B,
@@ -1091,8 +1140,12 @@ module tb_shaper;
           error($sformatf("TICK %0d %s: %0.5f of the rate", ticks[t], names[kind], ratio));
         end
         if (max_short_lateness > ShortReturnCycles) begin
-          error($sformatf("TICK %0d %s: short wait returned after %0d cycles", ticks[t],
-                          names[kind], max_short_lateness));
+          error($sformatf(
+                "TICK %0d %s: short wait returned after %0d cycles",
+                ticks[t],
+                names[kind],
+                max_short_lateness
+                ));
         end
         if (kind != 1 && short_returns == 0) error("no short wait");
         if (1.0 - ratio > worst) worst = 1.0 - ratio;
@@ -1103,8 +1156,12 @@ module tb_shaper;
       end
     end
     errors = total_errors;
-    finish("fine_refill", $sformatf("measured/configured%s worst %0.3f%%, short waits back within %0d cycles",
-                                    detail, worst * 100.0, short_worst));
+    finish("fine_refill", $sformatf(
+           "measured/configured%s worst %0.3f%%, short waits back within %0d cycles",
+           detail,
+           worst * 100.0,
+           short_worst
+           ));
   endtask
 
   // A TICK change leaves written rates as they are, and a rewrite at the new TICK
@@ -1139,7 +1196,8 @@ module tb_shaper;
       pir_start   = pir_at(4, step_of(cycle));
       repeat (100_000) @(negedge clk);
       measured = bits_per_second(window_rate(4, sent_start, pir_start), cycle_start) / 2.0e9;
-      if (measured < 0.99 || measured > 1.01) error($sformatf("phase %0d: %0.5f of 2 Gb/s", phase, measured));
+      if (measured < 0.99 || measured > 1.01)
+        error($sformatf("phase %0d: %0.5f of 2 Gb/s", phase, measured));
       if (phase == 0) first_rate = measured;
       if (phase == 2) rewritten = measured;
     end
@@ -1147,7 +1205,10 @@ module tb_shaper;
     settle(20_000);
     finish("tick_change", $sformatf(
            "2 Gb/s at TICK 64 %0.5f, at TICK 8 after the rewrite %0.5f, written during the divide %0.5f",
-           first_rate, rewritten, measured));
+           first_rate,
+           rewritten,
+           measured
+           ));
   endtask
 
   // One charge spends both buckets. With CIR faster than PIR the CIR bucket is
@@ -1170,8 +1231,8 @@ module tb_shaper;
       if (excess[6]) error("no CIR return after both buckets were spent");
     end
     cir_returns = event_count[ShaperCirReturn];
-    finish("spend_both", $sformatf("%0d CIR returns after charges that spent both buckets",
-                                   cir_returns));
+    finish("spend_both", $sformatf(
+           "%0d CIR returns after charges that spent both buckets", cir_returns));
   endtask
 
   // Every subscriber spends its PIR within a few steps and waits for about the
@@ -1189,8 +1250,8 @@ module tb_shaper;
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
     settle(20_000);
     if (waits_most != Subscribers) error($sformatf("only %0d nodes waited at once", waits_most));
-    finish("full_wheel", $sformatf("%0d nodes, latest return %0d cycles", Subscribers,
-                                   max_lateness));
+    finish("full_wheel", $sformatf("%0d nodes, latest return %0d cycles", Subscribers, max_lateness
+           ));
   endtask
 
   // Nodes with waits from a few steps to past the horizon return in due order.
@@ -1212,8 +1273,11 @@ module tb_shaper;
       if (order_cycle[s] < order_cycle[s-1])
         error($sformatf("node %0d returned before node %0d", s, s - 1));
     end
-    finish("wheel_order", $sformatf("waits up to %0d steps, latest return %0d cycles",
-                                    pir_due[7] - first_spend_step[7], max_lateness));
+    finish("wheel_order", $sformatf(
+           "waits up to %0d steps, latest return %0d cycles",
+           pir_due[7] - first_spend_step[7],
+           max_lateness
+           ));
   endtask
 
   // A node is read back to back while it waits, so that table commands meet its
@@ -1225,15 +1289,15 @@ module tb_shaper;
     length_choice = '{9216};
     for (rounds = 0; rounds < 24; rounds++) begin
       eligible[5] = 1'b1;
-      traffic_on = 1'b1;
+      traffic_on  = 1'b1;
       while (!waiting[5] && cycle < 4_000_000) @(negedge clk);
-      traffic_on = 1'b0;
+      traffic_on  = 1'b0;
       eligible[5] = 1'b0;
       while (waiting[5] && cycle < 4_000_000) read_node(5);
     end
     settle(20_000);
-    finish("wheel_reads", $sformatf("%0d returns under reads, latest return %0d cycles", rounds,
-                                    max_lateness));
+    finish("wheel_reads", $sformatf(
+           "%0d returns under reads, latest return %0d cycles", rounds, max_lateness));
   endtask
 
   // Every group waits while the refresh sweep of the eight groups passes them.
@@ -1249,8 +1313,8 @@ module tb_shaper;
     traffic_on = 1'b0;
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
     settle(200_000);
-    finish("refresh_meets_wheel", $sformatf("%0d nodes waited at once, latest return %0d cycles",
-                                            waits_most, max_lateness));
+    finish("refresh_meets_wheel", $sformatf(
+           "%0d nodes waited at once, latest return %0d cycles", waits_most, max_lateness));
   endtask
 
   // A node in the excess tier meets one decision squashed for credit next to its
@@ -1289,7 +1353,8 @@ module tb_shaper;
     credit_fail_percent = 0;
     finish("cir_return_squash", $sformatf(
            "16 CIR returns with a squashed decision swept across the due step, latest %0d cycles",
-           latest));
+           latest
+           ));
   endtask
 
   // Long-run rate of backlogged subscribers at each decade, 1,500 B bursts. The
@@ -1334,8 +1399,14 @@ module tb_shaper;
       if (measured / node_rate[k] - 1.0 > worst) worst = measured / node_rate[k] - 1.0;
       if (1.0 - measured / node_rate[k] > worst) worst = 1.0 - measured / node_rate[k];
       if (measured > node_rate[k] * 1.01 || measured < node_rate[k] * 0.99) begin
-        error($sformatf("rate %0.0f measured %0.1f, step rate %0.1f", node_rate[k], measured,
-                        step_bits(pir[k].rate)));
+        error($sformatf(
+              "rate %0.0f measured %0.1f, step rate %0.1f",
+              node_rate[k],
+              measured,
+              step_bits(
+                  pir[k].rate
+              )
+              ));
       end
       foreach (rates[r]) begin
         if (rates[r] == node_rate[k]) begin
@@ -1413,8 +1484,8 @@ module tb_shaper;
       error($sformatf("sent %0d packets of 64 B after the idle time, burst holds 18", packets));
     drain();
     settle(200_000);
-    finish("timestamp_wrap", $sformatf("idle %0d steps, then %0d packets", 3 * StampSteps,
-                                       packets));
+    finish("timestamp_wrap", $sformatf("idle %0d steps, then %0d packets", 3 * StampSteps, packets
+           ));
   endtask
 
   initial begin
