@@ -44,8 +44,9 @@ Units
    * - ``tu_shaper``
      - CIR and PIR buckets per level in ``tu_shaper_level``, the S5 check in
        ``tu_shaper_check``, the E5 update in ``tu_shaper_update``, event
-       queues in ``tu_shaper_events``, returns in ``tu_shaper_arm``,
-       ``tu_shaper_short`` and ``tu_shaper_wheel``, step rates and
+       queues in ``tu_shaper_events``, returns in ``tu_shaper_returns``
+       (``tu_shaper_arm``, ``tu_shaper_short``, ``tu_shaper_wheel``), step
+       rates and
        reciprocals in ``tu_shaper_rate`` and ``tu_shaper_recip``
    * - ``tu_stats``
      - queue counter RAMs, drop-reason counters, counter table commands
@@ -729,8 +730,9 @@ reciprocal dividers (``tu_shaper_recip``) and one ``tu_shaper_level`` per
 level. A level keeps its state RAM, op pipeline and write history in
 ``tu_shaper_level``, the S5 check in ``tu_shaper_check``, the E5 update and
 its flags in ``tu_shaper_update``, its event queue in ``tu_shaper_events``
-and its returns in ``tu_shaper_arm`` (the wait), ``tu_shaper_short`` (the
-short-wait list) and ``tu_shaper_wheel`` (the slots). The subscriber and
+and its returns in ``tu_shaper_returns``, which holds ``tu_shaper_arm`` (the
+wait), ``tu_shaper_short`` (the short-wait list) and ``tu_shaper_wheel`` (the
+slots). The subscriber and
 group levels keep their state in ``tu_ram_1r1w`` (4,096 and 512 entries) and
 have a wheel and a short-wait list. The port level uses the same module with
 16 entries, which stay in flops, and no returns. The state RAM is cleared by

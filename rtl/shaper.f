@@ -7,5 +7,6 @@ rtl/tu_shaper_arm.sv
 rtl/tu_shaper_short.sv
 rtl/tu_shaper_events.sv
 rtl/tu_shaper_wheel.sv
+rtl/tu_shaper_returns.sv
 rtl/tu_shaper_level.sv
 rtl/tu_shaper.sv

@@ -57,8 +57,6 @@ module tu_shaper_level
   localparam int unsigned FifoReserve = 8;  // three service ops in flight, two events each
   localparam int unsigned RefreshPeriodWidth = 6;  // one refresh every 64 slots
   localparam int unsigned TableWaitCycles = 8;
-  localparam int unsigned ShortSteps = 8;  // a record due sooner goes to the short-wait list
-  localparam int unsigned ShortEntries = 32;
   localparam int unsigned PartialWidth = 25;
   localparam int unsigned Stages = 5;
 
@@ -662,23 +660,12 @@ module tu_shaper_level
 
   // RETURNS
   if (HasWheel) begin : gen_returns
-    logic push_valid;
-    record_t push_record;
-    stamp_t push_due;
-    logic push_short;
-    logic short_room;
-    logic move_valid;
-    record_t move_record;
-    stamp_t move_due;
-    logic expire_valid;
-
-    assign expire_valid = expire_pir || expire_cir;
-
-    tu_shaper_arm #(
-        .RecordWidth(NodeWidth + 1)
-    ) u_arm (
+    tu_shaper_returns #(
+        .Entries(Entries)
+    ) u_returns (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .now_i          (now_i),
         .arm_valid_i    (arm),
         .arm_record_i   ({arm_cir, op5.node}),
         .arm_stamp_i    (op5.now),
@@ -689,57 +676,11 @@ module tu_shaper_level
         .expire_pir_i   (expire_pir),
         .expire_cir_i   (expire_cir),
         .expire_node_i  (op5.node),
-        .push_valid_o   (push_valid),
-        .push_record_o  (push_record),
-        .push_due_o     (push_due)
-    );
-
-    // A record due within the next eight steps waits in the short-wait list.
-    assign push_short = push_valid && short_room && $signed(
-        push_due - now_i
-    ) < $signed(
-        stamp_t'(ShortSteps)
-    );
-
-    tu_shaper_short #(
-        .RecordWidth(NodeWidth + 1),
-        .Entries(ShortEntries)
-    ) u_short (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .now_i        (now_i),
-        .push_valid_i (push_short || (move_valid && !push_short && short_room)),
-        .push_record_i(push_short ? push_record : move_record),
-        .push_due_i   (push_short ? push_due : move_due),
-        .room_o       (short_room),
-        .expire_pir_i (expire_pir),
-        .expire_cir_i (expire_cir),
-        .expire_node_i(op5.node),
-        .expire_due_i (op5.now),
-        .pop_valid_o  (short_valid),
-        .pop_record_o (short_record),
-        .pop_i        (short_issue),
-        .stall_i      (!service_slot || table_issue || refresh_issue)
-    );
-
-    tu_shaper_wheel #(
-        .Entries(Entries)
-    ) u_wheel (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .now_i         (now_i),
-        .push_valid_i  (push_valid && !push_short),
-        .push_record_i (push_record),
-        .push_due_i    (push_due),
-        .expire_valid_i(expire_valid),
-        .expire_node_i (op5.node),
-        .expire_pir_i  (expire_pir),
-        .expire_cir_i  (expire_cir),
-        .expire_due_i  (op5.now),
-        .move_valid_o  (move_valid),
-        .move_record_o (move_record),
-        .move_due_o    (move_due),
-        .move_ready_i  (!push_short && short_room)
+        .expire_due_i   (op5.now),
+        .pop_valid_o    (short_valid),
+        .pop_record_o   (short_record),
+        .pop_i          (short_issue),
+        .stall_i        (!service_slot || table_issue || refresh_issue)
     );
   end else begin : gen_no_returns
     assign short_valid  = 1'b0;
