@@ -235,11 +235,11 @@ Decision pipeline
   quantum waits out the sibling's turn as subscribers did before
   design-review finding 17. Pushing groups as well carried 90.9% of the
   summed PIR in ``margin_skip``. No top test covers the group case.
-- A node that sends one minimum packet per wheel turn needs one
-  ``ShaperPirReturn`` per packet, and the insertion channel takes one event
-  per slot behind activations. The mixed load of design-review finding 10
-  needs about 0.71 per slot. The return lateness reached there has not been
-  measured at the top.
+- A node that sends one minimum packet per wheel turn needs a
+  ``ShaperPirSpent`` and a ``ShaperPirReturn`` per packet, and the insertion
+  channel takes one event per slot behind activations. Under the mixed load
+  of design-review finding 10 that is more than one event per slot, so wheel
+  returns fall behind. The lateness reached there has not been measured.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
