@@ -1285,10 +1285,11 @@ keeps these RAMs in flops:
 
 - every RAM of the node scheduler (4,826 bits, of which the 32 × 29
   subscriber configuration is the largest),
-- the group and port shaper states (2 × 236 and 16 × 236 bits) and the two
-  wheels' next pointers (4,708 bits in all).
+- the group shaper state (2 × 286 bits).
 
-At product size only the port shaper state (3,776 bits) stays in flops.
+The port shaper state (16 × 286 bits) is above the limit at every size and
+goes on a register-file macro. At the layout size the two wheels' words
+(64 × 34 and 4 × 29 bits) also stay in flops.
 
 The 16 drop-reason counters of ``tu_stats`` (2,048 flop bits) are not a size.
 Every reason value from 0 to 15 is a counter that table 13 can write and read,
