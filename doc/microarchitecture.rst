@@ -978,7 +978,7 @@ Table commands
   range, which answers at once when ``check`` is set in the request or the
   value is refused. An accepted write computes the two
   step rates (a 12-cycle shift-and-add of M × S) and their reciprocals (a
-  17-cycle restoring divider). The level then holds the node. Every decision
+  32-cycle restoring divider). The level then holds the node. Every decision
   through it that reads the entry from then on answers its own check high and
   raises ``hold_o``, which the top turns into a low ``port_ok``, so the node
   scheduler squashes the decision without parking the node and the decision
