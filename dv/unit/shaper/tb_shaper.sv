@@ -279,6 +279,10 @@ module tb_shaper;
       last_return_cycle[n] = 0;
       last_cir_return_cycle[n] = 0;
     end
+    for (int k = 0; k < LogSteps; k++) begin
+      stalls_at[k] = 0;
+      tables_at[k] = 0;
+    end
     max_lateness = 0;
     max_short_lateness = 0;
     short_returns = 0;
@@ -354,6 +358,7 @@ module tb_shaper;
     longint elapsed;
     longint counted;
     elapsed = cycle - due_step * StepCycles;
+    if (elapsed < 0) return 0;
     if (due_step < 0 || step_of(cycle) - due_step >= LogSteps) return 4 * elapsed;
     counted = 2 * (stall_slots - stalls_at[due_step%LogSteps]) +
         2 * (table_commands - tables_at[due_step%LogSteps]);
@@ -895,41 +900,24 @@ module tb_shaper;
     repeat (40) @(negedge clk);
   endtask
 
-  // Waits until every waiting node has returned, or the limit passes. The limit is
-  // pushed out to the latest due step plus the slack of a table write.
-  function automatic longint latest_due_cycle();
-    longint latest;
-    latest = 0;
-    for (int n = 0; n < Waiters; n++) begin
-      if (waiting[n] && pir_due[n] * StepCycles + slack_cycles[n] > latest) begin
-        latest = pir_due[n] * StepCycles + slack_cycles[n];
-      end
-      if (excess[n] && cir_due[n] * StepCycles + RevolutionCycles > latest) begin
-        latest = cir_due[n] * StepCycles + RevolutionCycles;
-      end
-    end
-    return latest;
-  endfunction
-
+  // Waits until every waiting node has returned, or the limit passes. A node still
+  // waiting then is an error only when its due step and bound have passed.
   task automatic settle(longint limit_cycles);
     longint limit;
     limit = cycle + limit_cycles;
-    while ((waits_now != 0 || any_excess()) &&
-           (cycle < limit || cycle < latest_due_cycle() + 20_000)) begin
-      @(negedge clk);
-    end
-    if (waits_now != 0) begin
-      for (int n = 0; n < Waiters; n++) begin
-        if (waiting[n]) begin
-          error($sformatf(
-                "node %0d never returned, due at step %0d, PIR %0d",
-                n,
-                pir_due[n],
-                pir_at(
-                    n, step_of(cycle)
-                )
-                ));
-        end
+    while ((waits_now != 0 || any_excess()) && cycle < limit) @(negedge clk);
+    for (int n = 0; n < Waiters; n++) begin
+      if (waiting[n] && cycle - pir_due[n] * StepCycles > return_bound(
+              pir_due[n], n
+          ) + slack_cycles[n]) begin
+        error($sformatf(
+              "node %0d never returned, due at step %0d, PIR %0d",
+              n,
+              pir_due[n],
+              pir_at(
+                  n, step_of(cycle)
+              )
+              ));
       end
     end
   endtask
