@@ -9,17 +9,17 @@ module tu_shaper_arm
     input logic rst_ni,
 
     input logic                                    arm_valid_i,
-    input logic        [          RecordWidth-1:0] arm_record_i,
-    input logic        [      ShaperTimeWidth-1:0] arm_stamp_i,
-    input logic                                    arm_now_i,        // due at once
+    input logic         [         RecordWidth-1:0] arm_record_i,
+    input logic         [     ShaperTimeWidth-1:0] arm_stamp_i,
+    input logic                                    arm_now_i,       // due at once
     input shaper_step_t                            arm_step_i,
-    input logic        [ShaperStepRecipWidth-1:0]  arm_recip_i,
-    input logic signed [          BucketWidth-1:0] arm_shortfall_i,  // bucket below zero
+    input logic         [ShaperStepRecipWidth-1:0] arm_recip_i,
+    input logic signed  [         BucketWidth-1:0] arm_shortfall_i, // bucket below zero
 
     // a table write makes the node's records in flight due at once
-    input logic                       expire_pir_i,
-    input logic                       expire_cir_i,
-    input logic [    RecordWidth-2:0] expire_node_i,
+    input logic                   expire_pir_i,
+    input logic                   expire_cir_i,
+    input logic [RecordWidth-2:0] expire_node_i,
 
     output logic                       push_valid_o,
     output logic [    RecordWidth-1:0] push_record_o,
@@ -32,6 +32,9 @@ module tu_shaper_arm
   localparam int unsigned RecipShift = 31;
   localparam int unsigned WaitWidth = 17;
   localparam logic [WaitWidth-1:0] MaxWait = WaitWidth'(65535);
+  // A shortfall of 2^31 scaled units or more is at least 2^15 steps of refill, so a
+  // record placed that far ahead is never late and is armed again at its visit.
+  localparam logic [WaitWidth-1:0] FarWait = WaitWidth'(32767);
 
   typedef logic signed [BucketWidth-1:0] bucket_t;
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
@@ -124,12 +127,13 @@ module tu_shaper_arm
       far_q[4] <= far_q[3];
       scaled_q[4] <= scaled_q[3];
       step_q[4] <= step_q[3];
-      wait_q <= (far_q[3] || corrected >= (WaitWidth + 1)'(MaxWait)) ? MaxWait
-                                                                      : WaitWidth'(corrected);
+      if (far_q[3]) wait_q <= FarWait;
+      else if (corrected >= (WaitWidth + 1)'(MaxWait)) wait_q <= MaxWait;
+      else wait_q <= WaitWidth'(corrected);
     end
   end
 
-  assign push_valid_o  = valid_q[Stages];
+  assign push_valid_o = valid_q[Stages];
   assign push_record_o = record_q[Stages];
   assign push_due_o    = (now_q[Stages] || expired[Stages]) ? stamp_q[Stages]
                                                             : stamp_q[Stages] + stamp_t'(wait_q) + 1'b1;
