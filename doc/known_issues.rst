@@ -374,17 +374,20 @@ Verification gaps
   strict tier, and the timing of the port enable are not checked by the
   model.
 - Rates are measured from departures on the dequeue bus, and the model
-  charges a dequeue at the cycle it appears there. The model's overdraw check
-  therefore allows two ticks and 32 cycles of refill, and a rate increase is
+  charges a dequeue at the cycle it appears there, not at the step of its
+  check. The model's overdraw check therefore allows 40 cycles of refill (one
+  step and 32 cycles from the check to the bus), and a rate increase is
   granted over the 256 cycles before its write completes.
-- Empty class decisions and squashes are not visible at the pins, so the
-  count of empty decisions per packet (design-review finding 8) and squashes
-  per commit (finding 10) are not checked at the top. ``shape_mixed_port``
-  reports dequeues per slot instead.
-- A test that opens a shaper writes 100 Gb/s with 1 MB bursts, and the model
-  then leaves that node out of the DRR share checks.
-- ``shape_idle_wrap`` idles for one timestamp wrap (about 8.4 million cycles
-  at ``TICK`` 8) and takes close to the two-minute budget of a CI test. Four
+- Empty class decisions and squashes are not visible at the pins.
+  ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
+  measurement hook read by hierarchical reference, so its slot breakdown
+  depends on the node scheduler reporting every slot. The count of empty
+  decisions per packet (design-review finding 8) is not checked.
+- The model leaves a node with any bucket that is not open out of the DRR
+  share checks. A test that opens a shaper writes the open setting, which
+  takes the node back into them.
+- ``shape_idle_wrap`` idles for one timestamp wrap (2^20 steps, about 8.4
+  million cycles) and takes close to the two-minute budget of a CI test. Four
   wraps run only in ``make test-shaping``.
 - The node scheduler's RAM change and its split into ``tu_node_sched`` and
   ``tu_node_insert`` were checked by the node bench, its assertions that

@@ -199,27 +199,41 @@ Shaping checks
 --------------
 
 The model keeps the CIR and PIR bucket of every subscriber, group and port in
-exact time, from the rate fields of table 11 (M × 2^(E − 32) bytes per tick)
-and the ``TICK`` in effect, with the reset entries of the specification. Every
-dequeue charges its length plus the overhead to the buckets of its
-subscriber, group and port at the cycle it appears on the bus. A write
-settles the buckets at the old rate up to the write and caps them at the new
-bursts. A CIR bucket stops at −1,048,576 B.
+exact time. A rate field is turned into the step rate of the specification
+with the ``TICK`` in force when the entry is written, and a later ``TICK``
+write changes no stored rate. A field of all zeros is open, and an open
+bucket stays at its burst and is never charged. Every dequeue charges its
+length plus the overhead to the other buckets of its subscriber, group and
+port at the cycle it appears on the bus. A write settles the buckets at the
+old rate up to the write and caps them at the new bursts. Both buckets are
+raised to −1,048,576 B before a refill.
 
 - No shaper sends beyond its bucket. Before its charge, the PIR bucket of each
-  node on the path must be above minus the refill of two ticks and 32 cycles.
-  The block refills in whole ticks, so it can credit up to one tick ahead of
-  exact time, and the dequeue appears on the bus some cycles after its check.
+  node on the path must be above minus the refill of 40 cycles. The check in
+  the block is exact at its step of 8 cycles, which can run up to one step
+  ahead of exact time, and the model charges a dequeue up to 32 cycles after
+  that check, so an older decision charged late can cost the model the
+  refill of that delay at the burst cap.
 - A rate increase is granted over the 256 cycles before its write completes,
   because the block takes the entry somewhere inside the command.
 - A strict packet counts as waiting for the strict check only once every PIR
-  bucket on its path has been positive for the strict window.
-- A subscriber or group whose table 11 entry differs from its reset value is
-  left out of its parent's DRR share check, because its own shaper or its
-  committed tier sets its share there.
+  bucket on its path has been positive for the strict window plus 36 cycles,
+  the return lateness with two returns due and one step.
+- A subscriber or group with a bucket that is not open is left out of its
+  parent's DRR share check, because its own shaper or its committed tier sets
+  its share there.
+
+Returns are timed from the cycle at which the model's PIR bucket turns
+positive. The specification allows 24 + 2 × n cycles from the start of that
+step with n returns due, and that step can start one step before the
+model's cycle. Our tests take n as 2 and add 48 cycles from a return to the
+first departure on an otherwise idle port, the figure of the strict window.
+A wait that begins within 8,192 cycles after a write of its node may return
+up to 8,192 cycles later than that, so rates are measured from after it.
 
 Rates are measured from departures. After a test starts measuring a node, the
-measurement waits for a charge to spend the node's PIR bucket (or, for a node
+measurement waits for a charge to spend the node's PIR bucket at least 8,228
+cycles after the node's last write (or, for a node
 that never spends it, 100,000 cycles plus one cycle per byte of burst), leaves
 out one more departure, and then takes the bytes charged (length plus
 overhead) from that departure up to the last one over the cycles between the
@@ -240,6 +254,13 @@ every wait with the bytes of its own queue ahead of it. It also counts the
 dequeues that leave a queue empty, so a share test can prove that both sides
 stayed backlogged over its window. Tests print their figures as ``RESULT``
 lines.
+
+The slot breakdown of ``shape_mixed_port`` comes from a measurement hook,
+not from the pins. ``tb_top`` reads the top's internal nets ``slot_outcome``
+and ``slot_outcome_valid`` (the node scheduler's outcome of each decision
+slot at its apply, ``tu_pkg::slot_outcome_e``) by a hierarchical reference,
+and the testbench counts each outcome over the window. No check of the
+model uses it, and the design is unchanged by it.
 
 Tests
 -----
@@ -382,11 +403,13 @@ Tests
      - a backlogged subscriber moved from 1 Gb/s to 3 Gb/s to 400 Mb/s; a
        subscriber at 1 Mb/s parked on the wheel behind a 9,216 B packet, then
        set to 1 Gb/s
-     - each rate within 1%, and the parked node back within the wheel bound
-       of the specification after its bucket turns positive at the new rate
+     - each rate within 1%, measured from 8,228 cycles after its write, and
+       the parked node's first departure within 8,192 + 36 + 48 cycles of the
+       cycle at which its bucket turns positive at the new rate, the bound
+       for a node written while it waits
    * - ``shape_idle_wrap``
      - ``TICK`` 8, a subscriber at 10 Mb/s with a 1,500 B burst sends one
-       burst, is idle for one timestamp wrap (2^20 ticks) plus up to 65,536
+       burst, is idle for one timestamp wrap (2^20 steps of 8 cycles) plus up to 65,536
        cycles, then gets 22 packets of 64 B
      - exactly 18 packets in each burst (1,500 B over 84 B charges), then the
        rate within 1%
@@ -419,11 +442,57 @@ Tests
      - as ``strict_wait`` on port 2, with the strict subscriber held to 10% of
        the port by its own PIR and offered 95% of that in random gaps
      - every strict wait within the ``strict_wait`` bound, plus the wait for
-       its own PIR that the model's bucket predicts at the post
+       its own PIR that the model's bucket predicts at the post and the return
+       lateness for two returns due
+   * - ``shape_table``
+     - table 11 reads after reset, a write with the read-only fields set,
+       refused rate and burst fields, both ends of the rate range, the open
+       setting with small bursts, a bad index
+     - open reset entries with 1 MB buckets, read-back as written, result 3
+       for each refused field (a zero mantissa counts only with a zero
+       exponent), buckets of an open entry at its bursts, result 1 or
+       ``pslverr`` for the bad index
+   * - ``shape_open_writeback``
+     - the table 11 entries of subscriber 1, group 0 and port 0 read after
+       reset and written back unchanged, then queue 9 backlogged with 64 B
+       packets for 150,000 packets
+     - result 0 and the same fields read back, then one dequeue per slot
+       (134 Gb/s with the overhead) measured from cycle 240,000 on, where
+       even a 1 MB burst at 100 Gb/s would have run out
+   * - ``throughput_shaped``
+     - the ``throughput`` run with every subscriber's PIR at 1.25 times its
+       share of the offered charges (41.0 Mb/s for 84 B per slot over 4,096
+       subscribers) and a 1,500 B burst
+     - one enqueue and one dequeue every 2 cycles (0.999 or more over the
+       window), no discard, no shaper overdrawn
+   * - ``shape_sibling_group``
+     - ``shape_sibling_change`` one level up: groups 6 and 22 on port 6 with
+       group quanta 1:3 and one backlogged subscriber each (48 and 176), group
+       6 under a 10 Gb/s PIR with a 1,500 B burst for 20,000 packets, then
+       opened
+     - the 10 Gb/s within 1%, then bytes 1:3 within 1%. The 1% holds only
+       while a sibling's turn at the parent's rate is shorter than PBS / PIR.
+       Here the turn is about 1,430 cycles and the burst lasts 480, so this
+       setup is a known miss of the rate
+   * - ``shape_strict_bulk``
+     - subscriber 24 on port 3 (MAC at 32 B per cycle, 32 KB pool) under a
+       1 Gb/s PIR with a 1,500 B burst and 1,500 B bulk packets, so every
+       bulk packet spends its bucket for about 4,900 cycles, and a strict
+       class 7. A 64 B strict packet is
+       posted at 21 offsets from −40 to +40 cycles around the cycle at which
+       the bucket turns positive again, twice. Subscribers 25 (same group,
+       9,216 B) and 152 (other group, 1,500 B) stay backlogged
+     - every strict wait within one maximum packet at the port rate plus 48
+       cycles, counted from the later of the post and the model's refill of
+       the bucket plus the return lateness; the port never quiet for more
+       than two maximum packets at its rate plus 48 cycles (624 cycles) while
+       a strict packet waits; at least four strict packets met a spending
+       bulk packet in flight
 
 The throughput target with shapers in the path at their open setting is the
-``throughput`` test itself, since every shaper is open after reset. Its 16
-ports share the load, so no port reaches its open 100 Gb/s PIR.
+``throughput`` test itself, since every shaper is open after reset.
+``throughput_shaped`` puts a shaper that spends and refills on every
+subscriber in the path.
 
 ``make test-shaping`` runs the measurements that do not fit the CI budget on
 the same build.
@@ -449,7 +518,9 @@ the same build.
    * - ``shape_mixed_port``
      - every group on port 0, 3,596 subscribers at 10 Mb/s and 500 at 120
        Mb/s, 1,500 B bursts, 64 B packets, all backlogged
-     - every subscriber within 1%, at least 99% of the offered load carried
+     - every subscriber within 1%, at least 99% of the offered load carried,
+       and squashes for PIR and stale-head slots each under 2% of the slots
+       of the window, with every slot outcome printed per slot
    * - ``shape_committed_refill_full``
      - ``shape_committed_refill`` at the figures of the design review: a group
        at 100 Mb/s, CIR 10 Mb/s for all, PIR 20 Mb/s for the first and 100 Mb/s
@@ -901,8 +972,8 @@ Design-review findings
    * - 9, node rotations with small quanta
      - ``config_regs`` (quantum range), ``drr_node`` (minimum quantum)
    * - 10, stale picks and PIR squashes
-     - ``shape_mixed_port``. Squashes are not visible at the pins, so the
-       test reports dequeues per slot instead
+     - ``shape_mixed_port``, which counts every slot outcome through the
+       measurement hook below
    * - 11, pause release between S4 and apply
      - ``test-node`` case ``release_race``; not covered at the top level
    * - 12, remap of an idle subscriber with a stale entry

@@ -511,7 +511,7 @@ package tu_model_pkg;
         overhead = longint'($signed(data[7:0]));
         policy_changed();
       end else if (addr == reg_tick) begin
-        shaper.set_tick(now_cycle, longint'(data[15:0]));
+        shaper.set_tick(longint'(data[15:0]));
         admit.settle_before_write(now_cycle);
         admit.set_tick(now_cycle, int'(data[15:0]));
       end
@@ -973,11 +973,12 @@ package tu_model_pkg;
       return 1'b0;
     endfunction
 
-    // A strict packet waiting for a PIR bucket on its path is not yet due.
+    // A strict packet waiting for a PIR bucket on its path is not yet due, and
+    // a spent node on the path may take the return lateness to come back.
     function bit strict_unshaped(strict_entry_t entry, int index, longint cycle);
       int subscriber = subscriber_of_queue(entry.queue_id);
       return shaper.path_open(subscriber, subscriber_group[subscriber], index / ClassSlots, cycle,
-                              StrictWindow);
+                              StrictWindow + ReturnCycles);
     endfunction
 
     function void check_strict(desc_t record);

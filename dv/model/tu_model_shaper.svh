@@ -1,14 +1,23 @@
 // Shaper buckets of every subscriber, group and port, kept in exact time.
 localparam real ClockHz = 400.0e6;
-localparam real OpenRateBps = 100.0e9;  // the highest rate a write sets
+localparam real OpenRateBps = 0.0;  // a rate field of all zeros leaves the bucket open
 localparam int OpenBurstBytes = 1 << 20;
-localparam int ResetMantissa = 4095;  // top of the format, never shaped
-localparam int ResetExponent = 31;
 localparam longint ShaperTickReset = 64;
 localparam longint ShaperTickMin = 8;  // a smaller TICK counts as this
-localparam real CirFloor = -1048576.0;
+localparam longint StepCycles = 8;  // refill time resolution
+localparam real BucketFloor = -1048576.0;
 localparam longint SettleCycles = 32;  // S5 check to the dequeue bus
 localparam longint CommandCycles = 256;  // a table write from TABLE_CMD to done
+
+// Return of a spent node, counted from the cycle at which the model's bucket
+// turns positive. The specification allows 24 + 2 x n cycles from the start
+// of the due step, and that step can start up to one step before the model's
+// cycle. We take n as 2, the node and its parent.
+localparam longint ReturnCycles = StepCycles + 24 + 2 * 2;
+
+// A wait that begins within 8,192 cycles after a write of the node may
+// return up to 8,192 cycles late, so rates are measured from after that.
+localparam longint RewriteCycles = 8192 + ReturnCycles;
 localparam longint ArmCycles = 100_000;
 
 // Table 11 entry fields
@@ -35,25 +44,30 @@ class tu_model_shaper;
   longint tick;  // cycles per tick in effect
 
   // CONFIGURATION
-  real    cir_rate   [];  // bytes per tick
+  real    cir_rate   [];  // bytes per cycle of the step rate
   real    pir_rate   [];
   real    cir_burst  [];  // bytes
   real    pir_burst  [];
-  bit     shaped     [];  // entry differs from its reset value
+  bit     cir_open   [];
+  bit     pir_open   [];
+  bit     shaped     [];  // a bucket that is not open
 
   // BUCKETS
   real    cir_level  [];
   real    pir_level  [];
   longint stamp      [];  // cycle of the last settle
+  longint written    [];  // cycle of the last table write
   longint pir_positive[];  // cycle from which the PIR bucket stays positive
   longint charges;
+  longint spends;  // charges that left a PIR bucket not positive
   longint overdrawn;
   real    worst_margin;  // lowest PIR level seen before a charge, in bytes
 
   // DEPARTURE MEASUREMENT
   // A node is measured from the first departure after a charge has left its
-  // PIR bucket spent behind a measure_start, so the burst is left out and the
-  // first departure finds a nearly empty bucket.
+  // PIR bucket spent behind a measure_start, and RewriteCycles after its last
+  // write, so the burst is left out and the first departure finds a nearly
+  // empty bucket.
   // A node that never gets there because it sends below its rate is measured
   // from ArmCycles plus one cycle per byte of its burst. The rate is the bytes
   // charged from that departure up to the last one, over the time between
@@ -77,10 +91,13 @@ class tu_model_shaper;
     pir_rate = new[num_nodes];
     cir_burst = new[num_nodes];
     pir_burst = new[num_nodes];
+    cir_open = new[num_nodes];
+    pir_open = new[num_nodes];
     shaped = new[num_nodes];
     cir_level = new[num_nodes];
     pir_level = new[num_nodes];
     stamp = new[num_nodes];
+    written = new[num_nodes];
     pir_positive = new[num_nodes];
     armed = new[num_nodes];
     arm_cycle = new[num_nodes];
@@ -119,37 +136,43 @@ class tu_model_shaper;
   function void reset(longint cycle);
     tick = ShaperTickReset;
     charges = 0;
+    spends = 0;
     overdrawn = 0;
     worst_margin = 1.0e30;
     for (int n = 0; n < num_nodes; n++) begin
-      cir_rate[n] = field_rate(ResetMantissa, ResetExponent);
-      pir_rate[n] = field_rate(ResetMantissa, ResetExponent);
+      cir_rate[n] = 0.0;
+      pir_rate[n] = 0.0;
       cir_burst[n] = real'(OpenBurstBytes);
       pir_burst[n] = real'(OpenBurstBytes);
+      cir_open[n] = 1'b1;
+      pir_open[n] = 1'b1;
       shaped[n] = 1'b0;
       cir_level[n] = cir_burst[n];
       pir_level[n] = pir_burst[n];
       stamp[n] = cycle;
+      written[n] = cycle - RewriteCycles;
       pir_positive[n] = cycle;
     end
     measure_start(cycle, 0);
   endfunction
 
   // BUCKETS
-  // The model refills in exact time. The block refills in whole ticks, so it
-  // can be up to one tick's refill ahead of the model.
+  // The model refills in exact time. The block refills in steps of 8 cycles,
+  // so it can be up to one step's refill ahead of the model.
   function real pir_per_cycle(int node);
-    return pir_rate[node] / real'(tick);
+    return pir_rate[node];
   endfunction
 
   function void settle(int node, longint cycle);
     real elapsed;
     if (cycle <= stamp[node]) return;
-    elapsed = real'(cycle - stamp[node]) / real'(tick);
+    elapsed = real'(cycle - stamp[node]);
+    if (cir_level[node] < BucketFloor) cir_level[node] = BucketFloor;
+    if (pir_level[node] < BucketFloor) pir_level[node] = BucketFloor;
     cir_level[node] += elapsed * cir_rate[node];
     pir_level[node] += elapsed * pir_rate[node];
-    if (cir_level[node] > cir_burst[node]) cir_level[node] = cir_burst[node];
-    if (pir_level[node] > pir_burst[node]) pir_level[node] = pir_burst[node];
+    if (cir_level[node] > cir_burst[node] || cir_open[node]) cir_level[node] = cir_burst[node];
+    if (pir_level[node] > pir_burst[node] || pir_open[node]) pir_level[node] = pir_burst[node];
     stamp[node] = cycle;
   endfunction
 
@@ -163,10 +186,12 @@ class tu_model_shaper;
     return cir_level[node];
   endfunction
 
-  // Refill of one tick plus the refill over the decision pipeline, which the
-  // block may credit ahead of the exact time.
+  // The check is exact at the step of S5, but the model charges at the
+  // dequeue bus. An older decision with a longer way to the bus is charged
+  // late, which can cost the model the refill of that delay at the burst cap,
+  // and the block's step can run up to one step ahead of exact time.
   function real allowance(int node);
-    return pir_per_cycle(node) * real'(2 * tick + SettleCycles);
+    return pir_per_cycle(node) * real'(StepCycles + SettleCycles);
   endfunction
 
   // Charges one departure and returns a message when the node sent with its
@@ -190,17 +215,27 @@ class tu_model_shaper;
           pir_per_cycle(node)
       );
     end
-    cir_level[node] -= real'(bytes);
-    pir_level[node] -= real'(bytes);
-    if (cir_level[node] < CirFloor) cir_level[node] = CirFloor;
+    if (!cir_open[node]) cir_level[node] -= real'(bytes);
+    if (!pir_open[node]) pir_level[node] -= real'(bytes);
+    if (pir_level[node] <= 0.0) spends++;
     update_positive(node, cycle);
     record(node, cycle, bytes);
     return message;
   endfunction
 
   // CONFIGURATION
-  function real field_rate(int mantissa, int exponent);
-    return real'(mantissa) * (2.0 ** real'(exponent - 24));
+  // Step rate of a rate field as the block computes it when the entry is
+  // written, in bytes per cycle. Q = M x floor(2^27 / T) keeps its 16 leading
+  // bits and scales by 2^(E - 32) per step of 8 cycles.
+  function real step_rate(int mantissa, int exponent, longint tick_value);
+    longint t = tick_value < ShaperTickMin ? ShaperTickMin : tick_value;
+    longint q = longint'(mantissa) * ((longint'(1) << 27) / t);
+    int length = 0;
+    longint kept;
+    while (length < 63 && (q >> length) != 0) length++;
+    kept = length >= 16 ? q >> (length - 16) : q << (16 - length);
+    return real'(kept) * (2.0 ** real'(exponent + length - 32)) / (2.0 ** 32.0) /
+        real'(StepCycles);
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -213,38 +248,46 @@ class tu_model_shaper;
     int pir_exponent = int'(data[ShaperPirExponentBit+:ShaperExponentBits]);
     int cbs = int'(data[ShaperCbsBit+:ShaperBurstBits]);
     int pbs = int'(data[ShaperPbsBit+:ShaperBurstBits]);
-    write(node, cycle, field_rate(cir_mantissa, cir_exponent),
-          field_rate(pir_mantissa, pir_exponent), real'(cbs), real'(pbs),
-          cir_mantissa == ResetMantissa && cir_exponent == ResetExponent &&
-          pir_mantissa == ResetMantissa && pir_exponent == ResetExponent &&
-          cbs == OpenBurstBytes && pbs == OpenBurstBytes);
+    bit new_cir_open = cir_mantissa == 0 && cir_exponent == 0;
+    bit new_pir_open = pir_mantissa == 0 && pir_exponent == 0;
+    write(node, cycle, new_cir_open ? 0.0 : step_rate(cir_mantissa, cir_exponent, tick),
+          new_pir_open ? 0.0 : step_rate(pir_mantissa, pir_exponent, tick), real'(cbs),
+          real'(pbs), new_cir_open, new_pir_open);
   endfunction
 
-  // Rates are per tick and are not rescaled, so a change of TICK changes
-  // every rate per cycle from the time of the write.
-  function void set_tick(longint cycle, longint value);
-    for (int n = 0; n < num_nodes; n++) settle(n, cycle);
+  // A stored step rate keeps its byte rate across a change of TICK, which
+  // only sets the unit of later rate fields.
+  function void set_tick(longint value);
     tick = value < ShaperTickMin ? ShaperTickMin : value;
-    for (int n = 0; n < num_nodes; n++) update_positive(n, cycle);
   endfunction
 
   // A rate change settles the bucket at the old rate up to the change. The
   // block takes the entry somewhere between the command and its completion,
   // so a rate increase is granted over that time as well.
   function void write(int node, longint cycle, real new_cir, real new_pir, real new_cir_burst,
-                      real new_pir_burst, bit is_reset_value);
+                      real new_pir_burst, bit new_cir_open, bit new_pir_open);
+    real old_cir = cir_rate[node];
+    real old_pir = pir_rate[node];
     settle(node, cycle);
-    if (new_pir > pir_rate[node])
-      pir_level[node] += (new_pir - pir_rate[node]) * real'(CommandCycles) / real'(tick);
-    if (new_cir > cir_rate[node])
-      cir_level[node] += (new_cir - cir_rate[node]) * real'(CommandCycles) / real'(tick);
     cir_rate[node] = new_cir;
     pir_rate[node] = new_pir;
     cir_burst[node] = new_cir_burst;
     pir_burst[node] = new_pir_burst;
-    if (cir_level[node] > cir_burst[node]) cir_level[node] = cir_burst[node];
-    if (pir_level[node] > pir_burst[node]) pir_level[node] = pir_burst[node];
-    shaped[node] = !is_reset_value;
+    cir_open[node] = new_cir_open;
+    pir_open[node] = new_pir_open;
+    shaped[node] = !(new_cir_open && new_pir_open);
+    written[node] = cycle;
+    grant_increase(node, old_cir, old_pir, real'(CommandCycles), cycle);
+  endfunction
+
+  // Adds the refill that a rate increase could have given over the cycles
+  // before the model took the write, caps both buckets at their bursts and
+  // restarts the positive time.
+  function void grant_increase(int node, real old_cir, real old_pir, real cycles, longint cycle);
+    if (cir_rate[node] > old_cir) cir_level[node] += (cir_rate[node] - old_cir) * cycles;
+    if (pir_rate[node] > old_pir) pir_level[node] += (pir_rate[node] - old_pir) * cycles;
+    if (cir_level[node] > cir_burst[node] || cir_open[node]) cir_level[node] = cir_burst[node];
+    if (pir_level[node] > pir_burst[node] || pir_open[node]) pir_level[node] = pir_burst[node];
     if (pir_level[node] > 0.0) pir_positive[node] = cycle;
     else update_positive(node, cycle);
   endfunction
@@ -299,7 +342,9 @@ class tu_model_shaper;
       end
     end
     last_charge[node] = bytes;
-    if (pir_level[node] <= 0.0 || cycle >= arm_cycle[node]) armed[node] = 1'b1;
+    if ((pir_level[node] <= 0.0 && cycle >= written[node] + RewriteCycles) ||
+        cycle >= arm_cycle[node])
+      armed[node] = 1'b1;
   endfunction
 
   // Measured rate in bytes per cycle, or -1 with fewer than two departures.

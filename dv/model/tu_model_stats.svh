@@ -383,17 +383,7 @@ class tu_model_stats;
     real old_pir = shaper.pir_rate[node];
     real early = real'(last - first - CommandCycles);
     model.table_write(int'(TableShaper), node, data);
-    if (early <= 0.0) return;
-    if (shaper.pir_rate[node] > old_pir)
-      shaper.pir_level[node] += (shaper.pir_rate[node] - old_pir) * early / real'(shaper.tick);
-    if (shaper.cir_rate[node] > old_cir)
-      shaper.cir_level[node] += (shaper.cir_rate[node] - old_cir) * early / real'(shaper.tick);
-    if (shaper.pir_level[node] > shaper.pir_burst[node])
-      shaper.pir_level[node] = shaper.pir_burst[node];
-    if (shaper.cir_level[node] > shaper.cir_burst[node])
-      shaper.cir_level[node] = shaper.cir_burst[node];
-    if (shaper.pir_level[node] > 0.0) shaper.pir_positive[node] = last;
-    else shaper.update_positive(node, last);
+    if (early > 0.0) shaper.grant_increase(node, old_cir, old_pir, early, last);
   endfunction
 
   // A meter entry is refilled at the old rates up to the tick of its write and

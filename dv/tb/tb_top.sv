@@ -39,6 +39,11 @@ module tb_top;
       .pslverr_o     (bus.pslverr_o)
   );
 
+  // The outcome of every decision slot is an internal net of the top, read here
+  // for measurement only. No check depends on it.
+  assign bus.slot_outcome = dut.slot_outcome;
+  assign bus.slot_outcome_valid = dut.slot_outcome_valid;
+
   // 400 MHz
   initial begin
     clk = 1'b0;

@@ -45,4 +45,8 @@ interface tu_tb_if
   logic                    pready_o;
   logic                    pslverr_o;
 
+  // MEASUREMENT HOOK
+  slot_outcome_e slot_outcome;
+  logic          slot_outcome_valid;
+
 endinterface

@@ -36,6 +36,9 @@ package tu_tb_pkg;
   localparam int AssertionLimit = 20;  // simulator errors that end a test early
   localparam bit [31:0] FirstHandle = 32'h1000_0001;
 
+  // Values of slot_outcome_e, counted from the top's slot outcome net.
+  localparam int SlotOutcomes = 8;
+
   // Result of table_write and table_read when the TABLE_CMD write itself ends with pslverr.
   localparam int TableCmdRefused = -1;
 
@@ -270,6 +273,10 @@ package tu_tb_pkg;
     longint first_ready_cycle;
     longint first_return_cycle;
 
+    // SLOT OUTCOMES
+    longint slot_count[SlotOutcomes];
+    longint slot_reports;
+
     // PAUSE
     bit [MaxPorts-1:0][ClassSlots-1:0] pause_value;
     bit [MaxPorts-1:0][ClassSlots-1:0] pause_seen;
@@ -438,10 +445,21 @@ package tu_tb_pkg;
         if (beat_directed) directed_done++;
       end
       if (vif.deq_valid_o) on_output();
+      if (vif.slot_outcome_valid === 1'b1) count_slot(vif.slot_outcome);
       if (vif.credit_ready_o && first_ready_cycle < 0) first_ready_cycle = cycle;
       if (vif.credit_valid_i && vif.credit_ready_o) on_credit_taken();
       drain_ports();
       ->sampled;
+    endfunction
+
+    function void count_slot(slot_outcome_e outcome);
+      slot_reports++;
+      if (int'(outcome) < SlotOutcomes) slot_count[int'(outcome)]++;
+    endfunction
+
+    function void slot_count_clear();
+      slot_reports = 0;
+      foreach (slot_count[i]) slot_count[i] = 0;
     endfunction
 
     function void check_quiet();
@@ -975,11 +993,13 @@ package tu_tb_pkg;
     // SHAPERS
     // Rate field for a rate in bit/s at the TICK in effect, by the rule of the
     // interface specification: x bytes per tick, E = floor(log2 x) + 13 and
-    // M = round(x * 2^(24 - E)), with a mantissa of 4,096 carried into E.
+    // M = round(x * 2^(24 - E)), with a mantissa of 4,096 carried into E. A
+    // rate of 0 gives the open field.
     function bit [16:0] shaper_rate_field(real bits_per_second);
       real per_tick = bits_per_second * real'(model.shaper.tick) / (8.0 * ClockHz);
       int exponent = 13;
       longint mantissa;
+      if (bits_per_second <= 0.0) return '0;
       while (per_tick * (2.0 ** real'(24 - exponent)) >= 4096.0) exponent++;
       while (per_tick * (2.0 ** real'(24 - exponent)) < 2048.0) exponent--;
       mantissa = longint'(per_tick * (2.0 ** real'(24 - exponent)));  // rounds to nearest

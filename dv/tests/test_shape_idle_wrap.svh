@@ -1,6 +1,6 @@
 // A subscriber at 10 Mb/s and a 1,500 B burst sends one burst, stays idle
-// across the given number of timestamp wraps at the shortest tick, and must
-// then send exactly one burst again before it settles at its rate.
+// across the given number of wraps of the 20-bit step count, and must then
+// send exactly one burst again before it settles at its rate.
 task automatic shape_idle_wrap(tu_env env, int wraps);
   localparam int Subscriber = 24;  // port 3
   localparam int QueueId = 8 * Subscriber;
@@ -13,7 +13,7 @@ task automatic shape_idle_wrap(tu_env env, int wraps);
   int burst_count;
   longint idle_cycles;
   bit slverr;
-  longint wrap_cycles = longint'(ShapeShortTick) << ShapeStampBits;
+  longint wrap_cycles = tu_model_pkg::StepCycles << ShapeStampBits;
 
   shape_start(env, (longint'(wraps) + 1) * wrap_cycles + 3_000_000);
   env.model.expect_drain = 1'b1;
@@ -21,7 +21,7 @@ task automatic shape_idle_wrap(tu_env env, int wraps);
   expected_burst = (Burst + MinPacketBytes + int'(env.model.overhead) - 1) /
       (MinPacketBytes + int'(env.model.overhead));
 
-  // SHORT TICK, FIRST BURST
+  // FIRST BURST
   env.reg_write(env.register_value("TICK"), ShapeShortTick, slverr);
   if (slverr) env.error("TICK write refused");
   shape_set(env, node, Rate, Rate, Burst, Burst);

@@ -1,6 +1,7 @@
 // Every group on port 0, 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s,
 // 1,500 B bursts, all backlogged with 64 B packets. The offered load is 96% of
-// the port's open PIR.
+// the port's open PIR. The outcome of every decision slot in the window is
+// counted from the top's slot outcome net.
 task automatic test_shape_mixed_port(tu_env env);
   localparam int NumSlow = 3596;
   localparam int NumSubscribers = 4096;
@@ -11,7 +12,11 @@ task automatic test_shape_mixed_port(tu_env env);
   localparam longint Window = 2_000_000;
   localparam int SlowDepth = 8;
   localparam int FastDepth = 20;  // more than a burst of 64 B packets
+  localparam real SlotLossLimit = 0.02;  // of the slots, for PIR squashes and stale heads
   int result;
+  real slots;
+  real squash_pir;
+  real stale;
   real offered;
   real carried;
   real ratio;
@@ -43,8 +48,10 @@ task automatic test_shape_mixed_port(tu_env env);
   shape_mixed_feed(env, NumSlow, SlowDepth, FastDepth, Settle);
   env.model.window_start();
   env.model.shaper.measure_start(env.cycle, ShapeSkip);
+  env.slot_count_clear();
   shape_mixed_feed(env, NumSlow, SlowDepth, FastDepth, Window);
   window_packets = env.model.port_packets(0);
+  slots = real'(env.model.window_cycles()) / 2.0;
   carried = real'(env.model.port_bytes(0) + env.model.overhead * window_packets) /
       real'(env.model.window_cycles());
 
@@ -80,6 +87,29 @@ task automatic test_shape_mixed_port(tu_env env);
            2.0 * real'(window_packets) / real'(env.model.window_cycles()), window_packets);
   $display("RESULT shape_mixed_port_dry_queues %0d subscribers ran out of backlog in the window",
            dry);
+
+  // SLOT BREAKDOWN
+  $display("RESULT shape_mixed_port_slots %0d outcomes reported over %.0f slots", env.slot_reports,
+           slots);
+  for (int i = 0; i < SlotOutcomes; i++) begin
+    slot_outcome_e outcome = slot_outcome_e'(i);
+    string name = outcome.name();
+    if (name == "") begin
+      if (env.slot_count[i] == 0) continue;
+      name = $sformatf("Code%0d", i);
+    end
+    $display("RESULT shape_mixed_port_slot_%s %.4f per slot", name,
+             real'(env.slot_count[i]) / slots);
+  end
+  squash_pir = real'(env.slot_count[int'(SlotSquashPir)]) / slots;
+  stale = real'(env.slot_count[int'(SlotStale)]) / slots;
+  if (env.slot_reports == 0) env.error("no slot outcome was reported in the window");
+  if (squash_pir >= SlotLossLimit)
+    env.error($sformatf("%.4f of the slots squashed for PIR, limit %.2f", squash_pir,
+                        SlotLossLimit));
+  if (stale >= SlotLossLimit)
+    env.error($sformatf("%.4f of the slots popped a stale head, limit %.2f", stale,
+                        SlotLossLimit));
   if (outside != 0)
     env.error($sformatf("%0d subscribers outside 1%% of their rate, worst %0d and %0d", outside,
                         worst_node[0], worst_node[1]));

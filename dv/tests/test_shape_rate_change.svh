@@ -10,6 +10,7 @@ task automatic test_shape_rate_change(tu_env env);
   real shortfall;
   longint change_cycle;
   longint expected_cycle;
+  longint limit_cycle;
   longint packets_before;
 
   shape_start(env, 3_000_000);
@@ -18,20 +19,24 @@ task automatic test_shape_rate_change(tu_env env);
   parked_node = env.model.shaper.subscriber_node(Parked);
 
   // BACKLOGGED NODE THROUGH TWO CHANGES
-  // Each rate is measured from the second departure after its write.
+  // Each rate is measured from the second departure once the returns that
+  // the write may delay are over.
   foreach (fast_rates[i]) begin
     fast_feed = '{shape_feed_of(8 * Fast, ShapeLen64, fast_rates[i])};
     shape_set(env, fast_node, fast_rates[i], fast_rates[i], 1500, 1500);
+    shape_keep(env, fast_feed, tu_model_pkg::RewriteCycles);
     env.model.shaper.measure_node(fast_node, env.cycle, 2, i > 0);
     shape_measure(env, fast_feed, fast_node, 150_000, 600_000);
     void'(shape_judge(env, $sformatf("rate_change_%s", fast_names[i]), fast_node,
                       fast_rates[i]));
   end
 
-  // NODE WAITING ON THE WHEEL
+  // NODE WAITING FOR PIR
   // One 9,216 B packet spends the 1,500 B burst at 1 Mb/s, which would hold
   // the node for about 25 million cycles. At 1 Gb/s the shortfall refills in
-  // about 25,000 cycles, and the node must leave the wheel then.
+  // about 25,000 cycles, and the node must return then, or at most 8,192
+  // cycles and the return lateness after that because it was written while
+  // waiting.
   parked_feed = '{shape_feed_of(8 * Parked, ShapeLenJumbo, 1.0e9)};
   shape_set(env, parked_node, 1.0e6, 1.0e6, 1500, 1500);
   shape_keep(env, parked_feed, 20_000);
@@ -41,17 +46,19 @@ task automatic test_shape_rate_change(tu_env env);
   shape_set(env, parked_node, 1.0e9, 1.0e9, 1500, 1500);
   change_cycle = env.cycle;
   expected_cycle = change_cycle + longint'(shortfall / tu_model_pkg::bytes_per_cycle(1.0e9));
+  limit_cycle = (expected_cycle > change_cycle ? expected_cycle : change_cycle) + 8192 +
+      shape_return_lateness(2) + ShapePickCycles;
   env.model.shaper.measure_node(parked_node, env.cycle, 0, 1'b1);
-  while (env.model.shaper.sent_packets[parked_node] == 0 &&
-         env.cycle < expected_cycle + shape_return_limit(env, 2))
+  while (env.model.shaper.sent_packets[parked_node] == 0 && env.cycle < limit_cycle)
     shape_keep(env, parked_feed, ShapeLoopCycles);
   if (env.model.shaper.sent_packets[parked_node] == 0 ||
-      env.model.shaper.first_cycle[parked_node] > expected_cycle + shape_return_limit(env, 2))
-    env.error($sformatf("parked subscriber left the wheel %0d cycles after its rate change",
+      env.model.shaper.first_cycle[parked_node] > limit_cycle)
+    env.error($sformatf("parked subscriber returned %0d cycles after its rate change",
                         env.model.shaper.first_cycle[parked_node] - change_cycle));
-  $display("RESULT shape_rate_change_wheel_return %0d cycles (target %0d cycles or less)",
+  $display("RESULT shape_rate_change_return %0d cycles, refilled at %0d ",
+           "(target %0d cycles or less)",
            env.model.shaper.first_cycle[parked_node] - change_cycle,
-           expected_cycle - change_cycle + shape_return_limit(env, 2));
+           expected_cycle - change_cycle, limit_cycle - change_cycle);
   env.model.shaper.measure_node(parked_node, env.cycle, 1, 1'b1);
   shape_measure(env, parked_feed, parked_node, 250_000, 600_000);
   void'(shape_judge(env, "rate_change_parked_1Gbps", parked_node, 1.0e9));

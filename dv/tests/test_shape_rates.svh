@@ -24,7 +24,7 @@ localparam longint ShapeLoopCycles = 64;
 localparam int ShapeFeedCycles = 1024;  // backlog kept ahead of the node's rate
 localparam int ShapeSkip = 1;  // departures left out after the bucket first empties
 localparam int ShapeShortTick = 8;  // the shortest TICK that counts
-localparam int ShapeStampBits = 20;  // timestamp width in ticks
+localparam int ShapeStampBits = 20;  // width of the step count
 
 typedef struct {
   int     level;
@@ -138,8 +138,10 @@ task automatic shape_set(tu_env env, int table_index, real cir_bps, real pir_bps
     env.error($sformatf("shaper write for entry %0d ended with %0d", table_index, result));
 endtask
 
+// Writes the open setting, rate fields of zero with 1 MB bursts, as after reset.
 task automatic shape_open(tu_env env, int table_index);
-  shape_set(env, table_index, tu_model_pkg::OpenRateBps, tu_model_pkg::OpenRateBps, tu_model_pkg::OpenBurstBytes, tu_model_pkg::OpenBurstBytes);
+  shape_set(env, table_index, tu_model_pkg::OpenRateBps, tu_model_pkg::OpenRateBps,
+            tu_model_pkg::OpenBurstBytes, tu_model_pkg::OpenBurstBytes);
 endtask
 
 task automatic shape_class(tu_env env, int queue_id, int quantum);
@@ -336,12 +338,16 @@ task automatic test_shape_rates(tu_env env);
   shape_finish(env);
 endtask
 
-// Latest wheel return after a rate change, counted from the exact time the
-// bucket turns positive: the rest of that tick, up to 256 ticks for an entry
-// that keeps a later place, and 4 cycles per entry due plus 200.
-function automatic longint shape_return_limit(tu_env env, int entries_due);
-  return 257 * env.model.shaper.tick + 4 * longint'(entries_due) + 200;
+// Latest return of a node after the cycle at which the model's PIR bucket
+// turns positive, with the given returns due. The due step can start up to
+// one step before that cycle.
+function automatic longint shape_return_lateness(int entries_due);
+  return tu_model_pkg::StepCycles + 24 + 2 * longint'(entries_due);
 endfunction
+
+// Cycles from the return of a node on an otherwise idle port to its first
+// departure on the bus, taken from the strict-wait figure of 48 cycles.
+localparam longint ShapePickCycles = 48;
 
 // BACKLOG KEEPING
 // A feed tops one queue up to the backlog that covers ShapeFeedCycles at the
@@ -376,7 +382,7 @@ task automatic shape_keep(tu_env env, shape_feed_q_t feeds, longint cycles);
   end
 endtask
 
-// Keeps the feeds going stop_cycle the node has measured the given cycles of
+// Keeps the feeds going until the node has measured the given cycles of
 // departures, or the cycle budget is spent.
 task automatic shape_measure(tu_env env, shape_feed_q_t feeds, int node, longint window,
                              longint budget);

@@ -45,7 +45,7 @@ task automatic test_shape_strict_wait(tu_env env);
     real ahead = real'(env.model.queue_bytes[StrictQueue] +
                        env.model.overhead * env.model.queue_backlog(StrictQueue));
     extra.push_back(level - ahead > 0.0 ? 0 : longint'($ceil((ahead - level) / shaped_rate)) +
-                    env.model.shaper.tick);
+                    shape_return_lateness(2));
     void'(env.post(StrictQueue, StrictLength));
     foreach (bulk_queues[i])
       if (env.model.queue_backlog(bulk_queues[i]) < 3) void'(env.post(bulk_queues[i],

@@ -1,5 +1,6 @@
-// Table 11 through the table window: reset entries, read-back, the buckets
-// capped at new bursts, refused values and a bad index.
+// Table 11 through the table window: open reset entries, read-back, the
+// buckets capped at new bursts, refused values, the open setting written
+// back and a bad index.
 task automatic test_shape_table(tu_env env);
   localparam int Subscriber = 5;
   localparam int BucketBits = 22;
@@ -22,7 +23,7 @@ task automatic test_shape_table(tu_env env);
   // RESET VALUES
   env.reg_read(env.register_value("TICK"), tick, slverr);
   if (slverr || tick != 64) env.error($sformatf("TICK reads %0d after reset, expected 64", tick));
-  expected = shape_fields(12'd4095, 5'd31, 12'd4095, 5'd31, 1 << 20, 1 << 20);
+  expected = shape_fields(12'd0, 5'd0, 12'd0, 5'd0, 1 << 20, 1 << 20);
   expected[CirBucketBit+:BucketBits] = BucketBits'(1 << 20);
   expected[PirBucketBit+:BucketBits] = BucketBits'(1 << 20);
   foreach (entries[i]) begin
@@ -58,6 +59,10 @@ task automatic test_shape_table(tu_env env);
   shape_refused(env, Subscriber,
                 shape_fields(12'd2048, 5'd20, 12'd4095, 5'd23, 1500, 1500),
                 "a PIR over 100 Gb/s");
+  shape_refused(env, Subscriber, shape_fields(12'd0, 5'd1, 12'd2048, 5'd20, 1500, 1500),
+                "a zero CIR mantissa with exponent 1");
+  shape_refused(env, Subscriber, shape_fields(12'd2048, 5'd20, 12'd4095, 5'd0, 1500, 1500),
+                "a PIR mantissa of 4,095 with exponent 0");
   shape_refused(env, Subscriber, env.shaper_entry(1.0e9, 1.0e9, 1499, 1500), "a CBS of 1,499 B");
   shape_refused(env, Subscriber, env.shaper_entry(1.0e9, 1.0e9, 1500, (1 << 20) + 1),
                 "a PBS of 1,048,577 B");
@@ -65,11 +70,21 @@ task automatic test_shape_table(tu_env env);
   if (data[75:0] != kept[75:0])
     env.error($sformatf("refused writes changed the entry to %h from %h", data, kept));
 
-  // LIMITS OF THE RANGE ARE TAKEN
+  // LIMITS OF THE RANGE, THEN OPEN AGAIN
+  // An open bucket holds its burst, so both read back as the bursts written.
   foreach (entries[i]) begin
     env.shaper_write(entries[i], 64.0e3, 100.0e9, 1500, 1 << 20, result);
     if (result != 0)
       env.error($sformatf("entry %0d at 64 kb/s and 100 Gb/s ended with %0d", entries[i], result));
+    env.shaper_write(entries[i], 0.0, 0.0, 2000, 3000, result);
+    if (result != 0)
+      env.error($sformatf("open write to entry %0d ended with %0d", entries[i], result));
+    env.table_read(int'(TableShaper), entries[i], data, result);
+    expected = shape_fields(12'd0, 5'd0, 12'd0, 5'd0, 2000, 3000);
+    expected[CirBucketBit+:BucketBits] = BucketBits'(2000);
+    expected[PirBucketBit+:BucketBits] = BucketBits'(3000);
+    if (result != 0 || data != expected)
+      env.error($sformatf("open entry %0d reads %h, expected %h", entries[i], data, expected));
     shape_open(env, entries[i]);
   end
 

@@ -1,6 +1,7 @@
 `include "test_smoke.svh"
 `include "test_random.svh"
 `include "test_throughput.svh"
+`include "test_throughput_shaped.svh"
 `include "test_drops.svh"
 `include "test_one_queue_line_rate.svh"
 `include "test_credit.svh"
@@ -33,6 +34,8 @@
 `include "test_shape_sibling_change.svh"
 `include "test_shape_mixed_port.svh"
 `include "test_shape_strict_wait.svh"
+`include "test_shape_strict_bulk.svh"
+`include "test_shape_open_writeback.svh"
 `include "test_shape_range.svh"
 `include "test_admit_boundary.svh"
 `include "test_admit_random.svh"
@@ -52,6 +55,7 @@ task automatic run_test(string name, tu_env env);
     "smoke": test_smoke(env);
     "random": test_random(env);
     "throughput": test_throughput(env);
+    "throughput_shaped": test_throughput_shaped(env);
     "drops": test_drops(env);
     "one_queue_line_rate": test_one_queue_line_rate(env);
     "credit": test_credit(env);
@@ -87,8 +91,11 @@ task automatic run_test(string name, tu_env env);
     "shape_sibling_change": test_shape_sibling_change(env);
     "shape_sibling_control": test_shape_sibling_control(env);
     "shape_sibling_change_full": test_shape_sibling_change_full(env);
+    "shape_sibling_group": test_shape_sibling_group(env);
     "shape_mixed_port": test_shape_mixed_port(env);
     "shape_strict_wait": test_shape_strict_wait(env);
+    "shape_strict_bulk": test_shape_strict_bulk(env);
+    "shape_open_writeback": test_shape_open_writeback(env);
     "shape_range_fast": test_shape_range_fast(env);
     "shape_range_fast_short_tick": test_shape_range_fast_short_tick(env);
     "shape_range_slow": test_shape_range_slow(env);
