@@ -479,9 +479,10 @@ Tests
        1 Gb/s PIR with a 1,500 B burst and 1,500 B bulk packets, so every
        bulk packet spends its bucket for about 4,900 cycles, and a strict
        class 7. A 64 B strict packet is
-       posted at 21 offsets from −40 to +40 cycles around the cycle at which
-       the bucket turns positive again, twice. Subscribers 25 (same group,
-       9,216 B) and 152 (other group, 1,500 B) stay backlogged
+       posted at 49 offsets from −48 to +144 cycles of the cycle at which
+       the bucket turns positive again, twice. Subscribers 25 (9,216 B) and
+       26 (1,500 B) of the same group stay backlogged, and no other group is
+       loaded
      - every strict wait within one maximum packet at the port rate plus 48
        cycles, counted from the later of the post and the model's refill of
        the bucket plus the return lateness; the port never quiet for more

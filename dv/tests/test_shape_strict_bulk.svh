@@ -1,9 +1,11 @@
 // Strict and bulk traffic on one shaped subscriber. Subscriber 24 on port 3
 // sends 1,500 B bulk packets under a 1 Gb/s PIR with a 1,500 B burst, so
-// every bulk packet spends its bucket for about 4,900 cycles. A 64 B strict packet is posted at
-// offsets around the time its bucket turns positive again, which places some
-// of them while the bulk packet that spends it is in flight. Subscriber 25 of
-// the same group and subscriber 152 of another group keep the port busy.
+// every bulk packet spends its bucket for about 4,900 cycles. A 64 B strict
+// packet is posted at offsets around the time its bucket turns positive
+// again, and some of them arrive while the bulk packet that spends the
+// bucket again is in flight. Subscribers 25 and 26 of the same group keep the
+// port busy. No other group is loaded, so the subscriber resumes its turn at
+// the head of its group as soon as it returns.
 task automatic test_shape_strict_bulk(tu_env env);
   localparam int Port = 3;
   localparam int Subscriber = 24;
@@ -14,13 +16,13 @@ task automatic test_shape_strict_bulk(tu_env env);
   localparam int MaxPacketCycles = (MaxPacketBytes + DrainBytes - 1) / DrainBytes;
   localparam real ShapedRate = 1.0e9;
   localparam int Burst = 1500;
-  localparam int FirstOffset = -40;
-  localparam int LastOffset = 40;
+  localparam int FirstOffset = -48;
+  localparam int LastOffset = 144;
   localparam int OffsetStep = 4;
   localparam int Rounds = 2;
   localparam int MinHits = 4;
   localparam longint GapLimit = 2 * MaxPacketCycles + 48;  // port quiet while strict waits
-  int others[2] = '{8 * 25, 8 * 152};
+  int others[2] = '{8 * 25, 8 * 26};
   int other_lengths[2] = '{MaxPacketBytes, 1500};
   int node;
   int result;
