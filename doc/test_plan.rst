@@ -989,6 +989,21 @@ Design-review findings
      - ``credit`` (9,216 B pool with 9,216 B packets)
    * - 16, credit granted in the first cycle after reset
      - ``credit``
+   * - T1, spent head blocking the pick on the mixed port
+     - ``shape_mixed_port``, with stale-head and PIR-squash slots each under
+       2% of the slots
+   * - T2, spent node with a live strict entry blocking the port
+     - ``shape_strict_bulk``
+   * - T3, two pops of one stale head unlinking a live node
+     - not visible at the pins. A live node left unlinked would strand its
+       descriptors, which the drain and the conservation check of every
+       shaping test report
+   * - T4, unknown length counted as a maximum packet
+     - ``shape_range_fast`` group cases at 100 Gb/s with a 1,500 B burst
+       (``make test-shaping``)
+   * - T5, shaped node waiting out a sibling's turn
+     - ``shape_sibling_change`` and ``shape_sibling_group``, both known
+       misses of the rate while the sibling's turn outlasts the burst
 
 Cover points
 ------------
