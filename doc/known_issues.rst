@@ -11,88 +11,63 @@ Failing tests and missed targets
 --------------------------------
 
 These shaping tests fail and stay in the suite, listed in
-``dv/tests/known_failing.txt``.
+``dv/tests/known_failing.txt``. The figures come from ``make build-top`` on
+the tree with the reworked node scheduler and shaper, each test run alone
+with the state seed of ``make test-top``.
 
+- ``shape_mixed_port`` (``make test-shaping``, design-review findings 10 and
+  T1): 0.6175 of the offered load is carried, at 0.441 dequeues per slot
+  against about 0.71 offered. The 500 subscribers at 120 Mb/s get 0.428 to
+  0.452 of their rate and the 3,596 at 10 Mb/s measure 0.9998 to 1.0168,
+  because they are served late and then send what their buckets saved (425
+  of them ran dry in the window). The target is every subscriber within 1%
+  and 99% of the offered load. The slot outcomes, counted from the top's
+  ``slot_outcome`` net over the 1,000,000 slots of the window, meet their own
+  targets and show where the loss is:
+
+  ==========================================  =========
+  Outcome of the slot                         Per slot
+  ==========================================  =========
+  Idle (nothing started or nothing ready)     0.5569
+  Sent                                        0.4409
+  Empty class decision                        0.0001
+  Squashed for PIR (target under 0.02)        0.0000
+  Squashed for another reason                 0.0000
+  Killed behind a squash                      0.0000
+  Stale head popped (target under 0.02)       0.0038
+  ==========================================  =========
+
+- ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
+  a subscriber coming back from its PIR wait leave later than one maximum
+  packet at the port rate plus 48 cycles after its return, worst by 145
+  cycles (509 cycles against 387). In each case the port was held for the
+  credit of a 9,216 B packet of a sibling. The strict packet arrived while
+  its subscriber was spent, so its arrival could not end the hold, and the
+  return did not end it either. The port was never quiet for more than 524
+  cycles while a strict packet waited (limit 624), so the stall of finding T2
+  is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
-  a port limited by its MAC, gets 0.9601 of its rate in ``make test-top``
-  (0.36 before wheel returns resumed the turn at the head, design-review
-  finding 17). The rest is lost at the end of each of its own turns, when it
-  goes to the tail and waits out what is left of the sibling's 30,000 B
-  turn, longer than the 1.2 us in which its bucket fills to the cap. The 1:3
-  share after its PIR is opened is within 1% (design-review finding 3).
-- ``shape_rates``: a subscriber at 100 Gb/s with 64 B packets and a 1,500 B
-  burst gets 0.65 of its rate. Every other case of the test is within 1%.
-  Replacing the check's two-tick refill by the rounded full refill left this
-  case at 0.6468, because its node is written every few ticks.
-- ``shape_empty_rounds``: at 100 Gb/s with a 1,500 B burst, a 64 B class
-  quantum and 9,216 B packets the rate is 0.9896 of the setting (design-review
-  finding 8), with the two-tick check and with the rounded full refill alike.
-  The 20 and 50 Gb/s cases are within 1%.
-- ``shape_range_fast`` (``make test-shaping``): 62 of 72 cases are within
-  1%. Nine others are every 100 Gb/s case with a 1,500 B burst, at every
-  level: 0.67 to 0.76 with 64 B packets, 0.990 with 9,216 B and 0.96 to 0.99
-  with mixed lengths. The tenth is a subscriber at 1 Gb/s with 64 B packets
-  and a 1,500 B burst at 0.946 while many nodes share the wheel. With a 1 MB
-  burst 100 Gb/s is within 1%. The subscriber and group at 100 Gb/s with 64 B
-  packets fell from 0.745 and 0.756 to 0.668 and 0.710 when a waiting node
-  was no longer returned by a refresh or a CIR visit and a refused node lost
-  its PirSpent. Local builds that restored either one measured 0.745 and
-  0.756 again, and one with the return level disabled measured 0.668 and
-  0.710. Restoring the PirSpent also took ``shape_mixed_port`` back to 65%
-  carried, so it was left out.
-- ``shape_range_fast_short_tick`` (``make test-shaping``): at ``TICK`` 8, 71
-  of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
-  1,500 B burst gets 0.9784.
-- ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
-  500 subscribers at 120 Mb/s get 0.764 to 0.799 of their rate, the 3,596 at
-  10 Mb/s measure 0.985 to 1.050, and 86% of the offered load is carried,
-  at 0.611 dequeues per slot, with the check's rounded refill and the S2
-  group skip below. The target is every subscriber within 1% and 99% of the
-  offered load, about 0.71 dequeues per slot. The figures are from the test
-  run alone on the ``make build-top`` binary with the state seed of ``make
-  test-top``. Each change alone gave 72% (rounded refill) and 76% (group
-  skip), against 67.5% with neither and 65% before the shaper's return
-  level. The shaper's events are not the limit.
-
-  Before the rounded refill, we classified every slot in a local build of
-  the top with counters at S1 to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
-  ``+verilator+rand+reset+2 +verilator+seed+4099``, 900,000 slots inside the
-  measurement window). S1 found the port eligible and S2 found a group in
-  every slot, and the insertion channel never held a shaper event back.
-
-  ==========================================================  ======  =====
-  Outcome of the slot (per slot)                              Before  After
-  ==========================================================  ======  =====
-  Decision passed S5 and was sent                             0.482   0.543
-  Stale subscriber head popped at S3                          0.352   0.185
-  of which a repeat of a pop still in flight                  0.253   0.066
-  Squashed at S5 for the subscriber's PIR                     0.086   0.155
-  Killed at S3 or S4 behind a squash of the same subscriber   0.072   0.110
-  Group popped at S3 with no subscriber left in its tier      0.010   0.011
-  ==========================================================  ======  =====
-
-  A subscriber spends its burst, goes on the wheel by ``ShaperPirSpent`` or
-  a squash, and leaves its entry in the list, which costs a slot to pop when
-  it reaches the head. Before the change the head stayed in the list view
-  for the four slots until its pop was applied, and S3 popped it again in
-  every one of them in which the second entry was not ready (held back by
-  its margin in 0.161 of the slots, stale in 0.055, absent in 0.037). S2 now
-  takes the second group while a subscriber pop through the head group is
-  in flight. The loss has moved to squashes for the subscriber's PIR and the
-  younger picks they kill, 0.265 of the slots together. Serving the second
-  entry and popping a stale head in the same apply would also remove most
-  first pops, but the apply would then read and clear the flags of two
-  children, and the three flag copies are busy in both phases.
-- ``shape_committed_refill_full`` (``make test-shaping``) was last run
-  before the shaper sent a CIR return ahead of a PIR return. Then nine of ten
-  subscribers of a fully committed group never sent. Its short forms now
-  pass in CI (``shape_committed``, ``shape_committed_refill``). The long run
-  has not been repeated.
-- ``shape_sibling_change_full`` (from ``make test-shaping``, run alone with
-  the same flags) gives the shaped subscriber 0.9600 of 10 Gb/s over
-  1,000,000 packets, for the reason given under ``shape_sibling_change``,
-  and the 1:3 share after its PIR is opened at 2.9982.
+  a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
+  the port rate lasts 1,429 cycles and the burst 480 cycles at the PIR, so
+  the bucket reaches its cap while the subscriber waits, which is the known
+  miss of the shaped-throughput plan. The 1% holds only while a sibling's
+  turn is shorter than PBS / PIR. The 1:3 share after its PIR is opened is
+  2.9982.
+- ``shape_sibling_group``: the same one level up, a group at 10 Gb/s beside
+  a sibling group with three times its quantum, gets 0.3923 of its rate, and
+  2.9951 of the share after it is opened. The group falls much further short
+  than the subscriber, as a node sent to the tail after every spend would.
+  The interface specification still sends groups to the tail, while the
+  shaped-throughput rules of the microarchitecture resume their turn at the
+  head.
+- ``shape_range_fast``, ``shape_range_fast_short_tick``,
+  ``shape_committed_refill_full`` and ``shape_sibling_change_full`` (``make
+  test-shaping``) have not yet been run on this tree. Before the rework every
+  100 Gb/s case with a 1,500 B burst missed 1% (0.67 to 0.99), nine of ten
+  subscribers of the fully committed group never sent, and the long sibling
+  run gave 0.9600. ``shape_rates`` and ``shape_empty_rounds``, which failed
+  at 100 Gb/s with a 1,500 B burst before, now measure 1.0000 there.
 - A bucket gains a whole tick of refill at once. With the reset ``TICK`` of
   64 a 100 Gb/s bucket gains 2,000 B per tick, more than a 1,500 B burst, and
   even at ``TICK`` 8 the wheel return and the check's refill allowance lose

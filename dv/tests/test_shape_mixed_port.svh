@@ -15,6 +15,7 @@ task automatic test_shape_mixed_port(tu_env env);
   localparam real SlotLossLimit = 0.02;  // of the slots, for PIR squashes and stale heads
   int result;
   real slots;
+  longint slot_start;
   real squash_pir;
   real stale;
   real offered;
@@ -49,9 +50,10 @@ task automatic test_shape_mixed_port(tu_env env);
   env.model.window_start();
   env.model.shaper.measure_start(env.cycle, ShapeSkip);
   env.slot_count_clear();
+  slot_start = env.cycle;
   shape_mixed_feed(env, NumSlow, SlowDepth, FastDepth, Window);
   window_packets = env.model.port_packets(0);
-  slots = real'(env.model.window_cycles()) / 2.0;
+  slots = real'(env.cycle - slot_start) / 2.0;
   carried = real'(env.model.port_bytes(0) + env.model.overhead * window_packets) /
       real'(env.model.window_cycles());
 

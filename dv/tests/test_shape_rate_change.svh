@@ -55,8 +55,7 @@ task automatic test_shape_rate_change(tu_env env);
       env.model.shaper.first_cycle[parked_node] > limit_cycle)
     env.error($sformatf("parked subscriber returned %0d cycles after its rate change",
                         env.model.shaper.first_cycle[parked_node] - change_cycle));
-  $display("RESULT shape_rate_change_return %0d cycles, refilled at %0d ",
-           "(target %0d cycles or less)",
+  $display("RESULT shape_rate_change_return %0d cycles, refilled at %0d (target %0d or less)",
            env.model.shaper.first_cycle[parked_node] - change_cycle,
            expected_cycle - change_cycle, limit_cycle - change_cycle);
   env.model.shaper.measure_node(parked_node, env.cycle, 1, 1'b1);
