@@ -11,102 +11,69 @@ Failing tests and missed targets
 --------------------------------
 
 These shaping tests fail and stay in the suite, listed in
-``dv/tests/known_failing.txt``.
+``dv/tests/known_failing.txt``. The figures come from ``make build-top`` on
+the tree with the reworked node scheduler and shaper, each test run alone
+with the state seed of ``make test-top``.
 
+- ``shape_mixed_port`` (``make test-shaping``, design-review findings 10 and
+  T1): 0.6175 of the offered load is carried, at 0.441 dequeues per slot
+  against about 0.71 offered. The 500 subscribers at 120 Mb/s get 0.428 to
+  0.452 of their rate and the 3,596 at 10 Mb/s measure 0.9998 to 1.0168,
+  because they are served late and then send what their buckets saved (425
+  of them ran dry in the window). The target is every subscriber within 1%
+  and 99% of the offered load. The slot outcomes, counted from the top's
+  ``slot_outcome`` net over the 1,000,000 slots of the window, meet their own
+  targets and show where the loss is:
+
+  ==========================================  =========
+  Outcome of the slot                         Per slot
+  ==========================================  =========
+  Idle (nothing started or nothing ready)     0.5569
+  Sent                                        0.4409
+  Empty class decision                        0.0001
+  Squashed for PIR (target under 0.02)        0.0000
+  Squashed for another reason                 0.0000
+  Killed behind a squash                      0.0000
+  Stale head popped (target under 0.02)       0.0038
+  ==========================================  =========
+
+- ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
+  a subscriber coming back from its PIR wait leave later than one maximum
+  packet at the port rate plus 48 cycles after its return, worst by 145
+  cycles (509 cycles against 387). In each case the port was held for the
+  credit of a 9,216 B packet of a sibling. The strict packet arrived while
+  its subscriber was spent, so its arrival could not end the hold, and the
+  return did not end it either. The port was never quiet for more than 524
+  cycles while a strict packet waited (limit 624), so the stall of finding T2
+  is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
-  a port limited by its MAC, gets 0.9601 of its rate in ``make test-top``
-  (0.36 before wheel returns resumed the turn at the head, design-review
-  finding 17). The rest is lost at the end of each of its own turns, when it
-  goes to the tail and waits out what is left of the sibling's 30,000 B
-  turn, longer than the 1.2 us in which its bucket fills to the cap. The 1:3
-  share after its PIR is opened is within 1% (design-review finding 3).
-- ``shape_rates``: a subscriber at 100 Gb/s with 64 B packets and a 1,500 B
-  burst gets 0.65 of its rate. Every other case of the test is within 1%.
-  Replacing the check's two-tick refill by the rounded full refill left this
-  case at 0.6468, because its node is written every few ticks.
-- ``shape_empty_rounds``: at 100 Gb/s with a 1,500 B burst, a 64 B class
-  quantum and 9,216 B packets the rate is 0.9896 of the setting (design-review
-  finding 8), with the two-tick check and with the rounded full refill alike.
-  The 20 and 50 Gb/s cases are within 1%.
-- ``shape_range_fast`` (``make test-shaping``): 62 of 72 cases are within
-  1%. Nine others are every 100 Gb/s case with a 1,500 B burst, at every
-  level: 0.67 to 0.76 with 64 B packets, 0.990 with 9,216 B and 0.96 to 0.99
-  with mixed lengths. The tenth is a subscriber at 1 Gb/s with 64 B packets
-  and a 1,500 B burst at 0.946 while many nodes share the wheel. With a 1 MB
-  burst 100 Gb/s is within 1%. The subscriber and group at 100 Gb/s with 64 B
-  packets fell from 0.745 and 0.756 to 0.668 and 0.710 when a waiting node
-  was no longer returned by a refresh or a CIR visit and a refused node lost
-  its PirSpent. Local builds that restored either one measured 0.745 and
-  0.756 again, and one with the return level disabled measured 0.668 and
-  0.710. Restoring the PirSpent also took ``shape_mixed_port`` back to 65%
-  carried, so it was left out.
-- ``shape_range_fast_short_tick`` (``make test-shaping``): at ``TICK`` 8, 71
-  of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
-  1,500 B burst gets 0.9784.
+  a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
+  the port rate lasts 1,429 cycles and the burst 480 cycles at the PIR, so
+  the bucket reaches its cap while the subscriber waits, which is the known
+  miss of the shaped-throughput plan. The 1% holds only while a sibling's
+  turn is shorter than PBS / PIR. The 1:3 share after its PIR is opened is
+  2.9982.
+- ``shape_sibling_group``: the same one level up, a group at 10 Gb/s beside
+  a sibling group with three times its quantum, gets 0.3923 of its rate, and
+  2.9951 of the share after it is opened. The group falls much further short
+  than the subscriber, as a node sent to the tail after every spend would.
+  The interface specification still sends groups to the tail, while the
+  shaped-throughput rules of the microarchitecture resume their turn at the
+  head.
+- ``shape_range_fast``, ``shape_range_fast_short_tick``,
+  ``shape_committed_refill_full`` and ``shape_sibling_change_full`` (``make
+  test-shaping``) have not yet been run on this tree. Before the rework every
+  100 Gb/s case with a 1,500 B burst missed 1% (0.67 to 0.99), nine of ten
+  subscribers of the fully committed group never sent, and the long sibling
+  run gave 0.9600. ``shape_rates`` and ``shape_empty_rounds``, which failed
+  at 100 Gb/s with a 1,500 B burst before, now measure 1.0000 there.
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.924 of their load, with 1.4% of slots on
   stale heads. Every decision spends both buckets, so every return is a CIR
   return followed by a PIR return. Taking the pair in one insertion op raised
   the figure from 0.751. The rest of the loss has not been traced.
-- ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
-  500 subscribers at 120 Mb/s get 0.764 to 0.799 of their rate, the 3,596 at
-  10 Mb/s measure 0.985 to 1.050, and 86% of the offered load is carried,
-  at 0.611 dequeues per slot, with the check's rounded refill and the S2
-  group skip below. The target is every subscriber within 1% and 99% of the
-  offered load, about 0.71 dequeues per slot. The figures are from the test
-  run alone on the ``make build-top`` binary with the state seed of ``make
-  test-top``. Each change alone gave 72% (rounded refill) and 76% (group
-  skip), against 67.5% with neither and 65% before the shaper's return
-  level. The shaper's events are not the limit.
-
-  Before the rounded refill, we classified every slot in a local build of
-  the top with counters at S1 to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
-  ``+verilator+rand+reset+2 +verilator+seed+4099``, 900,000 slots inside the
-  measurement window). S1 found the port eligible and S2 found a group in
-  every slot, and the insertion channel never held a shaper event back.
-
-  ==========================================================  ======  =====
-  Outcome of the slot (per slot)                              Before  After
-  ==========================================================  ======  =====
-  Decision passed S5 and was sent                             0.482   0.543
-  Stale subscriber head popped at S3                          0.352   0.185
-  of which a repeat of a pop still in flight                  0.253   0.066
-  Squashed at S5 for the subscriber's PIR                     0.086   0.155
-  Killed at S3 or S4 behind a squash of the same subscriber   0.072   0.110
-  Group popped at S3 with no subscriber left in its tier      0.010   0.011
-  ==========================================================  ======  =====
-
-  A subscriber spends its burst, goes on the wheel by ``ShaperPirSpent`` or
-  a squash, and leaves its entry in the list, which costs a slot to pop when
-  it reaches the head. Before the change the head stayed in the list view
-  for the four slots until its pop was applied, and S3 popped it again in
-  every one of them in which the second entry was not ready (held back by
-  its margin in 0.161 of the slots, stale in 0.055, absent in 0.037). S2 now
-  takes the second group while a subscriber pop through the head group is
-  in flight. The loss has moved to squashes for the subscriber's PIR and the
-  younger picks they kill, 0.265 of the slots together. Serving the second
-  entry and popping a stale head in the same apply would also remove most
-  first pops, but the apply would then read and clear the flags of two
-  children, and the three flag copies are busy in both phases.
-- ``shape_committed_refill_full`` (``make test-shaping``) was last run
-  before the shaper sent a CIR return ahead of a PIR return. Then nine of ten
-  subscribers of a fully committed group never sent. Its short forms now
-  pass in CI (``shape_committed``, ``shape_committed_refill``). The long run
-  has not been repeated.
-- ``shape_sibling_change_full`` (from ``make test-shaping``, run alone with
-  the same flags) gives the shaped subscriber 0.9600 of 10 Gb/s over
-  1,000,000 packets, for the reason given under ``shape_sibling_change``,
-  and the 1:3 share after its PIR is opened at 2.9982.
-- The shaping figures of ``shape_rates``, ``shape_empty_rounds``,
-  ``shape_range_fast``, ``shape_range_fast_short_tick`` and
-  ``shape_mixed_port`` above were measured before the shaper refilled in
-  steps of 8 cycles with an exact check and short-wait returns, and before
-  the node scheduler took the spend result. They have not been measured on
-  the reworked pair. The shaper alone now gives a 100 Gb/s subscriber with a
-  1,500 B burst its rate within 0.02% at ``TICK`` 8, 37 and 64 with 64 B,
-  9,216 B and mixed packets (``make test-shaper``, ``fine_refill``).
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
@@ -406,17 +373,20 @@ Verification gaps
   strict tier, and the timing of the port enable are not checked by the
   model.
 - Rates are measured from departures on the dequeue bus, and the model
-  charges a dequeue at the cycle it appears there. The model's overdraw check
-  therefore allows two ticks and 32 cycles of refill, and a rate increase is
+  charges a dequeue at the cycle it appears there, not at the step of its
+  check. The model's overdraw check therefore allows 40 cycles of refill (one
+  step and 32 cycles from the check to the bus), and a rate increase is
   granted over the 256 cycles before its write completes.
-- Empty class decisions and squashes are not visible at the pins, so the
-  count of empty decisions per packet (design-review finding 8) and squashes
-  per commit (finding 10) are not checked at the top. ``shape_mixed_port``
-  reports dequeues per slot instead.
-- A test that opens a shaper writes 100 Gb/s with 1 MB bursts, and the model
-  then leaves that node out of the DRR share checks.
-- ``shape_idle_wrap`` idles for one timestamp wrap (about 8.4 million cycles
-  at ``TICK`` 8) and takes close to the two-minute budget of a CI test. Four
+- Empty class decisions and squashes are not visible at the pins.
+  ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
+  measurement hook read by hierarchical reference, so its slot breakdown
+  depends on the node scheduler reporting every slot. The count of empty
+  decisions per packet (design-review finding 8) is not checked.
+- The model leaves a node with any bucket that is not open out of the DRR
+  share checks. A test that opens a shaper writes the open setting, which
+  takes the node back into them.
+- ``shape_idle_wrap`` idles for one timestamp wrap (2^20 steps, about 8.4
+  million cycles) and takes close to the two-minute budget of a CI test. Four
   wraps run only in ``make test-shaping``.
 - The node scheduler's RAM change and its split into ``tu_node_sched`` and
   ``tu_node_insert`` were checked by the node bench, its assertions that
