@@ -73,13 +73,60 @@ module tu_fifo #(
   end
 
   logic [CountWidth-1:0] expected_count;
+  logic [PointerWidth-1:0] pointer_distance;
+  logic pointers_follow_count;
 
   assign expected_count = count_q + CountWidth'(push) - CountWidth'(pop);
+  assign pointer_distance = (write_pointer_q >= read_pointer_q) ?
+      write_pointer_q - read_pointer_q : PointerWidth'(Depth - 32'(read_pointer_q - write_pointer_q));
+  assign pointers_follow_count = 32'(pointer_distance) == 32'(count_q) % Depth;
 
+`ifdef FORMAL
+  logic                  checked_q;  // one cycle out of reset, so the last count is known
+  logic [CountWidth-1:0] expected_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_q <= 1'b0;
+      expected_count_q <= '0;
+    end else begin
+      checked_q <= 1'b1;
+      expected_count_q <= expected_count;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      count_in_range : assert (count_q <= Full);
+      pointers_in_range : assert (write_pointer_q <= LastSlot && read_pointer_q <= LastSlot);
+      pointer_distance_matches : assert (pointers_follow_count);
+      empty_flag : assert (pop_valid_o == (count_q != '0));
+      full_flag : assert (push_ready_o == (count_q != Full));
+      if (checked_q) begin
+        count_tracks_handshakes : assert (count_q == expected_count_q);
+      end
+    end
+  end
+`else
   if (Depth + 1 != 2 ** CountWidth) begin : gen_count_check
     count_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= Full);
   end
+
+  if (Depth != 2 ** PointerWidth) begin : gen_pointer_check
+    pointers_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_pointer_q <= LastSlot && read_pointer_q <= LastSlot);
+  end
+
+  pointer_distance_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pointers_follow_count);
+
+  empty_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o == (count_q != '0));
+
+  full_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_ready_o == (count_q != Full));
 
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == Full |-> !push);
@@ -92,14 +139,33 @@ module tu_fifo #(
       expected_count
   ));
 
-  if (Depth != 2 ** PointerWidth) begin : gen_pointer_check
-    pointers_in_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        write_pointer_q <= LastSlot && read_pointer_q <= LastSlot);
+  pop_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid_o && !pop_ready_i |=> pop_valid_o && pop_data_o == $past(
+      pop_data_o
+  ));
+
+  push_ready_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_ready_o && !push_valid_i |=> push_ready_o);
+
+  // The model keeps every accepted entry, so the popped value and the stored entries are
+  // checked against it.
+  data_t model_q[$];
+  logic  storage_matches;
+
+  always_comb begin
+    storage_matches = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      if (i < model_q.size() &&
+          storage_q[(32'(read_pointer_q) + i) % Depth] != model_q[i]) begin
+        storage_matches = 1'b0;
+      end
+    end
   end
 
-  // The model keeps every accepted entry, so the popped value is checked against it.
-  data_t model_q[$];
+  storage_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) storage_matches);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,6 +180,7 @@ module tu_fifo #(
       end
     end
   end
+`endif
   // verilator lint_on SYNCASYNCNET
 `endif
 
