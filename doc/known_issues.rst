@@ -315,8 +315,11 @@ Verification gaps
   time (about 85 minutes on 2 cores). The mutant
   stage takes about two thirds of it, most of that in the shaper, node and
   class benches, which every row of those units runs whole.
-- The queue-manager proof is bounded at 20 cycles (``make formal-qm``). The
-  unbounded proof was still open after 10 minutes.
+- The queue-manager proof (``make formal-qm``) is undecided, so the target
+  fails. The induction step at depth 2 with every invariant of the test plan
+  was still open after 900 s with Bitwuzla, and the target stops it at 600 s.
+  The same properties pass in simulation, in the harness run of the same
+  target and in the proof and unit builds of ``make test-qm``.
 - The admission bench (``make test-admit``) runs a reduced build of 512
   queues, 16 meters and 256 descriptors, and checks the color-aware meter
   rates against upper bounds only. Admission and metering at the product size

@@ -793,6 +793,112 @@ window of a few packets is enough at low rates. What it measures is the rate
 quantization and any refill lost at the burst cap, which is where a late
 return would show.
 
+Formal proofs
+-------------
+
+``make formal-qm`` and ``make formal-fifo`` run SymbiYosys. Each property is
+written twice in the assertion section of its module or harness: as an
+immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
+Verilator.
+
+The queue-manager harness (``dv/formal/qm/qm_formal_tb.sv``) drives
+``tu_qm`` at 16 descriptors, 4 classes of one subscriber and the product
+field widths (``TuFormalCfg``). It plays the class and node schedulers within
+the slot contract of the microarchitecture. It enqueues in phase 0 while
+fewer than 16 descriptors are held, takes S4 decisions from ``row_o`` with the
+overlay of the two pops in flight, squashes at S5 (which also kills S4),
+kills S4 alone, and commits at S6. Every choice is a free input within those
+rules, and so are the handle, length and color of each enqueue. The RAMs are
+the behavioral models of ``dv/formal/qm/formal_rams.sv``.
+
+Ghost state in ``tu_qm`` records, for every descriptor, the queue it was
+enqueued to, its sequence number in that queue and its contents, and counts
+the enqueues and sends of every queue. A descriptor's position is its
+sequence number less the sends of its queue. These properties are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Meaning
+   * - ``send_oldest_first``, ``send_true_head``
+     - ``tu_qm``
+     - every send pops position 0 of its queue
+   * - ``dequeue_of_send``, ``dequeue_when_sent``
+     - ``tu_qm``, harness
+     - the dequeue follows the send by one cycle and carries the queue,
+       handle, length and color enqueued with that descriptor
+   * - ``free_or_owned``, ``free_and_owned_total``, ``free_pointers_distinct``
+     - ``tu_qm``, ``tu_qm_free``
+     - every descriptor is held once by the free list or owned by one queue
+   * - ``enq_pointer_unowned``, ``enq_has_pointer``, ``no_underflow``,
+       ``no_overflow``
+     - ``tu_qm``, ``tu_qm_free``
+     - an enqueue takes a free pointer, and the free list never under- or
+       overflows
+   * - ``list_counts``, ``list_head_first``, ``list_tail_last``,
+       ``list_links``, ``list_positions``, ``list_positions_distinct``,
+       ``owned_equals_counts``
+     - ``tu_qm``
+     - each count equals the enqueues less the sends of its queue, the head
+       and tail hold the first and last positions, every owned descriptor
+       short of the tail links to the next position with its length, and
+       owned descriptors fill the positions exactly
+   * - ``descriptor_contents_kept``, ``descriptor_read_current``
+     - ``tu_qm``
+     - an owned descriptor keeps its enqueued contents, and the read of a
+       send returns them
+   * - ``row_copies_current``, ``row_reads_current``, ``send_new_head``,
+       ``commit_has_copy``
+     - ``tu_qm``
+     - the S4 to S6 copies, the forwarded row reads and the link record keep
+       the apply exact
+   * - ``backlog_after_apply``, ``activation_when_empty``
+     - ``tu_qm``
+     - the backlog answer and the activation agree with the counts
+   * - ``window_matches``, ``spares_filled``, ``spare_in_range``
+     - ``tu_qm_free``
+     - RAM window and spare refill of the free list
+   * - ``first_decision_held``, ``second_decision_held``,
+       ``pipeline_matches``, ``in_use_matches``, ``row_counts_match``
+     - harness
+     - the two pops in flight name positions 0 and 1 of their queues with
+       the right links, and the harness counts agree with the design
+
+The checks in ``tu_qm`` and ``tu_qm_free`` are built at 64 descriptors or
+fewer, so they run in the proof and unit builds of ``make test-qm``. The
+harness properties run under Verilator in ``make formal-qm`` with random
+choices (``dv/formal/qm/qm_formal_sim.sv``, 400,000 cycles, alternating fill
+and drain periods of 400 cycles), which must see the lists full and a send
+whose successor came from the link record.
+
+The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
+queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
+It checks pop order, the count, both flags, a held ``pop_valid_o`` with
+stable data, a held ``push_ready_o``, and every stored entry against the
+reference. Depth 1 has a single slot, depth 3 wraps its pointers by compare
+and depth 4 by overflow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Method
+     - Result
+   * - ``make formal-fifo``
+     - k-induction, smtbmc with Yices, depth 4
+     - proved at depths 1, 3 and 4, induction closes at 2 steps, about 1 s
+       each
+   * - ``make formal-qm``, harness run
+     - Verilator, seed 2718
+     - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496
+       sends whose successor came from the link record
+   * - ``make formal-qm``, proof
+     - k-induction, smtbmc with Bitwuzla, depth 2
+     - undecided: the induction step was still open after 900 s, and the
+       target stops it at 600 s
+
 Coverage of the requirements
 ----------------------------
 
@@ -819,7 +925,7 @@ Coverage of the requirements
    * - No shaper sends beyond its bucket
      - model in every test
    * - Free list and queue lists proved at 16 descriptors and 4 queues
-     - formal run of the queue manager, outside this plan
+     - ``make formal-qm`` (undecided, see Formal proofs)
    * - A queue empties exactly at its visit
      - ``empty_at_visit``
    * - A 9,216 B packet behind a 64 B quantum

@@ -152,13 +152,12 @@ module tu_fifo #(
   // The model keeps every accepted entry, so the popped value and the stored entries are
   // checked against it.
   data_t model_q[$];
-  logic  storage_matches;
+  logic storage_matches;
 
   always_comb begin
     storage_matches = 1'b1;
     for (int i = 0; i < Depth; i++) begin
-      if (i < model_q.size() &&
-          storage_q[(32'(read_pointer_q) + i) % Depth] != model_q[i]) begin
+      if (i < model_q.size() && storage_q[(32'(read_pointer_q)+i)%Depth] != model_q[i]) begin
         storage_matches = 1'b0;
       end
     end

@@ -591,6 +591,370 @@ module tu_qm
   assign new_head_known = apply_new.count == '0 || commit_i.link_valid || record_hit;
   assign send_was_read = desc_read_last_q && desc_read_pointer_q == commit_i.pointer;
 
+  // LIST CHECKS
+  // Ghost state follows every descriptor from enqueue to send, and each list is walked from
+  // its head every cycle. The walk is built at the proof and unit sizes only.
+  localparam int unsigned MaxWalkedDescriptors = 64;
+  localparam bit WalkLists = NumDescriptors <= MaxWalkedDescriptors && !tu_macro_pkg::use_macros(
+      NumSubscribers, RowWidth
+  );
+
+  if (WalkLists) begin : gen_lists
+    localparam int unsigned SeqWidth = DescAddrWidth + 1;  // wraps past every queue length
+    localparam int unsigned ClassIndexWidth = width_of(NumClasses);
+    typedef logic [SeqWidth-1:0] seq_t;
+    typedef logic [ClassIndexWidth-1:0] class_index_t;
+
+    queue_t       ghost_queue_q   [NumDescriptors];
+    seq_t         ghost_seq_q     [NumDescriptors];
+    descriptor_t  ghost_desc_q    [NumDescriptors];
+    seq_t         enq_seq_q       [NumSubscribers] [NumClasses];
+    seq_t         deq_seq_q       [NumSubscribers] [NumClasses];
+    descriptor_t  sent_desc_q;
+    queue_t       sent_queue_q;
+
+    row_addr_t    enq_row;
+    class_index_t enq_slot;
+    row_addr_t    commit_row;
+    class_index_t commit_slot;
+    seq_t         enq_length_seen;
+
+    assign enq_row = row_addr_t'(enq_subscriber);
+    assign enq_slot = class_index_t'(enq_class);
+    assign commit_row = row_addr_t'(commit_i.subscriber);
+    assign commit_slot = class_index_t'(commit_i.class_id);
+
+    // Ghost update
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int s = 0; s < NumSubscribers; s++) begin
+          for (int c = 0; c < NumClasses; c++) begin
+            enq_seq_q[s][c] <= '0;
+            deq_seq_q[s][c] <= '0;
+          end
+        end
+      end else begin
+        if (enq_write.valid) begin
+          enq_seq_q[enq_row][enq_slot] <= enq_seq_q[enq_row][enq_slot] + 1'b1;
+        end
+        if (apply_send) begin
+          deq_seq_q[commit_row][commit_slot] <= deq_seq_q[commit_row][commit_slot] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (enq_write.valid) begin
+        ghost_queue_q[desc_addr_t'(enq_pointer)] <= enq_q.queue;
+        ghost_seq_q[desc_addr_t'(enq_pointer)]   <= enq_seq_q[enq_row][enq_slot];
+        ghost_desc_q[desc_addr_t'(enq_pointer)]  <= desc_wdata;
+      end
+      if (apply_send) begin
+        sent_desc_q  <= ghost_desc_q[desc_addr_t'(commit_i.pointer)];
+        sent_queue_q <= {commit_i.subscriber, commit_i.class_id};
+      end
+    end
+
+    assign enq_length_seen = enq_seq_q[enq_row][enq_slot] - deq_seq_q[enq_row][enq_slot];
+
+    // Rows and list positions
+    // A descriptor's position is its sequence number less the queue's send count. Each check
+    // looks at one descriptor and its link, so no list is walked.
+    queue_row_t rows[NumSubscribers];
+
+    logic lists_counted;  // row counts equal the ghost queue lengths
+    logic list_heads;  // the head holds the first position
+    logic list_tails;  // the tail holds the last position
+    logic lists_linked;  // every owned descriptor but a tail links to the next position
+    logic positions_in_range;  // every owned descriptor lies inside its queue
+    logic positions_distinct;  // no two owned descriptors share a position
+    logic owned_total;  // descriptors owned equal the sum of the counts
+    logic descriptors_kept;  // owned descriptors keep their enqueued contents
+    logic free_complement;  // a descriptor is free or owned, never both
+    logic free_total_matches;  // free pointers and owned descriptors add up to all
+    logic copies_current;  // every live copy equals its row
+    logic read_rows_current;  // forwarded row reads equal the row
+    logic send_in_order;
+    logic read_data_current;
+    logic dequeue_matches;
+    logic backlog_matches;
+    logic activation_on_empty;
+    logic init_quiet;  // nothing has moved before the rows are cleared
+
+    always_comb begin
+      logic [$clog2(NumDescriptors+1)-1:0] owned_count;
+      count_t count_sum;
+      queue_entry_t entry;
+      link_t link_word;
+      queue_t owner;
+      row_addr_t owner_row;
+      class_index_t owner_slot;
+      seq_t position;
+      desc_addr_t next;
+
+      for (int s = 0; s < NumSubscribers; s++) begin
+        rows[s] = unpack_row(u_row_ram.gen_behavioral.memory_q[s]);
+      end
+
+      lists_counted = 1'b1;
+      list_heads = 1'b1;
+      list_tails = 1'b1;
+      count_sum = '0;
+      for (int s = 0; s < NumSubscribers; s++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          entry = rows[s][c];
+          count_sum = count_sum + entry.count;
+          if (entry.count != count_t'(seq_t'(enq_seq_q[s][c] - deq_seq_q[s][c])) ||
+              32'(entry.count) > NumDescriptors) begin
+            lists_counted = 1'b0;
+          end
+          if (entry.count != '0) begin
+            if (32'(entry.head) >= NumDescriptors || !owned_q[desc_addr_t'(entry.head)] ||
+                ghost_queue_q[desc_addr_t'(entry.head)] != {subscriber_t'(s), class_t'(c)} ||
+                ghost_seq_q[desc_addr_t'(entry.head)] != deq_seq_q[s][c] ||
+                ghost_desc_q[desc_addr_t'(entry.head)].length != entry.head_length) begin
+              list_heads = 1'b0;
+            end
+            if (32'(entry.tail) >= NumDescriptors || !owned_q[desc_addr_t'(entry.tail)] ||
+                ghost_queue_q[desc_addr_t'(entry.tail)] != {subscriber_t'(s), class_t'(c)} ||
+                ghost_seq_q[desc_addr_t'(entry.tail)] !=
+                deq_seq_q[s][c] + seq_t'(entry.count - 1'b1)) begin
+              list_tails = 1'b0;
+            end
+          end
+        end
+      end
+
+      owned_count = '0;
+      descriptors_kept = 1'b1;
+      lists_linked = 1'b1;
+      positions_in_range = 1'b1;
+      for (int d = 0; d < NumDescriptors; d++) begin
+        owned_count = owned_count + owned_q[d];
+        owner = ghost_queue_q[d];
+        owner_row = row_addr_t'(owner[QueueWidth-1:ClassWidth]);
+        owner_slot = class_index_t'(owner[ClassWidth-1:0]);
+        position = '0;
+        entry = '0;
+        if (owned_q[d]) begin
+          if (32'(owner[QueueWidth-1:ClassWidth]) >= NumSubscribers ||
+              32'(owner[ClassWidth-1:0]) >= NumClasses) begin
+            positions_in_range = 1'b0;
+          end else begin
+            entry = rows[owner_row][owner_slot];
+            position = ghost_seq_q[d] - deq_seq_q[owner_row][owner_slot];
+          end
+          if (count_t'(position) >= entry.count) begin
+            positions_in_range = 1'b0;
+          end
+          if (descriptor_t'(u_desc_ram.gen_behavioral.memory_q[d]) != ghost_desc_q[d]) begin
+            descriptors_kept = 1'b0;
+          end
+        end
+
+        link_word = u_link_ram.gen_behavioral.memory_q[d];
+        next = desc_addr_t'(link_word.next);
+        if (owned_q[d] && count_t'(position) + 1'b1 < entry.count &&
+            (32'(link_word.next) >= NumDescriptors || !owned_q[next] ||
+             ghost_queue_q[next] != owner || ghost_seq_q[next] != ghost_seq_q[d] + 1'b1 ||
+             ghost_desc_q[next].length != link_word.next_length)) begin
+          lists_linked = 1'b0;
+        end
+      end
+      owned_total = count_t'(owned_count) == count_sum;
+
+      positions_distinct = 1'b1;
+      for (int d = 0; d < NumDescriptors; d++) begin
+        for (int e = d + 1; e < NumDescriptors; e++) begin
+          if (owned_q[d] && owned_q[e] && ghost_queue_q[d] == ghost_queue_q[e] &&
+              ghost_seq_q[d] == ghost_seq_q[e]) begin
+            positions_distinct = 1'b0;
+          end
+        end
+      end
+      free_complement = u_free.gen_free_set.free_set == ~owned_q;
+      free_total_matches = 32'(u_free.free_total) + 32'(owned_count) == NumDescriptors;
+
+      // Copies are current except S6 in phase 1, whose own apply has been written.
+      copies_current = 1'b1;
+      for (int i = 0; i < NumCopies; i++) begin
+        if (copy_valid_q[i] && !(phase1 && i == CopyS6) &&
+            (32'(copy_q[i].subscriber) >= NumSubscribers ||
+             copy_q[i].row != rows[row_addr_t'(copy_q[i].subscriber)])) begin
+          copies_current = 1'b0;
+        end
+      end
+      if (phase0 && copy_valid_q[CopyS4]) begin
+        copies_current = 1'b0;
+      end
+
+      read_rows_current = 1'b1;
+      if ((enq_pending_q && (32'(enq_subscriber) >= NumSubscribers ||
+          32'(enq_class) >= NumClasses)) ||
+          (s3_pending_q && 32'(read_subscriber_q) >= NumSubscribers) ||
+          (enq_last_valid_q && (32'(enq_last_q.subscriber) >= NumSubscribers ||
+          32'(enq_last_q.class_id) >= NumClasses)) ||
+          (apply_last_valid_q && (32'(apply_last_q.subscriber) >= NumSubscribers ||
+          32'(apply_last_q.class_id) >= NumClasses))) begin
+        read_rows_current = 1'b0;
+      end
+      if (phase0 && (enq_pending_q ||
+          (s3_pending_q && row_fresh != rows[row_addr_t'(read_subscriber_q)]))) begin
+        read_rows_current = 1'b0;
+      end
+      if (phase1 && (s3_pending_q || (enq_pending_q &&
+          enq_old != rows[row_addr_t'(enq_subscriber)][enq_class]))) begin
+        read_rows_current = 1'b0;
+      end
+
+      send_in_order = ghost_queue_q[desc_addr_t'(commit_i.pointer)] ==
+          {commit_i.subscriber, commit_i.class_id} &&
+          ghost_seq_q[desc_addr_t'(commit_i.pointer)] ==
+          deq_seq_q[commit_row][commit_slot];
+
+      // The descriptor read of a send is in the RAM's read register in phase 1 of S5 and in
+      // its output register from phase 0 of S6 to the dequeue.
+      read_data_current = u_desc_ram.gen_output_register.read_done_q == (phase1 && desc_read_last_q);
+      if (desc_read_last_q) begin
+        if (32'(desc_read_pointer_q) >= NumDescriptors ||
+            !owned_q[desc_addr_t'(desc_read_pointer_q)]) begin
+          read_data_current = 1'b0;
+        end else if (phase1 && descriptor_t'(u_desc_ram.gen_behavioral.read_q) !=
+                     ghost_desc_q[desc_addr_t'(desc_read_pointer_q)]) begin
+          read_data_current = 1'b0;
+        end else if (phase0 && !out_pending_q &&
+                     desc_rdata != ghost_desc_q[desc_addr_t'(desc_read_pointer_q)]) begin
+          read_data_current = 1'b0;
+        end
+      end
+
+      dequeue_matches = desc_rdata == sent_desc_q && out_queue_q == sent_queue_q &&
+          out_length_q == sent_desc_q.length;
+
+      backlog_matches = 32'(apply_rsp_data_q.subscriber) < NumSubscribers;
+      for (int c = 0; c < ClassSlots; c++) begin
+        if (apply_rsp_data_q.backlog[c] != (c < NumClasses &&
+            rows[row_addr_t'(apply_rsp_data_q.subscriber)][c].count != '0)) begin
+          backlog_matches = 1'b0;
+        end
+      end
+
+      activation_on_empty = enq_append == (enq_length_seen != '0);
+
+      init_quiet = owned_q == '0 && !enq_pending_q && !s3_pending_q && !apply_last_valid_q &&
+          !enq_last_valid_q && !out_pending_q && !apply_rsp_q && !desc_read_last_q &&
+          u_free.fresh_q == '0 && u_free.stored_q == '0 && u_free.spare_count_q == '0 &&
+          !u_free.refill_q;
+      for (int s = 0; s < NumSubscribers; s++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (enq_seq_q[s][c] != deq_seq_q[s][c]) begin
+            init_quiet = 1'b0;
+          end
+        end
+      end
+      for (int i = 0; i < NumCopies; i++) begin
+        if (copy_valid_q[i]) begin
+          init_quiet = 1'b0;
+        end
+      end
+      for (int i = 0; i < LinkRecordDepth; i++) begin
+        if (record_valid_q[i]) begin
+          init_quiet = 1'b0;
+        end
+      end
+    end
+
+`ifdef FORMAL
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && init_done) begin
+        list_counts : assert (lists_counted);
+        list_head_first : assert (list_heads);
+        list_tail_last : assert (list_tails);
+        list_links : assert (lists_linked);
+        list_positions : assert (positions_in_range);
+        list_positions_distinct : assert (positions_distinct);
+        owned_equals_counts : assert (owned_total);
+        descriptor_contents_kept : assert (descriptors_kept);
+        free_or_owned : assert (free_complement);
+        free_and_owned_total : assert (free_total_matches);
+        row_copies_current : assert (copies_current);
+        row_reads_current : assert (read_rows_current);
+        descriptor_read_current : assert (read_data_current);
+        if (apply_send) begin
+          send_oldest_first : assert (send_in_order);
+        end
+        if (out_pending_q) begin
+          dequeue_of_send : assert (dequeue_matches);
+        end
+        if (apply_rsp_q) begin
+          backlog_after_apply : assert (backlog_matches);
+        end
+        if (enq_write.valid) begin
+          activation_when_empty : assert (activation_on_empty);
+        end
+      end
+      if (rst_ni && !init_done) begin
+        idle_during_init : assert (init_quiet);
+      end
+    end
+`else
+    list_counts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> lists_counted);
+
+    list_head_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> list_heads);
+
+    list_tail_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> list_tails);
+
+    list_links :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> lists_linked);
+
+    list_positions :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> positions_in_range);
+
+    list_positions_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> positions_distinct);
+
+    owned_equals_counts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> owned_total);
+
+    descriptor_contents_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> descriptors_kept);
+
+    free_or_owned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> free_complement);
+
+    free_and_owned_total :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> free_total_matches);
+
+    row_copies_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> copies_current);
+
+    row_reads_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> read_rows_current);
+
+    descriptor_read_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) init_done |-> read_data_current);
+
+    send_oldest_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) apply_send |-> send_in_order);
+
+    dequeue_of_send :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_pending_q |-> dequeue_matches);
+
+    backlog_after_apply :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) apply_rsp_q |-> backlog_matches);
+
+    activation_when_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        enq_write.valid |-> activation_on_empty);
+
+    idle_during_init :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done |-> init_quiet);
+`endif
+  end
+
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -612,6 +976,19 @@ module tu_qm
       link_req_in_phase0 : assert (!link_req_valid_i || phase0);
       s3_in_phase1 : assert (!s3_valid_i || phase1);
       quiet_during_init : assert (init_done || !(enq_valid_i || s3_valid_i || commit_valid_i));
+      dequeue_in_phase1 : assert (!out_pending_q || phase1);
+      if (enq_valid_i) begin
+        enq_queue_in_range :
+        assert (32'(enq_i.queue[QueueWidth-1:ClassWidth]) < NumSubscribers &&
+            32'(enq_i.queue[ClassWidth-1:0]) < NumClasses);
+      end
+      if (commit_valid_i) begin
+        commit_queue_in_range :
+        assert (32'(commit_i.subscriber) < NumSubscribers && 32'(commit_i.class_id) < NumClasses);
+      end
+      if (s3_valid_i) begin
+        s3_subscriber_in_range : assert (32'(s3_req_i.subscriber) < NumSubscribers);
+      end
     end
   end
 `else
@@ -652,14 +1029,22 @@ module tu_qm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !init_done |-> !enq_valid_i && !s3_valid_i && !commit_valid_i);
 
+  dequeue_in_phase1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_pending_q |-> phase1);
+
   enq_queue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       enq_valid_i |-> 32'(enq_i.queue[QueueWidth-1:ClassWidth]) < NumSubscribers &&
       32'(enq_i.queue[ClassWidth-1:0]) < NumClasses);
 
-  commit_class_in_range :
+  commit_queue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_valid_i |-> 32'(commit_i.class_id) < NumClasses);
+      commit_valid_i |-> 32'(commit_i.subscriber) < NumSubscribers &&
+      32'(commit_i.class_id) < NumClasses);
+
+  s3_subscriber_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_i |-> 32'(s3_req_i.subscriber) < NumSubscribers);
 
   dequeue_length_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -673,6 +1058,7 @@ module tu_qm
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apply_send && !commit_i.link_valid && record_hit);
 `endif
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

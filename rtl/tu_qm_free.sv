@@ -130,9 +130,72 @@ module tu_qm_free
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
   stored_t free_total;
+  logic    window_follows_count;
 
   assign free_total = AllDescriptors - fresh_q + stored_q + stored_t'(spare_count_q) +
       stored_t'(refill_q);
+  assign window_follows_count =
+      32'(write_addr_q) == (32'(read_addr_q) + 32'(stored_q)) % NumDescriptors;
+
+  // FREE SET
+  // The list holds pointers in the counter range, in the RAM window, in the spares and in a
+  // refill in flight. Outside the counter range every held pointer is compared with every
+  // other, so the checks are built at the proof and unit sizes only.
+  localparam int unsigned MaxWalkedDescriptors = 64;
+
+  if (NumDescriptors <= MaxWalkedDescriptors) begin : gen_free_set
+    localparam int unsigned NumSlots = NumDescriptors + SpareDepth + 1;
+
+    pointer_t                      slot_pointer                                         [NumSlots];
+    logic     [      NumSlots-1:0] slot_valid;
+    logic     [NumDescriptors-1:0] free_set;  // pointers held once or more
+    logic                          free_distinct;  // none held twice, none out of range
+
+    always_comb begin
+      for (int j = 0; j < NumDescriptors; j++) begin
+        slot_pointer[j] = pointer_t'(u_free_ram.gen_behavioral.memory_q[j]);
+        slot_valid[j]   = (j + NumDescriptors - 32'(read_addr_q)) % NumDescriptors < 32'(stored_q);
+      end
+      for (int k = 0; k < SpareDepth; k++) begin
+        slot_pointer[NumDescriptors+k] = spare_q[k];
+        slot_valid[NumDescriptors+k]   = k < 32'(spare_count_q);
+      end
+      slot_pointer[NumSlots-1] = pointer_t'(ram_rdata);
+      slot_valid[NumSlots-1] = refill_q;
+
+      free_distinct = 1'b1;
+      for (int i = 0; i < NumSlots; i++) begin
+        if (slot_valid[i] && 32'(slot_pointer[i]) >= 32'(fresh_q)) begin
+          free_distinct = 1'b0;
+        end
+        for (int j = i + 1; j < NumSlots; j++) begin
+          if (slot_valid[i] && slot_valid[j] && slot_pointer[i] == slot_pointer[j]) begin
+            free_distinct = 1'b0;
+          end
+        end
+      end
+
+      for (int d = 0; d < NumDescriptors; d++) begin
+        free_set[d] = 32'(d) >= 32'(fresh_q);
+        for (int i = 0; i < NumSlots; i++) begin
+          if (slot_valid[i] && slot_pointer[i] == pointer_t'(d)) begin
+            free_set[d] = 1'b1;
+          end
+        end
+      end
+    end
+
+`ifdef FORMAL
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        free_pointers_distinct : assert (free_distinct);
+      end
+    end
+`else
+    free_pointers_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) free_distinct);
+`endif
+  end
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
@@ -140,7 +203,13 @@ module tu_qm_free
       no_underflow : assert (!(phase1 && pop_valid_i) || pop_ready_o);
       no_overflow : assert (!push || free_total < AllDescriptors);
       free_in_range : assert (free_total <= AllDescriptors);
-      spare_in_range : assert (spare_count_q <= 2'(SpareDepth));
+      spare_in_range : assert (32'(spare_count_q) + 32'(refill_q) <= SpareDepth);
+      fresh_in_range : assert (fresh_q <= AllDescriptors);
+      stored_in_range : assert (stored_q <= AllDescriptors);
+      window_matches : assert (window_follows_count);
+      spares_filled :
+      assert (!phase0 || refill_q || spare_count_q == 2'(SpareDepth) || stored_q == '0);
+      refill_in_phase0 : assert (!refill_q || phase0);
       push_in_phase0 : assert (!push_valid_i || phase0);
       pop_in_phase1 : assert (!pop_valid_i || phase1);
     end
@@ -156,7 +225,25 @@ module tu_qm_free
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_total <= AllDescriptors);
 
   spare_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_count_q <= 2'(SpareDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(spare_count_q) + 32'(refill_q) <= SpareDepth);
+
+  fresh_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_q <= AllDescriptors);
+
+  stored_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stored_q <= AllDescriptors);
+
+  window_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_follows_count);
+
+  // A refill is started at every phase 1 edge that leaves a spare slot open.
+  spares_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase0 |-> refill_q || spare_count_q == 2'(SpareDepth) || stored_q == '0);
+
+  refill_in_phase0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refill_q |-> phase0);
 
   push_in_phase0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> phase0);
@@ -168,6 +255,7 @@ module tu_qm_free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_valid_i |-> 32'(push_pointer_i) < NumDescriptors);
 `endif
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

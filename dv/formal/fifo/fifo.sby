@@ -5,6 +5,7 @@ depth4
 
 [options]
 mode prove
+timeout 300
 depth 4
 multiclock off
 

@@ -54,7 +54,7 @@ module fifo_formal_tb #(
   end
 
   // REFERENCE QUEUE
-  data_t  model_q     [Depth];
+  data_t  model_q       [Depth];
   slot_t  model_head_q;
   count_t model_count_q;
   logic   push;

@@ -1,13 +1,34 @@
-# Bounded check of the queue manager's lists and free list at the proof size.
+# Queue-manager proof at 16 descriptors and 4 queues, and a random run of its harness.
 QM_FORMAL_BUILD := $(BUILD)/formal-qm
+QM_HARNESS_SEED ?= 2718
+QM_HARNESS_SOURCES := rtl/tu_pkg.sv rtl/tu_macro_pkg.sv rtl/tu_init_sweep.sv rtl/tu_ram_1rw.sv \
+  rtl/tu_ram_1r1w.sv $(shell cat rtl/qm.f) dv/formal/qm/qm_formal_tb.sv dv/formal/qm/qm_formal_sim.sv
 
 .PHONY: formal-qm
 
+# The harness runs first under Verilator with the shared RAM cells, so every property of the
+# proof is also checked as concurrent SVA. The proof then runs with the RAM models.
 formal-qm:
+	rm -rf $(QM_FORMAL_BUILD)
 	mkdir -p $(QM_FORMAL_BUILD)
 	sed -e 's|^rtl/|$(CURDIR)/rtl/|' -e 's|^dv/|$(CURDIR)/dv/|' dv/formal/qm/qm.sby > $(QM_FORMAL_BUILD)/qm.sby
-	cd $(QM_FORMAL_BUILD) && if TMPDIR=/tmp sby -f qm.sby bmc; then \
-	  echo "formal: 1 passed, 0 failed"; \
+	@passed=0; failed=0; \
+	if verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	     -Wno-SYMRSVDWORD --top-module qm_formal_sim -Mdir $(QM_FORMAL_BUILD)/sim \
+	     $(QM_HARNESS_SOURCES) > $(QM_FORMAL_BUILD)/sim_build.log 2>&1 && \
+	   $(QM_FORMAL_BUILD)/sim/Vqm_formal_sim +seed=$(QM_HARNESS_SEED) > $(QM_FORMAL_BUILD)/sim.log 2>&1 && \
+	   grep -q '^PASS' $(QM_FORMAL_BUILD)/sim.log; then \
+	  passed=$$((passed + 1)); \
 	else \
-	  echo "formal: 0 passed, 1 failed"; exit 1; \
-	fi
+	  failed=$$((failed + 1)); \
+	fi; \
+	grep -E '^(PASS|FAIL|qm harness)|Assertion|Error' $(QM_FORMAL_BUILD)/sim.log | head -20 || \
+	  echo "harness simulation did not run, see $(QM_FORMAL_BUILD)/sim_build.log"; \
+	if (cd $(QM_FORMAL_BUILD) && TMPDIR=/tmp sby -f qm.sby prove > prove.log 2>&1); then \
+	  passed=$$((passed + 1)); \
+	else \
+	  failed=$$((failed + 1)); \
+	fi; \
+	grep -E 'summary: (successful|failed|engine|Elapsed clock)|DONE' $(QM_FORMAL_BUILD)/prove.log || \
+	  echo "sby did not run"; \
+	echo "formal-qm: $$passed passed, $$failed failed"; test $$failed -eq 0

@@ -1,20 +1,23 @@
 [tasks]
-bmc
+prove
 
 [options]
-mode bmc
-depth 20
+mode prove
+timeout 600
+depth 2
 multiclock off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top qm_formal_tb tu_pkg.sv formal_rams.sv tu_init_sweep.sv tu_qm_free.sv tu_qm.sv qm_formal_tb.sv
+read_slang -U SYNTHESIS -DFORMAL --top qm_formal_tb tu_pkg.sv tu_macro_pkg.sv formal_rams.sv tu_init_sweep.sv tu_qm_free.sv tu_qm.sv qm_formal_tb.sv
 prep -top qm_formal_tb
+opt -fast
 
 [files]
 rtl/tu_pkg.sv
+rtl/tu_macro_pkg.sv
 dv/formal/qm/formal_rams.sv
 rtl/tu_init_sweep.sv
 rtl/tu_qm_free.sv

@@ -8,6 +8,7 @@ module qm_formal_tb
     input logic         enq_go,
     input class_t       enq_class,
     input logic   [1:0] enq_length,
+    input logic   [3:0] enq_handle,
     input logic   [1:0] enq_color,
     input logic         s3_go,
     input logic         send_go,
@@ -20,11 +21,11 @@ module qm_formal_tb
   localparam tu_cfg_t Cfg = TuFormalCfg;
   localparam int unsigned NumClasses = Cfg.NumClasses;
   localparam int unsigned NumDescriptors = Cfg.NumDescriptors;
-  localparam int unsigned ShadowWidth = $clog2(NumDescriptors);
+  localparam int unsigned DescAddrWidth = width_of(NumDescriptors);
+  localparam int unsigned TallyWidth = $clog2(NumDescriptors + 1);
 
-  typedef logic [5:0] tag_t;  // handle of a packet, unique within the proof depth
-  typedef logic [ShadowWidth-1:0] shadow_addr_t;
-  typedef logic [ShadowWidth:0] shadow_count_t;
+  typedef logic [TallyWidth-1:0] tally_t;
+  typedef logic [DescAddrWidth-1:0] desc_addr_t;
 
   typedef struct packed {
     logic     valid;
@@ -120,15 +121,6 @@ module qm_formal_tb
       .release_o         (release_desc)
   );
 
-  // SHADOW QUEUES
-  // One FIFO of tags per class, written at enqueue and popped at commit.
-  tag_t shadow_q[NumClasses][NumDescriptors];
-  length_t shadow_length_q[NumClasses][NumDescriptors];
-  shadow_addr_t shadow_head_q[NumClasses];
-  shadow_count_t shadow_count_q[NumClasses];
-  tag_t next_tag_q;
-  shadow_count_t in_use_q;
-
   // DECISION PIPELINE
   logic s4_request_q;
   decision_t s4_q;
@@ -148,17 +140,16 @@ module qm_formal_tb
 
   // S4 CHOICE
   // The overlay of the two pops in flight follows the row coherence rule of the contract.
-  shadow_count_t effective;
-  logic head_known;
-  link_t head;
+  tally_t effective;
+  logic   head_known;
+  link_t  head;
 
   always_comb begin
     logic pop5;
     logic pop6;
     pop5 = s5_q.valid && s5_q.send && s5_q.class_id == send_class;
     pop6 = s6_q.valid && s6_q.send && s6_q.class_id == send_class;
-    effective = shadow_count_t'(row[send_class].count) - shadow_count_t'(pop5) -
-        shadow_count_t'(pop6);
+    effective = tally_t'(row[send_class].count) - tally_t'(pop5) - tally_t'(pop6);
     head_known = 1'b1;
     head = '{next: row[send_class].head, next_length: row[send_class].head_length};
     if (pop6) begin
@@ -172,21 +163,25 @@ module qm_formal_tb
 
     s4_choice = '0;
     s4_choice.valid = s4_request_q;
-    s4_choice.class_id = send_class;
     s4_choice.port = port_t'(send_port);
+    if (32'(send_class) < NumClasses) begin
+      s4_choice.class_id = send_class;
+    end
     if (send_go && 32'(send_class) < NumClasses && effective != '0 && head_known) begin
       s4_choice.send = 1'b1;
       s4_choice.pointer = head.next;
       s4_choice.length = head.next_length;
-      s4_choice.link_valid = effective > shadow_count_t'(1);
+      s4_choice.link_valid = effective > tally_t'(1);
     end
   end
 
   // DRIVE
+  tally_t in_use_q;  // taken at enqueue, returned at release
+
   assign enq_valid = live && phase0 && enq_go && 32'(enq_class) < NumClasses &&
        32'(in_use_q) < NumDescriptors;
   assign enq = '{
-          handle: HandleWidth'(next_tag_q),
+          handle: HandleWidth'(enq_handle),
           length: length_t'(enq_length) + 1'b1,
           queue: {subscriber_t'(0), enq_class},
           color: color_e'(enq_color == 2'd3 ? 2'd2 : enq_color)
@@ -250,89 +245,216 @@ module qm_formal_tb
     end
   end
 
-  // SHADOW UPDATE
+  // COUNTS
+  // Packets taken and not yet sent, per class, as the environment sees them.
   logic commit_send;
-  class_t commit_class;
-  tag_t expect_tag_q;
-  length_t expect_length_q;
   logic expect_dequeue_q;
-  logic enq_slot_q;  // enqueue of this slot, not yet in the row during phase 1
-  class_t enq_slot_class_q;
+  tally_t backlog_q[NumClasses];
 
-  assign commit_send  = commit_valid && s6_q.send;
-  assign commit_class = s6_q.class_id;
+  assign commit_send = commit_valid && s6_q.send;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      next_tag_q <= '0;
-      in_use_q <= '0;
       expect_dequeue_q <= 1'b0;
-      enq_slot_q <= 1'b0;
-      enq_slot_class_q <= '0;
+      in_use_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
-        shadow_head_q[c]  <= '0;
-        shadow_count_q[c] <= '0;
+        backlog_q[c] <= '0;
       end
     end else begin
       expect_dequeue_q <= commit_send;
-      enq_slot_q <= enq_valid;
-      enq_slot_class_q <= enq_class;
-      if (commit_send) begin
-        shadow_head_q[commit_class] <= shadow_head_q[commit_class] + 1'b1;
-      end
+      in_use_q <= in_use_q + tally_t'(enq_valid) - tally_t'(release_valid);
       for (int c = 0; c < NumClasses; c++) begin
-        shadow_count_q[c] <= shadow_count_q[c] + shadow_count_t'(enq_valid && enq_class == c) -
-            shadow_count_t'(commit_send && commit_class == c);
+        backlog_q[c] <= backlog_q[c] + tally_t'(enq_valid && enq_class == class_t'(c)) -
+            tally_t'(commit_send && s6_q.class_id == class_t'(c));
       end
-      if (enq_valid) begin
-        next_tag_q <= next_tag_q + 1'b1;
-      end
-      in_use_q <= in_use_q + shadow_count_t'(enq_valid) - shadow_count_t'(release_valid);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (enq_valid) begin
-      shadow_q[enq_class][shadow_head_q[enq_class]+shadow_addr_t'(shadow_count_q[enq_class])] <=
-          next_tag_q;
-      shadow_length_q[enq_class][shadow_head_q[enq_class]+
-          shadow_addr_t'(shadow_count_q[enq_class])] <= enq.length;
+  // IN-FLIGHT DECISIONS
+  // The first decision pops the head of its class and the second the entry behind it. In
+  // phase 0 they are S6 and S5. In phase 1 they are S5 and S4, because S6 applied at the
+  // phase 0 edge. Each decision without a link must find the append behind it in the link
+  // record by the time it applies, so it may look only at the entries that will still be
+  // there then. Entries are named by their ghost queue position, so no list is walked.
+  queue_row_t rows;
+  logic       first_held;
+  logic       second_held;
+  logic       in_use_held;
+  logic       pipeline_held;
+  logic       row_counts_held;
+
+  function automatic logic holds_position(class_t class_id, pointer_t pointer, length_t length,
+                                          int unsigned position);
+    desc_addr_t index;
+    index = desc_addr_t'(pointer);
+    return 32'(pointer) < NumDescriptors && u_qm.owned_q[index] &&
+        u_qm.gen_lists.ghost_queue_q[index] == {subscriber_t'(0), class_id} &&
+        u_qm.gen_lists.ghost_seq_q[index] ==
+        u_qm.gen_lists.deq_seq_q[0][class_id[1:0]] + (DescAddrWidth + 1)'(position) &&
+        u_qm.gen_lists.ghost_desc_q[index].length == length;
+  endfunction
+
+  function automatic logic decision_holds(decision_t decision, int unsigned position,
+                                          logic [1:0] window, link_t read_link);
+    queue_entry_t entry;
+    logic         hit;
+    link_t        record_link;
+    logic         holds;
+
+    entry = rows[decision.class_id];
+    hit = 1'b0;
+    record_link = '0;
+    for (int i = 1; i >= 0; i--) begin
+      if (window[i] && u_qm.record_valid_q[i] && u_qm.record_q[i].address == decision.pointer) begin
+        hit = 1'b1;
+        record_link = u_qm.record_q[i].link;
+      end
     end
-    if (commit_send) begin
-      expect_tag_q <= shadow_q[commit_class][shadow_head_q[commit_class]];
-      expect_length_q <= s6_q.length;
+
+    holds = 32'(decision.class_id) < NumClasses && 32'(entry.count) > position &&
+        holds_position(decision.class_id, decision.pointer, decision.length, position) &&
+        (position != 0 || decision.pointer == entry.head);
+    if (decision.link_valid) begin
+      holds = holds && 32'(entry.count) > position + 1 &&
+          holds_position(decision.class_id, read_link.next, read_link.next_length, position + 1);
+    end else begin
+      holds = holds && (32'(entry.count) > position + 1) == hit &&
+          (!hit || holds_position(decision.class_id, record_link.next, record_link.next_length,
+                                  position + 1));
+    end
+    return holds;
+  endfunction
+
+  always_comb begin
+    decision_t first;
+    decision_t second;
+    link_t first_link;
+    link_t second_link;
+    int unsigned second_position;
+    logic [1:0] first_window;
+    logic [1:0] second_window;
+    tally_t owned_count;
+
+    rows = u_qm.gen_lists.rows[0];
+    first = phase0 ? s6_q : s5_q;
+    second = phase0 ? s5_q : s4_q;
+    first_link = first.link;
+    second_link = phase0 ? s5_q.link : link;
+    first_window = phase0 ? 2'b11 : 2'b01;
+    second_window = phase0 ? 2'b01 : 2'b00;
+    second_position = (first.valid && first.send && first.class_id == second.class_id) ? 1 : 0;
+
+    first_held = 1'b1;
+    if (first.valid && first.send) begin
+      first_held = decision_holds(first, 0, first_window, first_link) && u_qm.desc_read_last_q &&
+          u_qm.desc_read_pointer_q == first.pointer;
+    end
+
+    second_held = 1'b1;
+    if (second.valid && second.send) begin
+      second_held = decision_holds(second, second_position, second_window, second_link) &&
+          (second_position == 0 || (first.link_valid && second.pointer == first_link.next));
+    end
+
+    // The enqueue of this slot reaches the row at the phase 1 edge.
+    row_counts_held = 1'b1;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (backlog_q[c] != tally_t'(rows[c].count) + tally_t'(phase1 && u_qm.enq_pending_q &&
+          u_qm.enq_class == class_t'(c))) begin
+        row_counts_held = 1'b0;
+      end
+      if (live && phase0 && s4_request_q && tally_t'(row[c].count) != backlog_q[c]) begin
+        row_counts_held = 1'b0;
+      end
+    end
+
+    owned_count = '0;
+    for (int d = 0; d < NumDescriptors; d++) begin
+      owned_count = owned_count + tally_t'(u_qm.owned_q[d]);
+    end
+    in_use_held = in_use_q == owned_count + tally_t'(phase1 && u_qm.enq_pending_q) +
+        tally_t'(phase1 && u_qm.out_pending_q);
+
+    pipeline_held = 1'b1;
+    if (!init_done && (s4_request_q || s4_q.valid || s5_q.valid || s6_q.valid ||
+        expect_dequeue_q)) begin
+      pipeline_held = 1'b0;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (!init_done && backlog_q[c] != '0) begin
+        pipeline_held = 1'b0;
+      end
+    end
+    if (phase0 && s4_request_q != u_qm.s3_pending_q) begin
+      pipeline_held = 1'b0;
+    end
+    if (phase0 && ((s6_q.valid && !u_qm.copy_valid_q[2]) ||
+        (s5_q.valid && !u_qm.copy_valid_q[1]))) begin
+      pipeline_held = 1'b0;
+    end
+    if (phase1 && ((s5_q.valid && !u_qm.copy_valid_q[1]) ||
+        (s4_q.valid && !u_qm.copy_valid_q[0]))) begin
+      pipeline_held = 1'b0;
+    end
+    if (32'(s4_q.class_id) >= NumClasses || 32'(s5_q.class_id) >= NumClasses ||
+        32'(s6_q.class_id) >= NumClasses) begin
+      pipeline_held = 1'b0;
+    end
+    if (phase1 && u_qm.desc_read_last_q != (s5_q.valid && s5_q.send)) begin
+      pipeline_held = 1'b0;
+    end
+    if (phase1 && s4_q.valid != u_qm.copy_valid_q[0]) begin
+      pipeline_held = 1'b0;
     end
   end
 
   // PROPERTIES
+`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       dequeue_when_sent : assert (dequeue_valid == expect_dequeue_q);
       release_with_dequeue : assert (release_valid == dequeue_valid);
-      if (expect_dequeue_q) begin
-        dequeue_in_order : assert (dequeue.handle == HandleWidth'(expect_tag_q));
-        dequeue_length : assert (dequeue.length == expect_length_q);
-      end
       if (commit_send) begin
-        send_from_backlog : assert (shadow_count_q[commit_class] != '0);
+        send_from_backlog : assert (backlog_q[s6_q.class_id] != '0);
       end
-      if (live && phase0 && s4_request_q) begin
-        for (int c = 0; c < NumClasses; c++) begin
-          assert (shadow_count_t'(row[c].count) == shadow_count_q[c]);
-          if (shadow_count_q[c] != '0) begin
-            assert (row[c].head_length == shadow_length_q[c][shadow_head_q[c]]);
-          end
-        end
-      end
-      if (apply_rsp_valid) begin
-        for (int c = 0; c < NumClasses; c++) begin
-
-          assert (apply_rsp.backlog[c] == (shadow_count_q[c] !=
-              shadow_count_t'(enq_slot_q && enq_slot_class_q == c)));
-        end
+      if (init_done) begin
+        row_counts_match : assert (row_counts_held);
       end
       in_use_bounded : assert (32'(in_use_q) <= NumDescriptors);
+      in_use_matches : assert (in_use_held);
+      first_decision_held : assert (first_held);
+      second_decision_held : assert (second_held);
+      pipeline_matches : assert (pipeline_held);
     end
   end
+`else
+  dequeue_when_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_n) dequeue_valid == expect_dequeue_q);
+
+  release_with_dequeue :
+  assert property (@(posedge clk_i) disable iff (!rst_n) release_valid == dequeue_valid);
+
+  send_from_backlog :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      commit_send |-> backlog_q[s6_q.class_id] != '0);
+
+  row_counts_match :
+  assert property (@(posedge clk_i) disable iff (!rst_n) init_done |-> row_counts_held);
+
+  in_use_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(in_use_q) <= NumDescriptors);
+
+  in_use_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_n) in_use_held);
+
+  first_decision_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n) first_held);
+
+  second_decision_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n) second_held);
+
+  pipeline_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_n) pipeline_held);
+`endif
 
 endmodule
