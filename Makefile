@@ -20,7 +20,7 @@ coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(CURDIR)/
 
 UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper
 TESTS := $(UNIT_TESTS) test-top
-SIGNOFF := formal-qm coverage-report mutants
+SIGNOFF := formal-qm formal-batch coverage-report mutants
 
 .PHONY: all ci lint lint-verilator lint-slang elab test signoff summary clean
 
@@ -80,6 +80,7 @@ include syn/syn.mk
 include dv/unit/ram/ram.mk
 include dv/unit/qm/qm.mk
 include dv/formal/qm/formal.mk
+include dv/formal/batch/formal.mk
 include dv/unit/class/class.mk
 include dv/unit/node/node.mk
 include dv/unit/cfg/cfg.mk

@@ -757,7 +757,10 @@ in the setup phase of the transfer.
 
 With enqueue enable low, ``s_axis_tready`` stays low. With dequeue enable low,
 no new decision starts and queued descriptors wait. A credit overflow in the
-cycle of the ``ERROR`` write that clears its bit leaves the bit set.
+cycle of the ``ERROR`` write that clears its bit leaves the bit set. A write of
+``TICK`` or ``OVERHEAD`` while a batch commit runs (``BATCH_STATUS.busy``
+high) completes with ``pslverr_o`` and changes nothing, because the checks of
+the batch depend on both.
 
 Table commands
   A write to ``TABLE_CMD`` with all four strobes set starts one command on
@@ -887,14 +890,15 @@ the fields above are ignored and read as zero.
 
 A class write with a quantum outside 64 to 65,536, or a node write with a
 quantum under 9,216 plus the current overhead, ends with result 3 and changes
-nothing. A subscriber-map write for a subscriber that is backlogged or still
+nothing. So does a queue-profile write whose meter number is at or above the
+number of meters, which can happen only in a build with fewer than 4,096
+meters. A subscriber-map write for a subscriber that is backlogged or still
 has an entry in any list of its group, and a group-map write for a group that
 has an entry in any list of its port, end with result 2 and change nothing.
-Software retries them once the node has drained and been passed over. A
-check of a tree-map entry, which the shadow batch makes before it applies
-anything, ends with the result that a write of that entry would get at that
-time and changes nothing. Writes
-to the other tables take effect between decisions whatever the traffic.
+Software retries them once the node has drained and been passed over. Writes
+to the other tables take effect between decisions whatever the traffic. The
+shadow batch checks every entry against these rules before it writes any of
+them.
 
 Statistics
 ----------
@@ -951,32 +955,41 @@ Shadow batch
 ------------
 
 A shadow batch applies up to eight writes to the configuration tables (0 to
-11, of those that are built), so that no decision and no admission sees part
-of them. Software stages the
-writes one at a time and then commits them together.
+11, of those that are built) as one change. Every entry is checked before any
+of them is written, so a batch is written whole or not at all, and no decision
+and no admission sees part of it. Software stages the writes one at a time and
+then commits them together.
 
 Staging
   A ``TABLE_CMD`` write with the write and stage bits set (0x500 plus the
-  table number) is checked like a write and then stored in the batch
-  instead of being sent to the table. It takes ``TABLE_INDEX`` and the data
-  registers as they are at that moment, and it runs and ends like a command:
-  ``TABLE_STATUS.done`` rises with result 0, and ``BATCH_STATUS`` bits 3:0
-  count the entries staged. A class entry with a quantum outside 64 to 65,536
-  ends with result 3 and is not staged. Staging does not wait for
-  initialization. A stage command completes with ``pslverr_o`` and changes
-  nothing when the table number is bad or 12 and above, when the index is bad,
-  when the write bit is clear, when eight entries are staged already, or
-  when a commit runs.
+  table number) is stored in the batch instead of being sent to the table.
+  It takes ``TABLE_INDEX`` and the data registers as they are at that
+  moment, and it runs and ends like a command: ``TABLE_STATUS.done`` rises
+  with result 0, and ``BATCH_STATUS`` bits 3:0 count the entries staged.
+  Values are not checked when they are staged, so a class entry with a
+  quantum outside 64 to 65,536 is staged and then refused by the commit.
+  Staging does not wait for initialization. A stage command completes with
+  ``pslverr_o`` and changes nothing when the table number is bad or 12 and
+  above, when the index is bad, when the write bit is clear, when eight
+  entries are staged already, or when a commit runs.
 
 Commit
   A write of ``BATCH_CMD`` with bit 0 set and bit 1 clear commits the batch.
   ``BATCH_STATUS.busy`` is high and ``done`` low from the next cycle until
-  the commit ends. The commit waits for initialization to end, holds intake
-  and the scheduler, waits for every decision and descriptor in flight to
-  finish, checks every staged tree-map entry (tables 4 and 5), and then
-  writes every entry in staging order. Two entries for one table entry
-  leave the later one in the table. The hold is released as the last write
-  ends. A commit empties the batch whatever its result, and it leaves
+  the commit ends. The commit runs these steps:
+
+  1. It waits for initialization to end, holds intake and the scheduler, and
+     waits for every decision and descriptor in flight to finish.
+  2. It checks every entry in staging order. A check gets the result that a
+     single write of the entry would get at that time (see Registers) and
+     changes nothing. The first check with a non-zero result ends the commit
+     with result 1.
+  3. It writes the tree-map entries (tables 4 and 5) and then the other
+     entries, each group in staging order. Two entries for one table entry
+     leave the later one in the table.
+  4. It releases the hold as the last write ends.
+
+  A commit empties the batch whatever its result, and it leaves
   ``TABLE_STATUS``, ``TABLE_CMD`` and the data registers as they were.
 
 Results
@@ -990,18 +1003,38 @@ Results
      * - 0
        - every entry was written
      * - 1
-       - a tree-map entry would have ended with a non-zero result, and
-         nothing was written
+       - an entry was refused, and nothing was written
      * - 2
-       - an entry was refused by its table while being written, and every
-         other entry was written
+       - a group-map entry was refused while being written after its check
+         had passed, and every other entry was written
 
-  For results 1 and 2, bits 10:8 give the position of the first failing
-  entry (0 is the first staged) and bits 13:12 the result that entry got,
-  with the codes of ``TABLE_STATUS``. Both fields are zero for result 0. A
-  tree-map entry fails its check for the reasons that refuse a single write
-  of it (a backlogged node, or one still in a list). A value out of range in
-  a table other than 1 is found only while writing, which gives result 2.
+  For results 1 and 2, bits 10:8 give the position of the refused entry (0
+  is the first staged) and bits 13:12 the result that entry got, with the
+  codes of ``TABLE_STATUS``. Both fields are zero for result 0.
+
+Checks and writes
+  While a commit runs, nothing that a check depends on can change, except
+  the lists of a group:
+
+  - No beat enters admission and no decision starts, so no node gains or
+    loses descriptors and no list entry is served.
+  - ``TICK`` and ``OVERHEAD`` cannot be written, so the rate limits of the
+    meter and shaper checks and the floor of the node quantum stay as they
+    were checked.
+  - Table commands and other batch commands are refused.
+
+  Every entry other than a group-map entry therefore gets at its write the
+  result of its check. A group-map entry passes its check when the group
+  has no entry in its port's lists and none of its subscribers has an entry
+  in the group's lists. A subscriber of that group that waits on the
+  shaper's wheel, or is parked by a pause, is linked into the group's lists
+  again when its wheel return or pause release falls inside the commit, and
+  the write of the group-map entry is then refused with code 2. Because
+  tree-map entries are written first, the commit ends with result 1 and
+  nothing written when that entry is the first tree-map entry of the batch.
+  Result 2 is left only for a group-map entry refused behind another
+  tree-map entry that was written. A batch that moves at most one node, or
+  moves only groups with no descriptors, never ends with result 2.
 
 Errors
   Each of these writes completes with ``pslverr_o`` and changes nothing:
@@ -1011,6 +1044,7 @@ Errors
     command is busy.
   - ``BATCH_CMD`` with bits 0 and 1 both set.
   - A stage command with eight entries already staged.
+  - ``TICK`` or ``OVERHEAD`` while a commit runs.
 
   A ``BATCH_CMD`` write with bit 1 set and bit 0 clear empties the batch
   without writing anything. A ``BATCH_CMD`` write with strobe 0 clear
@@ -1021,12 +1055,12 @@ Traffic
   intake FIFO keeps taking beats until it is full. Every descriptor that
   leaves the dequeue bus before ``BATCH_STATUS.busy`` falls was decided, and
   for a discard admitted, with none of the batch, and every one that leaves
-  after it with all of it. A shaper or meter entry in the batch acts as a
-  single write of it does. Its buckets are refilled at the old rates up to
-  the tick of its write, capped at the new bursts and refilled at the new
-  rates after it. That write falls between the ``BATCH_CMD`` write and the
-  fall of ``BATCH_STATUS.busy``, and its exact cycle inside that span is not
-  visible at the pins.
+  after it with all of it, or with none of it when the result is 1. A
+  shaper or meter entry in the batch acts as a single write of it does. Its
+  buckets are refilled at the old rates up to the tick of its write, capped
+  at the new bursts and refilled at the new rates after it. That write falls
+  between the ``BATCH_CMD`` write and the fall of ``BATCH_STATUS.busy``, and
+  its exact cycle inside that span is not visible at the pins.
 
 Reset
   A reset in the middle of a batch, staged or committing, empties it and

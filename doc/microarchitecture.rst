@@ -539,10 +539,26 @@ decision sees half an entry. Units ignore table numbers they do not own. The
 node scheduler also reads the strict bit of every class table write, without
 answering it, and keeps its own copy of each subscriber's strict mask.
 
-A request with ``check`` set is meant for the tree-map tables (4 and 5). The
-node scheduler answers it with the result that a write of the same entry would
-get in that slot and changes nothing. Note that the answer can be out of date
-one slot later, since an activation may list the node in between.
+A request with ``check`` set is a write that is answered and not applied. The
+unit that owns the table answers it with the result that a write of the same
+entry would get in that slot and changes nothing. The checks are these:
+
+- class: quantum from 64 to 65,536, answered at once by ``tu_class_sched``
+- node: quantum at least 9,216 plus ``OVERHEAD``, answered by the node
+  scheduler's insertion channel
+- tree map: node not in use, as for a write, in the same channel
+- queue profile: meter number below the number of meters
+- meter: rates and bursts in range at the current ``TICK``, after the
+  two-cycle product and compare steps of a write
+- shaper: rates and bursts in range
+- port, threshold and WRED: always accepted
+
+The class scheduler never checks the quantum of a write, because ``tu_cfg``
+refuses a single class write with a bad quantum before it sends it. The node
+scheduler copies the strict bit of every class write it sees, so a bad class
+write must never reach the units. The check answer of a tree-map entry can be
+out of date one slot later, since a wheel return or a pause drain may list a
+subscriber of the node in between.
 
 .. list-table::
    :header-rows: 1
@@ -604,28 +620,31 @@ one slot later, since an activation may list the node in between.
      - subscriber, then group, then port
      - ``shaper_entry_t``
 
-A request with ``clear`` set is a counter read with clear. A request with
-``check`` set is only sent for tables 4 and 5, and the node scheduler answers
-it with the status a write would get, without changing anything.
+A request with ``clear`` set is a counter read with clear. Only the shadow
+batch sends requests with ``check`` set.
 
 Shadow batch
 ------------
 
 ``tu_cfg_batch``, inside ``tu_cfg``, keeps up to eight staged writes (table,
-index and 128 data bits) in flops. A staged class entry goes through the divider when it is staged, so
-the reciprocal is stored with it and the commit needs no divider time. A
+index and 128 data bits) in flops. A staged class entry goes through the
+divider when it is staged, so the reciprocal is stored with it and the commit
+needs no divider time. A class entry with a quantum out of range skips the
+divider and is stored with a reciprocal of zero, to be refused by its check. A
 commit runs these steps:
 
 1. Wait for ``init_done``.
 2. Raise ``control.batch_hold``. The node scheduler starts no decision at S1
    and admission pops no beat into E1 while it is high.
 3. Wait 32 cycles for the work in flight to finish.
-4. Send a request with ``check`` set for every staged entry of tables 4 and
-   5, in staging order. The first answer that is not ``TableOk`` ends the
-   commit with result 1.
-5. Send every staged entry as a write, in staging order, each once the
-   previous one has been answered. The first answer that is not
-   ``TableOk`` is recorded for result 2, and the rest are still sent.
+4. Send every staged entry with ``check`` set, in staging order, each once
+   the previous one has been answered. The first answer that is not
+   ``TableOk`` ends the commit with result 1.
+5. Send the tree-map entries as writes, then the other entries, each in
+   staging order. A pass over the eight positions skips the entries of the
+   other kind in one cycle each. A refused write ends the commit with result
+   1 when no write has been taken yet. A later one is recorded for result 2,
+   and the remaining entries are still written.
 6. Drop the hold and set ``done``.
 
 The drain bound follows from the pipelines. The units sample
@@ -636,6 +655,31 @@ five slots later. That gives 2 + 12 = 14 cycles. The 32 cycles we wait also
 cover nine slots of the node scheduler's insertion channel, so the
 activations of the last enqueues are in the lists before a tree-map entry is
 checked.
+
+A check stays valid up to the write of its entry for every table but the
+group map. With intake and S1 held no node gains or loses descriptors, and
+``tu_cfg`` refuses writes of ``TICK`` and ``OVERHEAD`` while ``batch_busy``
+is high, so the rate limits of the meter and shaper checks and the node
+quantum floor cannot move. The wheel and the pause drain keep running under
+the hold, and each can link a subscriber into the lists of an idle group
+whose group-map entry has already passed its check. Writing the tree-map
+entries first turns that refusal into result 1 when it hits the first
+tree-map write. Holding wheel returns and pause drains in the insertion
+channel during a commit would close the case, but it would also delay
+returns by the length of the commit, so we left it open.
+
+``tu_cfg_batch`` carries the commit's invariants as assertions, on counters
+of checks passed, writes taken and writes refused that exist only for them:
+no write is sent after a refused check or before every entry has passed,
+tree-map writes go before the others, result 0 means every entry was taken,
+result 1 means none was, and result 2 names a tree-map entry with every
+other entry taken. ``make formal-batch`` proves them at three entries with a
+drain of two cycles against a responder that answers after any delay, gives
+each entry its own status for its check and its write, and lets a tree-map
+write get any status. The proof is unbounded (``abc pdr``), and a cover run
+of 40 cycles reaches results 0 and 2 with three entries and result 1 from a
+check and from a write. The harness also checks the order of the requests
+and that the status names the first refused entry and its code.
 
 Shaped throughput
 -----------------

@@ -119,7 +119,11 @@ writes the batch to its configuration mirror at the first ``BATCH_STATUS``
 read that shows the commit ended. It predicts result 1 for a tree-map entry
 whose node holds descriptors, and result 2 for a node quantum under 9,216 B
 plus the overhead. It cannot see a stale list entry, so tests commit tree-map
-entries only for nodes that are backlogged or have been idle since reset.
+entries only for nodes that are backlogged or have been idle since reset. A
+commit whose batch holds a value out of range is checked against the result
+that the interface specification gives it (``batch_commit_expect`` in
+``test_batch_errors.svh``), and the model takes that result, because its
+prediction does not cover the value checks of a commit.
 
 The pins place the write of each entry only between the ``BATCH_CMD`` write
 and that read, so rate entries are applied with that span:
@@ -338,11 +342,36 @@ Tests
      - a batch with a subscriber move of a backlogged subscriber, one with a
        group move, a commit of nothing, a ninth stage, a commit, discard and
        table command during a commit, both command bits, no strobe 0, refused
-       stages, a short node quantum and two entries for one class
-     - results, failing entry and code as specified and predicted by the model,
-       ``pslverr`` where specified, and every table entry read back, the
-       entries of a refused batch unchanged, ``TABLE_STATUS``, ``TABLE_CMD``
-       and the data registers unchanged by a commit
+       stages, a short node quantum second in a batch of eight, a class
+       quantum of 63 last in one, the corrected batch with two entries for
+       one class, and ``TICK`` and ``OVERHEAD`` writes during a commit
+     - results, failing entry and code as specified, ``pslverr`` where
+       specified, every table entry read back, every entry of a refused
+       batch unchanged, the corrected batch written whole, ``TABLE_STATUS``,
+       ``TABLE_CMD`` and the data registers unchanged by a commit, ``TICK``
+       and ``OVERHEAD`` unchanged by the refused writes
+   * - ``batch_atomic``
+     - port 1 backlogged as in ``batch_weights`` with the other ports loaded,
+       then under that load a batch of eight (class quanta reversed, node
+       quanta raised, two queue profiles swapping their enables, a meter)
+       whose last entry is a meter with PIR just above 100 Gb/s, the same
+       with a class quantum of 65,537 last, and the corrected batch, each
+       commit met by 120 to 240 beats alternating between the two queues
+     - result 1 naming entry 7 with code 3 for both refused batches, every
+       witness admitted with the old profiles and every entry read back
+       unchanged after them, class and node shares 1:3 within 1% before,
+       between and (reversed) after, and the corrected batch written whole
+       with its witnesses in one cut, all under the model's admission and
+       scheduling checks
+   * - ``batch_atomic_shaper``
+     - as ``batch_atomic`` with subscriber 16 shaped to 2 Gb/s and
+       backlogged with 9,216 B packets, and a batch that raises it to 5 Gb/s,
+       changes a group shaper, a profile and the DRR weights, and ends with a
+       shaper entry whose PBS is 1,000 B
+     - result 1 naming entry 7 with code 3, every entry unchanged, the
+       subscriber at 2 Gb/s within 1% over 300,000 cycles after the refused
+       batch under the model's overdraw check, then 5 Gb/s within 1% after
+       the corrected batch, with the shares as in ``batch_atomic``
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -671,7 +700,12 @@ event in that cycle, which is the order the microarchitecture gives.
        after initialization
      - every counter zero after reset, then as above
 
-The configuration bench gains these batch cases.
+The configuration bench gains these batch cases. Its table responder stands
+for the units. It answers a check with the status the case gives the entry,
+refuses a class check with a quantum out of range as the class unit does, and
+refuses a tree-map write after its check only where the case says so.
+``Vtb_cfg +CASE=<name>`` (``make test-cfg CFG_CASE=<name>``) runs one case
+after a reset.
 
 .. list-table::
    :header-rows: 1
@@ -681,16 +715,30 @@ The configuration bench gains these batch cases.
      - Pass condition
    * - ``batch_commit``
      - a batch of eight entries over tables 0 to 6 and 11, batches of every
-       size, 40 batches with random check refusals and write refusals
-     - checks of the tree-map entries in order up to the first refusal, then
-       every write in order with the class reciprocal, all under one hold
-       pulse and no earlier than 32 cycles after it rises; ``BATCH_STATUS``
-       result, failing entry and code as specified
+       size over tables 0 to 6 and 8 to 11, 40 batches with random check
+       refusals and tree-map writes refused after their checks
+     - a check of every entry in order up to the first refusal, then the
+       tree-map writes and the other writes, each in staging order with the
+       class reciprocal, all under one hold pulse and no earlier than 32
+       cycles after it rises; ``BATCH_STATUS`` result, failing entry and code
+       as specified
+   * - ``batch_refusal_positions``
+     - a full batch with an entry of each of the eleven tables refused by its
+       check at each of the eight positions (a class quantum out of range for
+       table 1)
+     - result 1 naming that entry and its code, no write sent
+   * - ``batch_late_refusal``
+     - a group-map write refused after its check as the first tree-map
+       write, and a subscriber-map write refused as the second
+     - result 1 with one write sent, then result 2 with every other entry
+       written
    * - ``batch_errors``
      - empty commit, both command bits, a ninth stage, stages of counter
        tables, of table 7, without the write bit or with a bad index, batch
-       commands while a command or a commit runs
-     - ``pslverr_o`` and no change in every case, discard empties the batch
+       commands, ``TICK`` and ``OVERHEAD`` writes while a command or a commit
+       runs
+     - ``pslverr_o`` and no change in every case, discard empties the batch,
+       a ``CONTROL`` write during a commit taken
    * - ``batch_init_wait``
      - commit before initialization ends
      - no hold and no request until it ends, then the batch is written
@@ -866,7 +914,8 @@ Coverage of the requirements
    * - Shadowed, hitless updates of rates, weights, profiles and the tree
        map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
-       ``batch_quantum_down``, ``batch_rates``
+       ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
+       ``batch_atomic_shaper``, ``make formal-batch``
 
 Design-review findings
 ----------------------
@@ -973,10 +1022,13 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - a counter command held back a cycle by an event on its RAM
      - ``test-stats``
    * - ``c_batch_refused`` (``tu_cfg_batch``)
-     - a tree-map check refused during a commit
+     - a check refused during a commit
      - ``test-cfg``
+   * - ``c_batch_refused_at_write`` (``tu_cfg_batch``)
+     - a tree-map write refused after its check, before any write was taken
+     - ``test-cfg`` (``batch_late_refusal``)
    * - ``c_batch_full_commit`` (``tu_cfg_batch``)
-     - the last write of a commit of eight entries
+     - a commit of eight entries ending with result 0
      - ``test-cfg``
 
 Results

@@ -163,6 +163,9 @@ module tu_admit
   logic           table_pending_q;
   table_req_t     table_q;
   logic           table_index_ok;
+  logic           table_value_ok;
+  logic           table_apply;
+  queue_profile_t table_profile;
   logic           table_serve;
   logic           table_read_q;
   logic           table_rsp_q;
@@ -343,8 +346,13 @@ module tu_admit
   // PROFILE TABLE
   // Requests are served in phase 1, when intake leaves the read port free, and answered in the
   // next cycle. A write lands in one RAM write, so intake sees the old or the new entry.
+  // A check is answered as the write would be and writes nothing.
   assign table_index_ok = queue_exists(WireQueueWidth'(table_q.index));
+  assign table_profile = queue_profile_t'(table_q.data[ProfileWidth-1:0]);
+  assign table_value_ok = !table_q.write || 32'(table_profile.meter) < Cfg.NumMeters;
   assign table_serve = phase1 && table_pending_q && init_done;
+  assign table_apply = table_serve && table_index_ok && table_value_ok && table_q.write
+      && !table_q.check;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,8 +375,9 @@ module tu_admit
       table_q <= table_req_i;
     end
     if (table_serve) begin
-      table_rsp_data_q.status <= table_index_ok ? TableOk : TableBadIndex;
-      table_rsp_data_q.data   <= table_q.write ? table_q.data : '0;
+      table_rsp_data_q.status <= !table_index_ok ? TableBadIndex
+                               : !table_value_ok ? TableBadValue : TableOk;
+      table_rsp_data_q.data <= table_q.write ? table_q.data : '0;
     end
   end
 
@@ -388,10 +397,9 @@ module tu_admit
   // PROFILE RAM
   assign profile_re = beat_take || (table_serve && table_index_ok && !table_q.write);
   assign profile_raddr = phase0 ? profile_addr_t'(beat.queue) : profile_addr_t'(table_q.index);
-  assign profile_we = init_valid || (table_serve && table_index_ok && table_q.write);
+  assign profile_we = init_valid || table_apply;
   assign profile_waddr = init_valid ? init_addr : profile_addr_t'(table_q.index);
-  assign profile_wdata = init_valid ? ProfileReset
-                                    : queue_profile_t'(table_q.data[ProfileWidth-1:0]);
+  assign profile_wdata = init_valid ? ProfileReset : table_profile;
 
   tu_ram_1r1w #(
       .Depth(ProfileDepth),

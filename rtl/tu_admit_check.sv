@@ -149,6 +149,7 @@ module tu_admit_check
   assign threshold_word = threshold_word_t'(table_req_i.data);
   assign wred_word = wred_word_t'(table_req_i.data);
 
+  // Every value is taken, so a check is answered and writes nothing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < NumProfiles; p++) begin
@@ -164,7 +165,7 @@ module tu_admit_check
         port_limit_q[p] <= NoLimit;
       end
       buffer_size_q <= NoLimit;
-    end else if (table_req_i.write) begin
+    end else if (table_req_i.write && !table_req_i.check) begin
       if (table_threshold && table_slot < 6'd16) begin
         static_limit_q[table_slot[3:0]] <= threshold_word.limit;
         alpha_q[table_slot[3:0]] <= threshold_word.alpha;
@@ -614,7 +615,7 @@ module tu_admit_check
   end
 
   logic unused;
-  assign unused = ^{e3_queue_i, table_req_i.index, table_req_i.clear, table_req_i.check, threshold_word.reserved0,
+  assign unused = ^{e3_queue_i, table_req_i.index, table_req_i.clear, threshold_word.reserved0,
                     threshold_word.reserved1, wred_word.reserved0, wred_word.reserved1,
                     wred_word.reserved2, sums_q.buffer_sum[BytesWidth], e4_size_q};
 

@@ -113,6 +113,7 @@ module tu_cfg
   logic read_only;
   logic command_error;
   logic batch_error;
+  logic batch_busy;
   logic access_error;
 
   // Ready follows the synchronized reset, which comes straight from a flop.
@@ -154,9 +155,12 @@ module tu_cfg
 
   assign read_only = select_q inside {RegId, RegSize0, RegSize1, RegStatus, RegTableStatus,
       RegBatchStatus};
+  // TICK and OVERHEAD set the limits of the rate and quantum checks, so they are
+  // refused while a commit runs to keep its checks valid up to its writes.
   assign access_error = select_q == RegNone || (pwrite_i && read_only)
       || (pwrite_i && select_q == RegTableCmd && command_error)
-      || (pwrite_i && select_q == RegBatchCmd && batch_error);
+      || (pwrite_i && select_q == RegBatchCmd && batch_error)
+      || (pwrite_i && select_q inside {RegTick, RegOverhead} && batch_busy);
   assign write_access = access && pwrite_i && !access_error;
 
   assign prdata_o = prdata_q;
@@ -221,7 +225,6 @@ module tu_cfg
   logic [31:0] table_size;
   logic [31:0] entries;
   logic busy;
-  logic batch_busy;
   logic [StagedWidth-1:0] batch_staged;
 
   assign command_table = table_e'(pwdata_i[TableIdWidth-1:0]);
@@ -327,10 +330,16 @@ module tu_cfg
             request_q.data <= data_flat;
             done_q <= 1'b0;
             result_q <= TableOk;
-            if (start_class_write && !quantum_ok) begin
+            // The node scheduler takes the strict bit of every class write it sees, so a
+            // bad quantum never reaches the tables. A staged one is refused by the
+            // class check of its commit.
+            if (start_class_write) begin
+              request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] <= '0;
+            end
+            if (start_class_write && !quantum_ok && !command_stage) begin
               done_q   <= 1'b1;
               result_q <= TableBadValue;
-            end else if (start_class_write) begin
+            end else if (start_class_write && quantum_ok) begin
               state_q <= CmdDivide;
             end else if (command_stage) begin
               state_q <= CmdStage;
@@ -490,8 +499,22 @@ module tu_cfg
 
   class_request_has_recip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_req_valid_o && request_q.table_id == TableClass && request_q.write
+      request_valid_q && request_q.table_id == TableClass && request_q.write
       |-> request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] != '0);
+
+  class_write_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_req_valid_o && table_req_o.table_id == TableClass && table_req_o.write
+      && !table_req_o.check
+      |-> 32'(table_req_o.data[ClassQuantumWidth-1:0]) >= MinClassQuantum
+      && 32'(table_req_o.data[ClassQuantumWidth-1:0]) <= MaxClassQuantum);
+
+  tick_and_overhead_kept_in_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) batch_busy |=> tick_q == $past(
+      tick_q
+  ) && overhead_q == $past(
+      overhead_q
+  ));
 
   divider_idle_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !recip_busy);

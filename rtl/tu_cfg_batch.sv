@@ -1,4 +1,4 @@
-// Shadow batch of staged table writes and the sequence that commits them.
+// Shadow batch of staged table writes, checked whole before any of them is written.
 module tu_cfg_batch
   import tu_pkg::*;
 #(
@@ -63,6 +63,8 @@ module tu_cfg_batch
   batch_state_e state_q;
   logic [DrainWidth-1:0] drain_q;
   position_t position_q;
+  logic map_pass_q;  // write pass over the tree-map entries
+  logic written_q;  // a write of this commit was taken
   logic waiting_q;
   logic done_q;
   logic [1:0] result_q;
@@ -75,12 +77,14 @@ module tu_cfg_batch
   logic last;
   logic answer;
   logic answer_bad;
+  logic skip;
 
   assign current = entry_q[position_q];
   assign tree_map = current.table_id inside {TableSubscriberMap, TableGroupMap};
   assign last = staged_t'(position_q) == staged_q - 1'b1;
   assign answer = waiting_q && table_rsp_valid_i;
   assign answer_bad = answer && table_rsp_i.status != TableOk;
+  assign skip = state_q == BatchWrite && tree_map != map_pass_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,6 +92,8 @@ module tu_cfg_batch
       staged_q <= '0;
       drain_q <= '0;
       position_q <= '0;
+      map_pass_q <= 1'b0;
+      written_q <= 1'b0;
       waiting_q <= 1'b0;
       done_q <= 1'b0;
       result_q <= ResultApplied;
@@ -123,9 +129,9 @@ module tu_cfg_batch
           if (drain_q == DrainWidth'(1)) state_q <= BatchCheck;
         end
 
-        // Entries other than tree-map writes are passed over one per cycle.
+        // Every entry is checked by its own unit, in staging order.
         BatchCheck: begin
-          if (!tree_map || answer) begin
+          if (answer) begin
             if (answer_bad) begin
               result_q <= ResultRefused;
               failed_entry_q <= position_q;
@@ -135,6 +141,8 @@ module tu_cfg_batch
               done_q <= 1'b1;
             end else if (last) begin
               position_q <= '0;
+              map_pass_q <= 1'b1;
+              written_q <= 1'b0;
               state_q <= BatchWrite;
             end else begin
               position_q <= position_q + 1'b1;
@@ -147,14 +155,27 @@ module tu_cfg_batch
           end
         end
 
+        // Tree-map entries go first, because only they can be refused after a passed
+        // check. A refusal before any write is taken still leaves every table as it was.
         BatchWrite: begin
-          if (answer) begin
+          if (answer_bad && !written_q) begin
+            result_q <= ResultRefused;
+            failed_entry_q <= position_q;
+            failed_code_q <= table_rsp_i.status;
+            state_q <= BatchIdle;
+            staged_q <= '0;
+            done_q <= 1'b1;
+          end else if (answer || skip) begin
             if (answer_bad && result_q == ResultApplied) begin
               result_q <= ResultPartial;
               failed_entry_q <= position_q;
               failed_code_q <= table_rsp_i.status;
             end
-            if (last) begin
+            if (answer && !answer_bad) written_q <= 1'b1;
+            if (last && map_pass_q) begin
+              position_q <= '0;
+              map_pass_q <= 1'b0;
+            end else if (last) begin
               state_q  <= BatchIdle;
               staged_q <= '0;
               done_q   <= 1'b1;
@@ -184,13 +205,86 @@ module tu_cfg_batch
   assign table_req_valid_o = request_valid_q;
   assign table_req_o = request_q;
 
-  // A write answer carries no entry.
+  // A write or check answer carries no entry.
   logic unused;
   assign unused = ^table_rsp_i.data;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  // Bookkeeping of the running commit, seen only by the assertions
+  staged_t commit_staged_q;
+  staged_t checks_passed_q;
+  staged_t writes_taken_q;
+  staged_t writes_refused_q;
+  logic check_refused_q;
+  logic other_sent_q;  // a write outside the tree map was sent
+  logic done_seen_q;
+  logic write_request;
+  logic finished;
+  logic failed_on_tree_map;
+
+  assign write_request = table_req_valid_o && !table_req_o.check;
+  assign finished = done_q && !done_seen_q;
+  assign failed_on_tree_map = entry_q[failed_entry_q].table_id inside {TableSubscriberMap,
+      TableGroupMap};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_staged_q <= '0;
+      checks_passed_q <= '0;
+      writes_taken_q <= '0;
+      writes_refused_q <= '0;
+      check_refused_q <= 1'b0;
+      other_sent_q <= 1'b0;
+      done_seen_q <= 1'b0;
+    end else begin
+      done_seen_q <= done_q;
+      if (commit_i) begin
+        commit_staged_q <= staged_q;
+        checks_passed_q <= '0;
+        writes_taken_q <= '0;
+        writes_refused_q <= '0;
+        check_refused_q <= 1'b0;
+        other_sent_q <= 1'b0;
+      end
+      if (answer && state_q == BatchCheck) begin
+        if (answer_bad) check_refused_q <= 1'b1;
+        else checks_passed_q <= checks_passed_q + 1'b1;
+      end
+      if (answer && state_q == BatchWrite) begin
+        if (answer_bad) writes_refused_q <= writes_refused_q + 1'b1;
+        else writes_taken_q <= writes_taken_q + 1'b1;
+      end
+      if (write_request && !(table_req_o.table_id inside {TableSubscriberMap, TableGroupMap})) begin
+        other_sent_q <= 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (write_request) begin
+        no_write_after_refused_check : assert (!check_refused_q);
+        write_after_every_check : assert (checks_passed_q == commit_staged_q);
+        tree_map_written_first :
+        assert (!(table_req_o.table_id inside {TableSubscriberMap, TableGroupMap}) || !other_sent_q);
+      end
+      if (finished && result_q == ResultApplied) begin
+        applied_wrote_every_entry : assert (writes_taken_q == commit_staged_q);
+      end
+      if (finished && result_q == ResultRefused) begin
+        refused_wrote_nothing : assert (writes_taken_q == '0);
+      end
+      if (finished && result_q == ResultPartial) begin
+        partial_wrote_the_rest :
+        assert (writes_taken_q != '0 && writes_taken_q + writes_refused_q == commit_staged_q);
+        partial_only_on_tree_map : assert (failed_on_tree_map);
+      end
+    end
+  end
+`else
   stage_only_when_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_valid_i |-> state_q == BatchIdle && 32'(staged_q) < Entries && !commit_i);
@@ -202,11 +296,6 @@ module tu_cfg_batch
   staged_entries_are_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_valid_i |-> stage_i.write && !stage_i.check && !stage_i.clear);
-
-  checks_only_for_the_tree_map :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_req_valid_o && table_req_o.check
-      |-> table_req_o.table_id inside {TableSubscriberMap, TableGroupMap});
 
   requests_only_under_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_req_valid_o |-> hold_o);
@@ -221,13 +310,48 @@ module tu_cfg_batch
   hold_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o |-> init_done_i);
 
+  no_write_after_refused_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_request |-> !check_refused_q);
+
+  write_after_every_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_request |-> checks_passed_q == commit_staged_q);
+
+  tree_map_written_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_request && table_req_o.table_id inside {TableSubscriberMap, TableGroupMap}
+      |-> !other_sent_q);
+
+  applied_wrote_every_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finished && result_q == ResultApplied |-> writes_taken_q == commit_staged_q);
+
+  refused_wrote_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finished && result_q == ResultRefused |-> writes_taken_q == '0);
+
+  partial_wrote_the_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finished && result_q == ResultPartial
+      |-> writes_taken_q != '0 && writes_taken_q + writes_refused_q == commit_staged_q);
+
+  // Only a tree-map entry can change its answer between its check and its write.
+  partial_only_on_tree_map :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finished && result_q == ResultPartial |-> failed_on_tree_map);
+
   // COVER POINTS
   c_batch_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == BatchCheck && answer_bad);
 
+  c_batch_refused_at_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == BatchWrite && answer_bad && !written_q);
+
   c_batch_full_commit :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == BatchWrite && answer && last && 32'(staged_q) == Entries);
+      finished && result_q == ResultApplied && 32'(commit_staged_q) == Entries);
+`endif
 `endif
 
 endmodule

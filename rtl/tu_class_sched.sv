@@ -43,6 +43,7 @@ module tu_class_sched
   // SIZES
   localparam int unsigned AddrWidth = width_of(Cfg.NumSubscribers);
   localparam int unsigned MinQuantum = 64;
+  localparam int unsigned MaxQuantum = 65536;
   localparam int unsigned DeficitWidth = ClassQuantumWidth;
   localparam int unsigned RoundsWidth = $clog2(Cfg.MaxPacketBytes / MinQuantum + 2);
   localparam int unsigned SumWidth = DeficitWidth + 1;
@@ -160,6 +161,8 @@ module tu_class_sched
   logic           table_bad;
   logic           table_read;
   logic           table_write;
+  logic           table_check;
+  logic           table_quantum_ok;
   logic           table_hold;
   class_entry_t   table_entry;
   class_entry_t   read_entry;
@@ -176,6 +179,8 @@ module tu_class_sched
   assign table_bad = 32'(table_q.index) >= ClassSlots * Cfg.NumSubscribers
       || 32'(table_class) >= Cfg.NumClasses;
   assign table_entry = class_entry_t'(table_q.data[$bits(class_entry_t)-1:0]);
+  assign table_quantum_ok = 32'(table_entry.quantum) >= MinQuantum
+      && 32'(table_entry.quantum) <= MaxQuantum;
   assign write_setting = '{
           quantum: table_entry.quantum,
           recip: table_entry.recip,
@@ -196,10 +201,12 @@ module tu_class_sched
   // A table write waits while a skip of its subscriber is in S4, because the next
   // decision takes that skip's rounds as known and must see the same quanta.
   assign table_hold = s4_valid_q && s4_kind_q == DecSkip && s4_req_q.subscriber == table_subscriber;
+  // A check is answered at once and touches no state.
+  assign table_check = table_busy_q && init_done && !table_bad && table_q.check;
   assign table_read = table_busy_q && init_done && !table_bad && !table_q.write
-      && !phase_i && !s3_valid_i;
+      && !table_q.check && !phase_i && !s3_valid_i;
   assign table_write = table_busy_q && init_done && !table_bad && table_q.write
-      && phase_i && !table_hold;
+      && !table_q.check && phase_i && !table_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,6 +231,10 @@ module tu_class_sched
         table_busy_q      <= 1'b0;
         table_rsp_valid_q <= 1'b1;
         table_rsp_q       <= '{status: TableBadIndex, data: '0};
+      end else if (table_check) begin
+        table_busy_q      <= 1'b0;
+        table_rsp_valid_q <= 1'b1;
+        table_rsp_q       <= '{status: table_quantum_ok ? TableOk : TableBadValue, data: '0};
       end else if (table_write) begin
         table_busy_q      <= 1'b0;
         table_rsp_valid_q <= 1'b1;
@@ -662,7 +673,7 @@ module tu_class_sched
   // The commit is matched to its record by position. Request fields that the
   // class level has no use for are collected here.
   logic unused;
-  assign unused = ^{commit_i, table_q.table_id, table_q.clear, table_q.check, table_entry.reserved, s4_req_q.group};
+  assign unused = ^{commit_i, table_q.table_id, table_q.clear, table_entry.reserved, s4_req_q.group};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -695,6 +706,10 @@ module tu_class_sched
   a_table_request_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_req_valid_i && table_req_i.table_id == TableClass |-> !table_busy_q && !table_read_q);
+
+  // The configuration unit refuses a bad quantum before a write is sent.
+  a_table_write_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_write |-> table_quantum_ok);
 
   a_table_response_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_rsp_valid_o |-> $past(

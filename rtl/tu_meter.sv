@@ -176,7 +176,7 @@ module tu_meter
   // A write is checked over two cycles, products first and compares second, because the
   // rate limits scale with TICK. The command then waits for the next phase 1, which
   // belongs to the refresh sweep, and runs there as an operation. A write with bad fields
-  // is answered without one.
+  // is answered without one, and so is a check, whatever its fields.
   typedef enum logic [1:0] {
     CheckIdle,
     CheckScale,
@@ -199,6 +199,7 @@ module tu_meter
   logic                           table_fields_ok_q;
   logic                           table_issue;
   logic                           table_refuse_q;
+  logic                           table_checked_q;
 
   assign table_entry = table_entry_t'(table_q.data);
   assign table_config = '{
@@ -209,15 +210,17 @@ module tu_meter
           aware: table_entry.aware,
           police: table_entry.police
       };
-  assign table_issue = phase1 && init_done && check_state_q == CheckDone &&
+  assign table_issue = phase1 && init_done && check_state_q == CheckDone && !table_q.check &&
       (!table_q.write || table_fields_ok_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_state_q  <= CheckIdle;
-      table_refuse_q <= 1'b0;
+      check_state_q   <= CheckIdle;
+      table_refuse_q  <= 1'b0;
+      table_checked_q <= 1'b0;
     end else begin
-      table_refuse_q <= 1'b0;
+      table_refuse_q  <= 1'b0;
+      table_checked_q <= 1'b0;
       unique case (check_state_q)
         CheckIdle: begin
           if (table_req_valid_i && table_req_i.table_id == TableMeter) begin
@@ -230,6 +233,9 @@ module tu_meter
           if (table_q.write && !table_fields_ok_q) begin
             check_state_q  <= CheckIdle;
             table_refuse_q <= 1'b1;
+          end else if (table_q.check) begin
+            check_state_q   <= CheckIdle;
+            table_checked_q <= 1'b1;
           end else if (table_issue) begin
             check_state_q <= CheckIdle;
           end
@@ -512,11 +518,13 @@ module tu_meter
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
 
-  assign table_rsp_valid_o = table_done_q || table_refuse_q;
+  assign table_rsp_valid_o = table_done_q || table_refuse_q || table_checked_q;
   always_comb begin
     table_rsp_o = '0;
     if (table_refuse_q) begin
       table_rsp_o.status = TableBadValue;
+    end else if (table_checked_q) begin
+      table_rsp_o.status = TableOk;
     end else begin
       table_rsp_o.status = TableOk;
       table_rsp_o.data   = TableDataWidth'(table_read_q);
@@ -550,7 +558,7 @@ module tu_meter
   );
 
   logic unused;
-  assign unused = ^{req_i.meter, table_q.index, table_q.clear, table_q.check, table_q.table_id,
+  assign unused = ^{req_i.meter, table_q.index, table_q.clear, table_q.table_id,
                     control_i.batch_hold, control_i.overhead, control_i.enqueue_enable,
                     control_i.dequeue_enable, table_entry.reserved1, table_entry.reserved2,
                     table_entry.reserved3, m4_q.ram_state.stamp, m4_base.stamp};
@@ -573,7 +581,7 @@ module tu_meter
   table_request_one_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_req_valid_i && table_req_i.table_id == TableMeter |->
-      check_state_q == CheckIdle && !table_done_q && !table_refuse_q);
+      check_state_q == CheckIdle && !table_done_q && !table_refuse_q && !table_checked_q);
 
   one_table_operation_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_issue |-> ##1 !table_issue [* 5]);

@@ -484,7 +484,7 @@ package tu_pkg;
     logic [TableIndexWidth-1:0] index;
     logic                       write;
     logic                       clear;  // counter read that clears the entry
-    logic                       check;  // tree-map write answered without being applied
+    logic                       check;  // write answered without being applied
     logic [TableDataWidth-1:0]  data;
   } table_req_t;
 

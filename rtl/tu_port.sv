@@ -72,6 +72,7 @@ module tu_port
   class_mask_t [MaxPorts-1:0] pause_enable_q;
   logic command_q;
   logic command_write_q;
+  logic command_check_q;  // answered as a write, nothing written
   logic command_bad_q;
   port_t command_port_q;
   port_entry_t command_entry_q;
@@ -91,12 +92,14 @@ module tu_port
     if (!rst_ni) begin
       command_q <= 1'b0;
       command_write_q <= 1'b0;
+      command_check_q <= 1'b0;
       command_bad_q <= 1'b0;
       command_port_q <= '0;
       command_entry_q <= '0;
     end else if (table_req_valid_i && table_req_i.table_id == TablePort) begin
       command_q <= 1'b1;
       command_write_q <= table_req_i.write;
+      command_check_q <= table_req_i.check;
       command_bad_q <= 32'(table_req_i.index) >= NumPorts;
       command_port_q <= port_t'(table_req_i.index);
       command_entry_q <= table_req_i.data[EntryWidth-1:0];
@@ -110,7 +113,7 @@ module tu_port
       if (!rst_ni) begin
         enable_q[p] <= p < NumPorts;
         pause_enable_q[p] <= '1;
-      end else if (command_apply && command_write_q && !command_bad_q
+      end else if (command_apply && command_write_q && !command_check_q && !command_bad_q
                    && command_port_q == port_t'(p)) begin
         enable_q[p] <= command_entry_q.enable;
         pause_enable_q[p] <= command_entry_q.pause_enable;
@@ -313,8 +316,7 @@ module tu_port
 
   // Only the port entry bits of the table data are read.
   logic unused;
-  assign unused = ^{table_req_i.data[TableDataWidth-1:EntryWidth], table_req_i.clear,
-                    table_req_i.check};
+  assign unused = ^{table_req_i.data[TableDataWidth-1:EntryWidth], table_req_i.clear};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

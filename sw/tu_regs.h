@@ -95,8 +95,8 @@
 
 /* BATCH RESULTS */
 #define TU_BATCH_APPLIED 0u
-#define TU_BATCH_REFUSED 1u /* a tree-map check failed, nothing written */
-#define TU_BATCH_PARTIAL 2u /* an entry was refused while writing, the others written */
+#define TU_BATCH_REFUSED 1u /* an entry was refused, nothing written */
+#define TU_BATCH_PARTIAL 2u /* a tree-map entry refused after its check, the others written */
 
 /* TABLE NUMBERS */
 #define TU_TABLE_QUEUE_PROFILE  0u

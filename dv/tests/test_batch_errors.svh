@@ -121,10 +121,7 @@ task automatic test_batch_errors(tu_env env);
   batch_expect_refused_cmd(env, env.batch_cmd_commit, "commit after a discard");
   batch_expect_entry(env, int'(TableClass), 300, 128'd1536, "a discarded batch");
 
-  // STAGE COMMANDS REFUSED OR ENDED WITH AN ERROR
-  env.batch_stage(int'(TableClass), 301, 128'd63, result);
-  if (result != int'(TableBadValue))
-    env.error($sformatf("stage of quantum 63 ended with %0d, expected 3", result));
+  // STAGE COMMANDS REFUSED
   foreach (bad_tables[i]) begin
     env.batch_stage(bad_tables[i], 0, 128'd0, result);
     if (result != TableCmdRefused)
@@ -160,10 +157,10 @@ task automatic test_batch_errors(tu_env env);
                       "TABLE_DATA%0d after a commit", word));
   batch_expect_entry(env, int'(TableClass), 303, 128'h2345, "a commit of one");
 
-  // VALUE REFUSED WHILE WRITING
-  // A node quantum under one maximum packet plus overhead is refused by its
-  // table, and the entries around it are still written. A second entry for
-  // the same table entry wins over the first.
+  // VALUES REFUSED BY THEIR CHECKS
+  // A node quantum under one maximum packet plus overhead is refused by the
+  // check of its unit, and no entry of the batch is written, those ahead of it
+  // included.
   table_ids = '{1, 2, 1, 3, 1, 1, 0, 0};
   indices = '{400, 21, 401, 31, 402, 402, 0, 0};
   entries = '{
@@ -176,29 +173,119 @@ task automatic test_batch_errors(tu_env env);
       128'h20_0000,
       128'h20_0000
   };
+  batch_read_entries(env, table_ids, indices, before_entries);
   foreach (entries[i]) begin
     env.batch_stage(table_ids[i], indices[i], entries[i], result);
     if (result != 0) env.error($sformatf("stage %0d ended with %0d", i, result));
   end
-  env.batch_commit(result, position, code, slverr);
-  $display("RESULT batch_errors_partial result %0d entry %0d code %0d (target 2, 1, 3)", result,
-           position, code);
-  if (slverr || result != int'(tu_model_pkg::BatchPartial) || position != 1 || code != int'(TableBadValue))
-    env.error($sformatf(
-              "batch with a short node quantum: pslverr %0d result %0d entry %0d code %0d",
-              slverr,
-              result,
-              position,
-              code
-              ));
-  batch_expect_entry(env, int'(TableClass), 400, 128'd2100, "a partial batch");
-  batch_expect_entry(env, int'(TableSubscriberNode), 21, 128'd16384, "a partial batch");
-  batch_expect_entry(env, int'(TableGroupNode), 31, 128'd15000, "a partial batch");
+  batch_commit_expect(env, int'(tu_model_pkg::BatchRefused), 1, int'(TableBadValue),
+                      "a short node quantum", result, position, code);
+  $display("RESULT batch_errors_node_quantum result %0d entry %0d code %0d (target 1, 1, 3)",
+           result, position, code);
+  batch_expect_entries(env, table_ids, indices, before_entries, "a refused node quantum");
+
+  // A class quantum out of range is staged and refused by the class check.
+  entries[1] = 128'd12000;
+  entries[7] = 128'd63;
+  table_ids[7] = int'(TableClass);
+  indices[7] = 403;
+  batch_read_entries(env, table_ids, indices, before_entries);
+  foreach (entries[i]) begin
+    env.batch_stage(table_ids[i], indices[i], entries[i], result);
+    if (result != 0) env.error($sformatf("stage %0d ended with %0d", i, result));
+  end
+  batch_commit_expect(env, int'(tu_model_pkg::BatchRefused), 7, int'(TableBadValue),
+                      "a class quantum of 63", result, position, code);
+  $display("RESULT batch_errors_class_quantum result %0d entry %0d code %0d (target 1, 7, 3)",
+           result, position, code);
+  batch_expect_entries(env, table_ids, indices, before_entries, "a refused class quantum");
+
+  // The corrected batch is written whole, and a second entry for the same
+  // table entry wins over the first.
+  entries[7] = 128'd2500;
+  foreach (entries[i]) begin
+    env.batch_stage(table_ids[i], indices[i], entries[i], result);
+    if (result != 0) env.error($sformatf("stage %0d ended with %0d", i, result));
+  end
+  batch_commit_expect(env, int'(tu_model_pkg::BatchApplied), 0, 0, "the corrected batch", result,
+                      position, code);
+  batch_expect_entry(env, int'(TableClass), 400, 128'd2100, "the corrected batch");
+  batch_expect_entry(env, int'(TableSubscriberNode), 21, 128'd12000, "the corrected batch");
+  batch_expect_entry(env, int'(TableGroupNode), 31, 128'd15000, "the corrected batch");
   batch_expect_entry(env, int'(TableClass), 402, 128'd2400, "two entries for one class");
+  batch_expect_entry(env, int'(TableClass), 403, 128'd2500, "the corrected batch");
+  batch_expect_entry(env, int'(TableQueueProfile), 0, 128'h20_0000, "the corrected batch");
+
+  // RATE LIMITS HELD BY A COMMIT
+  // TICK and OVERHEAD set the limits that the checks used, so a write of either
+  // is refused while a commit runs.
+  env.batch_stage(int'(TableClass), 404, 128'd3000, result);
+  env.reg_read(env.reg_overhead, status, slverr);
+  env.reg_write(env.reg_batch_cmd, env.batch_cmd_commit, slverr);
+  if (slverr) env.error("commit of one entry refused");
+  env.reg_write(env.register_value("TICK"), 32'd8, slverr);
+  if (!slverr) env.error("TICK write during a commit completed without an error");
+  env.reg_write(env.reg_overhead, 32'd0, slverr);
+  if (!slverr) env.error("OVERHEAD write during a commit completed without an error");
+  do
+    env.reg_read(env.reg_batch_status, table_status, slverr);
+  while ((table_status & env.batch_status_busy) != 0);
+  env.model.stats.commit(int'(tu_model_pkg::BatchApplied), 0);
+  policy_expect_reg(env, env.register_value("TICK"), 32'd64, "TICK after a refused write");
+  policy_expect_reg(env, env.reg_overhead, status, "OVERHEAD after a refused write");
+  batch_expect_entry(env, int'(TableClass), 404, 128'd3000, "a commit of one");
 
   // TRAFFIC STILL FLOWS
   env.set_control(1'b1, 1'b1);
   env.drain(20_000);
+endtask
+
+// Commits the staged entries and compares the result with the one the test
+// expects from the specification, then hands the outcome to the model.
+task automatic batch_commit_expect(tu_env env, int expected_result, int expected_position,
+                                   int expected_code, string what, output int result,
+                                   output int position, output int code);
+  bit [31:0] status;
+  bit slverr;
+  longint commit_cycle;
+  result = TableCmdRefused;
+  position = 0;
+  code = 0;
+  env.reg_write(env.reg_batch_cmd, env.batch_cmd_commit, slverr);
+  if (slverr) begin
+    env.error($sformatf("commit of %s completed with an error", what));
+    return;
+  end
+  commit_cycle = env.apb_done_cycle;
+  env.batch_busy_last = env.apb_done_cycle;
+  forever begin
+    env.reg_read(env.reg_batch_status, status, slverr);
+    if ((status & env.batch_status_busy) == 0) break;
+    env.batch_busy_last = env.apb_done_cycle;
+    if (env.cycle - commit_cycle > TableLimitCycles) begin
+      env.error($sformatf("commit of %s never finished", what));
+      return;
+    end
+  end
+  env.batch_free_first = env.apb_done_cycle;
+  env.model.stats.note_commit(commit_cycle, env.batch_free_first);
+  result = env.batch_field(status, env.batch_status_result_mask, env.batch_status_result_shift);
+  position = env.batch_field(status, env.batch_status_entry_mask, env.batch_status_entry_shift);
+  code = env.batch_field(status, env.batch_status_code_mask, env.batch_status_code_shift);
+  if ((status & env.batch_status_done) == 0 || result != expected_result ||
+      position != expected_position || code != expected_code)
+    env.error($sformatf(
+              "commit of %s: BATCH_STATUS 0x%0h, result %0d entry %0d code %0d, expected %0d, %0d, %0d",
+              what,
+              status,
+              result,
+              position,
+              code,
+              expected_result,
+              expected_position,
+              expected_code
+              ));
+  env.model.stats.commit(result, position);
 endtask
 
 task automatic batch_expect_status(tu_env env, int staged, string when);

@@ -24,6 +24,7 @@
 `include "test_batch_reset.svh"
 `include "test_batch_quantum_down.svh"
 `include "test_batch_rates.svh"
+`include "test_batch_atomic.svh"
 `include "test_shape_rates.svh"
 `include "test_shape_table.svh"
 `include "test_shape_rate_change.svh"
@@ -75,6 +76,8 @@ task automatic run_test(string name, tu_env env);
     "batch_reset": test_batch_reset(env);
     "batch_quantum_down": test_batch_quantum_down(env);
     "batch_rates": test_batch_rates(env);
+    "batch_atomic": test_batch_atomic(env);
+    "batch_atomic_shaper": test_batch_atomic_shaper(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
     "shape_rate_change": test_shape_rate_change(env);

@@ -16,10 +16,10 @@ $(CFG_DIR)/Vtb_cfg: $(CFG_SOURCES) $(CFG_HEADER_CHECK) sw/tu_regs.h rtl/cfg.f dv
 	  -Mdir $(CFG_DIR) -o Vtb_cfg -CFLAGS -I$(abspath sw) \
 	  $(CFG_SOURCES) $(abspath $(CFG_HEADER_CHECK)) > $(CFG_DIR)/build.log
 
-# The summary is the last line printed. A run that ends without it (an assertion
+# CFG_CASE=<name> runs one case. The summary is the last line printed. A run that ends without it (an assertion
 # or a crash) is reported as one failure.
 test-cfg: $(CFG_DIR)/Vtb_cfg
-	@status=0; $(CFG_DIR)/Vtb_cfg +verilator+quiet $(call coverage_file,cfg) > $(CFG_DIR)/sim.log 2>&1 || status=$$?; \
+	@status=0; $(CFG_DIR)/Vtb_cfg +verilator+quiet $(if $(CFG_CASE),+CASE=$(CFG_CASE)) $(call coverage_file,cfg) > $(CFG_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(CFG_DIR)/sim.log > $(CFG_DIR)/result.log || true; \
 	cat $(CFG_DIR)/result.log; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $(CFG_DIR)/result.log | grep -q '^cfg: [0-9]* passed, [0-9]* failed$$'; then \

@@ -124,12 +124,24 @@ module tb_cfg;
   int unsigned responder_delay_max = 6;
   table_status_e responder_status = TableOk;
   table_status_e check_answers[bit [23:0]];  // answer to a check, TableOk if absent
-  table_status_e write_answers[bit [23:0]];  // answer to a write that is refused
+  table_status_e write_answers[bit [23:0]];  // tree-map write refused after its check
   int unsigned request_cycles[$];
   bit responder_pending;
   int unsigned responder_countdown;
   table_req_t responder_request;
   bit previous_request_valid;
+
+  function automatic bit quantum_bad(logic [TableDataWidth-1:0] entry);
+    return entry[16:0] < 64 || entry[16:0] > 65536;
+  endfunction
+
+  // The class unit refuses a quantum out of range, and every other answer to a
+  // check is set by the case.
+  function automatic table_status_e check_answer(table_req_t request);
+    bit [23:0] key = {request.table_id, request.index};
+    if (request.table_id == TableClass && quantum_bad(request.data)) return TableBadValue;
+    return check_answers.exists(key) ? check_answers[key] : TableOk;
+  endfunction
 
   function automatic logic [TableDataWidth-1:0] stored_entry(table_req_t request);
     bit [23:0] key = {request.table_id, request.index};
@@ -149,8 +161,7 @@ module tb_cfg;
         table_rsp_valid   = 1'b1;
         table_rsp.status  = responder_status;
         if (responder_request.check) begin
-          automatic bit [23:0] key = {responder_request.table_id, responder_request.index};
-          table_rsp.status = check_answers.exists(key) ? check_answers[key] : TableOk;
+          table_rsp.status = check_answer(responder_request);
         end else if (responder_request.write
                      && write_answers.exists({responder_request.table_id, responder_request.index}))
             begin
@@ -968,11 +979,10 @@ module tb_cfg;
   endfunction
 
   // One stage command from software's view. A class entry carries its reciprocal
-  // in the batch, and a bad quantum is not staged.
+  // in the batch, and one with a bad quantum is staged without it.
   task automatic stage_entry(table_e table_id, int unsigned index, logic [TableDataWidth-1:0] entry);
     int unsigned cycles;
     int unsigned request_count = requests.size();
-    bit bad_quantum = table_id == TableClass && (entry[16:0] < 64 || entry[16:0] > 65536);
     table_req_t staged = '0;
 
     write_register(AddrTableIndex, 32'(index), 4'h7, 1'b0);
@@ -986,15 +996,15 @@ module tb_cfg;
     wait_command(cycles);
     if (requests.size() != request_count) fail("a stage command sent a request");
     model_done = 1'b1;
-    model_result = bad_quantum ? TableBadValue : TableOk;
-    if (!bad_quantum) begin
-      staged.table_id = table_id;
-      staged.index = 20'(index);
-      staged.write = 1'b1;
-      staged.data = entry;
-      if (table_id == TableClass) staged.data[49:24] = 26'(reference_recip(64'(entry[16:0])));
-      model_staged.push_back(staged);
+    model_result = TableOk;
+    staged.table_id = table_id;
+    staged.index = 20'(index);
+    staged.write = 1'b1;
+    staged.data = entry;
+    if (table_id == TableClass) begin
+      staged.data[49:24] = quantum_bad(entry) ? '0 : 26'(reference_recip(64'(entry[16:0])));
     end
+    model_staged.push_back(staged);
     expect_register(AddrTableStatus, expected_status_word());
     expect_register(AddrBatchStatus, expected_batch_word());
   endtask
@@ -1005,25 +1015,45 @@ module tb_cfg;
     return entry;
   endfunction
 
+  function automatic table_e random_table();
+    table_e tables[11] = '{
+        TableQueueProfile,
+        TableClass,
+        TableSubscriberNode,
+        TableGroupNode,
+        TableSubscriberMap,
+        TableGroupMap,
+        TablePort,
+        TableMeter,
+        TableThreshold,
+        TableWred,
+        TableShaper
+    };
+    return tables[$urandom_range(10)];
+  endfunction
+
   task automatic stage_random(int unsigned count);
-    int unsigned tables[8] = '{0, 1, 2, 3, 4, 5, 6, 11};
     repeat (count) begin
-      table_e table_id = table_e'(tables[$urandom_range(7)]);
+      table_e table_id = random_table();
       stage_entry(table_id, $urandom_range(table_size(table_id) - 1), random_entry(table_id));
     end
   endtask
 
-  // Commits the batch and checks the requests against the staged entries: the
-  // tree-map checks in order up to the first refusal, then every write in order,
-  // all under the hold and after the drain.
+  // Commits the batch and checks the requests against the staged entries: a check
+  // of every entry in staging order up to the first refusal, then the writes of
+  // the tree-map entries and of the others, each in staging order, all under one
+  // hold and after the drain. A write refused before any write is taken refuses
+  // the batch, and a later one leaves it partly written.
   task automatic commit_batch();
     int unsigned request_count = requests.size();
     int unsigned rises = hold_rises;
     int unsigned commit_cycle;
     int unsigned polls = 0;
     int unsigned next;
+    int unsigned order[$];
     logic [31:0] status;
     bit refused = 1'b0;
+    bit written = 1'b0;
 
     write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b0);
     commit_cycle = cycle_count;
@@ -1042,29 +1072,35 @@ module tb_cfg;
     model_batch_code = '0;
     next = request_count;
     foreach (model_staged[i]) begin
-      bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
-      if (!tree_map_table(model_staged[i].table_id)) continue;
+      table_req_t check = model_staged[i];
+      table_status_e answer;
+      check.check = 1'b1;
+      answer = check_answer(check);
       if (next >= requests.size()) begin
         fail($sformatf("no check for staged entry %0d", i));
         break;
       end
-      if (requests[next] !== {model_staged[i].table_id, model_staged[i].index, 1'b1, 1'b0, 1'b1,
-                              model_staged[i].data}) begin
+      if (requests[next] !== check) begin
         fail($sformatf("check %0d is %p, expected entry %0d", next - request_count,
                        requests[next], i));
       end
       next++;
-      if (check_answers.exists(key) && check_answers[key] != TableOk) begin
+      if (answer != TableOk) begin
         refused = 1'b1;
         model_batch_result = 2'd1;
         model_batch_entry = 3'(i);
-        model_batch_code = check_answers[key];
+        model_batch_code = answer;
         break;
       end
     end
+    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) order.push_back(i);
+    foreach (model_staged[i]) if (!tree_map_table(model_staged[i].table_id)) order.push_back(i);
     if (!refused) begin
-      foreach (model_staged[i]) begin
+      foreach (order[k]) begin
+        int unsigned i = order[k];
         bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
+        bit late = tree_map_table(model_staged[i].table_id) && write_answers.exists(key)
+            && write_answers[key] != TableOk;
         if (next >= requests.size()) begin
           fail($sformatf("no write for staged entry %0d", i));
           break;
@@ -1073,11 +1109,18 @@ module tb_cfg;
           fail($sformatf("write %0d is %p, expected %p", i, requests[next], model_staged[i]));
         end
         next++;
-        if (write_answers.exists(key) && model_batch_result == 2'd0) begin
+        if (late && !written) begin
+          model_batch_result = 2'd1;
+          model_batch_entry = 3'(i);
+          model_batch_code = write_answers[key];
+          break;
+        end
+        if (late && model_batch_result == 2'd0) begin
           model_batch_result = 2'd2;
           model_batch_entry = 3'(i);
           model_batch_code = write_answers[key];
         end
+        written = written || !late;
       end
     end
     if (requests.size() != next) fail($sformatf("%0d requests beyond the batch", requests.size() - next));
@@ -1119,29 +1162,134 @@ module tb_cfg;
       commit_batch();
     end
 
-    // Refused tree-map checks and entries refused while writing
+    // Random check refusals, and tree-map writes refused after their check
     repeat (40) begin
       check_answers.delete();
       write_answers.delete();
       stage_random($urandom_range(BatchEntries, 1));
       foreach (model_staged[i]) begin
         bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
+        if ($urandom_range(7) == 0) check_answers[key] = table_status_e'($urandom_range(3, 1));
         if (tree_map_table(model_staged[i].table_id) && $urandom_range(3) == 0) begin
-          check_answers[key] = table_status_e'($urandom_range(3, 1));
+          write_answers[key] = table_status_e'($urandom_range(3, 1));
         end
-        if ($urandom_range(5) == 0) write_answers[key] = table_status_e'($urandom_range(3, 1));
       end
       commit_batch();
     end
     check_answers.delete();
     write_answers.delete();
-
-    // A class entry with a bad quantum is not staged.
-    stage_entry(TableClass, 5, 128'd63);
-    stage_entry(TableClass, 6, 128'd1000);
-    commit_batch();
     check_all_registers();
     finish_test("batch_commit", errors_at_start);
+  endtask
+
+  // Every kind of entry refused by its check at every position of a full batch.
+  // Nothing is written, and the status names the entry and its result.
+  task automatic test_batch_refusal_positions();
+    int unsigned errors_at_start = errors;
+    table_e kinds[11] = '{
+        TableQueueProfile,
+        TableClass,
+        TableSubscriberNode,
+        TableGroupNode,
+        TableSubscriberMap,
+        TableGroupMap,
+        TablePort,
+        TableMeter,
+        TableThreshold,
+        TableWred,
+        TableShaper
+    };
+    init_done = 1'b1;
+    responder_status = TableOk;
+    foreach (kinds[k]) begin
+      for (int position = 0; position < BatchEntries; position++) begin
+        int unsigned refused_index = $urandom_range(table_size(kinds[k]) - 1);
+        bit [23:0] refused_key = {kinds[k], 20'(refused_index)};
+        table_status_e code = table_status_e'($urandom_range(3, 1));
+        int unsigned request_count;
+        check_answers.delete();
+        write_answers.delete();
+        for (int i = 0; i < BatchEntries; i++) begin
+          if (i == position) begin
+            logic [TableDataWidth-1:0] entry = random_entry(kinds[k]);
+            if (kinds[k] == TableClass) begin
+              entry[16:0] = $urandom_range(1) != 0 ? 17'($urandom_range(63)) : 17'($urandom_range(
+                  131071, 65537));
+              code = TableBadValue;
+            end else begin
+              check_answers[refused_key] = code;
+            end
+            stage_entry(kinds[k], refused_index, entry);
+          end else begin
+            table_e table_id;
+            int unsigned index;
+            do begin
+              table_id = random_table();
+              index = $urandom_range(table_size(table_id) - 1);
+            end while ({table_id, 20'(index)} == refused_key);
+            stage_entry(table_id, index, random_entry(table_id));
+          end
+        end
+        request_count = requests.size();
+        commit_batch();
+        if (model_batch_result != 2'd1 || model_batch_entry != 3'(position)
+            || model_batch_code != code) begin
+          fail($sformatf("table %0d at position %0d gave result %0d, entry %0d, code %0d",
+                         kinds[k], position, model_batch_result, model_batch_entry,
+                         model_batch_code));
+        end
+        for (int i = request_count; i < requests.size(); i++) begin
+          if (!requests[i].check) fail("a refused batch sent a write");
+        end
+      end
+    end
+    check_answers.delete();
+    check_all_registers();
+    finish_test("batch_refusal_positions", errors_at_start);
+  endtask
+
+  // A tree-map write refused after its check passed. Refused as the first write,
+  // nothing is written. Refused as a later one, every other entry is written.
+  task automatic test_batch_late_refusal();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count;
+    int unsigned writes;
+    init_done = 1'b1;
+    check_answers.delete();
+    write_answers.delete();
+
+    write_answers[{TableGroupMap, 20'd6}] = TableBusy;
+    stage_entry(TableClass, 40, 128'd3000);
+    stage_entry(TableMeter, 12, random_entry(TableMeter));
+    stage_entry(TableGroupMap, 6, 128'd2);
+    stage_entry(TableSubscriberMap, 30, 128'd6);
+    request_count = requests.size();
+    commit_batch();
+    writes = 0;
+    for (int i = request_count; i < requests.size(); i++) writes += int'(!requests[i].check);
+    if (model_batch_result != 2'd1 || model_batch_entry != 3'd2 || writes != 1) begin
+      fail($sformatf("first write refused: result %0d, entry %0d, %0d writes sent",
+                     model_batch_result, model_batch_entry, writes));
+    end
+
+    write_answers.delete();
+    write_answers[{TableSubscriberMap, 20'd31}] = TableBusy;
+    stage_entry(TableClass, 41, 128'd3000);
+    stage_entry(TableSubscriberMap, 30, 128'd6);
+    stage_entry(TablePort, 2, 128'h1FF);
+    stage_entry(TableSubscriberMap, 31, 128'd6);
+    stage_entry(TableGroupMap, 6, 128'd2);
+    request_count = requests.size();
+    commit_batch();
+    writes = 0;
+    for (int i = request_count; i < requests.size(); i++) writes += int'(!requests[i].check);
+    if (model_batch_result != 2'd2 || model_batch_entry != 3'd3 || writes != 5) begin
+      fail($sformatf("later write refused: result %0d, entry %0d, %0d writes sent",
+                     model_batch_result, model_batch_entry, writes));
+    end
+    write_answers.delete();
+    check_all_registers();
+    finish_test("batch_late_refusal", errors_at_start);
   endtask
 
   task automatic test_batch_errors();
@@ -1204,10 +1352,14 @@ module tb_cfg;
     write_register(AddrBatchCmd, 32'h2, 4'h1, 1'b1);
     write_register(AddrTableCmd, 32'h500 | 32'(TablePort), 4'hF, 1'b1);
     write_register(AddrTableCmd, 32'h006, 4'hF, 1'b1);
+    write_register(AddrTick, 32'h8, 4'h3, 1'b1);
+    write_register(AddrOverhead, 32'h0, 4'h1, 1'b1);
+    write_register(AddrControl, 32'h1, 4'h1, 1'b0);
+    model_control = 2'b01;
     read_register(AddrTableStatus, status, 1'b0);
     if (status[0] !== 1'b0) fail("TABLE_STATUS busy during a commit");
     do read_register(AddrBatchStatus, status, 1'b0); while (status[4]);
-    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) request_count++;
+    request_count += model_staged.size();
     if (requests.size() != request_count + 2) begin
       fail($sformatf("%0d requests for a batch of two", requests.size() - request_count));
     end
@@ -1216,6 +1368,8 @@ module tb_cfg;
     model_batch_result = 2'd0;
     model_batch_entry = '0;
     model_batch_code = '0;
+    write_register(AddrTick, 32'h8, 4'h3, 1'b0);
+    model_tick = 16'h8;
     check_all_registers();
     finish_test("batch_errors", errors_at_start);
   endtask
@@ -1235,7 +1389,7 @@ module tb_cfg;
       logic [31:0] status;
       do read_register(AddrBatchStatus, status, 1'b0); while (status[4]);
     end
-    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) request_count++;
+    request_count += model_staged.size();
     if (requests.size() != request_count + 3) fail("batch not written after initialization");
     model_staged.delete();
     model_batch_done = 1'b1;
@@ -1269,29 +1423,44 @@ module tb_cfg;
   endtask
 
   // MAIN
+  // +CASE=<name> runs one case after a reset.
+  string selected = "";
+
+  function automatic bit chosen(string name);
+    return selected == "" || selected == name;
+  endfunction
+
   initial begin
     int unsigned seed;
     seed = DefaultSeed;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("CASE=%s", selected));
     process::self().srandom(seed);
     $display("cfg: seed %0d", seed);
     model_reset();
     @(negedge clk);
+    if (selected != "" && selected != "reset_values") apply_reset();
 
-    test_reset_values();
-    test_register_header();
-    test_register_access();
-    test_access_errors();
-    test_error_register();
-    test_table_commands();
-    test_command_errors();
-    test_class_reciprocal();
-    test_init_wait();
-    test_batch_commit();
-    test_batch_errors();
-    test_batch_init_wait();
-    test_batch_reset();
-    test_reset_in_command();
+    if (chosen("reset_values")) test_reset_values();
+    if (chosen("register_header")) test_register_header();
+    if (chosen("register_access")) test_register_access();
+    if (chosen("access_errors")) test_access_errors();
+    if (chosen("error_register")) test_error_register();
+    if (chosen("table_commands")) test_table_commands();
+    if (chosen("command_errors")) test_command_errors();
+    if (chosen("class_reciprocal")) test_class_reciprocal();
+    if (chosen("init_wait")) test_init_wait();
+    if (chosen("batch_commit")) test_batch_commit();
+    if (chosen("batch_refusal_positions")) test_batch_refusal_positions();
+    if (chosen("batch_late_refusal")) test_batch_late_refusal();
+    if (chosen("batch_errors")) test_batch_errors();
+    if (chosen("batch_init_wait")) test_batch_init_wait();
+    if (chosen("batch_reset")) test_batch_reset();
+    if (chosen("reset_in_command")) test_reset_in_command();
+    if (passed + failed == 0) begin
+      $display("no case named %s", selected);
+      failed++;
+    end
 
     $display("cfg: %0d passed, %0d failed", passed, failed);
     $finish;
