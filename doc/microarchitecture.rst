@@ -541,17 +541,35 @@ answering it, and keeps its own copy of each subscriber's strict mask.
 
 A request with ``check`` set is a write that is answered and not applied. The
 unit that owns the table answers it with the result that a write of the same
-entry would get in that slot and changes nothing. The checks are these:
+entry would get in that slot and changes nothing.
 
-- class: quantum from 64 to 65,536, answered at once by ``tu_class_sched``
-- node: quantum at least 9,216 plus ``OVERHEAD``, answered by the node
-  scheduler's insertion channel
-- tree map: node not in use, as for a write, in the same channel
-- queue profile: meter number below the number of meters
-- meter: rates and bursts in range at the current ``TICK``, after the
-  two-cycle product and compare steps of a write
-- shaper: rates and bursts in range
-- port, threshold and WRED: always accepted
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Check
+     - Answered by
+   * - class
+     - quantum from 64 to 65,536
+     - ``tu_class_sched``, in the cycle after the request
+   * - subscriber and group node
+     - quantum at least 9,216 plus ``OVERHEAD``
+     - the node scheduler's insertion channel
+   * - subscriber and group map
+     - node not in use, as for a write
+     - the node scheduler's insertion channel
+   * - queue profile
+     - meter number below the number of meters
+     - ``tu_admit``, in its next phase 1
+   * - meter
+     - rates and bursts in range at the current ``TICK``
+     - ``tu_meter``, after the product and compare steps of a write
+   * - shaper
+     - rates and bursts in range
+     - ``tu_shaper``
+   * - port, threshold, WRED
+     - none
+     - the owning unit, as for a write
 
 The class scheduler never checks the quantum of a write, because ``tu_cfg``
 refuses a single class write with a bad quantum before it sends it. The node
@@ -661,25 +679,33 @@ group map. With intake and S1 held no node gains or loses descriptors, and
 ``tu_cfg`` refuses writes of ``TICK`` and ``OVERHEAD`` while ``batch_busy``
 is high, so the rate limits of the meter and shaper checks and the node
 quantum floor cannot move. The wheel and the pause drain keep running under
-the hold, and each can link a subscriber into the lists of an idle group
-whose group-map entry has already passed its check. Writing the tree-map
+the hold, and each can link a subscriber into the lists of a group that had
+no list entry when its group-map entry passed its check. Writing the tree-map
 entries first turns that refusal into result 1 when it hits the first
 tree-map write. Holding wheel returns and pause drains in the insertion
 channel during a commit would close the case, but it would also delay
 returns by the length of the commit, so we left it open.
 
-``tu_cfg_batch`` carries the commit's invariants as assertions, on counters
-of checks passed, writes taken and writes refused that exist only for them:
-no write is sent after a refused check or before every entry has passed,
-tree-map writes go before the others, result 0 means every entry was taken,
-result 1 means none was, and result 2 names a tree-map entry with every
-other entry taken. ``make formal-batch`` proves them at three entries with a
-drain of two cycles against a responder that answers after any delay, gives
-each entry its own status for its check and its write, and lets a tree-map
-write get any status. The proof is unbounded (``abc pdr``), and a cover run
-of 40 cycles reaches results 0 and 2 with three entries and result 1 from a
-check and from a write. The harness also checks the order of the requests
-and that the status names the first refused entry and its code.
+``tu_cfg_batch`` keeps counters of the checks passed, the writes taken and
+the writes refused in each commit, for its assertions only. The assertions
+state the commit's invariants:
+
+- No write is sent after a refused check, or before every entry has passed
+  its check.
+- Tree-map writes go before the others.
+- Result 0 means that every entry was taken, and result 1 that none was.
+- Result 2 names a tree-map entry, and every other entry was taken.
+
+``make formal-batch`` proves each of them at three entries with a drain of
+two cycles. The harness answers every request after any delay. It gives each
+entry a status of its own for its check and its write, except that a
+tree-map write may get any status. It also checks that checks and writes go
+out in the order above and that the status names the first refused entry
+and its code. The proofs are unbounded (``abc pdr``). A cover run of 40
+cycles, enough for a commit of three entries, reaches result 0 and result 2
+with three entries and result 1 from a check and from a write. The harness
+resets only at the start, so a reset inside a commit is left to the
+``batch_reset`` cases of the configuration bench and the top level.
 
 Shaped throughput
 -----------------

@@ -1036,7 +1036,8 @@ Results
 
 Every test above passes on the product-size top, built and run by
 ``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``, except the
-shaping tests that the known issues list. The policy tests measured the
+shaping tests and ``batch_atomic_shaper``, which the known issues list. The
+policy tests measured the
 following figures.
 
 .. list-table::
@@ -1122,22 +1123,22 @@ The statistics and batch tests measured these figures in the same run.
      - 2.9978 and 2.9990
    * - ``batch_weights`` class and node ratios after the batch
      - 3.00 within 1%
-     - 3.0065 and 2.9949
+     - 2.9990 and 2.9983
    * - ``batch_weights`` witnesses admitted out of order
      - 0
      - 0 (20 before the batch, 220 after)
    * - ``batch_weights`` commit of eight entries under load
      - none stated
-     - 83 cycles
+     - 119 cycles
    * - ``batch_quantum_down`` ratio before and after the swaps
      - 1.00 and 3.00 within 1%
-     - 0.9964 and 3.0024
+     - 0.9964 and 2.9849
    * - ``batch_rates`` class and node ratios before the batch
      - 3.00 within 1%
      - 2.9999 and 2.9988
    * - ``batch_rates`` class and node ratios after the batch
      - 3.00 within 1%
-     - 2.9967 and 2.9974
+     - 2.9998 and 2.9978
    * - ``batch_rates`` subscriber raised from 2 to 5 Gb/s, 9,216 B
      - 1.00 within 1% over 300,000 cycles
      - 1.0000 (51 packets over 300,800 cycles)
@@ -1146,20 +1147,35 @@ The statistics and batch tests measured these figures in the same run.
      - 1.0001 (195 packets over 311,984 cycles)
    * - ``batch_rates`` return of the subscriber parked at 1 Mb/s, then set
        to 1 Gb/s
-     - 41,288 cycles after the commit (refill time plus 257 ticks and
+     - 41,290 cycles after the commit (refill time plus 257 ticks and
        4 × 4 + 200)
-     - 24,620 cycles, with the refill at 1 Gb/s done by 24,624
+     - 24,446 cycles, with the refill at 1 Gb/s done by 24,626
    * - ``batch_rates`` meter green and green plus yellow rates after the
-       batch, 8 Gb/s offered over 315,856 cycles
+       batch, 8 Gb/s offered over 315,440 cycles
      - 0.9375 and 1.5625 B per cycle, within one burst, one packet and one
-       tick of refill (0.0429 and 0.0810)
-     - 0.9407 and 1.5662, with 295,278 B dropped as red
+       tick of refill (0.0430 and 0.0812)
+     - 0.9389 and 1.5667, with 294,743 B dropped as red
    * - ``batch_rates`` commit of eight entries under load, with beats taken
        and descriptors out while it ran, and descriptors out between the last
        busy and the first done read
      - none stated
-     - 209 cycles, 5 beats and 3 descriptors (the last 9 cycles after
+     - 371 cycles, 5 beats and 3 descriptors (the last 9 cycles after
        ``BATCH_CMD``), 0
+   * - ``batch_atomic`` class and node ratios before, between the refused
+       batches and the corrected one, and after it
+     - 3.00 within 1%
+     - 3.0028 and 3.0044, 2.9980 and 3.0008, 3.0006 and 2.9970
+   * - ``batch_atomic`` refused batches, meter and then class entry last
+     - result 1, entry 7, code 3, and no witness admitted with a new profile
+     - both as targeted, 120 of 120 witnesses old each time
+   * - ``batch_atomic`` witnesses of the corrected batch admitted out of
+       order
+     - 0
+     - 0 (20 before the batch, 220 after)
+   * - ``batch_errors`` short node quantum second and class quantum of 63
+       last in a batch of eight
+     - result 1 naming the entry with code 3
+     - entry 1 and entry 7, code 3, no entry changed
 
 The longest strict wait sits exactly on its bound, so that test passes with
 no margin.
