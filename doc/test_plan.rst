@@ -342,9 +342,10 @@ Tests
      - a batch with a subscriber move of a backlogged subscriber, one with a
        group move, a commit of nothing, a ninth stage, a commit, discard and
        table command during a commit, both command bits, no strobe 0, refused
-       stages, a short node quantum second in a batch of eight, a class
-       quantum of 63 last in one, the corrected batch with two entries for
-       one class, and ``TICK`` and ``OVERHEAD`` writes during a commit
+       stages, a short node quantum second in a batch of eight with WRED,
+       port, class and profile entries, a class quantum of 63 last in one,
+       the corrected batch with two entries for one class, and ``TICK`` and
+       ``OVERHEAD`` writes during a commit
      - results, failing entry and code as specified, ``pslverr`` where
        specified, every table entry read back, every entry of a refused
        batch unchanged, the corrected batch written whole, ``TABLE_STATUS``,

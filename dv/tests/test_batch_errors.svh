@@ -160,17 +160,18 @@ task automatic test_batch_errors(tu_env env);
   // VALUES REFUSED BY THEIR CHECKS
   // A node quantum under one maximum packet plus overhead is refused by the
   // check of its unit, and no entry of the batch is written, those ahead of it
-  // included.
-  table_ids = '{1, 2, 1, 3, 1, 1, 0, 0};
-  indices = '{400, 21, 401, 31, 402, 402, 0, 0};
+  // included. The WRED and port entries are answered by units that accept
+  // every value, so their checks must not write either.
+  table_ids = '{1, 2, 10, 3, 6, 1, 1, 0};
+  indices = '{400, 21, 5, 31, 9, 402, 402, 0};
   entries = '{
       128'd2100,
       128'd9000,
-      128'd2200,
+      (128'd100 << 64) | (128'd50000 << 32) | 128'd1000,
       128'd15000,
+      128'h1F0,
       128'd2300,
       128'd2400,
-      128'h20_0000,
       128'h20_0000
   };
   batch_read_entries(env, table_ids, indices, before_entries);
@@ -211,10 +212,11 @@ task automatic test_batch_errors(tu_env env);
                       position, code);
   batch_expect_entry(env, int'(TableClass), 400, 128'd2100, "the corrected batch");
   batch_expect_entry(env, int'(TableSubscriberNode), 21, 128'd12000, "the corrected batch");
+  batch_expect_entry(env, int'(TableWred), 5, entries[2], "the corrected batch");
   batch_expect_entry(env, int'(TableGroupNode), 31, 128'd15000, "the corrected batch");
+  batch_expect_entry(env, int'(TablePort), 9, 128'h1F0, "the corrected batch");
   batch_expect_entry(env, int'(TableClass), 402, 128'd2400, "two entries for one class");
   batch_expect_entry(env, int'(TableClass), 403, 128'd2500, "the corrected batch");
-  batch_expect_entry(env, int'(TableQueueProfile), 0, 128'h20_0000, "the corrected batch");
 
   // RATE LIMITS HELD BY A COMMIT
   // TICK and OVERHEAD set the limits that the checks used, so a write of either
