@@ -176,7 +176,7 @@ module tu_meter
   // A write is checked over two cycles, products first and compares second, because the
   // rate limits scale with TICK. The command then waits for the next phase 1, which
   // belongs to the refresh sweep, and runs there as an operation. A write with bad fields
-  // is answered without one, and so is a check, whatever its fields.
+  // is answered without one. So is a check, with the result the write would get.
   typedef enum logic [1:0] {
     CheckIdle,
     CheckScale,
