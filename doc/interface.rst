@@ -760,7 +760,8 @@ in the setup phase of the transfer.
      - RO
      - 0
      - [3:0] entries staged, [4] busy, [5] done, [7:6] result, [10:8]
-       failing entry, [13:12] result code of the failing entry
+       failing entry, [13:12] result code of the failing entry, [23:16]
+       entries not written
 
 With enqueue enable low, ``s_axis_tready`` stays low. With dequeue enable low,
 no new decision starts and queued descriptors wait. A credit overflow in the
@@ -951,8 +952,10 @@ from the command:
 - A dequeue or a drop whose descriptor left the dequeue bus before the cycle
   of the ``TABLE_CMD`` write is counted before the command.
 - An enqueue or a drop whose beat was taken 32 cycles or more before the
-  cycle of the ``TABLE_CMD`` write is counted before the command, unless a
-  batch commit ran in between.
+  cycle of the ``TABLE_CMD`` write is counted before the command. When
+  ``BATCH_STATUS.busy`` was high at any time between the two, the command
+  must also come 40 cycles or more after ``busy`` fell, which covers the four
+  beats that the intake FIFO can hold through a commit.
 - A dequeue or a drop whose descriptor leaves the dequeue bus after
   ``TABLE_STATUS.done`` has risen, and an enqueue or a drop whose beat is
   taken after it, is counted after the command.
@@ -963,9 +966,10 @@ Shadow batch
 
 A shadow batch applies up to eight writes to the configuration tables (0 to
 11, of those that are built) as one change. Every entry is checked before any
-of them is written, so a batch is written whole or not at all, and no decision
-and no admission sees part of it. Software stages the writes one at a time and
-then commits them together.
+of them is written, and nothing that a check depends on can change until the
+last write, so a batch is written whole or not at all. No decision and no
+admission sees part of it. Software stages the writes one at a time and then
+commits them together.
 
 Staging
   A ``TABLE_CMD`` write with the write and stage bits set (0x500 plus the
@@ -973,12 +977,16 @@ Staging
   It takes ``TABLE_INDEX`` and the data registers as they are at that
   moment, and it runs and ends like a command: ``TABLE_STATUS.done`` rises
   with result 0, and ``BATCH_STATUS`` bits 3:0 count the entries staged.
-  Values are not checked when they are staged, so a class entry with a
-  quantum outside 64 to 65,536 is staged and then refused by the commit.
-  Staging does not wait for initialization. A stage command completes with
-  ``pslverr_o`` and changes nothing when the table number is bad or 12 and
-  above, when the index is bad, when the write bit is clear, when eight
-  entries are staged already, or when a commit runs.
+  A stage for a table and index that the batch already holds replaces that
+  entry in its place, so the count and the positions of the other entries do
+  not change. Only the later value is checked and written, and its buckets
+  (shaper and meter) see one write. Values are not checked when they are
+  staged, so a class entry with a quantum outside 64 to 65,536 is staged and
+  then refused by the commit. Staging does not wait for initialization. A
+  stage command completes with ``pslverr_o`` and changes nothing when the
+  table number is bad or 12 and above, when the index is bad, when the write
+  bit is clear, when eight entries are staged already (even if it would
+  replace one of them), or when a commit runs.
 
 Commit
   A write of ``BATCH_CMD`` with bit 0 set and bit 1 clear commits the batch.
@@ -991,9 +999,7 @@ Commit
      single write of the entry would get at that time (see Registers) and
      changes nothing. The first check with a non-zero result ends the commit
      with result 1.
-  3. It writes the tree-map entries (tables 4 and 5) and then the other
-     entries, each group in staging order. Two entries for one table entry
-     leave the later one in the table.
+  3. It writes every entry in staging order.
   4. It releases the hold as the last write ends.
 
   A commit empties the batch whatever its result, and it leaves
@@ -1012,36 +1018,53 @@ Results
      * - 1
        - an entry was refused, and nothing was written
      * - 2
-       - a group-map entry was refused while being written after its check
-         had passed, and every other entry was written
+       - a write was refused after its check had passed, and the commit
+         stopped there
 
   For results 1 and 2, bits 10:8 give the position of the refused entry (0
   is the first staged) and bits 13:12 the result that entry got, with the
-  codes of ``TABLE_STATUS``. Both fields are zero for result 0.
+  codes of ``TABLE_STATUS``. Bits 23:16 hold one bit per position for the
+  entries that the commit did not write. They are all set for result 1, and
+  for result 2 they are set from the refused entry to the last one. All three
+  fields are zero for result 0.
+
+  The block never gives result 2, because every entry gets at its write the
+  result of its check (see Checks and writes). A testbench treats it as an
+  error. The result and the mask are defined so that such a fault leaves
+  software a complete account of what was written.
 
 Checks and writes
-  While a commit runs, nothing that a check depends on can change, except
-  the lists of a group:
+  While a commit runs, nothing that a check depends on can change:
 
   - No beat enters admission and no decision starts, so no node gains or
     loses descriptors and no list entry is served.
+  - The node scheduler holds wheel returns, pause releases and the
+    activations of enqueues taken before the hold, and applies them in order
+    once the hold drops. No subscriber or group is linked into a list of its
+    parent during the commit, so a tree-map entry that passed its check
+    passes its write.
   - ``TICK`` and ``OVERHEAD`` cannot be written, so the rate limits of the
     meter and shaper checks and the floor of the node quantum stay as they
     were checked.
   - Table commands and other batch commands are refused.
 
-  Every entry other than a group-map entry therefore gets at its write the
-  result of its check. A group-map entry passes its check when the group
-  has no entry in its port's lists and none of its subscribers has an entry
-  in the group's lists. A subscriber of that group that waits on the
-  shaper's wheel, or is parked by a pause, is linked into the group's lists
-  again when its wheel return or pause release falls inside the commit, and
-  the write of the group-map entry is then refused with code 2. Because
-  tree-map entries are written first, the commit ends with result 1 and
-  nothing written when that entry is the first tree-map entry of the batch.
-  Result 2 is left only for a group-map entry refused behind another
-  tree-map entry that was written. A batch that moves at most one node, or
-  moves only groups with no descriptors, never ends with result 2.
+  The tree-map checks are those of a single write (see Registers). A
+  group-map entry depends on list membership only. A subscriber that
+  waits on the shaper's wheel or is parked by a pause has no list entry, so
+  the group-map entry of a group whose backlogged subscribers all wait or
+  are parked passes its check and its write, although the group holds
+  descriptors.
+
+Length
+  Once initialization has ended, ``BATCH_STATUS.busy`` falls at most 40 + 48
+  × n + 104 × s cycles after the cycle of the ``BATCH_CMD`` write, for a batch
+  of n entries of which s are shaper entries. A commit of eight shaper
+  entries therefore takes at most 1,256 cycles, and one of eight other
+  entries at most 424. The strict-priority wait and the throughput of
+  Scheduling are stated for a block without a commit. A descriptor that is
+  in the block, or that arrives, while a commit runs waits in addition for
+  the time ``busy`` is high, and a shaped node whose wheel return falls due
+  inside a commit returns when the hold drops.
 
 Errors
   Each of these writes completes with ``pslverr_o`` and changes nothing:

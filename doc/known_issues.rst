@@ -184,25 +184,23 @@ Configuration and statistics
 - ``tu_cfg`` has no time-out on a table command. Every table number it
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
-- A group-map entry that passed its check can still be refused at its
-  write, when a backlogged subscriber of the group returns from the wheel or
-  from a pause during the commit. As the first tree-map write of the batch
-  it ends the commit with result 1 and nothing written, and behind another
-  tree-map write with result 2 and every other entry written. The
-  configuration bench covers both outcomes (``batch_late_refusal``), and no
-  top-level test makes such a return fall inside a commit.
-- The shaper table takes a check request as a write in this build, so a
-  batch check writes a valid shaper entry before the batch is known to be
-  good. ``batch_atomic_shaper`` (``make test-top``) fails on it. After its
-  refused batch, subscriber 16 reads back at 5 Gb/s and sends at 2.4994
-  times its 2 Gb/s, and the model reports its overdraws (113 errors in
-  all). The other checks of that test pass, and every other table answers
-  checks as specified.
+- The node scheduler does not yet hold wheel returns, pause drains and
+  queued activations while ``batch_hold`` is high (microarchitecture,
+  Shadow batch). Until it does, a group-map write whose check passed is
+  refused with code 2 when a subscriber of the group is linked into its
+  lists during the commit. The commit then stops with result 1 if no write
+  was taken and result 2 otherwise, ``BATCH_STATUS`` bits 23:16 name the
+  entries not written, and ``write_answered_as_checked`` fires. The
+  configuration bench covers both outcomes (``batch_late_refusal``). No
+  top-level test yet makes a wheel return or pause release fall inside a
+  commit.
 - The reference model still predicts result 2 for a node quantum under the
-  floor and does not predict the other value checks of a commit. The tests
-  that commit a refused value compare the result with the one the interface
-  specification gives (``batch_commit_expect``), so the model's prediction
-  is used only for tree-map refusals and applied batches.
+  floor and does not predict the other value checks of a commit. It also
+  keeps a repeated stage as an entry of its own, where the block replaces
+  the earlier slot, so its positions differ after a repeated stage. The
+  tests that commit a refused value compare the result with the one the
+  interface specification gives (``batch_commit_expect``), so the model's
+  prediction is used only for tree-map refusals and applied batches.
 - The batch drain wait is fixed at 32 cycles, derived from the pipeline
   depths. Activations still queued in the node scheduler's insertion channel
   after it are not seen by a tree-map check, as for a single write.

@@ -789,12 +789,18 @@ Tables
 with exactly one single-cycle ``table_rsp_valid`` and ``table_rsp_t``, after
 writing or reading the entry in a cycle where its RAM port is free, so no
 decision sees half an entry. Units ignore table numbers they do not own. The
-node scheduler also reads the strict bit of every class table write, without
-answering it, and keeps its own copy of each subscriber's strict mask.
+node scheduler also reads the strict bit of every class table write with
+``check`` clear, without answering it, and keeps its own copy of each
+subscriber's strict mask.
 
 A request with ``check`` set is a write that is answered and not applied. The
 unit that owns the table answers it with the result that a write of the same
-entry would get in that slot and changes nothing.
+entry would get in that slot and changes nothing. Every other unit ignores it,
+including any unit that snoops writes of a table it does not own. The node
+scheduler's strict-mask copy therefore takes a class request only when
+``write`` is set and ``check`` is clear (``table_ours`` in
+``tu_node_insert``), so the check of a class entry in a batch that is later
+refused leaves the mask as it was.
 
 .. list-table::
    :header-rows: 1
@@ -824,12 +830,12 @@ entry would get in that slot and changes nothing.
      - none
      - the owning unit, as for a write
 
-The class scheduler never checks the quantum of a write, because ``tu_cfg``
-refuses a single class write with a bad quantum before it sends it. The node
-scheduler copies the strict bit of every class write it sees, so a bad class
-write must never reach the units. The check answer of a tree-map entry can be
-out of date one slot later, since a wheel return or a pause drain may list a
-subscriber of the node in between.
+The class quantum is checked in two places. ``tu_cfg`` refuses a single class
+write with a bad quantum before it sends it, because the node scheduler would
+copy its strict bit, and ``tu_class_sched`` answers a class check with result 3
+for a quantum outside 64 to 65,536. A class write that reaches the units is
+therefore always in range, which ``class_write_in_range`` in ``tu_cfg``
+asserts.
 
 .. list-table::
    :header-rows: 1
@@ -898,11 +904,13 @@ Shadow batch
 ------------
 
 ``tu_cfg_batch``, inside ``tu_cfg``, keeps up to eight staged writes (table,
-index and 128 data bits) in flops. A staged class entry goes through the
-divider when it is staged, so the reciprocal is stored with it and the commit
-needs no divider time. A class entry with a quantum out of range skips the
-divider and is stored with a reciprocal of zero, to be refused by its check. A
-commit runs these steps:
+index and 128 data bits) in flops. A stage compares its table and index with
+every live slot and writes into the matching slot when there is one, so a
+batch never holds two entries for one table entry. A staged class entry goes
+through the divider when it is staged, so the reciprocal is stored with it
+and the commit needs no divider time. A class entry with a quantum out of
+range skips the divider and is stored with a reciprocal of zero, to be
+refused by its check. A commit runs these steps:
 
 1. Wait for ``init_done``.
 2. Raise ``control.batch_hold``. The node scheduler starts no decision at S1
@@ -911,11 +919,10 @@ commit runs these steps:
 4. Send every staged entry with ``check`` set, in staging order, each once
    the previous one has been answered. The first answer that is not
    ``TableOk`` ends the commit with result 1.
-5. Send the tree-map entries as writes, then the other entries, each in
-   staging order. A pass over the eight positions skips the entries of the
-   other kind in one cycle each. A refused write ends the commit with result
-   1 when no write has been taken yet. A later one is recorded for result 2,
-   and the remaining entries are still written.
+5. Send every entry as a write, in staging order. A refused write ends the
+   commit at once, with result 1 when no write has been taken yet and
+   result 2 otherwise, and the positions from the refused one on are
+   recorded as not written.
 6. Drop the hold and set ``done``.
 
 The drain bound follows from the pipelines. The units sample
@@ -924,41 +931,66 @@ slot before the hold took effect leaves S6 six slots later, and its apply
 writes land in that last slot. A beat popped into E1 in that slot leaves E5
 five slots later. That gives 2 + 12 = 14 cycles. The 32 cycles we wait also
 cover nine slots of the node scheduler's insertion channel, so the
-activations of the last enqueues are in the lists before a tree-map entry is
-checked.
+activations queued before the hold are in the lists before a tree-map entry
+is checked.
 
-A check stays valid up to the write of its entry for every table but the
-group map. With intake and S1 held no node gains or loses descriptors, and
-``tu_cfg`` refuses writes of ``TICK`` and ``OVERHEAD`` while ``batch_busy``
-is high, so the rate limits of the meter and shaper checks and the node
-quantum floor cannot move. The wheel and the pause drain keep running under
-the hold, and each can link a subscriber into the lists of a group that had
-no list entry when its group-map entry passed its check. Writing the tree-map
-entries first turns that refusal into result 1 when it hits the first
-tree-map write. Holding wheel returns and pause drains in the insertion
-channel during a commit would close the case, but it would also delay
-returns by the length of the commit, so we left it open.
+Every check stays valid up to the write of its entry, because each unit
+keeps the state that its check reads while ``batch_hold`` is high:
+
+- With intake and S1 held no node gains or loses descriptors.
+- ``tu_cfg`` refuses writes of ``TICK`` and ``OVERHEAD`` while
+  ``batch_busy`` is high, so the rate limits of the meter and shaper checks
+  and the node quantum floor cannot move.
+- The node scheduler must not link a node into a list of its parent while
+  ``batch_hold`` is high. Its insertion channel holds wheel returns, pause
+  drains and activations at its input and passes only table requests, and
+  releases the held events in order when the hold drops. The wheel keeps
+  counting under the hold, so a return that falls due in a commit is late by
+  at most the rest of the commit. The held events must wait in the queues
+  that already carry them, which stall as they do while the channel is busy,
+  and none may be dropped.
+
+The node scheduler's part is not yet built. Until it is, a wheel return, a
+pause drain or a queued activation that links a subscriber into a group's
+lists between the check and the write of that group's map entry gets the
+write refused with code 2, and the commit ends with result 2 when a write of
+the batch was taken before it. ``write_answered_as_checked`` in
+``tu_cfg_batch`` fires in that case.
 
 ``tu_cfg_batch`` keeps counters of the checks passed, the writes taken and
 the writes refused in each commit, for its assertions only. The assertions
 state the commit's invariants:
 
-- No write is sent after a refused check, or before every entry has passed
-  its check.
-- Tree-map writes go before the others.
+- No two live slots hold the same table and index.
+- No write is sent after a refused check or a refused write, or before
+  every entry has passed its check.
 - Result 0 means that every entry was taken, and result 1 that none was.
-- Result 2 names a tree-map entry, and every other entry was taken.
+- Result 2 means that the writes ahead of the named entry were taken and
+  that entry was refused.
+- The mask of entries not written holds exactly the staged positions from
+  the number of writes taken on.
+- Every write gets the answer of its check (``LateRefusalFatal``, cleared
+  only by benches that drive the fault path).
 
-``make formal-batch`` proves each of them at three entries with a drain of
-two cycles. The harness answers every request after any delay. It gives each
-entry a status of its own for its check and its write, except that a
-tree-map write may get any status. It also checks that checks and writes go
-out in the order above and that the status names the first refused entry
-and its code. The proofs are unbounded (``abc pdr``). A cover run of 40
-cycles, enough for a commit of three entries, reaches result 0 and result 2
-with three entries and result 1 from a check and from a write. The harness
-resets only at the start, so a reset inside a commit is left to the
-``batch_reset`` cases of the configuration bench and the top level.
+``make formal-batch`` proves all but the last at three entries with a drain
+of two cycles. The harness answers every request after any delay. It gives
+each entry a status of its own for its check and lets any write get any
+status, which stands for a unit that breaks the hold. It also keeps its own
+copy of the staged slots, with replacement, and checks that checks and
+writes go out in staging order, that the status names the first refused
+entry and its code, and that the mask of entries not written is the one the
+interface specification gives. The proofs are unbounded (``abc pdr``). A
+cover run of 40 cycles reaches result 0 with three entries after a replaced
+stage, result 2 with three entries, and result 1 from a check and from a
+write. The harness resets only at the start, so a reset inside a commit is
+left to the ``batch_reset`` cases of the configuration bench and the top
+level.
+
+A commit's length is bounded as the interface specification states. The
+bound counts 34 cycles before the first check, at most 24 cycles for the
+request and answer of a check and as many for a write, and 104 more for a
+shaper write, which computes the rate steps and their reciprocals as a
+single shaper command does.
 
 Shaped throughput
 -----------------

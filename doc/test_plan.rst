@@ -342,10 +342,10 @@ Tests
      - a batch with a subscriber move of a backlogged subscriber, one with a
        group move, a commit of nothing, a ninth stage, a commit, discard and
        table command during a commit, both command bits, no strobe 0, refused
-       stages, a short node quantum second in a batch of eight with WRED,
-       port, class and profile entries, a class quantum of 63 last in one,
-       the corrected batch with two entries for one class, and ``TICK`` and
-       ``OVERHEAD`` writes during a commit
+       stages, a short node quantum second in a batch of eight stages with
+       WRED, port, class and profile entries and two stages for one class
+       (seven slots), a class quantum of 63 last in the same batch, the
+       corrected batch, and ``TICK`` and ``OVERHEAD`` writes during a commit
      - results, failing entry and code as specified, ``pslverr`` where
        specified, every table entry read back, every entry of a refused
        batch unchanged, the corrected batch written whole, ``TABLE_STATUS``,
@@ -355,7 +355,8 @@ Tests
      - port 1 backlogged as in ``batch_weights`` with the other ports loaded,
        then under that load a batch of eight (class quanta reversed, node
        quanta raised, two queue profiles swapping their enables, a meter)
-       whose last entry is a meter with PIR just above 100 Gb/s, the same
+       whose first entry also sets the strict bit of class 0 of subscriber 8
+       and whose last entry is a meter with PIR just above 100 Gb/s, the same
        with a class quantum of 65,537 last, and the corrected batch, each
        commit met by 120 to 240 beats alternating between the two queues
      - result 1 naming entry 7 with code 3 for both refused batches, every
@@ -373,6 +374,14 @@ Tests
        subscriber at 2 Gb/s within 1% over 300,000 cycles after the refused
        batch under the model's overdraw check, then 5 Gb/s within 1% after
        the corrected batch, with the shares as in ``batch_atomic``
+   * - ``batch_length``
+     - eight shaper entries committed idle, eight mixed entries (one shaper)
+       and eight shaper entries committed while 64 descriptors pass, then
+       two stages of the shaper entry of idle subscriber 16 with a PBS of
+       1,500 B and then 1 MB
+     - ``BATCH_STATUS.busy`` low within 40 + 48 × n + 104 × s cycles of the
+       ``BATCH_CMD`` write, bits 23:16 zero, one entry staged after the
+       repeated stage and a PIR bucket above 1,000,000 B after its commit
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -796,7 +805,9 @@ event in that cycle, which is the order the microarchitecture gives.
 The configuration bench gains these batch cases. Its table responder stands
 for the units. It answers a check with the status the case gives the entry,
 refuses a class check with a quantum out of range as the class unit does, and
-refuses a tree-map write after its check only where the case says so.
+refuses a write after its check only where the case says so. The bench builds
+``tu_cfg`` with ``LateRefusalFatal`` clear, so that such a refusal is a case
+and not an assertion failure.
 ``Vtb_cfg +CASE=<name>`` (``make test-cfg CFG_CASE=<name>``) runs one case
 after a reset.
 
@@ -807,24 +818,31 @@ after a reset.
      - Stimulus
      - Pass condition
    * - ``batch_commit``
-     - a batch of eight entries over tables 0 to 6 and 11, batches of every
-       size over tables 0 to 6 and 8 to 11, 40 batches with random check
-       refusals and tree-map writes refused after their checks
+     - a batch of eight stages over tables 0 to 6 and 11 with two for one
+       class, batches of every size over tables 0 to 6 and 8 to 11, 40
+       batches with random check refusals and writes refused after their
+       checks
      - a check of every entry in order up to the first refusal, then the
-       tree-map writes and the other writes, each in staging order with the
-       class reciprocal, all under one hold pulse and no earlier than 32
-       cycles after it rises; ``BATCH_STATUS`` result, failing entry and code
-       as specified
+       writes in staging order with the class reciprocal up to the first
+       refused one, all under one hold pulse and no earlier than 32 cycles
+       after it rises; ``BATCH_STATUS`` result, failing entry, code and
+       entries not written as specified
    * - ``batch_refusal_positions``
      - a full batch with an entry of each of the eleven tables refused by its
        check at each of the eight positions (a class quantum out of range for
        table 1)
      - result 1 naming that entry and its code, no write sent
    * - ``batch_late_refusal``
-     - a group-map write refused after its check as the first tree-map
-       write, and a subscriber-map write refused as the second
-     - result 1 with one write sent, then result 2 with every other entry
-       written
+     - a group-map write refused after its check as the first write, and
+       two group-map writes refused behind a taken subscriber-map write
+     - result 1 with one write sent, then result 2 naming entry 1 with two
+       writes sent and entries 1 to 3 marked not written
+   * - ``batch_stage_replace``
+     - two stages each of one shaper entry and one class entry (the second
+       class stage with a quantum of 63, the third in range), then eight
+       stages and a repeat of one of them
+     - two entries staged, only the later values checked and written, and
+       the ninth stage refused with ``pslverr_o``
    * - ``batch_errors``
      - empty commit, both command bits, a ninth stage, stages of counter
        tables, of table 7, without the write bit or with a bad index, batch
@@ -1023,7 +1041,7 @@ Coverage of the requirements
        map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
        ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
-       ``batch_atomic_shaper``, ``make formal-batch``
+       ``batch_atomic_shaper``, ``batch_length``, ``make formal-batch``
 
 Design-review findings
 ----------------------
@@ -1133,8 +1151,11 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - a check refused during a commit
      - ``test-cfg``
    * - ``c_batch_refused_at_write`` (``tu_cfg_batch``)
-     - a tree-map write refused after its check, before any write was taken
+     - a write refused after its check
      - ``test-cfg`` (``batch_late_refusal``)
+   * - ``c_batch_stage_replaced`` (``tu_cfg_batch``)
+     - a stage that replaces a staged entry
+     - ``test-cfg`` (``batch_stage_replace``), ``batch_length``
    * - ``c_batch_full_commit`` (``tu_cfg_batch``)
      - a commit of eight entries ending with result 0
      - ``test-cfg``
@@ -1144,7 +1165,7 @@ Results
 
 Every test above passes on the product-size top, built and run by
 ``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``, except the
-shaping tests and ``batch_atomic_shaper``, which the known issues list. The
+shaping tests, which the known issues list. The
 policy tests measured the
 following figures.
 

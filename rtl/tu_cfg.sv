@@ -5,7 +5,8 @@ module tu_cfg
     parameter tu_cfg_t Cfg = TuProductCfg,
     parameter logic [15:0] BuiltTables = 16'h3F7F,  // tables with a unit to answer them
     parameter type table_req_t = tu_pkg::table_req_t,
-    parameter type table_rsp_t = tu_pkg::table_rsp_t
+    parameter type table_rsp_t = tu_pkg::table_rsp_t,
+    parameter bit LateRefusalFatal = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -331,8 +332,8 @@ module tu_cfg
             done_q <= 1'b0;
             result_q <= TableOk;
             // The node scheduler takes the strict bit of every class write it sees, so a
-            // bad quantum never reaches the tables. A staged one is refused by the
-            // class check of its commit.
+            // bad quantum is never sent as a write. A staged one goes out only as a
+            // check, which the node scheduler ignores and the class unit refuses.
             if (start_class_write) begin
               request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] <= '0;
             end
@@ -384,6 +385,7 @@ module tu_cfg
   logic [1:0] batch_result;
   logic [BatchPositionWidth-1:0] batch_failed_entry;
   table_status_e batch_failed_code;
+  logic [BatchEntries-1:0] batch_unwritten;
   logic batch_req_valid;
   table_req_t batch_req;
 
@@ -391,7 +393,8 @@ module tu_cfg
       .table_req_t(table_req_t),
       .table_rsp_t(table_rsp_t),
       .Entries(BatchEntries),
-      .DrainCycles(BatchDrainCycles)
+      .DrainCycles(BatchDrainCycles),
+      .LateRefusalFatal(LateRefusalFatal)
   ) u_batch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -406,6 +409,7 @@ module tu_cfg
       .result_o         (batch_result),
       .failed_entry_o   (batch_failed_entry),
       .failed_code_o    (batch_failed_code),
+      .unwritten_o      (batch_unwritten),
       .hold_o           (batch_hold),
       .table_req_valid_o(batch_req_valid),
       .table_req_o      (batch_req),
@@ -471,6 +475,7 @@ module tu_cfg
         read_value[7:6] = batch_result;
         read_value[8+:BatchPositionWidth] = batch_failed_entry;
         read_value[13:12] = batch_failed_code;
+        read_value[16+:BatchEntries] = batch_unwritten;
       end
       default: read_value = '0;
     endcase

@@ -6,6 +6,7 @@ module tu_cfg_batch
     parameter type table_rsp_t = tu_pkg::table_rsp_t,
     parameter int unsigned Entries = 8,
     parameter int unsigned DrainCycles = 32,
+    parameter bit LateRefusalFatal = 1'b1,
     localparam int unsigned StagedWidth = $clog2(Entries + 1),
     localparam int unsigned PositionWidth = $clog2(Entries)
 ) (
@@ -25,6 +26,7 @@ module tu_cfg_batch
     output logic          [              1:0] result_o,
     output logic          [PositionWidth-1:0] failed_entry_o,
     output table_status_e                     failed_code_o,
+    output logic          [      Entries-1:0] unwritten_o,
     output logic                              hold_o,
 
     // TABLE REQUESTS
@@ -54,16 +56,34 @@ module tu_cfg_batch
   // The entries are data and carry no reset. The count says which ones are live.
   table_req_t [Entries-1:0] entry_q;
   staged_t staged_q;
+  logic [Entries-1:0] stage_match;
+  logic stage_replace;
+  position_t stage_slot;
+
+  // A second stage to one table entry replaces the earlier slot, because two writes
+  // of a shaper or meter entry would act on its buckets in between.
+  always_comb begin
+    stage_match = '0;
+    stage_slot  = position_t'(staged_q);
+    for (int p = Entries - 1; p >= 0; p--) begin
+      if (staged_t'(p) < staged_q && entry_q[p].table_id == stage_i.table_id
+          && entry_q[p].index == stage_i.index) begin
+        stage_match[p] = 1'b1;
+        stage_slot = position_t'(p);
+      end
+    end
+  end
+
+  assign stage_replace = |stage_match;
 
   always_ff @(posedge clk_i) begin
-    if (stage_valid_i) entry_q[position_t'(staged_q)] <= stage_i;
+    if (stage_valid_i) entry_q[stage_slot] <= stage_i;
   end
 
   // COMMIT SEQUENCE
   batch_state_e state_q;
   logic [DrainWidth-1:0] drain_q;
   position_t position_q;
-  logic map_pass_q;  // write pass over the tree-map entries
   logic written_q;  // a write of this commit was taken
   logic waiting_q;
   logic done_q;
@@ -72,19 +92,25 @@ module tu_cfg_batch
   table_status_e failed_code_q;
   logic request_valid_q;
   table_req_t request_q;
+  logic [Entries-1:0] unwritten_q;
   table_req_t current;
-  logic tree_map;
   logic last;
   logic answer;
   logic answer_bad;
-  logic skip;
+  logic [Entries-1:0] live;
+  logic [Entries-1:0] from_position;
 
   assign current = entry_q[position_q];
-  assign tree_map = current.table_id inside {TableSubscriberMap, TableGroupMap};
   assign last = staged_t'(position_q) == staged_q - 1'b1;
   assign answer = waiting_q && table_rsp_valid_i;
   assign answer_bad = answer && table_rsp_i.status != TableOk;
-  assign skip = state_q == BatchWrite && tree_map != map_pass_q;
+
+  always_comb begin
+    for (int p = 0; p < Entries; p++) begin
+      live[p] = staged_t'(p) < staged_q;
+      from_position[p] = live[p] && position_t'(p) >= position_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,13 +118,13 @@ module tu_cfg_batch
       staged_q <= '0;
       drain_q <= '0;
       position_q <= '0;
-      map_pass_q <= 1'b0;
       written_q <= 1'b0;
       waiting_q <= 1'b0;
       done_q <= 1'b0;
       result_q <= ResultApplied;
       failed_entry_q <= '0;
       failed_code_q <= TableOk;
+      unwritten_q <= '0;
       request_valid_q <= 1'b0;
       request_q <= '0;
     end else begin
@@ -107,7 +133,7 @@ module tu_cfg_batch
 
       unique case (state_q)
         BatchIdle: begin
-          if (stage_valid_i) staged_q <= staged_q + 1'b1;
+          if (stage_valid_i && !stage_replace) staged_q <= staged_q + 1'b1;
           if (discard_i) staged_q <= '0;
           if (commit_i) begin
             state_q <= BatchInit;
@@ -115,6 +141,7 @@ module tu_cfg_batch
             result_q <= ResultApplied;
             failed_entry_q <= '0;
             failed_code_q <= TableOk;
+            unwritten_q <= '0;
           end
         end
 
@@ -136,12 +163,12 @@ module tu_cfg_batch
               result_q <= ResultRefused;
               failed_entry_q <= position_q;
               failed_code_q <= table_rsp_i.status;
+              unwritten_q <= live;
               state_q <= BatchIdle;
               staged_q <= '0;
               done_q <= 1'b1;
             end else if (last) begin
               position_q <= '0;
-              map_pass_q <= 1'b1;
               written_q <= 1'b0;
               state_q <= BatchWrite;
             end else begin
@@ -155,27 +182,21 @@ module tu_cfg_batch
           end
         end
 
-        // Tree-map entries go first, because only they can be refused after a passed
-        // check. A refusal before any write is taken still leaves every table as it was.
+        // A write refused after its check passed means that a unit let the entry's state
+        // change under the hold. The commit stops there, so the entries not written are
+        // exactly those from the refused one on.
         BatchWrite: begin
-          if (answer_bad && !written_q) begin
-            result_q <= ResultRefused;
+          if (answer_bad) begin
+            result_q <= written_q ? ResultPartial : ResultRefused;
             failed_entry_q <= position_q;
             failed_code_q <= table_rsp_i.status;
+            unwritten_q <= from_position;
             state_q <= BatchIdle;
             staged_q <= '0;
             done_q <= 1'b1;
-          end else if (answer || skip) begin
-            if (answer_bad && result_q == ResultApplied) begin
-              result_q <= ResultPartial;
-              failed_entry_q <= position_q;
-              failed_code_q <= table_rsp_i.status;
-            end
-            if (answer && !answer_bad) written_q <= 1'b1;
-            if (last && map_pass_q) begin
-              position_q <= '0;
-              map_pass_q <= 1'b0;
-            end else if (last) begin
+          end else if (answer) begin
+            written_q <= 1'b1;
+            if (last) begin
               state_q  <= BatchIdle;
               staged_q <= '0;
               done_q   <= 1'b1;
@@ -201,6 +222,7 @@ module tu_cfg_batch
   assign result_o = result_q;
   assign failed_entry_o = failed_entry_q;
   assign failed_code_o = failed_code_q;
+  assign unwritten_o = unwritten_q;
   assign hold_o = state_q inside {BatchDrain, BatchCheck, BatchWrite};
   assign table_req_valid_o = request_valid_q;
   assign table_req_o = request_q;
@@ -218,16 +240,29 @@ module tu_cfg_batch
   staged_t writes_taken_q;
   staged_t writes_refused_q;
   logic check_refused_q;
-  logic other_sent_q;  // a write outside the tree map was sent
   logic done_seen_q;
   logic write_request;
   logic finished;
-  logic failed_on_tree_map;
+  logic duplicate_staged;
+  logic [Entries-1:0] expected_unwritten;
 
   assign write_request = table_req_valid_o && !table_req_o.check;
   assign finished = done_q && !done_seen_q;
-  assign failed_on_tree_map = entry_q[failed_entry_q].table_id inside {TableSubscriberMap,
-      TableGroupMap};
+
+  always_comb begin
+    duplicate_staged = 1'b0;
+    for (int p = 0; p < Entries; p++) begin
+      for (int q = p + 1; q < Entries; q++) begin
+        if (live[q] && entry_q[p].table_id == entry_q[q].table_id
+            && entry_q[p].index == entry_q[q].index) begin
+          duplicate_staged = 1'b1;
+        end
+      end
+    end
+    for (int p = 0; p < Entries; p++) begin
+      expected_unwritten[p] = staged_t'(p) < commit_staged_q && staged_t'(p) >= writes_taken_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,17 +271,15 @@ module tu_cfg_batch
       writes_taken_q <= '0;
       writes_refused_q <= '0;
       check_refused_q <= 1'b0;
-      other_sent_q <= 1'b0;
       done_seen_q <= 1'b0;
     end else begin
       done_seen_q <= done_q;
       if (commit_i) begin
-        commit_staged_q <= staged_q;
-        checks_passed_q <= '0;
-        writes_taken_q <= '0;
+        commit_staged_q  <= staged_q;
+        checks_passed_q  <= '0;
+        writes_taken_q   <= '0;
         writes_refused_q <= '0;
-        check_refused_q <= 1'b0;
-        other_sent_q <= 1'b0;
+        check_refused_q  <= 1'b0;
       end
       if (answer && state_q == BatchCheck) begin
         if (answer_bad) check_refused_q <= 1'b1;
@@ -256,20 +289,17 @@ module tu_cfg_batch
         if (answer_bad) writes_refused_q <= writes_refused_q + 1'b1;
         else writes_taken_q <= writes_taken_q + 1'b1;
       end
-      if (write_request && !(table_req_o.table_id inside {TableSubscriberMap, TableGroupMap})) begin
-        other_sent_q <= 1'b1;
-      end
     end
   end
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      staged_entries_distinct : assert (!duplicate_staged);
       if (write_request) begin
         no_write_after_refused_check : assert (!check_refused_q);
         write_after_every_check : assert (checks_passed_q == commit_staged_q);
-        tree_map_written_first :
-        assert (!(table_req_o.table_id inside {TableSubscriberMap, TableGroupMap}) || !other_sent_q);
+        no_write_after_refused_write : assert (writes_refused_q == '0);
       end
       if (finished && result_q == ResultApplied) begin
         applied_wrote_every_entry : assert (writes_taken_q == commit_staged_q);
@@ -278,9 +308,12 @@ module tu_cfg_batch
         refused_wrote_nothing : assert (writes_taken_q == '0);
       end
       if (finished && result_q == ResultPartial) begin
-        partial_wrote_the_rest :
-        assert (writes_taken_q != '0 && writes_taken_q + writes_refused_q == commit_staged_q);
-        partial_only_on_tree_map : assert (failed_on_tree_map);
+        partial_stopped_at_refusal :
+        assert (writes_taken_q != '0 && writes_refused_q == staged_t'(1)
+            && staged_t'(failed_entry_q) == writes_taken_q);
+      end
+      if (finished) begin
+        unwritten_names_the_rest : assert (unwritten_q == expected_unwritten);
       end
     end
   end
@@ -296,6 +329,9 @@ module tu_cfg_batch
   staged_entries_are_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_valid_i |-> stage_i.write && !stage_i.check && !stage_i.clear);
+
+  staged_entries_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_staged);
 
   requests_only_under_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_req_valid_o |-> hold_o);
@@ -317,10 +353,8 @@ module tu_cfg_batch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_request |-> checks_passed_q == commit_staged_q);
 
-  tree_map_written_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_request && table_req_o.table_id inside {TableSubscriberMap, TableGroupMap}
-      |-> !other_sent_q);
+  no_write_after_refused_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_request |-> writes_refused_q == '0);
 
   applied_wrote_every_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -330,23 +364,31 @@ module tu_cfg_batch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       finished && result_q == ResultRefused |-> writes_taken_q == '0);
 
-  partial_wrote_the_rest :
+  partial_stopped_at_refusal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       finished && result_q == ResultPartial
-      |-> writes_taken_q != '0 && writes_taken_q + writes_refused_q == commit_staged_q);
+      |-> writes_taken_q != '0 && writes_refused_q == staged_t'(1)
+      && staged_t'(failed_entry_q) == writes_taken_q);
 
-  // Only a tree-map entry can change its answer between its check and its write.
-  partial_only_on_tree_map :
+  unwritten_names_the_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finished |-> unwritten_q == expected_unwritten);
+
+  // The units keep every state that a check reads until the hold drops, so a write
+  // must get the answer of its check. A bench that drives the fault path clears
+  // LateRefusalFatal.
+  write_answered_as_checked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finished && result_q == ResultPartial |-> failed_on_tree_map);
+      LateRefusalFatal && answer && state_q == BatchWrite |-> !answer_bad);
 
   // COVER POINTS
   c_batch_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == BatchCheck && answer_bad);
 
   c_batch_refused_at_write :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == BatchWrite && answer_bad && !written_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == BatchWrite && answer_bad);
+
+  c_batch_stage_replaced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_i && stage_replace);
 
   c_batch_full_commit :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

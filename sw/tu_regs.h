@@ -82,21 +82,23 @@
 #define TU_BATCH_CMD_DISCARD 0x2u
 
 /* BATCH_STATUS */
-#define TU_BATCH_STATUS_STAGED_MASK   0x000Fu
-#define TU_BATCH_STATUS_BUSY          0x0010u
-#define TU_BATCH_STATUS_DONE          0x0020u
-#define TU_BATCH_STATUS_RESULT_SHIFT  6u
-#define TU_BATCH_STATUS_RESULT_MASK   0x00C0u
-#define TU_BATCH_STATUS_ENTRY_SHIFT   8u
-#define TU_BATCH_STATUS_ENTRY_MASK    0x0700u
-#define TU_BATCH_STATUS_CODE_SHIFT    12u
-#define TU_BATCH_STATUS_CODE_MASK     0x3000u
-#define TU_BATCH_ENTRIES              8u
+#define TU_BATCH_STATUS_STAGED_MASK     0x000Fu
+#define TU_BATCH_STATUS_BUSY            0x0010u
+#define TU_BATCH_STATUS_DONE            0x0020u
+#define TU_BATCH_STATUS_RESULT_SHIFT    6u
+#define TU_BATCH_STATUS_RESULT_MASK     0x00C0u
+#define TU_BATCH_STATUS_ENTRY_SHIFT     8u
+#define TU_BATCH_STATUS_ENTRY_MASK      0x0700u
+#define TU_BATCH_STATUS_CODE_SHIFT      12u
+#define TU_BATCH_STATUS_CODE_MASK       0x3000u
+#define TU_BATCH_STATUS_UNWRITTEN_SHIFT 16u
+#define TU_BATCH_STATUS_UNWRITTEN_MASK  0x00FF0000u
+#define TU_BATCH_ENTRIES                8u
 
 /* BATCH RESULTS */
 #define TU_BATCH_APPLIED 0u
 #define TU_BATCH_REFUSED 1u /* an entry was refused, nothing written */
-#define TU_BATCH_PARTIAL 2u /* a tree-map entry refused after its check, the others written */
+#define TU_BATCH_PARTIAL 2u /* a write refused after its check, never given while the units hold */
 
 /* TABLE NUMBERS */
 #define TU_TABLE_QUEUE_PROFILE  0u

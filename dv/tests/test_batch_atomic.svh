@@ -139,7 +139,11 @@ task automatic test_batch_atomic(tu_env env);
     env.error($sformatf("node share %.4f before the batches", node_ratio));
 
   // METER OUT OF RANGE LAST
+  // The first entry also makes class 0 of subscriber 8 strict. Its check must not
+  // reach the node scheduler's copy of the strict mask, or subscriber 8 would move
+  // to the strict tier of its group and the node share below would break.
   staged = new_entries;
+  staged[0] |= 128'(1) << 17;
   staged[7] = meter_entry(60 << 20, PirAboveRange, 12_000, 24_000, 1'b0, 1'b1);
   batch_atomic_stage(env, table_ids, indices, staged);
   for (int i = 0; i < Witnesses; i++)

@@ -185,7 +185,9 @@ task automatic test_batch_errors(tu_env env);
            result, position, code);
   batch_expect_entries(env, table_ids, indices, before_entries, "a refused node quantum");
 
-  // A class quantum out of range is staged and refused by the class check.
+  // A class quantum out of range is staged and refused by the class check. The
+  // second entry for class 402 replaces the first in its slot, so the bad
+  // quantum is the seventh of seven entries.
   entries[1] = 128'd12000;
   entries[7] = 128'd63;
   table_ids[7] = int'(TableClass);
@@ -195,14 +197,14 @@ task automatic test_batch_errors(tu_env env);
     env.batch_stage(table_ids[i], indices[i], entries[i], result);
     if (result != 0) env.error($sformatf("stage %0d ended with %0d", i, result));
   end
-  batch_commit_expect(env, int'(tu_model_pkg::BatchRefused), 7, int'(TableBadValue),
+  batch_commit_expect(env, int'(tu_model_pkg::BatchRefused), 6, int'(TableBadValue),
                       "a class quantum of 63", result, position, code);
-  $display("RESULT batch_errors_class_quantum result %0d entry %0d code %0d (target 1, 7, 3)",
+  $display("RESULT batch_errors_class_quantum result %0d entry %0d code %0d (target 1, 6, 3)",
            result, position, code);
   batch_expect_entries(env, table_ids, indices, before_entries, "a refused class quantum");
 
   // The corrected batch is written whole, and a second entry for the same
-  // table entry wins over the first.
+  // table entry replaces the first.
   entries[7] = 128'd2500;
   foreach (entries[i]) begin
     env.batch_stage(table_ids[i], indices[i], entries[i], result);

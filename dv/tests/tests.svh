@@ -25,6 +25,7 @@
 `include "test_batch_quantum_down.svh"
 `include "test_batch_rates.svh"
 `include "test_batch_atomic.svh"
+`include "test_batch_length.svh"
 `include "test_shape_rates.svh"
 `include "test_shape_table.svh"
 `include "test_shape_rate_change.svh"
@@ -78,6 +79,7 @@ task automatic run_test(string name, tu_env env);
     "batch_rates": test_batch_rates(env);
     "batch_atomic": test_batch_atomic(env);
     "batch_atomic_shaper": test_batch_atomic_shaper(env);
+    "batch_length": test_batch_length(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
     "shape_rate_change": test_shape_rate_change(env);

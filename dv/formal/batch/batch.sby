@@ -1,15 +1,18 @@
 [tasks]
+staged_entries_distinct
 no_write_after_refused_check
 write_after_every_check
-tree_map_written_first
+no_write_after_refused_write
 applied_wrote_every_entry
 refused_wrote_nothing
-partial_wrote_the_rest
-partial_only_on_tree_map
+partial_stopped_at_refusal
+unwritten_names_the_rest
 checks_in_staging_order
 writes_in_commit_order
 applied_without_refusal
 refusal_names_entry_and_code
+unwritten_from_refusal
+staged_count_matches
 requests_under_hold
 reach
 
@@ -26,17 +29,20 @@ reach: smtbmc bitwuzla
 [script]
 read_slang -DFORMAL -USYNTHESIS --top batch_formal_tb tu_pkg.sv tu_cfg_batch.sv batch_formal_tb.sv
 prep -top batch_formal_tb
+staged_entries_distinct: chformal -remove t:$check c:*staged_entries_distinct %d
 no_write_after_refused_check: chformal -remove t:$check c:*no_write_after_refused_check %d
 write_after_every_check: chformal -remove t:$check c:*write_after_every_check %d
-tree_map_written_first: chformal -remove t:$check c:*tree_map_written_first %d
+no_write_after_refused_write: chformal -remove t:$check c:*no_write_after_refused_write %d
 applied_wrote_every_entry: chformal -remove t:$check c:*applied_wrote_every_entry %d
 refused_wrote_nothing: chformal -remove t:$check c:*refused_wrote_nothing %d
-partial_wrote_the_rest: chformal -remove t:$check c:*partial_wrote_the_rest %d
-partial_only_on_tree_map: chformal -remove t:$check c:*partial_only_on_tree_map %d
+partial_stopped_at_refusal: chformal -remove t:$check c:*partial_stopped_at_refusal %d
+unwritten_names_the_rest: chformal -remove t:$check c:*unwritten_names_the_rest %d
 checks_in_staging_order: chformal -remove t:$check c:*checks_in_staging_order %d
 writes_in_commit_order: chformal -remove t:$check c:*writes_in_commit_order %d
 applied_without_refusal: chformal -remove t:$check c:*applied_without_refusal %d
 refusal_names_entry_and_code: chformal -remove t:$check c:*refusal_names_entry_and_code %d
+unwritten_from_refusal: chformal -remove t:$check c:*unwritten_from_refusal %d
+staged_count_matches: chformal -remove t:$check c:*staged_count_matches %d
 requests_under_hold: chformal -remove t:$check c:*requests_under_hold %d
 reach: chformal -assert -remove
 

@@ -39,10 +39,6 @@ module batch_formal_tb
   typedef logic [StagedWidth-1:0] staged_t;
   typedef logic [PositionWidth-1:0] position_t;
 
-  function automatic logic is_tree_map(small_req_t entry);
-    return entry.table_id inside {TableSubscriberMap, TableGroupMap};
-  endfunction
-
   // RESET
   logic [1:0] reset_count_q = '0;
   logic rst_n;
@@ -65,6 +61,7 @@ module batch_formal_tb
   logic [1:0] result;
   position_t failed_entry;
   table_status_e failed_code;
+  logic [Entries-1:0] unwritten;
   logic hold;
   logic table_req_valid;
   small_req_t table_req;
@@ -93,7 +90,8 @@ module batch_formal_tb
       .table_req_t(small_req_t),
       .table_rsp_t(small_rsp_t),
       .Entries(Entries),
-      .DrainCycles(DrainCycles)
+      .DrainCycles(DrainCycles),
+      .LateRefusalFatal(1'b0)
   ) u_batch (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -108,6 +106,7 @@ module batch_formal_tb
       .result_o         (result),
       .failed_entry_o   (failed_entry),
       .failed_code_o    (failed_code),
+      .unwritten_o      (unwritten),
       .hold_o           (hold),
       .table_req_valid_o(table_req_valid),
       .table_req_o      (table_req),
@@ -116,8 +115,9 @@ module batch_formal_tb
   );
 
   // TABLE RESPONDER
-  // A unit answers a check and a write with the status of the entry, after any delay.
-  // A tree-map write may get any status, since its node can change state after its check.
+  // A unit answers a check with the status of the entry, after any delay. A write may
+  // get any status, which stands for a unit that lets the entry's state move under the
+  // hold.
   logic pending_q;
   small_req_t pending_req_q;
 
@@ -136,40 +136,44 @@ module batch_formal_tb
 
   assign table_rsp_valid = pending_q && answer_go;
   assign table_rsp.data = '0;
-  assign table_rsp.status = (!pending_req_q.check && is_tree_map(pending_req_q)) ?
-      table_status_e'(stale_status) : table_status_e'(pending_req_q.data);
+  assign table_rsp.status = pending_req_q.check ? table_status_e'(pending_req_q.data) :
+      table_status_e'(stale_status);
+
+  logic done_seen_q;
 
   // REFERENCE ORDER
-  // Checks go out in staging order, and writes take the tree-map entries first and
-  // then the others, each in staging order.
+  // A stage to a table entry already staged replaces that slot, and checks and writes
+  // go out in staging order.
   small_req_t [Entries-1:0] copy_q;
+  staged_t copy_count_q;
   staged_t count_q;
-  position_t write_order[Entries];
+  position_t copy_slot;
+  logic copy_replace;
+
+  always_comb begin
+    copy_slot = position_t'(copy_count_q);
+    copy_replace = 1'b0;
+    for (int p = 0; p < Entries; p++) begin
+      if (!copy_replace && staged_t'(p) < copy_count_q && copy_q[p].table_id == stage.table_id
+          && copy_q[p].index == stage.index) begin
+        copy_slot = position_t'(p);
+        copy_replace = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (stage_valid) copy_q[position_t'(staged)] <= stage;
+    if (stage_valid) copy_q[copy_slot] <= stage;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) count_q <= '0;
-    else if (commit) count_q <= staged;
-  end
-
-  always_comb begin
-    int k;
-    k = 0;
-    for (int p = 0; p < Entries; p++) write_order[p] = '0;
-    for (int p = 0; p < Entries; p++) begin
-      if (p < int'(count_q) && is_tree_map(copy_q[p])) begin
-        write_order[k] = position_t'(p);
-        k++;
-      end
-    end
-    for (int p = 0; p < Entries; p++) begin
-      if (p < int'(count_q) && !is_tree_map(copy_q[p])) begin
-        write_order[k] = position_t'(p);
-        k++;
-      end
+    if (!rst_n) begin
+      copy_count_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (stage_valid && !copy_replace) copy_count_q <= copy_count_q + 1'b1;
+      if (discard || commit) copy_count_q <= '0;
+      if (commit) count_q <= copy_count_q;
     end
   end
 
@@ -180,12 +184,11 @@ module batch_formal_tb
   logic bad_seen_q;
   position_t bad_position_q;
   table_status_e bad_status_q;
-  logic done_seen_q;
   small_req_t expected_check;
   small_req_t expected_write;
 
   assign expected_check = copy_q[position_t'(checks_sent_q)];
-  assign expected_write = copy_q[write_order[writes_sent_q]];
+  assign expected_write = copy_q[position_t'(writes_sent_q)];
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,7 +212,7 @@ module batch_formal_tb
       end
       if (table_req_valid && !table_req.check) begin
         writes_sent_q <= writes_sent_q + 1'b1;
-        answer_position_q <= write_order[writes_sent_q];
+        answer_position_q <= position_t'(writes_sent_q);
       end
       if (table_rsp_valid && table_rsp.status != TableOk && !bad_seen_q) begin
         bad_seen_q <= 1'b1;
@@ -240,16 +243,33 @@ module batch_formal_tb
         assert (bad_seen_q && failed_entry == bad_position_q && failed_code == bad_status_q);
       end
       requests_under_hold : assert (!table_req_valid || (hold && init_done_q));
+      if (!busy) begin
+        staged_count_matches : assert (staged == copy_count_q);
+      end
+      if (done && !done_seen_q) begin
+        unwritten_from_refusal :
+        assert (result == 2'd0 ? unwritten == '0 : writes_sent_q == '0 ?
+            unwritten == Entries'((1 << count_q) - 1) :
+            unwritten == Entries'(((1 << count_q) - 1) & ~((1 << failed_entry) - 1)));
+      end
     end
   end
 
   // REACHED OUTCOMES
+  logic replaced_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) replaced_q <= 1'b0;
+    else if (stage_valid && copy_replace) replaced_q <= 1'b1;
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_n && done && !done_seen_q) begin
       reach_applied_full : cover (result == 2'd0 && 32'(count_q) == Entries);
       reach_refused_at_check : cover (result == 2'd1 && writes_sent_q == '0);
       reach_refused_at_write : cover (result == 2'd1 && writes_sent_q != '0);
       reach_partial_full : cover (result == 2'd2 && 32'(count_q) == Entries);
+      reach_replaced_full : cover (result == 2'd0 && 32'(count_q) == Entries && replaced_q);
     end
   end
 

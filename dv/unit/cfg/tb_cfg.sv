@@ -63,7 +63,8 @@ module tb_cfg;
   tu_cfg #(
       .Cfg(Cfg),
       .table_req_t(table_req_t),
-      .table_rsp_t(table_rsp_t)
+      .table_rsp_t(table_rsp_t),
+      .LateRefusalFatal(1'b0)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -124,7 +125,7 @@ module tb_cfg;
   int unsigned responder_delay_max = 6;
   table_status_e responder_status = TableOk;
   table_status_e check_answers[bit [23:0]];  // answer to a check, TableOk if absent
-  table_status_e write_answers[bit [23:0]];  // tree-map write refused after its check
+  table_status_e write_answers[bit [23:0]];  // write refused after its check passed
   int unsigned request_cycles[$];
   bit responder_pending;
   int unsigned responder_countdown;
@@ -212,6 +213,7 @@ module tb_cfg;
   logic [1:0] model_batch_result;
   logic [2:0] model_batch_entry;
   logic [1:0] model_batch_code;
+  logic [7:0] model_batch_unwritten;
   logic [31:0] model_data[4];
   logic model_done;
   logic [1:0] model_result;
@@ -231,6 +233,7 @@ module tb_cfg;
     model_batch_result = '0;
     model_batch_entry = '0;
     model_batch_code = '0;
+    model_batch_unwritten = '0;
     model_done = 1'b0;
     model_result = '0;
     for (int w = 0; w < 4; w++) model_data[w] = '0;
@@ -328,7 +331,9 @@ module tb_cfg;
 
   function automatic logic [31:0] expected_batch_word();
     return {
-      18'd0,
+      8'd0,
+      model_batch_unwritten,
+      2'd0,
       model_batch_code,
       1'b0,
       model_batch_entry,
@@ -583,6 +588,8 @@ module tb_cfg;
     header_is("TU_BATCH_STATUS_ENTRY_MASK", 32'h700);
     header_is("TU_BATCH_STATUS_CODE_SHIFT", 12);
     header_is("TU_BATCH_STATUS_CODE_MASK", 32'h3000);
+    header_is("TU_BATCH_STATUS_UNWRITTEN_SHIFT", 16);
+    header_is("TU_BATCH_STATUS_UNWRITTEN_MASK", 32'hFF_0000);
     header_is("TU_BATCH_ENTRIES", BatchEntries);
     header_is("TU_COUNTER_DROP", StatDrop);
     header_is("TU_COUNTER_DEQUEUE", StatDequeue);
@@ -974,9 +981,6 @@ module tb_cfg;
     end
   end
 
-  function automatic bit tree_map_table(logic [3:0] table_id);
-    return table_id == TableSubscriberMap || table_id == TableGroupMap;
-  endfunction
 
   // One stage command from software's view. A class entry carries its reciprocal
   // in the batch, and one with a bad quantum is staged without it.
@@ -984,6 +988,7 @@ module tb_cfg;
     int unsigned cycles;
     int unsigned request_count = requests.size();
     table_req_t staged = '0;
+    bit replaced = 1'b0;
 
     write_register(AddrTableIndex, 32'(index), 4'h7, 1'b0);
     model_index = 20'(index);
@@ -1004,7 +1009,13 @@ module tb_cfg;
     if (table_id == TableClass) begin
       staged.data[49:24] = quantum_bad(entry) ? '0 : 26'(reference_recip(64'(entry[16:0])));
     end
-    model_staged.push_back(staged);
+    foreach (model_staged[i]) begin
+      if (model_staged[i].table_id == staged.table_id && model_staged[i].index == staged.index) begin
+        model_staged[i] = staged;
+        replaced = 1'b1;
+      end
+    end
+    if (!replaced) model_staged.push_back(staged);
     expect_register(AddrTableStatus, expected_status_word());
     expect_register(AddrBatchStatus, expected_batch_word());
   endtask
@@ -1032,28 +1043,38 @@ module tb_cfg;
     return tables[$urandom_range(10)];
   endfunction
 
+  function automatic bit staged_already(table_e table_id, int unsigned index);
+    foreach (model_staged[i]) begin
+      if (model_staged[i].table_id == table_id && model_staged[i].index == 20'(index)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Entries for distinct table entries, so that each one takes a slot of its own.
   task automatic stage_random(int unsigned count);
     repeat (count) begin
-      table_e table_id = random_table();
-      stage_entry(table_id, $urandom_range(table_size(table_id) - 1), random_entry(table_id));
+      table_e table_id;
+      int unsigned index;
+      do begin
+        table_id = random_table();
+        index = $urandom_range(table_size(table_id) - 1);
+      end while (staged_already(table_id, index));
+      stage_entry(table_id, index, random_entry(table_id));
     end
   endtask
 
   // Commits the batch and checks the requests against the staged entries: a check
-  // of every entry in staging order up to the first refusal, then the writes of
-  // the tree-map entries and of the others, each in staging order, all under one
-  // hold and after the drain. A write refused before any write is taken refuses
-  // the batch, and a later one leaves it partly written.
+  // of every entry in staging order up to the first refusal, then the writes in
+  // staging order up to the first refused one, all under one hold and after the
+  // drain. A refused write stops the commit, with result 1 when it was the first.
   task automatic commit_batch();
     int unsigned request_count = requests.size();
     int unsigned rises = hold_rises;
     int unsigned commit_cycle;
     int unsigned polls = 0;
     int unsigned next;
-    int unsigned order[$];
     logic [31:0] status;
     bit refused = 1'b0;
-    bit written = 1'b0;
 
     write_register(AddrBatchCmd, 32'h1, 4'h1, 1'b0);
     commit_cycle = cycle_count;
@@ -1070,6 +1091,7 @@ module tb_cfg;
     model_batch_result = 2'd0;
     model_batch_entry = '0;
     model_batch_code = '0;
+    model_batch_unwritten = '0;
     next = request_count;
     foreach (model_staged[i]) begin
       table_req_t check = model_staged[i];
@@ -1090,17 +1112,13 @@ module tb_cfg;
         model_batch_result = 2'd1;
         model_batch_entry = 3'(i);
         model_batch_code = answer;
+        model_batch_unwritten = 8'((1 << model_staged.size()) - 1);
         break;
       end
     end
-    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) order.push_back(i);
-    foreach (model_staged[i]) if (!tree_map_table(model_staged[i].table_id)) order.push_back(i);
     if (!refused) begin
-      foreach (order[k]) begin
-        int unsigned i = order[k];
+      foreach (model_staged[i]) begin
         bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
-        bit late = tree_map_table(model_staged[i].table_id) && write_answers.exists(key)
-            && write_answers[key] != TableOk;
         if (next >= requests.size()) begin
           fail($sformatf("no write for staged entry %0d", i));
           break;
@@ -1109,18 +1127,13 @@ module tb_cfg;
           fail($sformatf("write %0d is %p, expected %p", i, requests[next], model_staged[i]));
         end
         next++;
-        if (late && !written) begin
-          model_batch_result = 2'd1;
+        if (write_answers.exists(key) && write_answers[key] != TableOk) begin
+          model_batch_result = i == 0 ? 2'd1 : 2'd2;
           model_batch_entry = 3'(i);
           model_batch_code = write_answers[key];
+          model_batch_unwritten = 8'(((1 << model_staged.size()) - 1) & ~((1 << i) - 1));
           break;
         end
-        if (late && model_batch_result == 2'd0) begin
-          model_batch_result = 2'd2;
-          model_batch_entry = 3'(i);
-          model_batch_code = write_answers[key];
-        end
-        written = written || !late;
       end
     end
     if (requests.size() != next) fail($sformatf("%0d requests beyond the batch", requests.size() - next));
@@ -1162,7 +1175,7 @@ module tb_cfg;
       commit_batch();
     end
 
-    // Random check refusals, and tree-map writes refused after their check
+    // Random check refusals, and writes refused after their check
     repeat (40) begin
       check_answers.delete();
       write_answers.delete();
@@ -1170,9 +1183,7 @@ module tb_cfg;
       foreach (model_staged[i]) begin
         bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
         if ($urandom_range(7) == 0) check_answers[key] = table_status_e'($urandom_range(3, 1));
-        if (tree_map_table(model_staged[i].table_id) && $urandom_range(3) == 0) begin
-          write_answers[key] = table_status_e'($urandom_range(3, 1));
-        end
+        if ($urandom_range(9) == 0) write_answers[key] = table_status_e'($urandom_range(3, 1));
       end
       commit_batch();
     end
@@ -1226,7 +1237,7 @@ module tb_cfg;
             do begin
               table_id = random_table();
               index = $urandom_range(table_size(table_id) - 1);
-            end while ({table_id, 20'(index)} == refused_key);
+            end while ({table_id, 20'(index)} == refused_key || staged_already(table_id, index));
             stage_entry(table_id, index, random_entry(table_id));
           end
         end
@@ -1248,8 +1259,9 @@ module tb_cfg;
     finish_test("batch_refusal_positions", errors_at_start);
   endtask
 
-  // A tree-map write refused after its check passed. Refused as the first write,
-  // nothing is written. Refused as a later one, every other entry is written.
+  // Writes refused after their checks passed, which only a unit that lets state move
+  // under the hold can cause. Refused as the first write, nothing is written. Refused
+  // behind a taken write, the commit stops and names every entry not written.
   task automatic test_batch_late_refusal();
     int unsigned errors_at_start = errors;
     int unsigned request_count;
@@ -1259,37 +1271,70 @@ module tb_cfg;
     write_answers.delete();
 
     write_answers[{TableGroupMap, 20'd6}] = TableBusy;
+    stage_entry(TableGroupMap, 6, 128'd2);
     stage_entry(TableClass, 40, 128'd3000);
     stage_entry(TableMeter, 12, random_entry(TableMeter));
-    stage_entry(TableGroupMap, 6, 128'd2);
     stage_entry(TableSubscriberMap, 30, 128'd6);
     request_count = requests.size();
     commit_batch();
     writes = 0;
     for (int i = request_count; i < requests.size(); i++) writes += int'(!requests[i].check);
-    if (model_batch_result != 2'd1 || model_batch_entry != 3'd2 || writes != 1) begin
+    if (model_batch_result != 2'd1 || model_batch_entry != 3'd0 || writes != 1) begin
       fail($sformatf("first write refused: result %0d, entry %0d, %0d writes sent",
                      model_batch_result, model_batch_entry, writes));
     end
 
+    // Two group moves refused behind a taken subscriber move
     write_answers.delete();
-    write_answers[{TableSubscriberMap, 20'd31}] = TableBusy;
-    stage_entry(TableClass, 41, 128'd3000);
-    stage_entry(TableSubscriberMap, 30, 128'd6);
+    write_answers[{TableGroupMap, 20'd3}] = TableBusy;
+    write_answers[{TableGroupMap, 20'd4}] = TableBusy;
+    stage_entry(TableSubscriberMap, 1, 128'd0);
+    stage_entry(TableGroupMap, 3, 128'd2);
+    stage_entry(TableGroupMap, 4, 128'd2);
     stage_entry(TablePort, 2, 128'h1FF);
-    stage_entry(TableSubscriberMap, 31, 128'd6);
-    stage_entry(TableGroupMap, 6, 128'd2);
     request_count = requests.size();
     commit_batch();
     writes = 0;
     for (int i = request_count; i < requests.size(); i++) writes += int'(!requests[i].check);
-    if (model_batch_result != 2'd2 || model_batch_entry != 3'd3 || writes != 5) begin
-      fail($sformatf("later write refused: result %0d, entry %0d, %0d writes sent",
-                     model_batch_result, model_batch_entry, writes));
+    if (model_batch_result != 2'd2 || model_batch_entry != 3'd1 || model_batch_unwritten != 8'h0E
+        || writes != 2) begin
+      fail($sformatf("later write refused: result %0d, entry %0d, unwritten %h, %0d writes sent",
+                     model_batch_result, model_batch_entry, model_batch_unwritten, writes));
     end
     write_answers.delete();
     check_all_registers();
     finish_test("batch_late_refusal", errors_at_start);
+  endtask
+
+  // A second stage to one table entry takes the earlier slot, so the count stays and
+  // only the later data is checked and written, in the earlier position.
+  task automatic test_batch_stage_replace();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count;
+    init_done = 1'b1;
+    check_answers.delete();
+    write_answers.delete();
+
+    stage_entry(TableShaper, 16, 128'd1500);
+    stage_entry(TableClass, 9, 128'd512);
+    stage_entry(TableShaper, 16, 128'd1048576);
+    stage_entry(TableClass, 9, 128'd63);
+    if (model_staged.size() != 2) fail("a repeated stage took a slot of its own");
+    stage_entry(TableClass, 9, 128'd4096);
+    request_count = requests.size();
+    commit_batch();
+    if (requests.size() != request_count + 4) fail("a replaced entry was checked or written");
+    if (table_memory[{TableShaper, 20'd16}] != 128'd1048576) fail("shaper entry not the later one");
+    if (table_memory[{TableClass, 20'd9}][16:0] != 17'd4096) fail("class entry not the later one");
+
+    // Eight slots taken, then a repeat of a staged entry is still refused.
+    stage_random(BatchEntries);
+    write_register(AddrTableIndex, 32'(model_staged[0].index), 4'h7, 1'b0);
+    model_index = model_staged[0].index;
+    write_register(AddrTableCmd, 32'h500 | 32'(model_staged[0].table_id), 4'hF, 1'b1);
+    commit_batch();
+    check_all_registers();
+    finish_test("batch_stage_replace", errors_at_start);
   endtask
 
   task automatic test_batch_errors();
@@ -1453,6 +1498,7 @@ module tb_cfg;
     if (chosen("batch_commit")) test_batch_commit();
     if (chosen("batch_refusal_positions")) test_batch_refusal_positions();
     if (chosen("batch_late_refusal")) test_batch_late_refusal();
+    if (chosen("batch_stage_replace")) test_batch_stage_replace();
     if (chosen("batch_errors")) test_batch_errors();
     if (chosen("batch_init_wait")) test_batch_init_wait();
     if (chosen("batch_reset")) test_batch_reset();
