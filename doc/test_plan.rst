@@ -375,8 +375,9 @@ Tests
        batch under the model's overdraw check, then 5 Gb/s within 1% after
        the corrected batch, with the shares as in ``batch_atomic``
    * - ``batch_length``
-     - eight shaper entries committed idle, eight mixed entries (one shaper)
-       and eight shaper entries committed while 64 descriptors pass, then
+     - eight shaper entries committed idle, then eight mixed entries (one
+       shaper) and eight shaper entries, each committed after 64 descriptors
+       are posted, then
        two stages of the shaper entry of idle subscriber 16 with a PBS of
        1,500 B and then 1 MB
      - ``BATCH_STATUS.busy`` low within 40 + 48 × n + 104 × s cycles of the
@@ -1249,19 +1250,19 @@ The statistics and batch tests measured these figures in the same run.
      - 200
    * - ``batch_weights`` class and node ratios before the batch
      - 3.00 within 1%
-     - 2.9978 and 2.9990
+     - 2.9955 and 3.0016
    * - ``batch_weights`` class and node ratios after the batch
      - 3.00 within 1%
-     - 2.9990 and 2.9983
+     - 2.9977 and 2.9995
    * - ``batch_weights`` witnesses admitted out of order
      - 0
      - 0 (20 before the batch, 220 after)
    * - ``batch_weights`` commit of eight entries under load
      - none stated
-     - 119 cycles
+     - 110 cycles
    * - ``batch_quantum_down`` ratio before and after the swaps
      - 1.00 and 3.00 within 1%
-     - 0.9964 and 2.9849
+     - 0.9964 and 3.0003
    * - ``batch_rates`` class and node ratios before the batch
      - 3.00 within 1%
      - 2.9999 and 2.9988
@@ -1288,12 +1289,12 @@ The statistics and batch tests measured these figures in the same run.
        and descriptors out while it ran, and descriptors out between the last
        busy and the first done read
      - none stated
-     - 371 cycles, 5 beats and 3 descriptors (the last 9 cycles after
+     - 302 cycles, 5 beats and 5 descriptors (the last 13 cycles after
        ``BATCH_CMD``), 0
    * - ``batch_atomic`` class and node ratios before, between the refused
        batches and the corrected one, and after it
      - 3.00 within 1%
-     - 3.0028 and 3.0044, 2.9980 and 3.0008, 3.0006 and 2.9970
+     - 3.0037 and 2.9958, 2.9975 and 3.0017, 2.9956 and 3.0030
    * - ``batch_atomic`` refused batches, meter and then class entry last
      - result 1, entry 7, code 3, and no witness admitted with a new profile
      - both as targeted, 120 of 120 witnesses old each time
@@ -1302,9 +1303,17 @@ The statistics and batch tests measured these figures in the same run.
      - 0
      - 0 (20 before the batch, 220 after)
    * - ``batch_errors`` short node quantum second and class quantum of 63
-       last in a batch of eight
+       last in a batch of eight stages in seven slots
      - result 1 naming the entry with code 3
-     - entry 1 and entry 7, code 3, no entry changed
+     - entry 1 and entry 6, code 3, no entry changed
+   * - ``batch_length`` busy time of eight shaper entries idle and under
+       load, eight mixed entries, and a repeated shaper stage
+     - below 1,256, 1,256, 528 and 192 cycles (40 + 48 × n + 104 × s)
+     - 609, 609, 162 and 105 cycles at the last read that showed busy
+   * - ``batch_length`` PIR bucket of idle subscriber 16 after a PBS of
+       1,500 B was replaced by 1 MB in the batch
+     - above 1,000,000 B
+     - 1,048,576 B
 
 The longest strict wait sits exactly on its bound, so that test passes with
 no margin.

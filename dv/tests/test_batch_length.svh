@@ -7,7 +7,8 @@ localparam int BatchLengthShaper = 104;  // extra for the write of a shaper entr
 localparam bit [31:0] BatchUnwrittenMask = 32'h00FF_0000;
 
 function automatic longint batch_length_bound(int entries, int shapers);
-  return longint'(BatchLengthBase + BatchLengthEntry * entries + BatchLengthShaper * shapers);
+  return longint'(BatchLengthBase) + longint'(BatchLengthEntry) * longint'(entries) +
+      longint'(BatchLengthShaper) * longint'(shapers);
 endfunction
 
 // The last BATCH_STATUS read that showed busy must fall inside the bound.
@@ -22,12 +23,20 @@ task automatic batch_length_commit(tu_env env, int entries, int shapers, string 
 
   env.batch_commit(result, position, code, slverr);
   commit_cycle = env.model.stats.commit_span.first;
-  $display("RESULT batch_length_%s %0d cycles busy at the last read, %0d to the first free read (bound %0d)",
-           what, env.batch_busy_last - commit_cycle, env.batch_free_first - commit_cycle, bound);
-  if (slverr || result != 0) env.error($sformatf("%s: pslverr %0d result %0d", what, slverr, result));
+  $display(
+      "RESULT batch_length_%s %0d cycles busy at the last read, %0d to the first free read (bound %0d)",
+      what, env.batch_busy_last - commit_cycle, env.batch_free_first - commit_cycle, bound);
+  if (slverr || result != 0)
+    env.error($sformatf(
+              "%s: pslverr %0d result %0d entry %0d code %0d", what, slverr, result, position, code
+              ));
   if (env.batch_busy_last - commit_cycle >= bound)
-    env.error($sformatf("%s: BATCH_STATUS busy %0d cycles after the commit, bound %0d", what,
-                        env.batch_busy_last - commit_cycle, bound));
+    env.error($sformatf(
+              "%s: BATCH_STATUS busy %0d cycles after the commit, bound %0d",
+              what,
+              env.batch_busy_last - commit_cycle,
+              bound
+              ));
   env.reg_read(env.reg_batch_status, status, slverr);
   if ((status & BatchUnwrittenMask) != 0)
     env.error($sformatf("%s: BATCH_STATUS 0x%0h names entries not written", what, status));
@@ -77,18 +86,18 @@ task automatic test_batch_length(tu_env env);
   // if it were written. The second stage replaces it, so the bucket stays near 1 MB.
   env.batch_stage(int'(TableShaper), ShapedSubscriber, env.shaper_entry(1.0e9, 2.0e9, 1500, 1500),
                   result);
-  env.batch_stage(int'(TableShaper), ShapedSubscriber, env.shaper_entry(1.0e9, 2.0e9, 1500,
-                                                                         1_048_576), result);
+  env.batch_stage(int'(TableShaper), ShapedSubscriber, env.shaper_entry(
+                  1.0e9, 2.0e9, 1500, 1_048_576), result);
   env.reg_read(env.reg_batch_status, status, slverr);
-  if ((status & env.batch_status_staged_mask) != 1)
+  if (slverr || (status & env.batch_status_staged_mask) != 1)
     env.error($sformatf("BATCH_STATUS 0x%0h after a repeated stage, expected one entry", status));
   batch_length_commit(env, 1, 1, "repeated_stage");
   env.table_read(int'(TableShaper), ShapedSubscriber, entry, result);
   pir_bucket = longint'($signed(entry[119:98]));
   $display("RESULT batch_length_repeated_pir_bucket %0d B (target above 1,000,000)", pir_bucket);
   if (result != 0 || pir_bucket <= 1_000_000 || entry[75:55] != 21'd1_048_576)
-    env.error($sformatf("shaper entry 0x%0h after a repeated stage, PIR bucket %0d B", entry,
-                        pir_bucket));
+    env.error($sformatf(
+              "shaper entry 0x%0h after a repeated stage, PIR bucket %0d B", entry, pir_bucket));
 
   env.drain(100_000);
 endtask
