@@ -169,10 +169,23 @@ Configuration and statistics
 - ``tu_cfg`` has no time-out on a table command. Every table number it
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
-- A batch checks only its tree-map entries before writing. A value refused
-  by another table's unit (a node quantum under 9,216 plus overhead, a rate
-  out of range) is found while writing, so that batch ends partly written
-  with result 2.
+- The node scheduler does not yet hold wheel returns, pause drains and
+  queued activations while ``batch_hold`` is high (microarchitecture,
+  Shadow batch). Until it does, a group-map write whose check passed is
+  refused with code 2 when a subscriber of the group is linked into its
+  lists during the commit. The commit then stops with result 1 if no write
+  was taken and result 2 otherwise, ``BATCH_STATUS`` bits 23:16 name the
+  entries not written, and ``write_answered_as_checked`` fires. The
+  configuration bench covers both outcomes (``batch_late_refusal``). No
+  top-level test yet makes a wheel return or pause release fall inside a
+  commit.
+- The reference model still predicts result 2 for a node quantum under the
+  floor and does not predict the other value checks of a commit. It also
+  keeps a repeated stage as an entry of its own, where the block replaces
+  the earlier slot, so its positions differ after a repeated stage. The
+  tests that commit a refused value compare the result with the one the
+  interface specification gives (``batch_commit_expect``), so the model's
+  prediction is used only for tree-map refusals and applied batches.
 - The batch drain wait is fixed at 32 cycles, derived from the pipeline
   depths. Activations still queued in the node scheduler's insertion channel
   after it are not seen by a tree-map check, as for a single write.

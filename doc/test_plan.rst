@@ -119,7 +119,11 @@ writes the batch to its configuration mirror at the first ``BATCH_STATUS``
 read that shows the commit ended. It predicts result 1 for a tree-map entry
 whose node holds descriptors, and result 2 for a node quantum under 9,216 B
 plus the overhead. It cannot see a stale list entry, so tests commit tree-map
-entries only for nodes that are backlogged or have been idle since reset.
+entries only for nodes that are backlogged or have been idle since reset. A
+commit whose batch holds a value out of range is checked against the result
+that the interface specification gives it (``batch_commit_expect`` in
+``test_batch_errors.svh``), and the model takes that result, because its
+prediction does not cover the value checks of a commit.
 
 The pins place the write of each entry only between the ``BATCH_CMD`` write
 and that read, so rate entries are applied with that span:
@@ -359,11 +363,47 @@ Tests
      - a batch with a subscriber move of a backlogged subscriber, one with a
        group move, a commit of nothing, a ninth stage, a commit, discard and
        table command during a commit, both command bits, no strobe 0, refused
-       stages, a short node quantum and two entries for one class
-     - results, failing entry and code as specified and predicted by the model,
-       ``pslverr`` where specified, and every table entry read back, the
-       entries of a refused batch unchanged, ``TABLE_STATUS``, ``TABLE_CMD``
-       and the data registers unchanged by a commit
+       stages, a short node quantum second in a batch of eight stages with
+       WRED, port, class and profile entries and two stages for one class
+       (seven slots), a class quantum of 63 last in the same batch, the
+       corrected batch, and ``TICK`` and ``OVERHEAD`` writes during a commit
+     - results, failing entry and code as specified, ``pslverr`` where
+       specified, every table entry read back, every entry of a refused
+       batch unchanged, the corrected batch written whole, ``TABLE_STATUS``,
+       ``TABLE_CMD`` and the data registers unchanged by a commit, ``TICK``
+       and ``OVERHEAD`` unchanged by the refused writes
+   * - ``batch_atomic``
+     - port 1 backlogged as in ``batch_weights`` with the other ports loaded,
+       then under that load a batch of eight (class quanta reversed, node
+       quanta raised, two queue profiles swapping their enables, a meter)
+       whose first entry also sets the strict bit of class 0 of subscriber 8
+       and whose last entry is a meter with PIR just above 100 Gb/s, the same
+       with a class quantum of 65,537 last, and the corrected batch, each
+       commit met by 120 to 240 beats alternating between the two queues
+     - result 1 naming entry 7 with code 3 for both refused batches, every
+       witness admitted with the old profiles and every entry read back
+       unchanged after them, class and node shares 1:3 within 1% before,
+       between and (reversed) after, and the corrected batch written whole
+       with its witnesses in one cut, all under the model's admission and
+       scheduling checks
+   * - ``batch_atomic_shaper``
+     - as ``batch_atomic`` with subscriber 16 shaped to 2 Gb/s and
+       backlogged with 9,216 B packets, and a batch that raises it to 5 Gb/s,
+       changes a group shaper, a profile and the DRR weights, and ends with a
+       shaper entry whose PBS is 1,000 B
+     - result 1 naming entry 7 with code 3, every entry unchanged, the
+       subscriber at 2 Gb/s within 1% over 300,000 cycles after the refused
+       batch under the model's overdraw check, then 5 Gb/s within 1% after
+       the corrected batch, with the shares as in ``batch_atomic``
+   * - ``batch_length``
+     - eight shaper entries committed idle, then eight mixed entries (one
+       shaper) and eight shaper entries, each committed after 64 descriptors
+       are posted, then
+       two stages of the shaper entry of idle subscriber 16 with a PBS of
+       1,500 B and then 1 MB
+     - ``BATCH_STATUS.busy`` low within 40 + 48 × n + 104 × s cycles of the
+       ``BATCH_CMD`` write, bits 23:16 zero, one entry staged after the
+       repeated stage and a PIR bucket above 1,000,000 B after its commit
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -841,7 +881,14 @@ event in that cycle, which is the order the microarchitecture gives.
        after initialization
      - every counter zero after reset, then as above
 
-The configuration bench gains these batch cases.
+The configuration bench gains these batch cases. Its table responder stands
+for the units. It answers a check with the status the case gives the entry,
+refuses a class check with a quantum out of range as the class unit does, and
+refuses a write after its check only where the case says so. The bench builds
+``tu_cfg`` with ``LateRefusalFatal`` clear, so that such a refusal is a case
+and not an assertion failure.
+``Vtb_cfg +CASE=<name>`` (``make test-cfg CFG_CASE=<name>``) runs one case
+after a reset.
 
 .. list-table::
    :header-rows: 1
@@ -850,17 +897,38 @@ The configuration bench gains these batch cases.
      - Stimulus
      - Pass condition
    * - ``batch_commit``
-     - a batch of eight entries over tables 0 to 6 and 11, batches of every
-       size, 40 batches with random check refusals and write refusals
-     - checks of the tree-map entries in order up to the first refusal, then
-       every write in order with the class reciprocal, all under one hold
-       pulse and no earlier than 32 cycles after it rises; ``BATCH_STATUS``
-       result, failing entry and code as specified
+     - a batch of eight stages over tables 0 to 6 and 11 with two for one
+       class, batches of every size over tables 0 to 6 and 8 to 11, 40
+       batches with random check refusals and writes refused after their
+       checks
+     - a check of every entry in order up to the first refusal, then the
+       writes in staging order with the class reciprocal up to the first
+       refused one, all under one hold pulse and no earlier than 32 cycles
+       after it rises; ``BATCH_STATUS`` result, failing entry, code and
+       entries not written as specified
+   * - ``batch_refusal_positions``
+     - a full batch with an entry of each of the eleven tables refused by its
+       check at each of the eight positions (a class quantum out of range for
+       table 1)
+     - result 1 naming that entry and its code, no write sent
+   * - ``batch_late_refusal``
+     - a group-map write refused after its check as the first write, and
+       two group-map writes refused behind a taken subscriber-map write
+     - result 1 with one write sent, then result 2 naming entry 1 with two
+       writes sent and entries 1 to 3 marked not written
+   * - ``batch_stage_replace``
+     - two stages each of one shaper entry and one class entry (the second
+       class stage with a quantum of 63, the third in range), then eight
+       stages and a repeat of one of them
+     - two entries staged, only the later values checked and written, and
+       the ninth stage refused with ``pslverr_o``
    * - ``batch_errors``
      - empty commit, both command bits, a ninth stage, stages of counter
        tables, of table 7, without the write bit or with a bad index, batch
-       commands while a command or a commit runs
-     - ``pslverr_o`` and no change in every case, discard empties the batch
+       commands, ``TICK`` and ``OVERHEAD`` writes while a command or a commit
+       runs
+     - ``pslverr_o`` and no change in every case, discard empties the batch,
+       a ``CONTROL`` write during a commit taken
    * - ``batch_init_wait``
      - commit before initialization ends
      - no hold and no request until it ends, then the batch is written
@@ -1165,7 +1233,8 @@ Coverage of the requirements
    * - Shadowed, hitless updates of rates, weights, profiles and the tree
        map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
-       ``batch_quantum_down``, ``batch_rates``
+       ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
+       ``batch_atomic_shaper``, ``batch_length``, ``make formal-batch``
 
 Design-review findings
 ----------------------
@@ -1287,10 +1356,16 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - a counter command held back a cycle by an event on its RAM
      - ``test-stats``
    * - ``c_batch_refused`` (``tu_cfg_batch``)
-     - a tree-map check refused during a commit
+     - a check refused during a commit
      - ``test-cfg``
+   * - ``c_batch_refused_at_write`` (``tu_cfg_batch``)
+     - a write refused after its check
+     - ``test-cfg`` (``batch_late_refusal``)
+   * - ``c_batch_stage_replaced`` (``tu_cfg_batch``)
+     - a stage that replaces a staged entry
+     - ``test-cfg`` (``batch_stage_replace``), ``batch_length``
    * - ``c_batch_full_commit`` (``tu_cfg_batch``)
-     - the last write of a commit of eight entries
+     - a commit of eight entries ending with result 0
      - ``test-cfg``
 
 Results
@@ -1298,7 +1373,8 @@ Results
 
 Every test above passes on the product-size top, built and run by
 ``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``, except the
-shaping tests that the known issues list. The policy tests measured the
+shaping tests, which the known issues list. The
+policy tests measured the
 following figures.
 
 .. list-table::
@@ -1381,25 +1457,25 @@ The statistics and batch tests measured these figures in the same run.
      - 200
    * - ``batch_weights`` class and node ratios before the batch
      - 3.00 within 1%
-     - 2.9978 and 2.9990
+     - 2.9955 and 3.0016
    * - ``batch_weights`` class and node ratios after the batch
      - 3.00 within 1%
-     - 3.0065 and 2.9949
+     - 2.9977 and 2.9995
    * - ``batch_weights`` witnesses admitted out of order
      - 0
      - 0 (20 before the batch, 220 after)
    * - ``batch_weights`` commit of eight entries under load
      - none stated
-     - 83 cycles
+     - 110 cycles
    * - ``batch_quantum_down`` ratio before and after the swaps
      - 1.00 and 3.00 within 1%
-     - 0.9964 and 3.0024
+     - 0.9964 and 3.0003
    * - ``batch_rates`` class and node ratios before the batch
      - 3.00 within 1%
      - 2.9999 and 2.9988
    * - ``batch_rates`` class and node ratios after the batch
      - 3.00 within 1%
-     - 2.9967 and 2.9974
+     - 2.9998 and 2.9978
    * - ``batch_rates`` subscriber raised from 2 to 5 Gb/s, 9,216 B
      - 1.00 within 1% over 300,000 cycles
      - 1.0000 (51 packets over 300,800 cycles)
@@ -1408,20 +1484,43 @@ The statistics and batch tests measured these figures in the same run.
      - 1.0001 (195 packets over 311,984 cycles)
    * - ``batch_rates`` return of the subscriber parked at 1 Mb/s, then set
        to 1 Gb/s
-     - 41,288 cycles after the commit (refill time plus 257 ticks and
+     - 41,290 cycles after the commit (refill time plus 257 ticks and
        4 × 4 + 200)
-     - 24,620 cycles, with the refill at 1 Gb/s done by 24,624
+     - 24,446 cycles, with the refill at 1 Gb/s done by 24,626
    * - ``batch_rates`` meter green and green plus yellow rates after the
-       batch, 8 Gb/s offered over 315,856 cycles
+       batch, 8 Gb/s offered over 315,440 cycles
      - 0.9375 and 1.5625 B per cycle, within one burst, one packet and one
-       tick of refill (0.0429 and 0.0810)
-     - 0.9407 and 1.5662, with 295,278 B dropped as red
+       tick of refill (0.0430 and 0.0812)
+     - 0.9389 and 1.5667, with 294,743 B dropped as red
    * - ``batch_rates`` commit of eight entries under load, with beats taken
        and descriptors out while it ran, and descriptors out between the last
        busy and the first done read
      - none stated
-     - 209 cycles, 5 beats and 3 descriptors (the last 9 cycles after
+     - 302 cycles, 5 beats and 5 descriptors (the last 13 cycles after
        ``BATCH_CMD``), 0
+   * - ``batch_atomic`` class and node ratios before, between the refused
+       batches and the corrected one, and after it
+     - 3.00 within 1%
+     - 3.0037 and 2.9958, 2.9975 and 3.0017, 2.9956 and 3.0030
+   * - ``batch_atomic`` refused batches, meter and then class entry last
+     - result 1, entry 7, code 3, and no witness admitted with a new profile
+     - both as targeted, 120 of 120 witnesses old each time
+   * - ``batch_atomic`` witnesses of the corrected batch admitted out of
+       order
+     - 0
+     - 0 (20 before the batch, 220 after)
+   * - ``batch_errors`` short node quantum second and class quantum of 63
+       last in a batch of eight stages in seven slots
+     - result 1 naming the entry with code 3
+     - entry 1 and entry 6, code 3, no entry changed
+   * - ``batch_length`` busy time of eight shaper entries idle and under
+       load, eight mixed entries, and a repeated shaper stage
+     - below 1,256, 1,256, 528 and 192 cycles (40 + 48 × n + 104 × s)
+     - 609, 609, 162 and 105 cycles at the last read that showed busy
+   * - ``batch_length`` PIR bucket of idle subscriber 16 after a PBS of
+       1,500 B was replaced by 1 MB in the batch
+     - above 1,000,000 B
+     - 1,048,576 B
 
 The longest strict wait sits exactly on its bound, so that test passes with
 no margin.

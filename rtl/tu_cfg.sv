@@ -5,7 +5,8 @@ module tu_cfg
     parameter tu_cfg_t Cfg = TuProductCfg,
     parameter logic [15:0] BuiltTables = 16'h3F7F,  // tables with a unit to answer them
     parameter type table_req_t = tu_pkg::table_req_t,
-    parameter type table_rsp_t = tu_pkg::table_rsp_t
+    parameter type table_rsp_t = tu_pkg::table_rsp_t,
+    parameter bit LateRefusalFatal = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -113,6 +114,7 @@ module tu_cfg
   logic read_only;
   logic command_error;
   logic batch_error;
+  logic batch_busy;
   logic access_error;
 
   // Ready follows the synchronized reset, which comes straight from a flop.
@@ -154,9 +156,12 @@ module tu_cfg
 
   assign read_only = select_q inside {RegId, RegSize0, RegSize1, RegStatus, RegTableStatus,
       RegBatchStatus};
+  // TICK and OVERHEAD set the limits of the rate and quantum checks, so they are
+  // refused while a commit runs to keep its checks valid up to its writes.
   assign access_error = select_q == RegNone || (pwrite_i && read_only)
       || (pwrite_i && select_q == RegTableCmd && command_error)
-      || (pwrite_i && select_q == RegBatchCmd && batch_error);
+      || (pwrite_i && select_q == RegBatchCmd && batch_error)
+      || (pwrite_i && select_q inside {RegTick, RegOverhead} && batch_busy);
   assign write_access = access && pwrite_i && !access_error;
 
   assign prdata_o = prdata_q;
@@ -221,7 +226,6 @@ module tu_cfg
   logic [31:0] table_size;
   logic [31:0] entries;
   logic busy;
-  logic batch_busy;
   logic [StagedWidth-1:0] batch_staged;
 
   assign command_table = table_e'(pwdata_i[TableIdWidth-1:0]);
@@ -327,10 +331,16 @@ module tu_cfg
             request_q.data <= data_flat;
             done_q <= 1'b0;
             result_q <= TableOk;
-            if (start_class_write && !quantum_ok) begin
+            // The node scheduler takes the strict bit of every class write it sees, so a
+            // bad quantum is never sent as a write. A staged one goes out only as a
+            // check, which the node scheduler ignores and the class unit refuses.
+            if (start_class_write) begin
+              request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] <= '0;
+            end
+            if (start_class_write && !quantum_ok && !command_stage) begin
               done_q   <= 1'b1;
               result_q <= TableBadValue;
-            end else if (start_class_write) begin
+            end else if (start_class_write && quantum_ok) begin
               state_q <= CmdDivide;
             end else if (command_stage) begin
               state_q <= CmdStage;
@@ -375,6 +385,7 @@ module tu_cfg
   logic [1:0] batch_result;
   logic [BatchPositionWidth-1:0] batch_failed_entry;
   table_status_e batch_failed_code;
+  logic [BatchEntries-1:0] batch_unwritten;
   logic batch_req_valid;
   table_req_t batch_req;
 
@@ -382,7 +393,8 @@ module tu_cfg
       .table_req_t(table_req_t),
       .table_rsp_t(table_rsp_t),
       .Entries(BatchEntries),
-      .DrainCycles(BatchDrainCycles)
+      .DrainCycles(BatchDrainCycles),
+      .LateRefusalFatal(LateRefusalFatal)
   ) u_batch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -397,6 +409,7 @@ module tu_cfg
       .result_o         (batch_result),
       .failed_entry_o   (batch_failed_entry),
       .failed_code_o    (batch_failed_code),
+      .unwritten_o      (batch_unwritten),
       .hold_o           (batch_hold),
       .table_req_valid_o(batch_req_valid),
       .table_req_o      (batch_req),
@@ -462,6 +475,7 @@ module tu_cfg
         read_value[7:6] = batch_result;
         read_value[8+:BatchPositionWidth] = batch_failed_entry;
         read_value[13:12] = batch_failed_code;
+        read_value[16+:BatchEntries] = batch_unwritten;
       end
       default: read_value = '0;
     endcase
@@ -490,8 +504,22 @@ module tu_cfg
 
   class_request_has_recip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_req_valid_o && request_q.table_id == TableClass && request_q.write
+      request_valid_q && request_q.table_id == TableClass && request_q.write
       |-> request_q.data[ClassEntryWidth-1:ClassEntryWidth-ClassRecipWidth] != '0);
+
+  class_write_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_req_valid_o && table_req_o.table_id == TableClass && table_req_o.write
+      && !table_req_o.check
+      |-> 32'(table_req_o.data[ClassQuantumWidth-1:0]) >= MinClassQuantum
+      && 32'(table_req_o.data[ClassQuantumWidth-1:0]) <= MaxClassQuantum);
+
+  tick_and_overhead_kept_in_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) batch_busy |=> tick_q == $past(
+      tick_q
+  ) && overhead_q == $past(
+      overhead_q
+  ));
 
   divider_idle_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !recip_busy);
