@@ -18,18 +18,36 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 endif
 coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(CURDIR)/$(COVERAGE_DATA)/$(1).dat)
 
+# CASE=<name> runs one case of a unit bench (make test-class CASE=drr_share).
+CASE ?=
+case_flag = $(if $(CASE),+CASE=$(CASE))
+
 UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper
 TESTS := $(UNIT_TESTS) test-top
+TEST_PARALLEL ?= 4  # targets of make test at once
 SIGNOFF := formal-qm coverage-report mutants
 
-.PHONY: all ci lint lint-verilator lint-slang elab test signoff summary clean
+.PHONY: all ci lint lint-verilator lint-slang elab test signoff stages summary times clean
 
 all: lint elab test
 
-# The mutant runs build copies of the tree, so signoff runs apart from the coverage build.
-ci: lint elab
-	$(MAKE) --no-print-directory COVERAGE=1 test
-	$(MAKE) --no-print-directory signoff summary
+# The tests and every sign-off target but the coverage report run side by side,
+# because the mutant runs build copies of the tree and need no test data. The report
+# follows once the tests have written their data.
+ci:
+	rm -rf $(RESULTS)
+	mkdir -p $(RESULTS)
+	$(call timed,lint) $(MAKE) --no-print-directory lint
+	$(call timed,elab) $(MAKE) --no-print-directory elab
+	status=0; \
+	$(MAKE) --no-print-directory COVERAGE=1 test > $(RESULTS)/test.log 2>&1 & tests=$$!; \
+	$(MAKE) --no-print-directory stages STAGES="$(filter-out coverage-report,$(SIGNOFF))" \
+	  STAGE_PARALLEL=$(words $(SIGNOFF)) || status=1; \
+	wait $$tests || status=1; \
+	cat $(RESULTS)/test.log; \
+	$(MAKE) --no-print-directory stages STAGES="$(filter coverage-report,$(SIGNOFF))" || status=1; \
+	$(MAKE) --no-print-directory times summary || status=1; \
+	exit $$status
 
 # LINT
 # Every shipped build: the product top, the layout top, the queue manager at its
@@ -53,14 +71,34 @@ elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# TESTS
-# Every target runs, and the first failure fails the whole list at the end.
-test signoff:
-	mkdir -p $(RESULTS)
+# STAGES
+# Every target runs, STAGE_PARALLEL at a time, with its log in $(RESULTS)/<target>.txt
+# and its wall and CPU seconds added to the times table. The logs are shown in list
+# order once all have ended, and any failure fails the whole list.
+STAGE_PARALLEL ?= 1
+STAGE_TIMES = $(RESULTS)/times.log
+LONG_TESTS := test-top test-shaper  # started first, as they take longest
+timed = /usr/bin/time -a -o $(STAGE_TIMES) -f "$(1) %e %U %S"
+
+test:
 	$(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DATA) && mkdir -p $(COVERAGE_DATA))
-	status=0; for target in $(if $(filter test,$@),$(TESTS),$(SIGNOFF)); do \
-	  $(MAKE) --no-print-directory $$target 2>&1 | tee $(RESULTS)/$$target.txt || status=1; \
+	$(MAKE) --no-print-directory stages STAGES="$(TESTS)" STAGE_PARALLEL=$(TEST_PARALLEL)
+
+signoff:
+	$(MAKE) --no-print-directory stages STAGES="$(SIGNOFF)"
+
+stages:
+	mkdir -p $(RESULTS)
+	printf '%s\n' $(filter $(LONG_TESTS),$(STAGES)) $(filter-out $(LONG_TESTS),$(STAGES)) \
+	  | xargs -P $(STAGE_PARALLEL) -I{} sh -c '$(call timed,{}) $(MAKE) --no-print-directory {} \
+	    > $(RESULTS)/{}.txt 2>&1; echo $$? > $(RESULTS)/{}.status'
+	status=0; for target in $(STAGES); do \
+	  cat $(RESULTS)/$$target.txt; [ "$$(cat $(RESULTS)/$$target.status)" = 0 ] || status=1; \
 	done; exit $$status
+
+# Wall and CPU minutes of every stage run since the results were cleared
+times:
+	@awk '{ printf "%-16s %7.1f min wall %7.1f min CPU\n", $$1, $$2 / 60, ($$3 + $$4) / 60 }' $(STAGE_TIMES)
 
 # One closing line from each target's log; a log without one fails the summary.
 summary:

@@ -167,11 +167,27 @@ def summarize(counts, exclusions):
     return line_hits, branches, covers, excluded_points, excluded_hits
 
 
+# Cover points named in the cover point section of the test plan
+def planned_covers(path):
+    names = set()
+    inside = False
+    with open(path, encoding="utf-8") as text:
+        lines = text.read().splitlines()
+    for number, line in enumerate(lines):
+        underline = number + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[number + 1])
+        if underline:
+            inside = line.strip() == "Cover points"
+        elif inside:
+            names.update(re.findall(r"``(c_\w+)``", line))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default=".")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--merged", required=True, help="data merged by verilator_coverage")
+    parser.add_argument("--plan", help="test plan whose cover points must all be hit")
     parser.add_argument("--detail", action="store_true", help="list every uncovered point")
     parser.add_argument("runs", nargs="*", help="data file every run must have written")
     options = parser.parse_args()
@@ -193,6 +209,7 @@ def main():
             raise CoverageError(f"no merged data {options.merged}")
         counts = read_data(options.merged, root)
         exclusions = read_exclusions(options.exclusions, root)
+        planned = planned_covers(options.plan) if options.plan else set()
     except (CoverageError, OSError, UnicodeDecodeError, ValueError) as error:
         print(f"error: {error}")
         print("coverage: 0 passed, 1 failed")
@@ -201,9 +218,13 @@ def main():
     line_hits, branches, covers, excluded_points, excluded_hits = summarize(counts, exclusions)
 
     # PER FILE
+    # The thresholds apply to the total. A file below either of them is marked.
     def row(name, line_hit, line_total, branch_hit, branch_total):
+        low = ((line_total and percent(line_hit, line_total) < LINE_THRESHOLD)
+               or (branch_total and percent(branch_hit, branch_total) < BRANCH_THRESHOLD))
         print(f"{name:28} {line_hit:5} /{line_total:5} {share(line_hit, line_total)}"
-              f" {branch_hit:5} /{branch_total:5} {share(branch_hit, branch_total)}")
+              f" {branch_hit:5} /{branch_total:5} {share(branch_hit, branch_total)}"
+              + (f"  below {LINE_THRESHOLD:.0f}%" if low else ""))
 
     print(f"{'file':28} {'lines':>20} {'branches':>21}")
     total = [0, 0, 0, 0]
@@ -263,6 +284,11 @@ def main():
           f"branch coverage {branch_percent:.1f}% (at least {BRANCH_THRESHOLD:.0f}%)")
     unhit = [point for point, count in covers if not count]
     check(not unhit, f"cover points hit {len(covers) - len(unhit)} of {len(covers)}")
+    if options.plan:
+        hit = {point.name.split(".")[-1] for point, count in covers if count}
+        missed = sorted(planned - hit)
+        check(planned and not missed, f"cover points of the test plan hit {len(planned) - len(missed)}"
+              f" of {len(planned)}" + (", not hit " + " ".join(missed) if missed else ""))
     print(f"coverage: {passed} passed, {failed} failed")
     return 1 if failed else 0
 

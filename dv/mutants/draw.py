@@ -260,12 +260,51 @@ def read_table():
     return header, rows
 
 
+# ROWS OF CHANGED FILES
+def committed_codes(relative):
+    try:
+        text = committed_text(relative)
+    except subprocess.CalledProcessError:
+        return None
+    return [raw.split("//", 1)[0].strip() for raw in text.splitlines()]
+
+
+# A row whose old text is no longer the code of any line of its file leaves the
+# table. A row whose line moved is given the nearest line with that code.
+def prune(rows):
+    kept = []
+    for row in rows:
+        codes = committed_codes(row["file"])
+        found = [n for n, code in enumerate(codes or [], start=1) if code == row["old"]]
+        if not found:
+            print(f"draw: {row['id']} leaves the table, its line in {row['file']} is gone")
+            continue
+        line = min(found, key=lambda n: abs(n - int(row["line"])))
+        if line != int(row["line"]):
+            print(f"draw: {row['id']} moved from line {row['line']} to {line} of {row['file']}")
+            row["line"] = str(line)
+        kept.append(row)
+    return kept
+
+
+def changed_files(revision):
+    result = subprocess.run(["git", "-C", str(ROOT), "diff", "--name-only", "--diff-filter=AMR",
+                             revision, "HEAD", "--", "rtl/"],
+                            capture_output=True, text=True, check=True)
+    return set(result.stdout.split())
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--files", default=r"rtl/tu_\w+\.sv",
                         help="pattern of the files to draw from, so a new unit adds rows of its own")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="drop the rows whose line is gone, then give the files added or "
+                        "changed since REVISION their share of --total rows")
+    parser.add_argument("--total", type=int, default=30,
+                        help="rows shared out over all candidate lines by --since")
     arguments = parser.parse_args()
 
     header, rows = read_table()
@@ -277,8 +316,10 @@ def main():
             "build or its line is gone.",
             "\t".join(COLUMNS),
         ]
-    used = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
+    if arguments.since:
+        rows = prune(rows)
+    used = {(row["file"], row["old"]) for row in rows}
 
     # Lines come from the last commit, so that work in progress never enters the table.
     listing = subprocess.run(["git", "-C", str(ROOT), "ls-tree", "--name-only", "HEAD", "rtl/"],
@@ -292,6 +333,18 @@ def main():
             pool[f"{candidate['file']}:{candidate['line']}"] = candidate
 
     wanted = {"control": arguments.control, "datapath": arguments.datapath}
+    if arguments.since:
+        # The share follows the candidate lines, and the live rows of those files count toward it.
+        changed = changed_files(arguments.since)
+        changed_pool = {key: c for key, c in pool.items() if c["file"] in changed}
+        share = round(arguments.total * len(changed_pool) / len(pool)) if pool else 0
+        live = sum(1 for row in rows if row["file"] in changed)
+        missing = max(0, share - live)
+        print(f"draw: {len(changed)} files changed since {arguments.since}, "
+              f"{len(changed_pool)} of {len(pool)} candidate lines, share {share}, {live} live rows")
+        pool = changed_pool
+        wanted = {"control": (missing + 1) // 2, "datapath": missing // 2}
+
     drawn = []
     for kind in ("control", "datapath"):
         keys = [key for key, candidate in pool.items() if candidate["kind"] == kind]

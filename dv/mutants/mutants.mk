@@ -10,18 +10,24 @@ MUTANT_WAIVERS := 2
 # already fails there proves nothing.
 # A row passes when its mutant is killed, or when it survives with a waiver in the
 # table. Every other outcome fails, a time-out included.
+# The baselines of one bench run as one job, which builds the unchanged tree once.
+# Rows with an eqy proof need no baseline. Top-level jobs start first, as they take longest.
 mutants:
 	@mkdir -p $(MUTANT_BUILD)
-	@{ awk -F'\t' '/^m[0-9]/ { print "base", $$8 }' $(MUTANT_TABLE) | sort -u; \
-	  awk -F'\t' '/^m[0-9]/ { print $$1 }' $(MUTANT_TABLE); } \
+	@{ awk -F'\t' '/^m[0-9]/ { proof = "dv/mutants/" $$1 ".eqy"; \
+	    if ((getline line < proof) < 0) print $$8; close(proof) }' $(MUTANT_TABLE) | sort -u \
+	    | awk -F: '{ tests[$$1] = tests[$$1] " " $$0 } END { for (bench in tests) print "base" tests[bench] }' \
+	    | sort -r; \
+	  awk -F'\t' '/^m[0-9]/ && $$8 ~ /^top:/ { print $$1 }' $(MUTANT_TABLE); \
+	  awk -F'\t' '/^m[0-9]/ && $$8 !~ /^top:/ { print $$1 }' $(MUTANT_TABLE); } \
 	  | xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh | tee $(MUTANT_BUILD)/outcomes.txt
 	@awk -F'\t' -v waivers=$(MUTANT_WAIVERS) ' \
 	  NR == FNR { if ($$1 ~ /^m[0-9]/) { ids[++rows] = $$1; recorded[$$1] = $$9; test[$$1] = $$8 } next } \
 	  { split($$0, field, " "); outcome[field[1]] = field[2] } \
 	  END { \
 	    for (i = 1; i <= rows; i++) { \
-	      id = ids[i]; result = outcome[id]; base = "base-" test[id]; sub(":", "-", base); \
-	      if (outcome[base] != "passed") result = "baseline of " test[id] " not passed"; \
+	      id = ids[i]; result = outcome[id]; base = "base-" test[id]; gsub(":", "-", base); \
+	      if (result != "equivalent" && outcome[base] != "passed") result = "baseline of " test[id] " not passed"; \
 	      if (result == "killed") killed++; \
 	      if (result == "equivalent") equivalent++; \
 	      if (result == "survived") survived++; \

@@ -17,17 +17,27 @@ export OBJCACHE=ccache
 export CCACHE_DIR=$root/build/mutants/ccache
 export CCACHE_BASEDIR=$root/build/mutants
 
-# A test named after a row's id replaces the table's, to try a survivor on other tests.
+# Baselines of several tests of one bench run one after the other on one build.
+if [ "$1" = base ] && [ $# -gt 2 ]; then
+  for test in "${@:2}"; do
+    "$0" base "$test"
+  done
+  exit 0
+fi
+
+# A test is a unit target (test-node), one case of it (test-node:drr_one_to_three) or
+# a top-level test (top:drops). A test named after a row's id replaces the table's,
+# to try a survivor on other tests.
 other_test=""
 if [ "$1" = base ]; then
   test=$2
-  id=base-${test/:/-}
+  id=base-${test//:/-}
 else
   id=$1
   other_test=${2:-}
 fi
-work=$root/build/mutants/$id${other_test:+-${other_test/:/-}}
-tree=$work/tree
+work=$root/build/mutants/$id${other_test:+-${other_test//:/-}}
+mkdir -p "$work"
 
 report() {
   echo "$id $1 ${SECONDS}s $2" | tee "$work/result"
@@ -38,15 +48,19 @@ field() {
   awk -F'\t' -v id="$id" -v column="$1" '$1 == id { print $column }' "$table"
 }
 
-# COPY OF THE TREE
-rm -rf "$work"
-mkdir -p "$tree"
-(cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' \
-  | tar -cf - --ignore-failed-read -T - 2>/dev/null) | tar -xf - -C "$tree"
+# Code of a line as the draw saw it, without indentation or comment
+code_of() {
+  sed -e 's|//.*||' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'
+}
 
-# APPLY THE FAULT
-# The old text is looked for on its line first. When the line has moved, the
-# nearest line that holds the old text is used and the move is reported.
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  (cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' \
+    | tar -cf - --ignore-failed-read -T - 2>/dev/null) | tar -xf - -C "$1"
+}
+
+# THE ROW
 note=""
 if [ "$1" != base ]; then
   file=$(field 2)
@@ -55,12 +69,78 @@ if [ "$1" != base ]; then
   new=$(field 7)
   test=${other_test:-$(field 8)}
   [ -n "$file" ] || { echo "$id: no such row" >&2; exit 1; }
+fi
+bench=${test%%:*}
+case_name=""
+[[ $test == *:* ]] && case_name=${test#*:}
+
+case $bench in
+  top) binaries=(build/top/obj/Vtb_top) ;;
+  test-ram) binaries=(build/ram/macros/Vram_tb build/ram/behavioral/Vram_tb) ;;
+  test-qm) binaries=(build/qm/unit/Vqm_tb build/qm/proof/Vqm_tb build/qm/product/Vqm_tb) ;;
+  test-class) binaries=(build/class/Vtb_class) ;;
+  test-node) binaries=(build/node/Vnode_tb) ;;
+  test-cfg) binaries=(build/cfgport/cfg/Vtb_cfg) ;;
+  test-port) binaries=(build/cfgport/port/Vtb_port) ;;
+  test-stats) binaries=(build/stats/8/Vtb_stats build/stats/1024/Vtb_stats) ;;
+  test-admit) binaries=(build/admit/Vtb_admit) ;;
+  test-shaper) binaries=(build/shaper/Vtb_shaper) ;;
+  *) report not-run "unknown test $test" ;;
+esac
+[ "$bench" = top ] && [ -z "$case_name" ] && report not-run "top needs a test name"
+build=("${fast_build[@]}")
+case $bench in
+  test-node | test-admit | test-shaper) build=("${optimized_build[@]}") ;;
+esac
+
+# Plusargs a bench is run with, from its make file
+run_flags() {
+  local variable
+  case $bench in
+    top) variable=TOP_RUN_FLAGS ;;
+    test-qm) variable=QM_RUN_FLAGS ;;
+    test-ram) variable=RAM_RUN_FLAGS ;;
+    *) echo +verilator+quiet; return ;;
+  esac
+  make -C "$tree" -s --no-print-directory --eval "run-flags: ; @echo \$($variable)" run-flags
+}
+
+build_binaries() {
+  if [ "$bench" = top ]; then
+    timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" build-top
+  else
+    timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" "${binaries[@]}"
+  fi
+}
+
+# COPY OF THE TREE
+# The unchanged tree of a bench is built once and shared by the baseline of each of
+# its cases.
+if [ "$1" = base ]; then
+  tree=$root/build/mutants/base-$bench/tree
+  exec 9> "$root/build/mutants/base-$bench.lock"
+  flock 9
+  if [ ! -f "$tree/../built" ]; then
+    copy_tree "$tree"
+    build_binaries > "$tree/../build.log" 2>&1
+    echo $? > "$tree/../built"
+  fi
+  flock -u 9
+  status=$(cat "$tree/../built")
+  [ "$status" -eq 124 ] && report timeout "the build took over $limit s, see $tree/../build.log"
+else
+  tree=$work/tree
+  copy_tree "$tree"
+
+  # APPLY THE FAULT
+  # The old text is looked for on its line first. When the line has moved, the
+  # nearest line whose code is exactly the old text is used and the move is reported.
   target=$tree/$file
   [ -f "$target" ] || report gone "$file is missing"
-  if ! sed -n "${line}p" "$target" | grep -qF -- "$old"; then
-    moved=$(grep -nF -- "$old" "$target" | cut -d: -f1 \
-      | awk -v line="$line" '{ d = $1 > line ? $1 - line : line - $1 }
-          NR == 1 || d < best { best = d; found = $1 } END { print found }')
+  if [ "$(sed -n "${line}p" "$target" | code_of)" != "$old" ]; then
+    moved=$(code_of < "$target" | awk -v line="$line" -v old="$old" '
+      $0 == old { d = NR > line ? NR - line : line - NR; if (!found || d < best) { best = d; found = NR } }
+      END { if (found) print found }')
     [ -n "$moved" ] || report gone "line $line of $file no longer holds the old text"
     note="moved from line $line to $moved, "
     line=$moved
@@ -90,55 +170,58 @@ if [ "$1" != base ]; then
     report survived "${note}eqy did not prove the fault equivalent (status $status), see $work/eqy.log"
   fi
   rm "$target.orig"
-fi
 
-# BUILD AND RUN
-log=$work/test.log
-case $test in
-  top:*)
-    name=${test#top:}
-    binaries=(build/top/obj/Vtb_top)
-    timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" build-top > "$log" 2>&1
-    status=$?
-    if [ $status -eq 0 ]; then
-      flags=$(make -C "$tree" -s --no-print-directory \
-        --eval 'mutant-run-flags: ; @echo $(TOP_RUN_FLAGS)' mutant-run-flags)
-      # shellcheck disable=SC2086 # the flags are separate plusargs
-      timeout "$limit" "$tree/build/top/obj/Vtb_top" +TEST="$name" $flags >> "$log" 2>&1
-      status=$?
-      if [ $status -ne 124 ]; then
-        grep -qx "TEST $name PASSED" "$log" && status=0 || status=1
-      fi
-    fi
-    ;;
-  test-ram) binaries=(build/ram/macros/Vram_tb build/ram/behavioral/Vram_tb) ;;
-  test-qm) binaries=(build/qm/unit/Vqm_tb build/qm/proof/Vqm_tb build/qm/product/Vqm_tb) ;;
-  test-class) binaries=(build/class/Vtb_class) ;;
-  test-node) binaries=(build/node/Vnode_tb) ;;
-  test-cfg) binaries=(build/cfgport/cfg/Vtb_cfg) ;;
-  test-port) binaries=(build/cfgport/port/Vtb_port) ;;
-  test-stats) binaries=(build/stats/8/Vtb_stats build/stats/1024/Vtb_stats) ;;
-  test-admit) binaries=(build/admit/Vtb_admit) ;;
-  test-shaper) binaries=(build/shaper/Vtb_shaper) ;;
-  *) report not-run "${note}unknown test $test" ;;
-esac
-case $test in
-  test-node | test-admit | test-shaper) fast_build=("${optimized_build[@]}") ;;
-esac
-if [[ $test != top:* ]]; then
-  timeout "$limit" make -C "$tree" --no-print-directory "${fast_build[@]}" "$test" > "$log" 2>&1
+  build_binaries > "$work/build.log" 2>&1
   status=$?
+  [ $status -eq 124 ] && report timeout "${note}the build took over $limit s, see $work/build.log"
+fi
+for binary in "${binaries[@]}"; do
+  [ -x "$tree/$binary" ] || report build-error "${note}$binary was not built, see the build log in $work"
+done
+
+# RUN
+# A case runs alone on every binary of its bench. It passes when each binary ends
+# with status 0 and a closing line without failures, and at least one ran the case.
+log=$work/test.log
+: > "$log"
+if [ -z "$case_name" ]; then
+  timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" "$test" >> "$log" 2>&1
+  status=$?
+else
+  flags=$(run_flags)
+  passed=0
+  status=0
+  for binary in "${binaries[@]}"; do
+    output=$work/$(basename "$(dirname "$binary")").log
+    select=+CASE=$case_name
+    [ "$bench" = top ] && select=+TEST=$case_name
+    # shellcheck disable=SC2086 # the flags are separate plusargs
+    (cd "$tree" && timeout "$limit" "$binary" $flags "$select") > "$output" 2>&1
+    result=$?
+    cat "$output" >> "$log"
+    [ $result -eq 124 ] && { status=124; break; }
+    [ $result -ne 0 ] && { status=1; continue; }
+    if [ "$bench" = top ]; then
+      grep -qx "TEST $case_name PASSED" "$output" && passed=$((passed + 1)) || status=1
+      continue
+    fi
+    closing=$(grep -E '^([a-z-]+: [0-9]+ passed, [0-9]+ failed|qm-tally [0-9]+ [0-9]+)$' "$output" \
+      | tail -n 1 | sed -E 's/^[a-z-]+: ([0-9]+) passed, ([0-9]+) failed$/\1 \2/; s/^qm-tally //')
+    if [ -z "$closing" ] || [ "${closing#* }" != 0 ]; then
+      status=1
+    else
+      passed=$((passed + ${closing% *}))
+    fi
+  done
+  [ $status -eq 0 ] && [ $passed -eq 0 ] && status=1
 fi
 
 # OUTCOME
 # A build error or a wall-clock time-out is never a kill.
 [ $status -eq 124 ] && report timeout "${note}no result after $limit s, see $log"
-for binary in "${binaries[@]}"; do
-  [ -x "$tree/$binary" ] || report build-error "${note}$binary was not built, see $log"
-done
-find "$tree/build" -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.gch' \) -delete
-first=$(find "$tree/build" -name '*.log' ! -name '*build.log' -print0 \
-  | xargs -0 grep -h -E '^(FAIL|%Error|%Fatal|TEST .* FAILED)|Assertion failed|watchdog' "$log" \
+[ "$1" != base ] && find "$tree/build" -type f \
+  \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.gch' \) -delete
+first=$(grep -h -E '^(FAIL|%Error|%Fatal|TEST .* FAILED)|FAILED|Assertion failed|watchdog' "$log" \
   | head -n 1)
 if [ "$1" = base ]; then
   [ $status -eq 0 ] && report passed "$test passed on the unchanged tree"

@@ -17,7 +17,7 @@ $(ADMIT_DIR)/Vtb_admit: $(ADMIT_SOURCES) rtl/meter.f rtl/admit.f dv/unit/admit/a
 # The summary is the last line printed. A run that ends without it (an assertion
 # or a crash) is reported as one failure.
 test-admit: $(ADMIT_DIR)/Vtb_admit
-	@status=0; $(ADMIT_DIR)/Vtb_admit +verilator+quiet $(call coverage_file,admit) > $(ADMIT_DIR)/sim.log 2>&1 || status=$$?; \
+	@status=0; $(ADMIT_DIR)/Vtb_admit +verilator+quiet $(case_flag) $(call coverage_file,admit) > $(ADMIT_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(ADMIT_DIR)/sim.log > $(ADMIT_DIR)/result.log || true; \
 	cat $(ADMIT_DIR)/result.log; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $(ADMIT_DIR)/result.log | grep -q '^admit: [0-9]* passed, [0-9]* failed$$'; then \

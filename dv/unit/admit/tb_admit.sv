@@ -222,6 +222,8 @@ module tb_admit;
   longint unsigned cycle;
   int errors;
   int passed;
+  string chosen_case;  // +CASE=<name> runs that case alone
+  bit case_found;
   int failed;
   bit auto_release;
   int unsigned release_delay;
@@ -1158,31 +1160,42 @@ module tb_admit;
     $finish;
   end
 
+  function automatic bit selected(string name);
+    if (chosen_case == name) case_found = 1'b1;
+    return chosen_case == "" || chosen_case == name;
+  endfunction
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 32'h6164_6d74;  // "admt"
     void'($urandom(seed));
+    if (!$value$plusargs("CASE=%s", chosen_case)) chosen_case = "";
     errors = 0;
     passed = 0;
     failed = 0;
     next_handle = 1;
-    test_early_reasons();
-    test_boundaries();
-    test_reason_order();
-    test_same_queue_hazards();
-    test_meter_colors(1'b0, 1'b0);
-    test_meter_colors(1'b1, 1'b0);
-    test_meter_colors(1'b0, 1'b1);
-    test_meter_colors(1'b1, 1'b1);
-    test_meter_idle_wrap();
-    test_tick_change();
-    test_wred_fraction();
-    test_wred_restart();
-    test_dynamic_share();
-    test_batch_hold();
-    test_meter_table();
-    test_random_mix();
-    test_reset_mid_traffic();
+    if (selected("early_reasons")) test_early_reasons();
+    if (selected("boundaries")) test_boundaries();
+    if (selected("reason_order")) test_reason_order();
+    if (selected("same_queue_hazards")) test_same_queue_hazards();
+    if (selected("meter_blind_mark")) test_meter_colors(1'b0, 1'b0);
+    if (selected("meter_aware_mark")) test_meter_colors(1'b1, 1'b0);
+    if (selected("meter_blind_police")) test_meter_colors(1'b0, 1'b1);
+    if (selected("meter_aware_police")) test_meter_colors(1'b1, 1'b1);
+    if (selected("meter_idle_wrap")) test_meter_idle_wrap();
+    if (selected("tick_change")) test_tick_change();
+    if (selected("wred_fraction")) test_wred_fraction();
+    if (selected("wred_restart")) test_wred_restart();
+    if (selected("dynamic_share")) test_dynamic_share();
+    if (selected("batch_hold")) test_batch_hold();
+    if (selected("meter_table")) test_meter_table();
+    if (selected("random_mix")) test_random_mix();
+    if (selected("reset_mid_traffic")) test_reset_mid_traffic();
+
+    if (chosen_case != "" && !case_found) begin
+      $display("FAIL no case named %s", chosen_case);
+      failed++;
+    end
     $display("admit: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -16,7 +16,7 @@ $(CLASS_DIR)/Vtb_class: $(CLASS_SOURCES) rtl/cells.f rtl/class_sched.f dv/unit/c
 # The summary is the last line printed. A run that ends without it (an assertion
 # or a crash) is reported as one failure.
 test-class: $(CLASS_DIR)/Vtb_class
-	@status=0; $(CLASS_DIR)/Vtb_class +verilator+quiet $(call coverage_file,class) > $(CLASS_DIR)/sim.log 2>&1 || status=$$?; \
+	@status=0; $(CLASS_DIR)/Vtb_class +verilator+quiet $(case_flag) $(call coverage_file,class) > $(CLASS_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(CLASS_DIR)/sim.log > $(CLASS_DIR)/result.log || true; \
 	cat $(CLASS_DIR)/result.log; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $(CLASS_DIR)/result.log | grep -q '^class: [0-9]* passed, [0-9]* failed$$'; then \

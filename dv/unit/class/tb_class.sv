@@ -132,6 +132,8 @@ module tb_class;
   decision_t at_s6;
   int errors;
   int passed_tests;
+  string chosen_case;  // +CASE=<name> runs that case alone
+  bit case_found;
   int failed_tests;
   longint sent_bytes[ClassSlots];
   int sent_packets[ClassSlots];
@@ -966,25 +968,36 @@ module tb_class;
     finish_test("config_meets_skip", skips > 5000);
   endtask
 
+  function automatic bit selected(string name);
+    if (chosen_case == name) case_found = 1'b1;
+    return chosen_case == "" || chosen_case == name;
+  endfunction
+
   initial begin
     void'($urandom(BenchSeed));
+    if (!$value$plusargs("CASE=%s", chosen_case)) chosen_case = "";
     passed_tests = 0;
     failed_tests = 0;
     cycles = 0;
-    test_recip_exact();
-    test_table_access();
-    test_drr_share();
-    test_drr_share_squashed();
-    test_jumbo_small_quantum();
-    test_strict_priority();
-    test_pause();
-    test_empty_at_visit();
-    test_unknown_head();
-    test_back_to_back();
-    test_kills_squashes();
-    test_config_under_traffic();
-    test_config_meets_skip();
-    test_random_long();
+    if (selected("recip_exact")) test_recip_exact();
+    if (selected("table_access")) test_table_access();
+    if (selected("drr_share")) test_drr_share();
+    if (selected("drr_share_squashed")) test_drr_share_squashed();
+    if (selected("jumbo_small_quantum")) test_jumbo_small_quantum();
+    if (selected("strict_priority")) test_strict_priority();
+    if (selected("pause")) test_pause();
+    if (selected("empty_at_visit")) test_empty_at_visit();
+    if (selected("unknown_head")) test_unknown_head();
+    if (selected("back_to_back")) test_back_to_back();
+    if (selected("kills_squashes")) test_kills_squashes();
+    if (selected("config_under_traffic")) test_config_under_traffic();
+    if (selected("config_meets_skip")) test_config_meets_skip();
+    if (selected("random_long")) test_random_long();
+
+    if (chosen_case != "" && !case_found) begin
+      $display("FAIL no case named %s", chosen_case);
+      failed_tests++;
+    end
     $display("class: %0d passed, %0d failed", passed_tests, failed_tests);
     $finish;
   end

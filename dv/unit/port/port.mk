@@ -16,7 +16,7 @@ $(PORT_DIR)/Vtb_port: $(PORT_SOURCES) rtl/port.f dv/unit/port/port.mk
 # The summary is the last line printed. A run that ends without it (an assertion
 # or a crash) is reported as one failure.
 test-port: $(PORT_DIR)/Vtb_port
-	@status=0; $(PORT_DIR)/Vtb_port +verilator+quiet $(call coverage_file,port) > $(PORT_DIR)/sim.log 2>&1 || status=$$?; \
+	@status=0; $(PORT_DIR)/Vtb_port +verilator+quiet $(case_flag) $(call coverage_file,port) > $(PORT_DIR)/sim.log 2>&1 || status=$$?; \
 	grep -v 'Verilog \$$finish' $(PORT_DIR)/sim.log > $(PORT_DIR)/result.log || true; \
 	cat $(PORT_DIR)/result.log; \
 	if [ $$status -ne 0 ] || ! tail -n 1 $(PORT_DIR)/result.log | grep -q '^port: [0-9]* passed, [0-9]* failed$$'; then \

@@ -114,6 +114,8 @@ module tb_port;
   int unsigned errors;
   int unsigned passed;
   int unsigned failed;
+  string chosen_case;  // +CASE=<name> runs that case alone
+  bit case_found;
   int unsigned beats_out;
 
   // STIMULUS KNOBS
@@ -759,27 +761,39 @@ module tb_port;
   endtask
 
   // MAIN
+  function automatic bit selected(string name);
+    if (chosen_case == name) case_found = 1'b1;
+    return chosen_case == "" || chosen_case == name;
+  endfunction
+
   initial begin
     int unsigned seed;
     seed = DefaultSeed;
     void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("CASE=%s", chosen_case)) chosen_case = "";
     process::self().srandom(seed);
     $display("port: seed %0d", seed);
     quiet_knobs();
     idle_inputs();
     @(negedge clk);
 
-    test_reset_values();
-    test_credit_random();
-    test_credit_saturation();
-    test_credit_hold();
-    test_hold_random();
-    test_pause_masking();
-    test_port_table();
-    test_output_merge();
-    test_random_mix();
-    test_reset_in_traffic();
+    // Only the first case resets the unit, so a case run alone needs a reset of its own.
+    if (chosen_case != "") apply_reset(3);
+    if (selected("reset_values")) test_reset_values();
+    if (selected("credit_random")) test_credit_random();
+    if (selected("credit_saturation")) test_credit_saturation();
+    if (selected("credit_hold")) test_credit_hold();
+    if (selected("hold_random")) test_hold_random();
+    if (selected("pause_masking")) test_pause_masking();
+    if (selected("port_table")) test_port_table();
+    if (selected("output_merge")) test_output_merge();
+    if (selected("random_mix")) test_random_mix();
+    if (selected("reset_in_traffic")) test_reset_in_traffic();
 
+    if (chosen_case != "" && !case_found) begin
+      $display("FAIL no case named %s", chosen_case);
+      failed++;
+    end
     $display("port: %0d passed, %0d failed", passed, failed);
     $finish;
   end

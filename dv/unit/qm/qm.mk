@@ -6,6 +6,7 @@ QM_DEFINE_unit :=
 QM_DEFINE_proof := +define+QM_PROOF_SIZE
 QM_DEFINE_product := +define+QM_PRODUCT
 QM_SEED ?= 5336669
+QM_RUN_FLAGS = +seed=$(QM_SEED)
 
 .PHONY: test-qm
 
@@ -17,7 +18,7 @@ $(QM_BUILD)/%/Vqm_tb: $(QM_SOURCES)
 test-qm: $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb)
 	@passed=0; failed=0; \
 	for config in $(QM_CONFIGS); do \
-	  $(QM_BUILD)/$$config/Vqm_tb +seed=$(QM_SEED) $(call coverage_file,qm-$$config) > $(QM_BUILD)/$$config.log 2>&1; \
+	  $(QM_BUILD)/$$config/Vqm_tb $(QM_RUN_FLAGS) $(case_flag) $(call coverage_file,qm-$$config) > $(QM_BUILD)/$$config.log 2>&1; \
 	  grep -E '^(PASS|FAIL)|error|Assertion' $(QM_BUILD)/$$config.log | head -40; \
 	  tally=$$(awk '/^qm-tally/ { print $$2, $$3 }' $(QM_BUILD)/$$config.log); \
 	  if [ -z "$$tally" ]; then tally="0 1"; echo "$$config: the simulation ended early"; fi; \

@@ -164,6 +164,8 @@ module qm_tb
   int unsigned errors;
   int unsigned passed;
   int unsigned failed;
+  string chosen_case;  // +CASE=<name> runs that case alone
+  bit case_found;
 
   // Counters of the cases that matter to the hazards.
   int unsigned sends;
@@ -600,12 +602,18 @@ module qm_tb
   endtask
 
   // CASES
+  function automatic bit selected(string name);
+    if (chosen_case == name) case_found = 1'b1;
+    return chosen_case == "" || chosen_case == name;
+  endfunction
+
   initial begin
     int unsigned seed;
     traffic_t traffic;
     logic case_passed;
 
     if (!$value$plusargs("seed=%d", seed)) seed = DefaultSeed;
+    if (!$value$plusargs("CASE=%s", chosen_case)) chosen_case = "";
     void'($urandom(seed));
     passed = 0;
     failed = 0;
@@ -614,121 +622,135 @@ module qm_tb
     clear_drive();
 
     // Random traffic over every queue, one enqueue and one decision per slot.
-    traffic = '{
-        slots: RandomSlots,
-        enqueue_percent: 100,
-        decision_percent: 100,
-        send_percent: 90,
-        squash_percent: 5,
-        kill_percent: 3,
-        first_queue: 0,
-        queue_count: NumSubscribers * NumClasses,
-        sticky_class: 1'b0,
-        reset_slot: 0,
-        fill_slots: 0,
-        drain_slots: 0
-    };
-    run_case("random_all_queues", traffic);
+    if (selected("random_all_queues")) begin
+      traffic = '{
+          slots: RandomSlots,
+          enqueue_percent: 100,
+          decision_percent: 100,
+          send_percent: 90,
+          squash_percent: 5,
+          kill_percent: 3,
+          first_queue: 0,
+          queue_count: NumSubscribers * NumClasses,
+          sticky_class: 1'b0,
+          reset_slot: 0,
+          fill_slots: 0,
+          drain_slots: 0
+      };
+      run_case("random_all_queues", traffic);
+    end
 
     // One queue, enqueue and dequeue in the same and adjacent slots.
-    traffic = '{
-        slots: RandomSlots / 4,
-        enqueue_percent: 60,
-        decision_percent: 100,
-        send_percent: 100,
-        squash_percent: 3,
-        kill_percent: 0,
-        first_queue: 0,
-        queue_count: 1,
-        sticky_class: 1'b1,
-        reset_slot: 0,
-        fill_slots: 0,
-        drain_slots: 0
-    };
-    run_case("append_behind_one_queue", traffic);
-    case_passed = append_behind != 0 && same_slot_meet != 0;
-    require("append_behind_one_queue", case_passed);
+    if (selected("append_behind_one_queue")) begin
+      traffic = '{
+          slots: RandomSlots / 4,
+          enqueue_percent: 60,
+          decision_percent: 100,
+          send_percent: 100,
+          squash_percent: 3,
+          kill_percent: 0,
+          first_queue: 0,
+          queue_count: 1,
+          sticky_class: 1'b1,
+          reset_slot: 0,
+          fill_slots: 0,
+          drain_slots: 0
+      };
+      run_case("append_behind_one_queue", traffic);
+      case_passed = append_behind != 0 && same_slot_meet != 0;
+      require("append_behind_one_queue", case_passed);
+    end
 
     // Two queues of one subscriber that keep emptying at their visit.
-    traffic = '{
-        slots: RandomSlots / 4,
-        enqueue_percent: 30,
-        decision_percent: 100,
-        send_percent: 100,
-        squash_percent: 0,
-        kill_percent: 0,
-        first_queue: 0,
-        queue_count: 2,
-        sticky_class: 1'b0,
-        reset_slot: 0,
-        fill_slots: 0,
-        drain_slots: 0
-    };
-    run_case("empty_at_visit", traffic);
-    require("empty_at_visit", emptied_at_visit != 0);
+    if (selected("empty_at_visit")) begin
+      traffic = '{
+          slots: RandomSlots / 4,
+          enqueue_percent: 30,
+          decision_percent: 100,
+          send_percent: 100,
+          squash_percent: 0,
+          kill_percent: 0,
+          first_queue: 0,
+          queue_count: 2,
+          sticky_class: 1'b0,
+          reset_slot: 0,
+          fill_slots: 0,
+          drain_slots: 0
+      };
+      run_case("empty_at_visit", traffic);
+      require("empty_at_visit", emptied_at_visit != 0);
+    end
 
     // Every descriptor in use, then all freed, twice so the free list is used after the counter.
-    traffic = '{
-        slots: NumDescriptors * 2,
-        enqueue_percent: 100,
-        decision_percent: 0,
-        send_percent: 0,
-        squash_percent: 0,
-        kill_percent: 0,
-        first_queue: 0,
-        queue_count: NumSubscribers * NumClasses,
-        sticky_class: 1'b0,
-        reset_slot: 0,
-        fill_slots: 0,
-        drain_slots: 0
-    };
-    traffic.slots = 2 * (NumDescriptors * 5 + 16);
-    traffic.decision_percent = 100;
-    traffic.send_percent = 100;
-    traffic.fill_slots = NumDescriptors + 16;
-    traffic.drain_slots = NumDescriptors * 4;
-    if (NumDescriptors <= 4096) begin
+    if (selected("all_descriptors") && NumDescriptors <= 4096) begin
+      traffic = '{
+          slots: NumDescriptors * 2,
+          enqueue_percent: 100,
+          decision_percent: 0,
+          send_percent: 0,
+          squash_percent: 0,
+          kill_percent: 0,
+          first_queue: 0,
+          queue_count: NumSubscribers * NumClasses,
+          sticky_class: 1'b0,
+          reset_slot: 0,
+          fill_slots: 0,
+          drain_slots: 0
+      };
+      traffic.slots = 2 * (NumDescriptors * 5 + 16);
+      traffic.decision_percent = 100;
+      traffic.send_percent = 100;
+      traffic.fill_slots = NumDescriptors + 16;
+      traffic.drain_slots = NumDescriptors * 4;
       run_case("all_descriptors", traffic);
       require("all_descriptors", full_seen >= 2 && empty_seen >= 2);
     end
 
     // One queue backlogged and served at one packet per slot through the S4 link loop.
-    traffic = '{
-        slots: RandomSlots / 4,
-        enqueue_percent: 100,
-        decision_percent: 100,
-        send_percent: 100,
-        squash_percent: 0,
-        kill_percent: 0,
-        first_queue: 0,
-        queue_count: 1,
-        sticky_class: 1'b1,
-        reset_slot: 0,
-        fill_slots: 0,
-        drain_slots: 0
-    };
-    traffic.fill_slots = NumDescriptors + 16;
-    traffic.drain_slots = NumDescriptors + 16;
-    run_case("back_to_back_one_queue", traffic);
-    require("back_to_back_one_queue", back_to_back * 10 >= sends * 9);
+    if (selected("back_to_back_one_queue")) begin
+      traffic = '{
+          slots: RandomSlots / 4,
+          enqueue_percent: 100,
+          decision_percent: 100,
+          send_percent: 100,
+          squash_percent: 0,
+          kill_percent: 0,
+          first_queue: 0,
+          queue_count: 1,
+          sticky_class: 1'b1,
+          reset_slot: 0,
+          fill_slots: 0,
+          drain_slots: 0
+      };
+      traffic.fill_slots = NumDescriptors + 16;
+      traffic.drain_slots = NumDescriptors + 16;
+      run_case("back_to_back_one_queue", traffic);
+      require("back_to_back_one_queue", back_to_back * 10 >= sends * 9);
+    end
 
     // Reset with traffic in flight, then traffic again from a clean state.
-    traffic = '{
-        slots: RandomSlots / 4,
-        enqueue_percent: 90,
-        decision_percent: 90,
-        send_percent: 80,
-        squash_percent: 5,
-        kill_percent: 5,
-        first_queue: 0,
-        queue_count: NumSubscribers * NumClasses,
-        sticky_class: 1'b0,
-        reset_slot: RandomSlots / 8,
-        fill_slots: 0,
-        drain_slots: 0
-    };
-    run_case("reset_mid_traffic", traffic);
+    if (selected("reset_mid_traffic")) begin
+      traffic = '{
+          slots: RandomSlots / 4,
+          enqueue_percent: 90,
+          decision_percent: 90,
+          send_percent: 80,
+          squash_percent: 5,
+          kill_percent: 5,
+          first_queue: 0,
+          queue_count: NumSubscribers * NumClasses,
+          sticky_class: 1'b0,
+          reset_slot: RandomSlots / 8,
+          fill_slots: 0,
+          drain_slots: 0
+      };
+      run_case("reset_mid_traffic", traffic);
+    end
 
+    if (chosen_case != "" && !case_found) begin
+      $display("FAIL no case named %s", chosen_case);
+      failed++;
+    end
     $display("qm-tally %0d %0d", passed, failed);
     $finish;
   end

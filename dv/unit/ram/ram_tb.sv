@@ -25,6 +25,7 @@ module ram_tb;
   logic clk;
   logic [NumChecks-1:0] done;
   logic [NumChecks-1:0] passed;
+  logic [NumChecks-1:0] chosen;  // every check, or the one named by +CASE
   string names[NumChecks];
 
   initial begin
@@ -201,6 +202,10 @@ module ram_tb;
 
   // RESULTS
   initial begin
+    string chosen_case;
+    int unsigned passed_checks;
+    int unsigned failed_checks;
+
     names = '{
         "ram_1rw_300x300",
         "ram_1rw_700x45",
@@ -219,12 +224,20 @@ module ram_tb;
         "ram_1r1w_600x12_registered"
     };
 
+    chosen = '1;
+    if ($value$plusargs("CASE=%s", chosen_case)) begin
+      for (int check = 0; check < NumChecks; check++) chosen[check] = names[check] == chosen_case;
+    end
+
     fork
-      wait (&done);
+      wait (&(done | ~chosen));
       repeat (WatchdogCycles) @(posedge clk);
     join_any
 
+    passed_checks = 0;
+    failed_checks = 0;
     for (int check = 0; check < NumChecks; check++) begin
+      if (!chosen[check]) continue;
       if (!done[check]) begin
         $display("FAIL %s (watchdog after %0d cycles)", names[check], WatchdogCycles);
       end else if (passed[check]) begin
@@ -232,7 +245,14 @@ module ram_tb;
       end else begin
         $display("FAIL %s", names[check]);
       end
+      if (done[check] && passed[check]) passed_checks++;
+      else failed_checks++;
     end
+    if (chosen == '0) begin
+      $display("FAIL no case named %s", chosen_case);
+      failed_checks++;
+    end
+    $display("ram: %0d passed, %0d failed", passed_checks, failed_checks);
     $finish;
   end
 

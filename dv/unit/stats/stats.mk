@@ -21,7 +21,7 @@ $(STATS_DIR)/%/Vtb_stats: $(STATS_SOURCES) rtl/stats.f dv/unit/stats/stats.mk
 test-stats: $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats)
 	@passed=0; failed=0; for size in $(STATS_SIZES); do \
 	  dir=$(STATS_DIR)/$$size; status=0; \
-	  $$dir/Vtb_stats +verilator+quiet $(call coverage_file,stats-$$size) > $$dir/sim.log 2>&1 || status=$$?; \
+	  $$dir/Vtb_stats +verilator+quiet $(case_flag) $(call coverage_file,stats-$$size) > $$dir/sim.log 2>&1 || status=$$?; \
 	  grep -v 'Verilog \$$finish' $$dir/sim.log > $$dir/result.log || true; \
 	  cat $$dir/result.log; \
 	  line=$$(tail -n 1 $$dir/result.log); \

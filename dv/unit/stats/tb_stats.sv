@@ -63,6 +63,8 @@ module tb_stats #(
   int unsigned errors;
   int unsigned passed;
   int unsigned failed;
+  string chosen_case;  // +CASE=<name> runs that case alone
+  bit case_found;
 
   task automatic fail(string what);
     errors++;
@@ -404,20 +406,32 @@ module tb_stats #(
   endtask
 
   // MAIN
+  function automatic bit selected(string name);
+    if (chosen_case == name) case_found = 1'b1;
+    return chosen_case == "" || chosen_case == name;
+  endfunction
+
   initial begin
     int unsigned seed;
     seed = DefaultSeed;
     void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("CASE=%s", chosen_case)) chosen_case = "";
     process::self().srandom(seed);
     $display("stats: seed %0d, %0d queues", seed, Queues);
     @(negedge clk);
 
-    test_initial_zero();
-    test_one_queue();
-    test_random();
-    test_carries();
-    test_reset_mid_traffic();
+    // Only the first case resets the unit, so a case run alone needs a reset of its own.
+    if (chosen_case != "") do_reset();
+    if (selected("initial_zero")) test_initial_zero();
+    if (selected("one_queue")) test_one_queue();
+    if (selected("random")) test_random();
+    if (selected("carries")) test_carries();
+    if (selected("reset_mid_traffic")) test_reset_mid_traffic();
 
+    if (chosen_case != "" && !case_found) begin
+      $display("FAIL no case named %s", chosen_case);
+      failed++;
+    end
     $display("stats: %0d commands answered", commands_done);
     $display("stats: %0d passed, %0d failed", passed, failed);
     $finish;
