@@ -128,3 +128,8 @@ include dv/unit/stats/stats.mk
 include dv/tb/tb.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
+
+# The longest top-level tests start first, so that they do not set the end of the run.
+TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_committed_refill shape_committed admit_throughput
+TOP_TESTS := $(foreach test,$(TOP_LONG_TESTS),$(filter $(test),$(TOP_TESTS))) \
+  $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS))

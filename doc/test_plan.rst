@@ -867,6 +867,13 @@ Coverage of the requirements
        map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
        ``batch_quantum_down``, ``batch_rates``
+   * - 90% of the RTL lines and branches, every exclusion with a reason,
+       every cover point below hit
+     - ``make coverage`` over the data of every unit bench and every
+       top-level test in CI, with a line and branch figure for each RTL file
+   * - One-line faults drawn across the units, each killed by its test
+     - ``make mutants``, each row of ``dv/mutants/mutants.tsv`` run against
+       the one bench case or top-level test named in the row
 
 Design-review findings
 ----------------------
