@@ -74,6 +74,7 @@ class Exclusion:
         self.arm = arm
         self.reason = reason
         self.used = False
+        self.points = 0
         path = os.path.join(root, source)
         if not os.path.isfile(path):
             raise CoverageError(f"{where}: no file {source}")
@@ -132,6 +133,7 @@ def summarize(counts, exclusions):
         for exclusion in exclusions:
             if exclusion.matches(point):
                 exclusion.used = True
+                exclusion.points += 1
                 return True
         return False
 
@@ -237,6 +239,9 @@ def main():
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print(f"{excluded_points} points excluded by {len(exclusions)} entries")
+    for exclusion in exclusions:
+        count = f"{exclusion.points} point" + ("" if exclusion.points == 1 else "s")
+        print(f"  {exclusion.source}, {count}: {exclusion.reason}")
     rtl_files = sorted(os.path.relpath(os.path.join(root, "rtl", name), root)
                        for name in os.listdir(os.path.join(root, "rtl")) if name.endswith(".sv"))
     structural = [source for source in rtl_files if source not in line_hits and source not in branches]

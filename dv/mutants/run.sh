@@ -4,9 +4,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 limit=${MUTANT_SECONDS:-1500}
-# Most builds skip optimization, because their C++ compile takes longer than their
-# runs. The node, admission and shaper benches run long, and with the cache below a
-# mutant recompiles only the files its fault changed, so they keep optimized builds.
+# Builds skip optimization, because a single case runs for less time than the C++
+# compile takes. The shaper bench runs long cases and keeps an optimized build.
 fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 optimized_build=(BUILD=build JOBS=1)
 
@@ -90,7 +89,7 @@ esac
 [ "$bench" = top ] && [ -z "$case_name" ] && report not-run "top needs a test name"
 build=("${fast_build[@]}")
 case $bench in
-  test-node | test-admit | test-shaper) build=("${optimized_build[@]}") ;;
+  test-shaper) build=("${optimized_build[@]}") ;;
 esac
 
 # Plusargs a bench is run with, from its make file
@@ -171,6 +170,11 @@ else
   fi
   rm "$target.orig"
 
+  # A mutant waits for the baseline build of its bench, so that its compile finds
+  # every unchanged file in the cache.
+  exec 9> "$root/build/mutants/base-$bench.lock"
+  flock -s 9
+  flock -u 9
   build_binaries > "$work/build.log" 2>&1
   status=$?
   [ $status -eq 124 ] && report timeout "${note}the build took over $limit s, see $work/build.log"
