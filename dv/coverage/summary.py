@@ -116,6 +116,11 @@ def read_exclusions(path, root):
 
 
 # REPORT
+def has_logic(path):
+    with open(path, encoding="utf-8") as text:
+        return any(re.match(r"\s*(always|assign)\b", line) for line in text)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -244,7 +249,9 @@ def main():
         print(f"  {exclusion.source}, {count}: {exclusion.reason}")
     rtl_files = sorted(os.path.relpath(os.path.join(root, "rtl", name), root)
                        for name in os.listdir(os.path.join(root, "rtl")) if name.endswith(".sv"))
-    structural = [source for source in rtl_files if source not in line_hits and source not in branches]
+    without_data = [source for source in rtl_files if source not in line_hits and source not in branches]
+    uncounted = [source for source in without_data if has_logic(os.path.join(root, source))]
+    structural = [source for source in without_data if source not in uncounted]
     if structural:
         print("files without statements: " + " ".join(structural))
     # An unreachable point that was hit means its exclusion is wrong.
@@ -281,6 +288,8 @@ def main():
     stale = [e.where for e in exclusions if not e.used]
     for where in stale:
         print(f"exclusion {where} matches no point")
+    check(not uncounted, "every RTL file with logic counted"
+          + ("" if not uncounted else ", no data for " + " ".join(uncounted)))
     check(not missing, f"data from {len(options.runs) - len(missing)} of {len(options.runs)} runs"
           + ("" if not missing else ", missing " + " ".join(os.path.basename(m) for m in missing)))
     check(total[1] > 0 and line_percent >= LINE_THRESHOLD and not stale,
