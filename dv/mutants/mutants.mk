@@ -13,6 +13,7 @@ MUTANT_WAIVERS := 2
 # The baselines of one bench run as one job, which builds the unchanged tree once.
 # Rows with an eqy proof need no baseline. Top-level jobs start first, as they take longest.
 mutants:
+	@rm -rf $(MUTANT_BUILD)/base-*
 	@mkdir -p $(MUTANT_BUILD)
 	@{ awk -F'\t' '/^m[0-9]/ { proof = "dv/mutants/" $$1 ".eqy"; \
 	    if ((getline line < proof) < 0) print $$8; close(proof) }' $(MUTANT_TABLE) | sort -u \

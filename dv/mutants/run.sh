@@ -137,8 +137,8 @@ else
   target=$tree/$file
   [ -f "$target" ] || report gone "$file is missing"
   if [ "$(sed -n "${line}p" "$target" | code_of)" != "$old" ]; then
-    moved=$(code_of < "$target" | awk -v line="$line" -v old="$old" '
-      $0 == old { d = NR > line ? NR - line : line - NR; if (!found || d < best) { best = d; found = NR } }
+    moved=$(code_of < "$target" | OLD=$old awk -v line="$line" '
+      $0 == ENVIRON["OLD"] { d = NR > line ? NR - line : line - NR; if (!found || d < best) { best = d; found = NR } }
       END { if (found) print found }')
     [ -n "$moved" ] || report gone "line $line of $file no longer holds the old text"
     note="moved from line $line to $moved, "
