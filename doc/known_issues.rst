@@ -310,11 +310,31 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` took 53 minutes on an 8-core machine that was also running a
-  synthesis, against the half hour aimed at, and sums to 164 minutes of CPU
-  time (about 85 minutes on 2 cores). The mutant
-  stage takes about two thirds of it, most of that in the shaper, node and
-  class benches, which every row of those units runs whole.
+- ``.ci/run`` has not been run on a clean clone since each mutant row runs
+  only the case it names and ``make ci`` runs the coverage tests beside
+  ``formal-qm`` and ``mutants``. We timed the stages one at a time with
+  ``/usr/bin/time`` on an 8-core machine that was also running a full
+  synthesis and other builds (load about 13), with ``JOBS=2``,
+  ``TOP_PARALLEL=4`` and ``MUTANT_JOBS=4``:
+
+  =========================================  =========  ========
+  Stage                                      Wall, min  CPU, min
+  =========================================  =========  ========
+  ``lint``                                   1.0        0.6
+  ``elab``                                   0.6        0.4
+  nine unit targets with coverage, in turn   29.9       35.6
+  ``test-top`` with coverage                 43.0       32.4
+  ``formal-qm``                              5.2        3.7
+  ``coverage-report``                        0.2        0.1
+  =========================================  =========  ========
+
+  Without the mutants the CPU times sum to 73 minutes. The mutant stage was
+  not timed to its end, because its node, shaper and configuration rows
+  still run whole benches (below), and one whole shaper bench took 20
+  minutes under this load. On 8 cores the run is set by the top-level build and the
+  longest top-level test (``shape_idle_wrap``, 6 CPU minutes with coverage),
+  which now starts first. Under this load the top-level build alone took
+  10 CPU minutes.
 - The queue-manager proof is bounded at 20 cycles (``make formal-qm``). The
   unbounded proof was still open after 10 minutes.
 - The admission bench (``make test-admit``) runs a reduced build of 512
@@ -330,8 +350,18 @@ Verification gaps
   checked by the top-level tests.
 - The unit benches of the port and configuration units run only at the
   product size.
-- The mutant rows drawn in ``tu_admit`` before its bench existed still name
-  ``top:drops`` as their test.
+- The node scheduler, shaper and configuration benches do not take
+  ``+CASE`` yet, so their mutant rows and baselines still run the whole
+  bench, although each row names the case that failed first under its
+  fault. Whether that case kills its row alone is therefore not shown for
+  those units.
+- A mutant row whose line has moved is applied to the nearest line whose
+  code equals its old text. A deleted line whose text also appears elsewhere
+  in the file (a reset assignment, say) therefore moves to that line
+  instead of leaving the table.
+- The queue-manager rows name ``all_descriptors``, which runs only at the
+  unit and proof sizes, so each of them also builds the product-size bench
+  without running a case on it.
 - ``stats_counters`` reads the counter rows its traffic touched and a random
   sample of about 4,000 others, not all 98,304, because reading every row
   through APB takes about 2.5 million cycles.

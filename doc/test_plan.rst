@@ -986,6 +986,28 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - the last write of a commit of eight entries
      - ``test-cfg``
 
+One ``make coverage`` over the data of the unit benches and the top-level
+tests that pass gave these figures. Every RTL file with logic has data, and
+the report gives the figures of each file. Only ``tu_shaper_arm`` is under
+90%, with 5 of its 6 branches, because no test squashes a decision of a
+node that is still positive while the event FIFO of its level is full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines of the RTL covered (``make coverage``)
+     - 90%
+     - 99.0% (2,947 of 2,976)
+   * - Branches of the RTL covered (``make coverage``)
+     - 90%
+     - 98.5% (1,221 of 1,240)
+   * - Cover points hit (``make coverage``)
+     - all 16 of this plan
+     - 16, and the 17th point of the RTL
+
 Results
 -------
 
