@@ -18,6 +18,9 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 endif
 coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(CURDIR)/$(COVERAGE_DATA)/$(1).dat)
 
+# Benches whose runs are shorter than their C++ compile build without optimization.
+QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 # CASE=<name> runs one case of a unit bench (make test-class CASE=drr_share).
 CASE ?=
 case_flag = $(if $(CASE),+CASE=$(CASE))

@@ -9,7 +9,7 @@ PORT_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/port.f) dv/unit/port/tb_port.sv
 # The package has struct fields named queue, which Verilator flags as a C++ word.
 $(PORT_DIR)/Vtb_port: $(PORT_SOURCES) rtl/port.f dv/unit/port/port.mk
 	mkdir -p $(PORT_DIR)
-	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD $(COVERAGE_FLAGS) \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD $(QUICK_BUILD) $(COVERAGE_FLAGS) \
 	  --timescale 1ns/1ps --top-module tb_port \
 	  -Mdir $(PORT_DIR) -o Vtb_port $(PORT_SOURCES) > $(PORT_DIR)/build.log
 

@@ -9,7 +9,8 @@ RAM_FILES_behavioral := -f rtl/cells.f
 RAM_CHECKS := $(if $(CASE),2,30)
 RAM_SEED := 1
 RAM_VERILATOR := verilator --binary --timing --assert -Wall --no-sched-zero-delay \
-  --x-initial unique --x-assign unique --timescale 1ns/1ps -j $(JOBS) --top-module ram_tb $(COVERAGE_FLAGS)
+  --x-initial unique --x-assign unique --timescale 1ns/1ps -j $(JOBS) --top-module ram_tb $(QUICK_BUILD) \
+  $(COVERAGE_FLAGS)
 RAM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(RAM_SEED)
 
 .PHONY: test-ram
