@@ -12,8 +12,7 @@ QM_RUN_FLAGS = +seed=$(QM_SEED)
 
 $(QM_BUILD)/%/Vqm_tb: $(QM_SOURCES) dv/unit/qm/qm.mk
 	mkdir -p $(QM_BUILD)
-	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
-	  $(QUICK_BUILD) $(COVERAGE_FLAGS) \
+	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD $(COVERAGE_FLAGS) \
 	  --top-module qm_tb $(QM_DEFINE_$*) -Mdir $(QM_BUILD)/$* $(QM_SOURCES) > $(QM_BUILD)/$*.build.log
 
 test-qm: $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb)
