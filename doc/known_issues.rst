@@ -11,97 +11,69 @@ Failing tests and missed targets
 --------------------------------
 
 These shaping tests fail and stay in the suite, listed in
-``dv/tests/known_failing.txt``.
+``dv/tests/known_failing.txt``. The figures come from ``make build-top`` on
+the tree with the reworked node scheduler and shaper, each test run alone
+with the state seed of ``make test-top``.
 
+- ``shape_mixed_port`` (``make test-shaping``, design-review findings 10 and
+  T1): 0.6175 of the offered load is carried, at 0.441 dequeues per slot
+  against about 0.71 offered. The 500 subscribers at 120 Mb/s get 0.428 to
+  0.452 of their rate and the 3,596 at 10 Mb/s measure 0.9998 to 1.0168,
+  because they are served late and then send what their buckets saved (425
+  of them ran dry in the window). The target is every subscriber within 1%
+  and 99% of the offered load. The slot outcomes, counted from the top's
+  ``slot_outcome`` net over the 1,000,000 slots of the window, meet their own
+  targets and show where the loss is:
+
+  ==========================================  =========
+  Outcome of the slot                         Per slot
+  ==========================================  =========
+  Idle (nothing started or nothing ready)     0.5569
+  Sent                                        0.4409
+  Empty class decision                        0.0001
+  Squashed for PIR (target under 0.02)        0.0000
+  Squashed for another reason                 0.0000
+  Killed behind a squash                      0.0000
+  Stale head popped (target under 0.02)       0.0038
+  ==========================================  =========
+
+- ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
+  a subscriber coming back from its PIR wait leave later than one maximum
+  packet at the port rate plus 48 cycles after its return, worst by 145
+  cycles (509 cycles against 387). In each case the port was held for the
+  credit of a 9,216 B packet of a sibling. The strict packet arrived while
+  its subscriber was spent, so its arrival could not end the hold, and the
+  return did not end it either. The port was never quiet for more than 524
+  cycles while a strict packet waited (limit 624), so the stall of finding T2
+  is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
-  a port limited by its MAC, gets 0.9601 of its rate in ``make test-top``
-  (0.36 before wheel returns resumed the turn at the head, design-review
-  finding 17). The rest is lost at the end of each of its own turns, when it
-  goes to the tail and waits out what is left of the sibling's 30,000 B
-  turn, longer than the 1.2 us in which its bucket fills to the cap. The 1:3
-  share after its PIR is opened is within 1% (design-review finding 3).
-- ``shape_rates``: a subscriber at 100 Gb/s with 64 B packets and a 1,500 B
-  burst gets 0.65 of its rate. Every other case of the test is within 1%.
-  Replacing the check's two-tick refill by the rounded full refill left this
-  case at 0.6468, because its node is written every few ticks.
-- ``shape_empty_rounds``: at 100 Gb/s with a 1,500 B burst, a 64 B class
-  quantum and 9,216 B packets the rate is 0.9896 of the setting (design-review
-  finding 8), with the two-tick check and with the rounded full refill alike.
-  The 20 and 50 Gb/s cases are within 1%.
-- ``shape_range_fast`` (``make test-shaping``): 62 of 72 cases are within
-  1%. Nine others are every 100 Gb/s case with a 1,500 B burst, at every
-  level: 0.67 to 0.76 with 64 B packets, 0.990 with 9,216 B and 0.96 to 0.99
-  with mixed lengths. The tenth is a subscriber at 1 Gb/s with 64 B packets
-  and a 1,500 B burst at 0.946 while many nodes share the wheel. With a 1 MB
-  burst 100 Gb/s is within 1%. The subscriber and group at 100 Gb/s with 64 B
-  packets fell from 0.745 and 0.756 to 0.668 and 0.710 when a waiting node
-  was no longer returned by a refresh or a CIR visit and a refused node lost
-  its PirSpent. Local builds that restored either one measured 0.745 and
-  0.756 again, and one with the return level disabled measured 0.668 and
-  0.710. Restoring the PirSpent also took ``shape_mixed_port`` back to 65%
-  carried, so it was left out.
-- ``shape_range_fast_short_tick`` (``make test-shaping``): at ``TICK`` 8, 71
-  of 72 cases are within 1%. A subscriber at 100 Gb/s with 64 B packets and a
-  1,500 B burst gets 0.9784.
-- ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the
-  500 subscribers at 120 Mb/s get 0.764 to 0.799 of their rate, the 3,596 at
-  10 Mb/s measure 0.985 to 1.050, and 86% of the offered load is carried,
-  at 0.611 dequeues per slot, with the check's rounded refill and the S2
-  group skip below. The target is every subscriber within 1% and 99% of the
-  offered load, about 0.71 dequeues per slot. The figures are from the test
-  run alone on the ``make build-top`` binary with the state seed of ``make
-  test-top``. Each change alone gave 72% (rounded refill) and 76% (group
-  skip), against 67.5% with neither and 65% before the shaper's return
-  level. The shaper's events are not the limit.
-
-  Before the rounded refill, we classified every slot in a local build of
-  the top with counters at S1 to S5 (``make JOBS=2 build-top``, then ``shape_mixed_port`` with
-  ``+verilator+rand+reset+2 +verilator+seed+4099``, 900,000 slots inside the
-  measurement window). S1 found the port eligible and S2 found a group in
-  every slot, and the insertion channel never held a shaper event back.
-
-  ==========================================================  ======  =====
-  Outcome of the slot (per slot)                              Before  After
-  ==========================================================  ======  =====
-  Decision passed S5 and was sent                             0.482   0.543
-  Stale subscriber head popped at S3                          0.352   0.185
-  of which a repeat of a pop still in flight                  0.253   0.066
-  Squashed at S5 for the subscriber's PIR                     0.086   0.155
-  Killed at S3 or S4 behind a squash of the same subscriber   0.072   0.110
-  Group popped at S3 with no subscriber left in its tier      0.010   0.011
-  ==========================================================  ======  =====
-
-  A subscriber spends its burst, goes on the wheel by ``ShaperPirSpent`` or
-  a squash, and leaves its entry in the list, which costs a slot to pop when
-  it reaches the head. Before the change the head stayed in the list view
-  for the four slots until its pop was applied, and S3 popped it again in
-  every one of them in which the second entry was not ready (held back by
-  its margin in 0.161 of the slots, stale in 0.055, absent in 0.037). S2 now
-  takes the second group while a subscriber pop through the head group is
-  in flight. The loss has moved to squashes for the subscriber's PIR and the
-  younger picks they kill, 0.265 of the slots together. Serving the second
-  entry and popping a stale head in the same apply would also remove most
-  first pops, but the apply would then read and clear the flags of two
-  children, and the three flag copies are busy in both phases.
-- ``shape_committed_refill_full`` (``make test-shaping``) was last run
-  before the shaper sent a CIR return ahead of a PIR return. Then nine of ten
-  subscribers of a fully committed group never sent. Its short forms now
-  pass in CI (``shape_committed``, ``shape_committed_refill``). The long run
-  has not been repeated.
-- ``shape_sibling_change_full`` (from ``make test-shaping``, run alone with
-  the same flags) gives the shaped subscriber 0.9600 of 10 Gb/s over
-  1,000,000 packets, for the reason given under ``shape_sibling_change``,
-  and the 1:3 share after its PIR is opened at 2.9982.
-- A bucket gains a whole tick of refill at once. With the reset ``TICK`` of
-  64 a 100 Gb/s bucket gains 2,000 B per tick, more than a 1,500 B burst, and
-  even at ``TICK`` 8 the wheel return and the check's refill allowance lose
-  part of a 1,500 B burst at 100 Gb/s. The 1% shaping target is therefore
-  missed at 100 Gb/s with the smallest burst. A finer refill alone would not
-  close it, because a spent node also waits for whole ticks on the wheel and
-  its bucket reaches the cap within that tick. It would need a refill from a
-  sub-tick time (with the reciprocal of ``TICK``) together with a node that
-  stays listed while one tick of its rate covers its burst. Neither is built.
+  a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
+  the port rate lasts 1,429 cycles and the burst 480 cycles at the PIR, so
+  the bucket reaches its cap while the subscriber waits, which is the known
+  miss of the shaped-throughput plan. The 1% holds only while a sibling's
+  turn is shorter than PBS / PIR. The 1:3 share after its PIR is opened is
+  2.9982.
+- ``shape_sibling_group``: the same one level up, a group at 10 Gb/s beside
+  a sibling group with three times its quantum, gets 0.3923 of its rate, and
+  2.9951 of the share after it is opened. The group falls much further short
+  than the subscriber, as a node sent to the tail after every spend would.
+  The interface specification still sends groups to the tail, while the
+  shaped-throughput rules of the microarchitecture resume their turn at the
+  head.
+- ``shape_range_fast``, ``shape_range_fast_short_tick``,
+  ``shape_committed_refill_full`` and ``shape_sibling_change_full`` (``make
+  test-shaping``) have not yet been run on this tree. Before the rework every
+  100 Gb/s case with a 1,500 B burst missed 1% (0.67 to 0.99), nine of ten
+  subscribers of the fully committed group never sent, and the long sibling
+  run gave 0.9600. ``shape_rates`` and ``shape_empty_rounds``, which failed
+  at 100 Gb/s with a 1,500 B burst before, now measure 1.0000 there.
+- ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
+  the four groups of one port with CIR equal to PIR and 64 B packets, summed
+  to 75% of the slot rate, carry 0.924 of their load, with 1.4% of slots on
+  stale heads. Every decision spends both buckets, so every return is a CIR
+  return followed by a PIR return. Taking the pair in one insertion op raised
+  the figure from 0.751. The rest of the loss has not been traced.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
@@ -137,8 +109,9 @@ These shaping tests fail and stay in the suite, listed in
   - drop-reason counters: 16 (``NumReasons`` in ``tu_stats``)
   - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
   - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
-    ``tu_macro_pkg``), so the 16 port shapers (3,776 bits) and the WRED
-    table (4,096 bits) are flops at every size
+    ``tu_macro_pkg``), so the WRED table (4,096 bits) is flops at every
+    size. The 16 port shapers grew to 286 bits each (4,576 bits) with the
+    step rates, so they now go on a register-file macro
 
 Design weaknesses
 -----------------
@@ -175,9 +148,21 @@ Enqueue path
 - Descriptors in use, like the byte counts, see a release two cycles late, so
   reason 4 can fire for a descriptor that the queue manager could just have
   taken.
-- ``tu_shaper_level`` keeps an initialization sweep counter of its own
-  instead of ``tu_init_sweep``, and its address steps past the last entry
-  when the sweep ends.
+
+- The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
+  16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
+  with the squash of the decision ahead selecting the answer) have not been
+  timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
+  multiply and a compare in one cycle) and the 32-entry compare of
+  ``tu_shaper_short``.
+- A table write cannot take a linked wheel record out of its slot list. It
+  makes the record due at once, and the scanner reaches it within one
+  revolution (8,192 cycles), so a node left waiting by a rate write, or one
+  that starts a wait within a revolution after it, can return up to that
+  much later than its due step (shaper bench ``rate_change`` and
+  ``random_traffic``).
+- Decisions raise no shaper events, so ``event_hold`` in ``shaper_port_t`` is
+  never asserted and the hold at S1 that reads it never acts.
 
 Configuration and statistics
 
@@ -199,35 +184,50 @@ Configuration and statistics
 
 Decision pipeline
 
-- Timing of the node scheduler's S2 and S3 paths, from the flag RAM outputs
-  and the merge of the held wheel sets to the pick, has not been measured.
-  Nor has the push decision of a resuming subscriber, which runs from a flag
-  RAM output through the merged list view to the flag and link RAM
-  addresses in one phase 0.
-- The node scheduler's flag RAMs are kept in three copies and its list RAMs in
-  two, to give the reads of a slot on one-read one-write RAMs.
+- Timing of the node scheduler's S2 and S3 paths has not been measured. In
+  phase 0 the list RAM output goes through the merge of the deferred
+  insertion write and of up to five pop records to the flag and next-pointer
+  RAM addresses, and in phase 1 the flag RAM outputs go through the bound
+  compares to the pick and its pop record. The list apply's view has the same
+  phase 0 chain, and a held pick feeds the list apply's nonempty bits only
+  through registers.
+- The node scheduler keeps its flag RAMs in three copies, its list RAMs in
+  two and its next-pointer RAMs in two per tier, to give the reads of a slot
+  on one-read one-write RAMs.
 - A node rotation costs a decision slot, and picks made before an apply can
-  run a head into debt that needs more rotations. With all packets 9,216 B and
-  the minimum node quantum, only about 53% of slots send (node bench).
-- The margin that a node stores at a wheel return is taken when its bucket
-  has just turned positive, and it is stale by the time the node reaches the
-  head of its list. S2 and S3 therefore also take the second entry when it
-  has fewer picks in flight than the head. With PIR-limited 64 B senders
-  summed to 93% of the slot rate, the node bench (``make test-node``,
-  ``margin_skip``) carries 99.84% of the summed PIR at subscriber level but
-  only 97.6% at group level, with 0.30 and 0.74 squashes per PIR turn. Only
-  the subscriber-level figure is checked. Resuming turns at the head cost
-  the subscriber level 0.14 points of that figure.
-- Groups do not resume their turn at the head after a wheel return or a
-  tier move, so a shaped group beside a DRR sibling group with a larger
-  quantum waits out the sibling's turn as subscribers did before
-  design-review finding 17. Pushing groups as well carried 90.9% of the
-  summed PIR in ``margin_skip``. No top test covers the group case.
-- A node that sends one minimum packet per wheel turn needs a
-  ``ShaperPirSpent`` and a ``ShaperPirReturn`` per packet, and the insertion
-  channel takes one event per slot behind activations. Under the mixed load
-  of design-review finding 10 that is more than one event per slot, so wheel
-  returns fall behind. The lateness reached there has not been measured.
+  run a head into debt that needs more rotations. With all packets 9,216 B
+  and the minimum node quantum, 55.6% of slots send in the node bench
+  (``make test-node``, ``drr_minimum_quantum``).
+- S3 sees only the head and the second entry of a list. When both have
+  decisions in flight the slot is idle even if entries further back are
+  ready, and S2 then prefers the second group for four slots. In the node
+  bench (``spend_every_decision``, 256 PIR-limited subscribers at 75% of the
+  slot rate) this is the only loss, and the subscribers carry 104% of their
+  summed PIR in the window because backlog from the start is drained in it.
+- The list apply unlinks a spent child only from the head or the second
+  entry. A child served deeper in the list cannot be, because only the head
+  and the second entry are picked, but a child that was pushed over twice
+  before its apply keeps a stale entry until it reaches the head.
+- A second entry behind a head that waits for its bucket takes its quantum in
+  place (rule 5 of the picks), so a DRR sibling of a shaped node can get more
+  than its share while the shaped node waits. No test measures this share.
+- A bulk pick passes over a child whose packet would be its last while it has
+  strict work, so the packet goes to the strict tier. When nothing else in
+  the list is ready that costs an idle slot.
+- A wheel return must reach the insertion channel no earlier than three
+  cycles after the spend, which the shaper's step of eight cycles gives. An
+  assertion checks it, and the node bench's shaper model holds each return
+  for eight cycles.
+- On a local merge with the reworked shaper (``make build-top``, state seed
+  4099), ``shape_mixed_port`` carried 0.619 of its offered load at 0.442
+  dequeues per slot, with the 120 Mb/s subscribers at 0.42 to 0.45 of their
+  rate, while ``drr_node``, ``throughput``, ``strict_wait``,
+  ``shape_strict_wait`` and ``drr_class`` passed. Taking CIR and PIR returns
+  as one op did not change the figure. The top has no slot outcome count
+  yet, so the loss is not traced.
+- The node bench case ``margin_skip`` was replaced by ``bound_skip``, which
+  checks 99% of the summed PIR at both levels (100.0% and 99.99%). The
+  design review table still names ``margin_skip``.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
@@ -280,9 +280,8 @@ Shaper engine
 - The reset rate of every shaper is the top of the rate format (about 25 Tb/s
   at ``TICK`` 64), which software cannot write back. The open setting is
   therefore not 100 Gb/s with 1 MB bursts as first planned.
-- Three modules are past the 600-line split, counting the non-blank,
-  non-comment lines ahead of their assertions: ``tu_node_sched`` (724, about
-  half of them instance port lists), ``tu_node_list`` (652) and
+- Two modules are past the 600-line split, counting the non-blank,
+  non-comment lines ahead of their assertions: ``tu_node_list`` (609) and
   ``tu_shaper_level`` (626).
 - The wheel heads (two levels × 256 slots × 13 bits) and the port buckets are
   in flops.
@@ -404,17 +403,20 @@ Verification gaps
   strict tier, and the timing of the port enable are not checked by the
   model.
 - Rates are measured from departures on the dequeue bus, and the model
-  charges a dequeue at the cycle it appears there. The model's overdraw check
-  therefore allows two ticks and 32 cycles of refill, and a rate increase is
+  charges a dequeue at the cycle it appears there, not at the step of its
+  check. The model's overdraw check therefore allows 40 cycles of refill (one
+  step and 32 cycles from the check to the bus), and a rate increase is
   granted over the 256 cycles before its write completes.
-- Empty class decisions and squashes are not visible at the pins, so the
-  count of empty decisions per packet (design-review finding 8) and squashes
-  per commit (finding 10) are not checked at the top. ``shape_mixed_port``
-  reports dequeues per slot instead.
-- A test that opens a shaper writes 100 Gb/s with 1 MB bursts, and the model
-  then leaves that node out of the DRR share checks.
-- ``shape_idle_wrap`` idles for one timestamp wrap (about 8.4 million cycles
-  at ``TICK`` 8) and takes close to the two-minute budget of a CI test. Four
+- Empty class decisions and squashes are not visible at the pins.
+  ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
+  measurement hook read by hierarchical reference, so its slot breakdown
+  depends on the node scheduler reporting every slot. The count of empty
+  decisions per packet (design-review finding 8) is not checked.
+- The model leaves a node with any bucket that is not open out of the DRR
+  share checks. A test that opens a shaper writes the open setting, which
+  takes the node back into them.
+- ``shape_idle_wrap`` idles for one timestamp wrap (2^20 steps, about 8.4
+  million cycles) and takes close to the two-minute budget of a CI test. Four
   wraps run only in ``make test-shaping``.
 - The node scheduler's RAM change and its split into ``tu_node_sched`` and
   ``tu_node_insert`` were checked by the node bench, its assertions that

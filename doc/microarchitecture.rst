@@ -34,18 +34,23 @@ Units
    * - ``tu_class_sched``
      - class configuration and state per subscriber, the S4 class choice
    * - ``tu_node_sched``
-     - S1 to S3, S5 commit, S6 apply, node lists and node DRR, with the S2
-       and S3 choice in ``tu_node_choose``, the list engine of a level in
-       ``tu_node_list`` and its flag RAMs in ``tu_node_flags``, the pause
-       lists in ``tu_node_pause``, and the insertion channel, table commands
-       and tree map in ``tu_node_insert``
+     - S1 to S3, S5 commit, S6 and S7 apply, node lists and node DRR, with
+       the stage registers, S1 and the commit in ``tu_node_pipe``, the S2 and
+       S3 choice in ``tu_node_choose``, the list engine of a level in
+       ``tu_node_list`` with its list apply in ``tu_node_apply``, insertion
+       links in ``tu_node_link``, child RAMs in ``tu_node_child_ram`` and
+       flag RAMs in ``tu_node_flags``, the pause lists in ``tu_node_pause``,
+       and the insertion channel, table commands and tree map in
+       ``tu_node_insert``
    * - ``tu_port``
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_shaper``
      - CIR and PIR buckets per level in ``tu_shaper_level``, the S5 check in
-       ``tu_shaper_check``, event queues in
-       ``tu_shaper_events``, timer wheels in ``tu_shaper_arm`` and
-       ``tu_shaper_wheel``, rate reciprocals in ``tu_shaper_recip``
+       ``tu_shaper_check``, the E5 update in ``tu_shaper_update``, event
+       queues in ``tu_shaper_events``, returns in ``tu_shaper_returns``
+       (``tu_shaper_arm``, ``tu_shaper_short``, ``tu_shaper_wheel``), step
+       rates and
+       reciprocals in ``tu_shaper_rate`` and ``tu_shaper_recip``
    * - ``tu_stats``
      - queue counter RAMs, drop-reason counters, counter table commands
    * - ``tu_ram_1rw``, ``tu_ram_1r1w``, ``tu_fifo``, ``tu_rst_sync``,
@@ -190,10 +195,12 @@ Decision pipeline
      - pick a port with work, ``port_ready_i`` and a positive PIR
    * - S2 group
      - node
-     - head (or second entry) of that port's list for the tier
+     - head (or second entry) of that port's list for the tier, by the
+       group's bound
    * - S3 subscriber
      - node
-     - head (or second entry) of the group's list, ``s3_valid_o`` in phase 1
+     - head (or second entry) of the group's list by the subscriber's bound,
+       ``s3_valid_o`` in phase 1
    * - S4 class
      - class, qm
      - ``row_o`` and class state are ready in phase 0, the class is chosen and
@@ -206,7 +213,11 @@ Decision pipeline
    * - S6 apply
      - every unit
      - ``commit_valid_o`` in phase 0, ``apply_rsp_valid_o`` of the queue
-       manager within the slot
+       manager within the slot, ``spend_valid_o`` of the shaper in phase 1
+   * - S7 list apply
+     - node
+     - list, flag, deficit and next-pointer writes in phase 1,
+       ``slot_outcome_valid_o`` in phase 1
 
 S3 request
   ``s3_valid_o`` and ``s3_req_o`` go to the class scheduler and the queue
@@ -248,8 +259,21 @@ Commit record
     queue manager uses the appended pointer and length as the new head.
   - The class scheduler writes the subscriber's class state as it was decided
     at S4.
-  - The node scheduler charges node deficits, rotates or removes list entries
-    and parks subscribers, using the backlog from ``apply_rsp_i``.
+  - The node scheduler registers the backlog from ``apply_rsp_i`` and the
+    shaper's ``spend_o`` with the decision, and in S7 charges node deficits,
+    rotates, removes or puts back list entries, sends spent nodes to the
+    wheel and parks subscribers.
+
+Spend
+  The shaper answers every ``DecSend`` with ``spend_valid_o`` in phase 1 of
+  S6 and ``shaper_spend_t`` for the subscriber and the group: PIR spent, CIR
+  spent, and the PIR bucket after the charge as ``bound_t``. Empty decisions
+  get no spend. A decision killed or squashed never reaches S6, so a spend
+  always belongs to the decision in S6.
+
+Event hold
+  Decisions raise no shaper events, so the shaper's event queues never limit
+  a decision and S1 has no hold for them.
 
 Descriptor read
   The queue manager reads the descriptor of a ``DecSend`` in phase 0 of S5,
@@ -283,37 +307,37 @@ Node scheduler
 
 Each group keeps strict, committed and excess lists of its subscribers, and
 each port the same three lists of its groups. The 16 ports are chosen at S1
-from summary bits in flops. List operations happen in two places. The apply
-of a decision pops, rotates or charges the child it served, and the insertion
-channel links children for activations, shaper events, pause drains and table
-commands, one operation per slot. It links at the tail, except for a
-subscriber that resumes its turn at the head (below).
+from summary bits in flops. Lists change in three places. The pick at S2 or
+S3 can pop the head of the list it picks from, the list apply of a decision
+(S7, the slot after S6) charges, rotates, pops or puts back the child it
+served and sends a spent child to the wheel, and the insertion channel links
+children for activations, wheel and CIR returns, pause drains and table
+commands, one operation per slot. Links go at the tail, except for a child
+that resumes its turn at the head (below).
 
 Per child we keep a location in each list (an entry flag and a listed flag
-per tier), a wheel flag, an excess flag, the node deficit and the last PIR
-margin. A child is live in a list while it has an entry there, is listed for
-that tier and is not on the wheel. A move between tiers leaves a stale entry
-behind, which is popped when it reaches the head, and a move back to a list
-where the entry still stands revives it.
+per tier), a wheel flag, an excess flag, the sign of the node deficit and a
+lower bound of the PIR bucket. A child is live in a list while it has an
+entry there, is listed for that tier and is not on the wheel. Any other entry
+is stale. A move between tiers leaves a stale entry behind, which is popped
+when it reaches the head, and a move back to a list where the entry still
+stands revives it.
 
 State and RAM ports
   Both levels use one list engine (``tu_node_list``). Each parent's three
   lists (nonempty, second valid, head, second entry and tail) sit in one RAM
-  word, and each child's entry and listed flags, excess, positive, strict and
-  wheel bits and margin in another. The list RAM is read one cycle before it
-  is needed, in phase 1 of the slot before the pick (S1 for the port lists, S2
-  for the group lists) and of the slot before the apply. The flag RAMs are read in phase 0 of the pick slot,
-  with the head and second entry taken from the list as the write of that
-  phase 0 leaves it, and are used in phase 1. An insertion learns its parent
-  only in its commit phase 0, so it updates the child's flags then and writes
-  the link into the list in the next phase 0. A pick in the slot of the
-  commit appends the new child to its own view, so S2 and S3 see a child
-  inserted in phase 0 of their slot, as S1's early pick of a port with a
-  strict insertion under way expects. The parent's nonempty summary
-  bit is set at the commit, so S1 and S2 never see a list emptier than the
-  flags say. Each reader merges the list writes that land between its read
-  and its use, and assertions compare every merged view with a copy of the
-  RAM contents.
+  word, and each child's flags in another. The list RAM is read one cycle
+  before it is needed, in phase 1 of the slot before the pick (S1 for the
+  port lists, S2 for the group lists) and of the slot before the list apply.
+  The flag RAMs are read in phase 0 of the pick slot, with the head and
+  second entry taken from the merged view of the list (below), and are used
+  in phase 1. An insertion learns its parent only in its commit phase 0, so
+  it updates the child's flags then and writes the link into the list in the
+  next phase 0. A pick in the slot of the commit appends the new child to its
+  own view, so S2 and S3 see a child inserted in phase 0 of their slot, as
+  S1's early pick of a port with a strict insertion under way expects. The
+  parent's nonempty summary bit is set at the commit, so S1 and S2 never see
+  a list emptier than the flags say.
 
   .. list-table::
      :header-rows: 1
@@ -327,26 +351,28 @@ State and RAM ports
        - 512 × 114
        - 2
        - first copy: next S3 (phase 1) and insertion (phase 0); second
-         copy: next apply (phase 1)
-       - insertion link (phase 0), apply (phase 1)
+         copy: next list apply (phase 1)
+       - insertion link (phase 0), list apply (phase 1)
      * - Flags of a subscriber
-       - 4,096 × 13
+       - 4,096 × 26
        - 3
        - first copy: S3 head (phase 0) and insertion child (phase 1);
-         second copy: S3 second entry (phase 0) and committed head for a
-         push (phase 1); third copy: apply child (phase 0) and excess head
-         for a push (phase 1)
-       - insertion (phase 0), apply or delayed wheel set (phase 1)
+         second copy: S3 second entry (phase 0); third copy: list apply
+         child (phase 0)
+       - insertion (phase 0), list apply (phase 1), queued wheel sets and
+         entry clears in a free cycle
      * - Deficit, configuration
        - 4,096 × 24, 4,096 × 29
        - 1
-       - apply (phase 0), insertion (phase 1)
-       - insertion (phase 0), apply (phase 1, deficit only)
+       - list apply (phase 0), insertion (phase 1)
+       - insertion (phase 0), list apply (phase 1, deficit only)
      * - Next pointers, one per tier
        - 4,096 × 12
-       - 1
-       - apply (phase 0)
-       - insertion link (phase 0), apply rotation (phase 1)
+       - 2
+       - first copy: list apply (phase 0); second copy: S3 entry behind
+         the second (phase 0)
+       - insertion link (phase 0), list apply rotation, put-back or tier
+         move (phase 1)
      * - Subscriber map
        - 4,096 × 9
        - 1
@@ -364,7 +390,8 @@ State and RAM ports
        - activation or drain (phase 0), park (phase 1)
 
   The group level has the same list, flag, deficit, configuration and link
-  RAMs at 16 ports and 512 groups (lists 16 × 87, flags 512 × 13). Arrays
+  RAMs at 16 ports and 512 groups (lists 16 × 114, because child numbers are
+  kept at subscriber width in both engines, flags 512 × 26). Arrays
   of up to 4,096 bits, such as the port lists, map to flops inside the RAM
   wrapper. The nonempty bits per tier of each port (read by S1) and of each
   group (read by S2 for the group it takes), the group-to-port map and the
@@ -372,83 +399,315 @@ State and RAM ports
   reset. Every RAM, the wheel and membership bits included, is cleared by
   the initialization sweep.
 
+  .. list-table::
+     :header-rows: 1
+
+     * - Flag field
+       - Bits
+       - Written by
+     * - ``entry``
+       - 3
+       - insertion link (set), list apply pop or spend (clear), queued
+         clear of a stale pop
+     * - ``listed``
+       - 3
+       - insertion, list apply
+     * - ``excess``
+       - 1
+       - CIR return (clear), list apply of a CIR spend (set)
+     * - ``positive``
+       - 1
+       - deficit above zero, wherever the deficit is written
+     * - ``strict``
+       - 1
+       - node table write
+     * - ``wheel``
+       - 1
+       - list apply of a PIR spend and squash for PIR (set), wheel return
+         (clear)
+     * - ``bound``
+       - 16
+       - list apply of a ``DecSend`` (``spend_o``), wheel return (event),
+         65,535 at initialization
+
 Tiers
-  A subscriber is listed committed or excess by its own CIR, set by the
-  ``ShaperCirSpent`` and ``ShaperCirReturn`` events. A group records which of
-  its own subscriber lists hold work, and its excess flag follows its own CIR
-  events. The group serves in its port's committed list while it has
+  A subscriber is listed committed or excess by its own CIR. A group records
+  which of its own subscriber lists hold work, and its excess flag follows
+  its own CIR. The group serves in its port's committed list while it has
   committed subscribers and its CIR is positive, and in the excess list while
   it has excess subscribers, or committed ones with its CIR spent. A group
   taken from the excess list with its CIR spent serves its committed
   subscribers first, so the pick carries two tiers: the port list the group
   came from and the group list the subscriber comes from.
 
-Wheel
-  ``ShaperPirSpent`` sets the wheel flag, and every entry of the node goes
-  stale. ``ShaperPirReturn`` clears it, and the node is linked again wherever
-  it is listed and has no entry. The excess flag is untouched by both, so a
-  node whose CIR is still spent comes back in the excess list. A squash for
-  PIR at S5 sets the wheel flag at once, without waiting for the event.
+Bounds at the pick
+  The bound ``B`` of a child is the PIR bucket as of its last write by a
+  decision or a wheel return, which refill can only raise. A pick charges
+  against it the decisions in flight through the child, from S4 to S7 for a
+  subscriber and from S3 to S7 for a group. Each counts one minimum packet
+  plus ``OVERHEAD`` (``MinCharge``, 84 B at the usual setting) before S5, its
+  length plus ``OVERHEAD`` from S5 on when it is a ``DecSend``, and nothing
+  when it is a rotation, a pop or an empty class decision. A decision in S7
+  still counts, because its write of ``B`` lands in phase 1 after the pick
+  has read the flags. With ``F`` that sum, a child is ready when it is live,
+  has no rotation or pop of its own entry in that tier in flight (and, for a
+  subscriber, no decision in flight that drained the tier) and ``B − F > 0``.
+  The pick is a last packet when also ``B − F − MinCharge ≤ 0``.
 
-  The squash comes in phase 1, where the apply holds the write port of the
-  flag RAM. We therefore hold the set for two slots and write it, under the
-  write mask, in the phase 1 of the apply slot that the squashed decision
-  leaves empty. Until then every flag read (S2 and S3 heads and second
-  entries, the insertion child and the apply child) ORs the held sets into
-  the wheel bit. An insertion commit of the same child writes the merged
-  wheel bit itself and drops the held set, so a ``ShaperPirReturn`` that
-  commits inside the two slots is not undone. Assertions compare every
-  merged read with a model of the flags kept as one flop per child.
+  A spend that left PIR positive and every wheel return store a bound of at
+  least 1. A positive bucket below one byte reads as 0 in ``bound_t``, and a
+  live head with ``F = 0`` and ``B = 0`` would never be ready, so its list
+  would stop.
 
-Margins
-  ``shaper_ok_i`` is registered at the end of phase 0 of S5, and its two
-  margins travel with the decision. The apply of a ``DecSend`` stores them for
-  its subscriber and group, and ``ShaperPirReturn`` stores the event's margin.
-  S2 and S3 count the picks through the head that are not yet applied (S3 to
-  apply for a group, S4 to apply for a subscriber). When the count is above
-  the head's margin and the second entry is ready, the second entry is taken.
-  A margin stored at a wheel return is usually stale by the time the node
-  reaches the head, so the second entry is also taken when it has fewer picks
-  in flight than the head.
+  The sums for the head and the second entry are formed in phase 0, from the
+  merged view of the list and the flight registers, while the flag RAMs are
+  read, and are registered. Phase 1 has two 18-bit compares against ``B``
+  and the choice. A head ready by the bound is picked in the strict tier
+  too, since strict service needs PIR as well.
 
-  S2 also takes the second group while a subscriber pop through the head
-  group is in flight (S4 to apply) and none is in flight through the second
-  group. Until that pop is applied, S3 would see the same stale subscriber
-  at the head and spend the slot popping it again.
+Pick rules
+  S3 takes, in this order of preference (S2 the same with groups, port lists
+  and S3 to S7 as the flight):
 
-Resumed turns
-  A ``ShaperPirReturn``, ``ShaperCirSpent`` or ``ShaperCirReturn`` that links a
-  subscriber into its committed or excess list while its deficit is positive
-  asks for a push. The commit decides that from the deficit that the
-  insertion reads anyway, and the deferred write in the next phase 0 makes
-  it. In the phase 1 between, the list word read for the insertion gives the
-  heads, and the second and third flag copies, which are idle in phase 1,
-  read the flags of the committed and excess heads. The deferred write pushes
-  the child when that head is live, its margin is 7 and the apply of the
-  same phase 1 left it at the head. Otherwise it appends the child. Strict
-  lists always append.
+  #. An empty list gives a group pop (``ActGroupPop``), unless a held pop of
+     that list is in flight (below). The pick then makes no decision.
+  #. A ready head is served. In a bulk tier a live head whose deficit is not
+     positive is rotated instead (``ActSubRotate``).
+  #. Otherwise a ready second entry is served. When the head is stale and
+     has no pop in flight, the pick also pops the head (a stale pop).
+  #. Otherwise a stale head with no pop in flight is popped by a decision
+     slot of its own (``ActSubPop``).
+  #. Otherwise, in a bulk tier, a live second entry whose deficit is not
+     positive is rotated. Behind a head whose rotation is in flight, this
+     rotation is applied only if the second entry is the head by its list
+     apply. Behind a head that is ready except for its bound, the second entry
+     takes its quantum in place, because the head may keep its place for a
+     long time while it waits for its bucket.
+  #. Otherwise a live head whose rotation is in flight is served if its
+     bound allows.
+  #. Otherwise the pick makes no decision, and the slot is reported idle.
+
+  In a bulk tier, a child with a live strict entry is not ready when the
+  pick would be its last packet, so that packet goes to its strict work.
+  Without this a subscriber that gets one packet per wheel return would
+  send only bulk packets, because its bulk pick is always one slot ahead of
+  the strict one.
+
+  S2 also prefers a ready second group for four slots after S3 found no
+  ready subscriber in the head group. The group's next subscribers have
+  decisions in flight until their list applies, and S3 sees only two entries
+  of a list.
+
+  A served head that is a last packet is also popped by its own pick (a held
+  pop), whatever else of it is in flight. A served second entry is never
+  popped at the pick. The head's entry flag stays set, because the decision
+  holds it until its list apply. The older decisions of that child find it
+  out of their view at their list applies, so they charge it and set its
+  flags and leave the list alone.
+
+  No pop of either kind is made when the list apply of the same slot will
+  link into the same list (a put-back, a rotation of a held child or a tier
+  move into it) or serves the pick's head, because that apply does not see
+  the pop. This is decided in phase 0 from the S7 decision, its pop record
+  and its spend.
+
+  A stale pop clears the head's entry flag at once through the flag queue
+  (below), so a later insertion of that child links it again at the tail. A
+  revive of the same child in the phase 0 of the pick is seen by the pick,
+  because the flag RAMs return a write made in the cycle of the read, and
+  the head is then live and not popped. The
+  pick makes a stale pop only while the queue has three free entries, which
+  keeps room for the wheel sets of squashes. Otherwise it serves the second
+  entry and leaves the head.
+
+Pops in flight
+  A pick does not write the list RAM, whose write ports belong to the
+  insertion (phase 0) and the list apply (phase 1). Its pop travels with the
+  decision in the flight registers until the list apply of that decision, and
+  every reader of a list merges the pops in flight of that list, oldest
+  first. Each level of a decision carries one pop record:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Field
+       - Bits (subscriber level)
+       - Meaning
+     * - ``pop``
+       - 1
+       - the pick popped the head of its list
+     * - ``held``
+       - 1
+       - the popped head is the served child (last packet), not a stale one
+     * - ``node``
+       - 12
+       - the head the pick saw and popped
+     * - ``next``
+       - 12
+       - the entry behind the second entry at the pick
+     * - ``included``
+       - 1
+       - a list write has already included the pop
+
+  The parent and tier of the record are those of the decision at that level.
+  Records are kept by the list engine of their level in a shift register
+  that follows the flight from the pick to S7 (four entries for subscribers,
+  five for groups), whatever happens to the decision.
+  To merge a record that is not included into a view of its list, the view is
+  popped when its head is still ``node``: the second entry becomes the head,
+  and ``next`` becomes the second unless the old second was the tail. When
+  the head is another node the record is dropped, so two picks that pass
+  over the same stale head pop it once, and a live node behind it is never
+  popped by the second pick (two picks in a row see the list with the first
+  pop merged).
+
+  The list RAM (``tu_node_ram``) returns a write made in the cycle of the
+  read, so a reader's word holds every write up to its read. The writes that
+  land after the read and before the use are merged explicitly. The pick and
+  the list apply read in phase 1 of the slot before and merge the deferred
+  insertion write of phase 0. The insertion reads in phase 0 and merges the
+  list apply of phase 1 before its deferred write in the next phase 0.
+
+  Every list write merges the records of the tiers it writes, and sets
+  ``included`` on each of them at the end of that cycle. The insertion's
+  deferred write (phase 0) and the list apply (phase 1) are the writers.
+  Each reader's word or explicit merge holds every write that set
+  ``included`` before its use, and a view that merges the deferred write of
+  the current phase 0 treats the records of that list as included. A record
+  is included at the latest by its own list apply, where it leaves the
+  shift register. Without ``included``, a stale head popped at a pick and
+  linked again by an insertion could be popped a second time when it
+  reached the head of a short list. With the same-slot rule above and every
+  writer merging before it links, a record that is not included always
+  finds its node at the head of the view it is merged into, which an
+  assertion checks.
+
+  A held record counts as work of its list. The parent's nonempty bit stays
+  set while a held record of that list is in flight, so the list apply of a
+  decision through the parent never takes it for idle, and S3 makes no group
+  pop for it.
+
+  ``next`` is read at the pick from the second copy of the next-pointer RAM,
+  in phase 0, at the second entry of the merged view, and the RAM returns the
+  insertion link written in the same cycle. When an insertion commits in the
+  same phase 0 and the second entry is the old tail, ``next`` is the child
+  being linked, whose link is written only in the next phase 0.
+
+  The insertion's deferred write merges the records older than its commit
+  slot, then links the child, then merges the record of the pick in the
+  commit slot, because that pick saw the child appended in its own view. A
+  push is placed after all the records.
+
+  The merge is a chain of up to four compares at subscriber level and five
+  at group level in front of the flag RAM addresses. It has not been timed.
+
+Flag queue
+  Squashes for PIR and stale pops set or clear flag bits in phase 1, where
+  the list apply owns the flag write port. ``tu_node_flags`` keeps them in a
+  queue of eight masked writes and writes one of them in each cycle without
+  an insertion or a list apply write. Until then every flag read merges the
+  queued bits when its data is used, so an insertion that read the flags in
+  the phase 1 of a stale pop sees the clear at its commit and links the
+  child at the tail. Each squash leaves the phase 1 of its own S7 without a flag
+  write, so the queue drains. A whole-entry write of the same child (an insertion or a list
+  apply) writes the merged bits itself and drops the queued entries that
+  were there in its cycle. An entry added in that same cycle stays.
+
+List apply
+  The list apply of a decision runs in S7. Its view of the parent's three
+  lists is the RAM word read in phase 1 of S6, merged with the deferred
+  insertion write of phase 0 and then with every pop record in flight that
+  is not included, the decision's own included. It reads the child's flags,
+  deficit and configuration in phase 0 and writes all of them, the list word
+  and at most one next pointer per tier in phase 1. ``spend_o`` of the
+  shaper, valid in phase 1 of S6, is registered with the decision at the end
+  of that cycle. The child is served at the head when it is held or is the
+  head of the view.
+
+  #. The deficit is charged the length plus ``OVERHEAD`` of a ``DecSend`` in
+     a bulk tier, and ``bound`` takes the spend's bound. A CIR spend in the
+     committed tier sets ``excess``.
+  #. A PIR spend sets ``wheel`` and clears the entry of the tier served at
+     the head. The view is popped when the child is its head and not held.
+     A child served as the second entry keeps a stale entry, as do its
+     entries in other tiers. Nothing is linked, and no event is needed.
+  #. Otherwise a child served at the head is popped when its tier has no
+     work left (a CIR spend leaves the committed tier without work), rotated
+     to the tail when its deficit is not positive (bulk) or when it sent
+     (strict), and else left at the head. For a held child these become:
+     clear the entry, append, and push back at the head. A child served as
+     the second entry that leaves its tier is unlinked from there, and the
+     head's next pointer takes the entry behind it.
+  #. A child that now serves in a bulk list of the same parent where it has
+     no entry is linked there, at the head while its deficit is positive.
+     That is a CIR spend for a subscriber. A group is listed in each tier
+     whose subscriber list holds work after the subscriber's apply (held
+     records count), so a subscriber moved into an excess list that was
+     empty also links its group into the port's excess list.
+
+  A rotation applied to a child that is no longer the head does nothing,
+  unless the pick asked for it in place (rule 5 of the picks), which adds
+  the quantum without moving the child.
 
   A push sets the head to the child and the second entry to the old head,
-  and leaves the tail. It writes the child's next pointer to the old head, on
-  the link RAM port that an append uses for the old tail, because a later
-  push can make the child second. A push therefore takes the insertion's own
-  slot and writes, and the channel still does one operation per slot. A pick in the slot of the commit does not
-  append a child that asks for a push onto a nonempty list, and sees it one
-  slot later from the deferred write. An apply whose child a push has made
-  second neither rotates nor pops it. The charge stands, and the child is
-  rotated or popped when it reaches the head again, as after a pick of the
-  second entry. A child that returns while its old entry still stands is
-  revived in place.
+  and writes the child's next pointer to the old head. An append writes the
+  old tail's next pointer to the child. Both use the next-pointer write port
+  of that tier in phase 1, so a CIR move and a rotation never meet on one
+  port.
 
-  We push only ahead of a live head with the largest margin. A returning
-  subscriber has a nearly empty bucket, so two of them as head and second
-  leave S3 without a ready entry, and siblings further back wait past their
-  burst caps. In the node bench (``make test-node``, ``margin_skip`` with
-  margins) a push ahead of any head carried 23% of the summed PIR of 64
-  PIR-limited subscribers, and the rule above carries 99.84%, against 99.98%
-  with tail links only. The group engine keeps tail links (parameter
-  ``ResumeAtHead`` off), because the same rule at group level carried 90.9%
-  of the summed PIR of 16 PIR-limited groups against 97.6% without it.
+  A decision whose pick popped a head always reaches S7. When it was killed
+  or squashed, or S3 made no decision after a held pop at S2, it goes as a
+  restore, without ``commit_valid_o``. Its list apply
+  merges its records and pushes a held child back at the head, and writes
+  no flags. A held child squashed for its own PIR is pushed back as well, and
+  is then a stale head with ``wheel`` set.
+
+Wheel
+  A PIR spend at the list apply or a squash for PIR at S5 sets the wheel
+  flag, and every entry of the node goes stale. ``ShaperPirReturn`` clears
+  it, stores the event's bound, and links the node wherever it is listed and
+  has no entry, or revives the entry that still stands. The excess flag is
+  untouched by both, so a node whose CIR is still spent comes back in the
+  excess list. An insertion from below never links a parent whose wheel flag
+  is set, so an activation under a spent group leaves the group waiting for
+  its return. ``ShaperCirReturn`` moves the node back to the committed tier
+  through the insertion channel. The shaper raises no spend events.
+
+  The squash comes in phase 1, where the list apply holds the flag write
+  port, so its wheel set goes through the flag queue.
+
+  When both buckets of a node come back together, the shaper sends its
+  ``ShaperCirReturn`` just ahead of its ``ShaperPirReturn``. The insertion
+  channel then takes the PIR return in the phase 0 that commits the CIR
+  return (``shaper_event_ready_o`` is high in that phase 0 only for this
+  pair) and applies both in one op. On a port where CIR equals PIR every
+  return is such a pair, and taken one per slot they would need twice the
+  channel.
+
+  A wheel return must come after the list apply of the decision that spent
+  the node, or the apply would set the wheel flag after the return had
+  cleared it. The shaper's earliest return is a step of eight cycles after
+  the spend, and the list apply follows ``spend_valid_o`` by at most three
+  cycles. An assertion checks the order.
+
+Resumed turns
+  A ``ShaperPirReturn`` or ``ShaperCirReturn`` that links a child into its
+  committed or excess list while its deficit is positive pushes it at the
+  head, at subscriber and group level alike. The insertion decides that from
+  the deficit that it reads anyway, and its deferred write in the next phase
+  0 makes the push on the list view with the pops in flight merged. A pick in
+  the slot of the commit does not append a child that asks for a push onto a
+  nonempty list, and sees it one slot later from the deferred write. Strict
+  lists always append.
+
+  A push ahead of a head that is close to its own PIR limit no longer blocks
+  the pick, because a last packet pops its head at the pick and the pick
+  sees the entry behind it.
+
+  S2 also takes the second group while a subscriber pop through the head
+  group is in flight (S4 to S7) and none is in flight through the second
+  group. Until that pop is applied, S3 would see the same stale subscriber
+  at the head and spend the slot popping it again.
 
 Port tiers
   S1 takes ports with strict work first, then ports with ``cir_ok``, then
@@ -456,6 +715,54 @@ Port tiers
   ``pir_ok`` low, ``port_ready_i`` low, dequeue enable low or
   ``control_i.batch_hold`` high starts no decision. Decisions already past S1
   finish.
+
+Slot outcome
+  Every slot carries an outcome token from S1 to S7, next to the decision
+  if there is one, and ``slot_outcome_valid_o`` reports it in phase 1 of S7
+  once per slot after initialization.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Outcome
+       - Slot
+     * - ``SlotIdle``
+       - S1 started no decision, S2 found the port's list empty, or S3 found
+         no ready entry
+     * - ``SlotSent``
+       - ``DecSend`` applied
+     * - ``SlotEmpty``
+       - ``DecSkip``, ``DecIdle`` or a rotation applied
+     * - ``SlotSquashPir``
+       - squashed at S5 for the PIR of its subscriber or group
+     * - ``SlotSquashOther``
+       - squashed at S5 for credit or at port level
+     * - ``SlotKilled``
+       - killed at S2, S3 or S4 behind a squash
+     * - ``SlotStale``
+       - a group or subscriber pop decision (``ActGroupPop``, ``ActSubPop``)
+
+Assertions
+  Besides the list and flag checks against copies of the RAMs (the flag copy
+  applies the queued bits when they are queued), the node scheduler asserts
+  that:
+
+  - a served child is live, is not on the wheel and has a bound above zero,
+    and a popped head is live for a held pop and not live for a stale one;
+  - every record that no write has merged finds its node at the head of the
+    view it is merged into, in the deferred insertion write and the list
+    apply;
+  - a held child is not the head, second entry or tail of its list at its
+    list apply, and the list apply links no child into a list where it
+    already has an entry;
+  - an insertion never links a child into a list where it has an entry;
+  - a wheel return never commits while the list apply of the decision that
+    spent the node is pending;
+  - the flag queue never overflows, and every spend comes with a sent
+    decision in S6.
+
+  We did not build a model of list membership. A child lost from its list
+  shows in the node bench as a queue that does not drain.
 
 Statistics
 ----------
@@ -649,9 +956,10 @@ shaper's part in the section on the shaper engine. This section gives the
 rules they share and the signals between them.
 
 Spend at apply
-  The commit (E5) of a decision registers the result of its own charge in
-  ``shaper_spend_t`` at the end of phase 0 of S6, and the node scheduler's
-  apply uses it in phase 1 of the same slot. A served child whose PIR bucket
+  The commit (E5) of a decision gives the result of its own charge in
+  ``shaper_spend_t`` in phase 1 of S6. The node scheduler registers it with
+  the decision and uses it in its list apply, in phase 1 of the next slot
+  (S7). A served child whose PIR bucket
   is no longer positive is popped from the list it was served from by that
   apply and its location becomes the wheel. Every other entry it has (a
   strict entry, say) is stale from then on, and the return relinks it in each
@@ -662,7 +970,8 @@ Spend at apply
 
 Bounds
   ``shaper_spend_t`` and every ``ShaperPirReturn`` carry the node's PIR bucket
-  after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``). The
+  after that write in whole bytes, clipped to 0 .. 65,535 (``bound_t``), and
+  1 for a positive bucket below 1 B. The
   node scheduler keeps it per child in place of the old margin. Refresh and
   wheel writes only add refill, so the stored value is a lower bound of the
   bucket until the next charge. S2 and S3 subtract the lengths of the
@@ -688,9 +997,9 @@ Stale heads
 Exact check
   The S5 check counts the refill up to its own cycle and every write made
   to the node before it, refresh, wheel and table writes included, so it
-  refuses only a packet longer than the pick assumed. A level whose event
-  queue is too full for the events of a decision holds back new decisions
-  through that level at S1 or S2 and never fails a check.
+  refuses only a packet longer than the pick assumed. Decisions raise no
+  shaper events, so a full event queue neither holds back nor fails a
+  decision.
 
 Time resolution
   Buckets refill from a time of at most 8 cycles of resolution at every
@@ -721,23 +1030,61 @@ per slot instead of the 1.43 that spends and returns needed together.
 Shaper engine
 -------------
 
-``tu_shaper`` holds the tick counter, the table front end with its two
+``tu_shaper`` holds the step counter, the table front end with its
 reciprocal dividers (``tu_shaper_recip``) and one ``tu_shaper_level`` per
-level. A level keeps its S5 check in ``tu_shaper_check``, its event queue in
-``tu_shaper_events`` and its wheel in ``tu_shaper_arm`` (the wait) and
-``tu_shaper_wheel`` (the slots). The subscriber and group levels keep their state in ``tu_ram_1r1w``
-(4,096 and 512 entries of 236 bits) and each has a timer wheel
-(``tu_shaper_wheel``). The port level uses the same module with 16 entries,
-which stay in flops, and no wheel. An entry holds both buckets in bytes with
-32 fraction bits (54 bits, signed), the timestamp, the configuration with the
-two reciprocals, and four flags: waiting for PIR, in excess, and a wheel
-record present for PIR and for CIR.
+level. A level keeps its state RAM, op pipeline and write history in
+``tu_shaper_level``, the S5 check in ``tu_shaper_check``, the E5 update and
+its flags in ``tu_shaper_update``, its event queue in ``tu_shaper_events``
+and its returns in ``tu_shaper_returns``, which holds ``tu_shaper_arm`` (the
+wait), ``tu_shaper_short`` (the short-wait list) and ``tu_shaper_wheel`` (the
+slots). The subscriber and
+group levels keep their state in ``tu_ram_1r1w`` (4,096 and 512 entries) and
+have a wheel and a short-wait list. The port level uses the same module with
+16 entries, which stay in flops, and no returns. The state RAM is cleared by
+``tu_init_sweep``.
+
+An entry holds, per bucket, the value in bytes with 32 fraction bits (54
+bits, signed), the rate field as written, the step rate with its reciprocal
+and the burst, plus one timestamp for both buckets and four flags (waiting
+for PIR, in excess, PIR record linked, CIR record linked).
+
+Fine time
+  ``now`` counts steps of 8 cycles from the end of reset in 20 bits and
+  wraps every 8,388,608 cycles. It does not depend on ``TICK``. Every op
+  carries the step of the cycle three after its read, which for a decision
+  is the cycle of its S5 check. Op times therefore never decrease from one op
+  to the next, and a forwarded write is at most one step older than the op
+  that uses it.
+
+Step rate
+  The refill per step of a bucket is kept as a 16-bit mantissa ``Ms`` (bit
+  15 set) and a 5-bit exponent ``Es``, in units of 2^-32 B, so one step adds
+  ``Ms << Es``. When ``TICK`` changes, ``tu_shaper`` computes
+  S = floor(2^27 / T) with T = max(``TICK``, 8) in a restoring divider (28
+  cycles). A rate write forms M × S (37 bits) and keeps its 16 leading bits
+  as ``Ms``, with ``Es`` = E + L − 32 where L is the bit length of M × S.
+  Both floors round down, so a refill is never above the exact value of the
+  written rate, and the loss is below 2^-15 of the rate. Accepted rates give
+  ``Es`` from 4 to 25. A rate field of zero is the open setting and has no
+  step rate. The table command also computes floor(2^31 / ``Ms``) (17 bits)
+  for the wait. A ``TICK`` change leaves every stored step rate as it is.
+
+Refill
+  A bucket below −1,048,576 B is first raised to that floor. An access at
+  step t to an entry stamped t0 adds ``Ms`` × ((t − t0) mod 2^20), shifted
+  left by ``Es``, and caps the sum at the burst. The refresh sweep keeps
+  t − t0 below 2^18, so the elapsed time is taken as 18 bits and never
+  aliases. The product saturates at 2 MB, which fills any burst from the
+  floor. Because the refill is linear in the steps and the cap and floor
+  commute with it, a refresh or wheel write between two accesses changes no
+  later value, and a dropped refresh loses nothing. An open bucket is set to
+  its burst at every access and is not charged.
 
 Pipeline
-  Every access to a level is an op that reads its entry in E0 and writes it
-  back in E5, five cycles later. Decisions read in phase 1 and write in phase
-  0, and all other ops (called service ops here) read in phase 0 and write in
-  phase 1, so each RAM port is used once per cycle.
+  Every access is an op that reads its entry in E0 and writes it back in
+  E5. Decisions read in phase 1 and write in phase 0, and all other ops
+  (service ops) read in phase 0 and write in phase 1, so each RAM port is
+  used once per cycle.
 
   .. list-table::
      :header-rows: 1
@@ -747,151 +1094,209 @@ Pipeline
        - Work
      * - E0
        - S3 phase 1 (``s3_valid_i``)
-       - RAM read, ``now`` sampled
+       - RAM read, op time sampled
      * - E1
        - S4 phase 0
-       - entry out of the RAM, elapsed ticks, check base and check product
+       - elapsed steps, the two partial products of ``Ms`` × elapsed, check
+         thresholds
      * - E2
        - S4 phase 1
-       - mantissa × elapsed, check refill shifted, check level less the older
-         charges
+       - check compare, product summed for the refill
      * - E3
        - S5 phase 0 (check)
-       - refill shifted and saturated, ``ok_o`` and margin answered
+       - ``ok_o`` from flops, refill shifted and saturated
      * - E4
        - S5 phase 1 (squash)
        - forwarding, burst and charge terms
      * - E5
        - S6 phase 0 (commit)
-       - min(previous + refill, burst) − charge, flags, events, RAM write
+       - min(previous + refill, burst) − charge, flags, wait, RAM write,
+         ``spend_o`` registered
 
   The E5 loop has one adder. E4 registers burst − refill, refill − charge and
   burst − charge, so E5 only compares the previous value with the first and
   adds the second.
 
-RAM use per slot
+Kills and forwarding
+  A refresh or wheel visit is dropped when a decision reads its node while
+  the service op is in E1 to E5, or when a decision writes its node while
+  the service op is in E0 to E4. A service op in E5 that meets a decision
+  read of its node does not write. The decision's own write carries the same
+  refill, so nothing is lost, and a dropped wheel visit is armed again at
+  the current step in the short-wait list. Table ops are never dropped,
+  because decisions through a node under a table command are held (below).
+  An op takes the youngest write to its node made after its read from a
+  four-entry history in E4, or else the RAM entry with its full refill. The
+  forwarded write is at most one step old, so its refill is zero or one step
+  (``Ms << Es``), a shift with no multiply.
+
+Exact check
+  With these kills, the only writes that a decision D (read in cycle c) can
+  miss are those of the two decisions ahead of it. D−2 writes in c + 1 and
+  D−1 in c + 3. The check of D is computed in E1 and E2 and registered, so
+  ``ok_o`` is a flop in phase 0 of S5.
+
+  - When D−2 wrote the node (passed or refused), E2 takes its write v2 from
+    the history. With r = one step when the op times differ and zero
+    otherwise, D passes without D−1 when v2 + r > 0 and with D−1 when
+    v2 + r > c1 and B + r1 > c1. Here c1 is the charge of D−1, B the PIR
+    burst and r1 the step between D−1 and D.
+  - Otherwise the base b is the RAM entry read in E0, raised to the floor,
+    and R is the full refill to D's time. D passes without D−1 when
+    b + R > 0 and with D−1 when b + R > c1 and B + r1 > c1.
+
+  The refill is never added in the check. E1 forms the thresholds −b and
+  c1 − b and shifts them right by ``Es`` (rounding down), and E2 compares the
+  product ``Ms`` × elapsed with them. For an integer product P,
+  P × 2^Es > X holds exactly when P > floor(X / 2^Es), so the compare is
+  exact. E1 splits the multiply into two 16 × 9 partial products, and E2 adds
+  them inside the compare as a three-input sum. ``s5_squash_i`` for D−1
+  arrives in E2 and only selects between the two answers. An open PIR
+  bucket always passes. The E1 path (RAM read mux, 18-bit subtract, 16 × 9
+  partial products) and the E2 compare have not been timed yet.
+
+  An assertion compares every check with the write of the same decision: a
+  decision that passed finds its PIR bucket positive before its own charge in
+  E5, and one that was refused writes a bucket that is not positive.
+
+Spend result
+  The E5 of a ``DecSend`` registers ``spend_o`` at the end of phase 0 of S6,
+  so ``spend_valid_o`` is high in phase 1. The bits come from the written
+  buckets of the subscriber and group levels, after the RAM-write mux and off
+  the E5 loop.
+
   .. list-table::
      :header-rows: 1
 
-     * - Port
-       - Phase 0
-       - Phase 1
-     * - read
-       - service op
-       - decision (S3 prefetch)
-     * - write
-       - decision charge
-       - service op
+     * - Field
+       - Value
+     * - ``subscriber_pir_spent``, ``group_pir_spent``
+       - PIR bucket after the charge not positive
+     * - ``subscriber_cir_spent``, ``group_cir_spent``
+       - CIR bucket after the charge not positive
+     * - ``subscriber_bound``, ``group_bound``
+       - PIR bucket after the charge in whole bytes (rounded down), clipped
+         to 0 .. 65,535, and 1 for a positive bucket below 1 B, so a node
+         that can send never reads as empty
 
-  Service ops are, in priority order: a table command, a refresh (one every
-  64 slots, so the 4,096 subscribers are swept every 524,288 cycles), and a
-  wheel record. The port level refreshes one port in every slot. Service ops
-  wait while the level's event FIFO has fewer than eight free entries.
+Decision writes
+  A decision that passed charges both buckets of its node at each level.
+  When its CIR bucket is no longer positive, the node is in excess from then
+  on, whatever happens to PIR, which matches the node scheduler's list apply.
+  When its PIR bucket is no longer positive, the node waits for PIR and a
+  PIR record is armed, unless one is linked. Otherwise, when it has just
+  moved to excess, a CIR record is armed. Each op arms at most one record, so
+  a node that spends both buckets gets its CIR record when its PIR returns
+  with CIR still not positive. A decision refused by this level writes its
+  refill with no charge, and the node waits for PIR with a PIR record, which
+  the node scheduler matches by parking the node at the squash. Decisions
+  raise no events.
 
-Forwarding
-  An op must see every write made between its read and its own write. The
-  last four writes are kept in a history, and E4 takes the youngest one to
-  the same node, or else the RAM entry with its refill. A forwarded write is at
-  most five cycles old, so with ``TICK`` of at least 8 it is at most one tick
-  old and its refill is one tick's rate, a shift of the rate with no multiply.
+Returns
+  Every return comes from a visit of a record, or from a table command. A
+  visit of a PIR record that finds the PIR bucket positive clears the wait
+  and raises ``ShaperPirReturn``. When the CIR bucket is positive too and
+  the node is in excess, ``ShaperCirReturn`` goes first in the same entry, so
+  the node is listed straight in the committed tier. A visit of a CIR
+  record that finds the CIR bucket positive while PIR is not waiting raises
+  ``ShaperCirReturn``. A visit that finds its bucket not positive arms the
+  record again. A refresh never returns a node. Each event carries the PIR
+  bucket after the write as ``bound``, clipped like ``spend_o``.
 
-  A refresh or a wheel visit is dropped (killed) when a decision reads or
-  writes its node while it is in flight, because the decision's own write
-  carries the same refill. A dropped wheel visit is armed again one tick
-  later. With these kills a decision is never forwarded a write from the
-  cycle just before its own, which keeps E4 free of a same-cycle bypass.
+Wait
+  ``tu_shaper_arm`` computes the wait of a record from the bucket b < 0 of
+  the E5 write in four cycles: a = (−b) >> ``Es``, k' = (a × floor(2^31 /
+  ``Ms``)) >> 31 and k = k' + 1 when (k' + 1) × ``Ms`` ≤ a. k' is never above
+  floor(a / ``Ms``) and at most one below it while a < 2^31, so k is exact
+  there, capped at 65,535 steps. The record is due at step t + k + 1, the
+  first step at which the bucket is positive. When a is 2^31 or more the wait
+  is at least 2^15 steps, and the record is placed 32,768 steps ahead, never
+  after its true due step. A capped record is visited and armed again, which
+  costs one service op per 262,144 cycles of wait.
 
-Check
-  The check at E3 answers from flops. E1 takes the PIR bucket as read in E0,
-  less the charge of the decision two ahead (which wrote in E1), with the
-  burst less the same charge. The full multiply of the refill path ends only
-  in E3, so the check makes its own lower bound of the refill since the
-  entry's timestamp. E1 rounds the elapsed ticks down to their three leading
-  bits, which gives q × 2^s with q from 0 to 7, and selects M × q from the eight
-  multiples of the mantissa, which are built from the RAM output in parallel
-  with the subtract. E2 shifts that product left by E + 8 + s and saturates it
-  at 1 MB, adds it to the level, caps the sum at the burst and takes off the
-  charge of the decision one ahead when ``s5_squash`` shows that it committed.
-  The compare against the burst and the two sums run in parallel, in one bit
-  more than the bucket. The shift puts six multiplexer levels ahead of the E2
-  add, and that path has not been timed.
-
-  The bound is exact up to seven ticks and at least four fifths of the exact
-  refill beyond. The margins come from the same level in whole bytes without
-  the refill. E3 compares the margin levels with the length of the packet.
-  Each of these steps, and ignoring service writes in the window, can only
-  make the answer lower than the exact bucket, so the check can refuse a
-  decision but never send one on a spent bucket. An assertion compares the
-  check's refill with the exact product in every cycle. A node that
-  is not waiting always has a positive PIR bucket as last written, so a
-  refused node is never stuck: the older charge writes the exact value, and
-  the node either goes to the wheel or passes at its next pick.
-
-Table commands
-  A write is checked for range and the reciprocals floor(2^24 / M) are
-  computed one bit per cycle (25 cycles). The level then holds the node. Every
-  decision through it that reads the entry from then on answers its own check
-  high and raises ``hold_o``, which the top turns into a low ``port_ok``, so
-  the node scheduler squashes the decision without parking the node and the
-  decision writes nothing. After eight cycles every older decision has
-  written, and the command goes in as a service op, which settles both buckets
-  at the old rate, caps them at the new bursts and writes the new
-  configuration. The hold ends with that write. A read is the same op with the
-  configuration unchanged.
-
-Events
-  E5 decides the tier moves of its node (at most two events, CirSpent then
-  PirSpent, or CirReturn then PirReturn when both buckets come back together) and at most one wheel record to arm.
-  Each op's events go into the level's 16-entry FIFO as one entry, so the
-  events of a node stay in order.
-
-  The node scheduler parks a node whose own check was low in a squashed
-  decision, and the squash sets its wheel flag. That decision then writes its
-  refill with no charge and puts the node in the PIR wait, with no PirSpent.
-  A node that is in fact positive (the check left out the latest refill) is
-  answered at once with a PirReturn, and one that is not gets a wheel record.
-  When the FIFO is too full for the event, the record is placed at the current
-  tick, so the node is visited as soon as the FIFO drains. The two levels
-  share the event channel and take turns. A check fails while its level's FIFO
-  has fewer than eight free entries, which keeps the FIFO from overflowing.
-
-  The channel takes one event per slot, behind activations. A node that sends
-  one minimum packet per wheel turn costs a PirSpent and a PirReturn per
-  packet, which the mixed port of 3,596 subscribers at 10 Mb/s and 500 at
-  120 Mb/s turns into 1.43 events per slot. A spend whose E5 finds four or
-  more entries in the FIFO (``busy_q``, registered in E4) therefore places its
-  PIR record at the return level min(PBS / 2, 128 ticks of PIR) instead of at
-  zero. E4 registers that level, and E5 subtracts the new bucket from it in
-  place of the negation, so the loop gains no adder. The node then sends
-  about level / packet packets per turn. Only a spend raises the level, so a
-  lone node, whose FIFO is empty, still sends one packet per turn, evenly
-  spaced.
+Short-wait list
+  A record due less than 8 steps after the current step goes into the
+  ``tu_shaper_short`` list of its level, 32 entries of record and due step.
+  Every cycle the list compares each due step with the op time of the next
+  service op and offers the first ready entry. Service ops issue in this
+  order: a table command, a refresh (one every 64 slots at subscriber and
+  group level, kept pending when it cannot issue), then a ready short-list
+  entry. A record that finds the list full goes onto the wheel.
 
 Wheel
-  Each level has 256 slots of one tick, each a linked list of records. A
-  record is a node with the bucket it waits for, so a node has at most one
-  record per bucket. Heads are in flops and the next pointers in a
-  ``tu_ram_1r1w`` of twice the node count. A record is pushed at the head of
-  its slot list. The scanner follows the tick: when it reaches a slot it takes
-  the whole list at once and walks it, one record per slot, so a push never
-  races a pop on the same list. It moves to the next slot when the list is
-  empty and its tick has passed.
+  The wheel has 256 slots of 4 steps (32 cycles), a horizon of 1,024 steps
+  (8,192 cycles). Each slot is a linked list of records, with heads in flops
+  and a ``tu_ram_1r1w`` word per record (two per node) that holds the next
+  record and the full 20-bit due step. A record is pushed into the slot of
+  its due step, or 255 slots ahead of the scanner when it is due past the
+  horizon, or into the slot being scanned when its due slot is already
+  behind. The scanner takes slot s once ``now`` has reached the first step
+  of slot s − 1 and walks its list, one record every two cycles. A record
+  due in slot s or earlier moves into the short-wait list with its due step,
+  and the scanner stalls while the list is full. A record due later is pushed
+  again further ahead by the scanner. Neither move needs a state-RAM op, so
+  every record costs exactly one service op, its visit at the due step. Arm
+  pushes take the wheel's write port first, and a re-push waits for a free
+  cycle. A push into the slot being walked starts a new list that the
+  scanner takes again.
 
-  The wait is computed in three cycles after E5: the shortfall shifted by the
-  rate exponent plus 8, times floor(2^24 / M), divided by 2^24, plus one tick. The
-  estimate is never above the exact wait, so a record can come up early, in
-  which case the visit arms it again for the rest. A wait of 256 ticks or
-  more is placed 255 ticks ahead. A record due at or before the scanner's
-  tick goes into the current slot, which the scanner then takes again.
+Service ops
+  A level has one service op per slot. On the mixed port of the section on
+  shaped throughput the subscriber level uses about 0.71 per slot for
+  returns and 1/64 for the refresh, whatever the waits, because horizon
+  passes are made by the scanner.
 
-  A node whose record is still on the wheel (a stale one after a table
-  command returned it early, or a CIR record while PIR is spent) is not
-  pushed again, and the existing record is examined when it comes up. To
-  keep such records rare, a waiting node is returned only by a visit of its
-  PIR record or by a table command. A refresh or a CIR visit that finds its
-  PIR bucket positive leaves it waiting, because a node returned ahead of a
-  record placed at the return level would otherwise wait for that record at
-  its next spend.
+Return lateness
+  A short wait is armed four cycles after its E5 and can therefore reach the
+  list up to five cycles after its due step has begun. A ready record is
+  visited within two cycles when no other entry of its level is ready,
+  reaches E5 five cycles later and the head of the event queue two cycles
+  after that. From the start of the step in which the bucket turns positive,
+  a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n cycles,
+  where n counts the returns of both levels due at or before that step and
+  not yet offered. Each slot in which the node scheduler takes no shaper
+  event, and each table command or refresh of the level, adds 2 cycles. A
+  node spent with a short wait and nothing else due is therefore offered
+  back within 24 cycles, inside the 32 cycles that the shaped throughput
+  rules need. ``tu_shaper_short`` asserts that a ready entry issues within
+  two cycles per entry ready ahead of it plus the slots lost to table
+  commands, refreshes and a full event queue, and the shaper bench checks
+  the end-to-end bound at every return.
+
+Events
+  Each op's events go into the level's 32-entry FIFO as one entry, so the
+  events of a node stay in order. A PIR visit that returns a node in excess
+  whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
+  ``ShaperPirReturn`` in the same entry. The two levels share the event channel
+  and take turns, and the channel takes one event per slot behind
+  activations. Service ops issue only while the FIFO has at least eight free
+  entries, which covers the three service ops in flight with two events each
+  and the registered push. Decisions raise no events, so the FIFO never
+  limits a decision and ``event_hold`` in ``shaper_port_t`` is never
+  asserted. A return costs one event, so the mixed port of the section on
+  shaped throughput needs about 0.71 events per slot, and the return level
+  of earlier versions is no longer used.
+
+Table commands
+  A command waits while the ``TICK`` divider runs, so a rate write always
+  uses S of the ``TICK`` in force when it starts. A write is checked for
+  range, which answers at once when ``check`` is set in the request or the
+  value is refused. An accepted write computes the two
+  step rates (a 12-cycle shift-and-add of M × S) and their reciprocals (a
+  32-cycle restoring divider). The level then holds the node. Every decision
+  through it that reads the entry from then on answers its own check high and
+  raises ``hold_o``, which the top turns into a low ``port_ok``, so the node
+  scheduler squashes the decision without parking the node and the decision
+  writes nothing. After eight cycles every older decision has written, and
+  the command goes in as a service op, which settles both buckets at the old
+  rate up to its op time, caps them at the new bursts and writes the new
+  configuration. A waiting node whose PIR bucket is then positive returns at
+  once. A linked record cannot leave its slot list, so the write expires it
+  instead: its due step becomes the write's step, in the wheel word (a masked
+  write) or in the short-wait list. The scanner then moves it to the list
+  when it reaches the slot, within one revolution, and its visit returns the
+  node or arms it again with the new rate. The hold ends with the write. A
+  read is the same op with the configuration unchanged.
 
 RAMs
 ----
@@ -979,6 +1384,32 @@ buffers with the flow's gain-based buffering before the netlist is timed. Recove
 timed before placement. The figures below are from this hook at the slow
 corner, split by whether the path ends at a flop or at a macro pin. Cells are
 counted before the buffering and the area includes the macros.
+Every synthesis figure in this section was taken before the period in the SDC
+reached ABC, which therefore mapped without a delay target.
+
+A unit laid out alone keeps these delays on the ports that a flop drives or
+captures on the far side. A port on a path that crosses units without a flop
+gets a budget instead, so that its input delay is the period less the output
+delay of the port that drives it. The budgets sit in the SDC with their
+reasons and cover two paths:
+
+- the S4 loop, split at 700 ps after the queue-row RAM and 2,100 ps after the
+  class pick, which the synthesis segments below fit,
+- the S5 credit and shaper checks, from the class scheduler's flops through the
+  node scheduler's decode and the port or shaper check back to the node
+  scheduler, split at 300, 1,300 and 1,800 ps.
+
+The slot phase, the control register and the pause levels come straight from
+flops and get 300 ps. Minimum delays keep their defaults in every run. The
+S5 split is a first allocation that the unit runs must confirm.
+
+The stock final report gives the slack over both corners together, so a hook
+after it (``syn/final_report.tcl``) writes the worst setup and hold slack of
+each corner, the cell count and the unrouted nets. ``syn/flow_report.py``
+prints these per run with the design area and the router's DRC count, checks
+them against the stock report, and fails a run whose report is missing or
+incomplete, whose slack is negative, or which has a DRC violation or an
+unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -1027,14 +1458,89 @@ before placement.
 Layout size
 -----------
 
-``make pnr`` places and routes ``tu_tm_layout``, which is ``tu_tm`` built
-with the package configuration ``TuLayoutCfg``. Its sizes are the
-smallest that keep every unit and every kind of RAM that the product uses
-(the 2048 × 39 SRAM, and the 128 × 64 and 64 × 64 register files, 44 macros
-in all). Note that a smaller count does not always remove cells. A RAM of
-4,096 bits or less stays in flops (``MaxFlopBits`` in ``tu_macro_pkg``), so
-below these counts the subscriber, meter and free-pointer RAMs move from
-macros into flops and the cell count grows.
+The design is laid out unit by unit at the package configuration
+``TuLayoutCfg``, which sets 32 subscribers (256 queues), 2 groups, 16 ports,
+512 descriptors and 32 meters. The whole layout top ``tu_tm_layout`` comes to
+about 310,000 cells by the estimate below, and most of that logic does not
+scale with the configuration, so no choice of the fields brings it near the
+40,000 cells that the stock flow routes in about an hour on our machines.
+Its one synthesis (``make synth UNIT=tu_tm_layout``, 109,573 cells with 8
+groups) came before the shaper engine, the statistics, the meter bank and the
+admission thresholds were added.
+
+Each unit has a thin top in ``syn/`` (``tu_<unit>_layout``) that builds it
+with ``TuLayoutCfg`` and brings its neighbors' signals out as ports. ``make
+pnr`` lays out the runs below one after the other and then prints the flow
+report, and ``make pnr UNIT=<top>`` lays out one of them. A failed run does
+not stop the next one. The shaper engine is about 103,000 cells as one run,
+so its three levels (``tu_shaper_level``) are laid out apart. The shaper's own
+logic around them (the two reciprocal units, the tick and the table decode,
+about 7,000 cells) is in no run until the engine fits in one, and
+``tu_shaper_layout`` is kept for that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Estimated cells
+     - Macros
+   * - ``tu_qm_layout``
+     - 16,800
+     - 4 SRAM, 8 register files
+   * - ``tu_class_sched_layout``
+     - 40,600
+     - 8 register files
+   * - ``tu_node_sched_layout``
+     - 33,100
+     - none
+   * - ``tu_admit_layout``
+     - 47,200
+     - 4 register files
+   * - ``tu_meter_layout``
+     - 17,700
+     - 4 register files
+   * - ``tu_port_layout``
+     - 11,500
+     - none
+   * - ``tu_cfg_layout``
+     - 9,000
+     - none
+   * - ``tu_stats_layout``
+     - 27,500
+     - 12 register files
+   * - ``tu_shaper_subscriber_layout``
+     - 35,200
+     - 4 register files
+   * - ``tu_shaper_group_layout``
+     - 31,600
+     - none
+   * - ``tu_shaper_port_layout``
+     - 29,700
+     - none
+
+The admission run is past the limit because of its 16 threshold and 16 WRED
+profiles, and the class scheduler run is at it. The parameters that would
+shrink them are listed below.
+
+Estimate
+~~~~~~~~
+
+The counts come from ``make layout-stat``, which reads each top in Yosys with
+the macros as black boxes, flattens it, and runs ``opt`` and ``memory -nomap``
+without technology mapping. We weigh each word-level cell by its width: one
+cell per flop bit (1.8 with an enable or a synchronous reset), one per
+multiplexer bit, 0.3 per AND or OR bit, 5 per adder bit, 2 per comparator bit,
+one per partial-product bit of a multiplier, and 1.8 per bit of a RAM left in
+flops plus 0.6 per bit for each of its read ports. Multiplexer chains wider
+than 1,024 bits, which
+``proc`` builds for an indexed write into a flop array, count 0.4 per bit. On
+the current tree the same weights give 11,452 cells for ``tu_port``, 30,045 for
+``tu_qm`` and 50,949 for ``tu_class_sched`` at product size, against 11,412,
+29,809 and 51,397 from their syntheses. Those syntheses ran on older trees, so
+the agreement within 1% is partly luck, and we allow about 10% either way.
+
+Sizes
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1052,12 +1558,11 @@ macros into flops and the cell count grows.
      - 8
      - 8
      - the class scheduler's S4 logic is built for eight classes whatever the
-       count, and the S4 loop keeps its product width
+       count
    * - Groups
      - 512
      - 2
-     - group lists stay in flops at any size, and at this size the group
-       shapers do too. Two is the fewest that the shaper wheel accepts
+     - two is the fewest that the shaper wheel accepts
    * - Ports
      - 16
      - 16
@@ -1071,78 +1576,102 @@ macros into flops and the cell count grows.
    * - Meters
      - 4,096
      - 32
-     - one per subscriber, as at product size, and the meter RAM stays on
-       register files
+     - one per subscriber, as at product size
    * - Intake FIFO
      - 4
      - 4
      - as at product size
 
-Synthesis of the layout top (``make synth UNIT=tu_tm_layout``) gave 109,573
-cells, 12,291 of them flops, and 21 macros (4 SRAM, 17 register files) in
-31,559 um2. That run had 8 groups and came before the shaper engine, the
-statistics, the meter bank and the admission thresholds were added, and
-before the hook replaced the synthesis buffers, so its buffering was added on
-top of them. The worst setup slack was +145.0 ps to flops and +580.9 ps to
-macros. The worst path to a flop starts
-at ``credit_valid_i`` and ends at a credit counter of the port unit, and the
-worst path between flops (+530.4 ps) is the subscriber deficit bypass of the
-node scheduler. The worst path to a macro is the S4 loop, from the class state
-RAM through the class pick to the link RAM's address (1,869 ps of 2,450 ps).
-At product size the same loop also passes the 32-row read muxes and the
-address fan-out to 32 link macros, which this size does not have.
+A RAM of up to ``MaxFlopBits`` (4,096 bits, in ``tu_macro_pkg``) is built in
+flops, matching the flow's limit on memories. A smaller count therefore does
+not always remove cells, because below these counts the subscriber, meter and
+free-pointer RAMs move from macros into flops. At the layout size the rule
+keeps these RAMs in flops:
 
-The layout top has not been synthesized since. We read it the way ``make
-elab`` does and then ran ``opt``, ``memory -nomap`` and ``stat`` in Yosys,
-without technology mapping. That count gives 52,658 flop bits (56,664 with 8
-groups), before synthesis removes constant and unused bits:
+- every RAM of the node scheduler (4,826 bits, of which the 32 × 29
+  subscriber configuration is the largest),
+- the group shaper state (2 × 286 bits).
+
+The port shaper state (16 × 286 bits) is above the limit at every size and
+goes on a register-file macro. At the layout size the two wheels' words
+(64 × 34 and 4 × 29 bits) also stay in flops.
+
+The 16 drop-reason counters of ``tu_stats`` (2,048 flop bits) are not a size.
+Every reason value from 0 to 15 is a counter that table 13 can write and read,
+so the count is fixed by the interface and does not follow the configuration.
+
+Parameters for a smaller layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These sizes are fixed in the unit RTL today. Each would become a field of
+``tu_cfg_t`` with the product value as its default, and ``TuLayoutCfg`` would
+then use the smaller value given.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Flop bits
-     - Logic that does not scale with the configuration
-   * - ``tu_shaper``
-     - 20,901
-     - per level a 54-bit bucket pipeline with a four-entry history and a
-       16-entry event FIFO, 16 port shapers of 236 bits (3,776 bits, just
-       under the macro limit), 256-slot wheel heads (``Slots`` in
-       ``tu_shaper_wheel``)
-   * - ``tu_admit``
-     - 8,903
-     - 16 threshold and 16 WRED profiles (4,656 bits, one per value of the
-       4-bit profile fields of ``queue_profile_t``), port limits and port bytes
-       for 16 ports (``MaxPorts``), the E3 and E4 copies, six 16 × 12 WRED
-       multipliers
-   * - ``tu_node_sched``
-     - 7,101
-     - port-level and pause lists for 16 ports. The subscriber and group
-       lists scale, but each is under 4,096 bits and so in flops
-   * - ``tu_stats``
-     - 5,301
-     - 16 drop-reason counters of two 64-bit words (``NumReasons``), the
-       forwarding stages of the three banks
-   * - ``tu_qm``
-     - 3,099
-     - three row copies of the decisions in flight, 8 classes wide
-   * - ``tu_meter``
-     - 2,313
-     - four 20 × 16 multipliers, the four-entry result history
-   * - ``tu_cfg``
-     - 2,008
-     - the 8-entry shadow batch (``BatchEntries``)
-   * - ``tu_class_sched``
-     - 1,886
-     - eight rounds multipliers and eight quantum multipliers at S4
-       (``ClassSlots``), most of the unit's logic
-   * - ``tu_port``
-     - 1,143
-     - credit counters and holds for 16 ports (``MaxPorts``)
+   * - Field
+     - Default
+     - Layout
+     - What it sizes
+   * - ``NumPorts`` honored below 16
+     - 16
+     - 2
+     - the node scheduler's port-level and pause lists, the credit counters
+       and holds of ``tu_port`` and the port limits and port byte counts of
+       ``tu_admit_check``, which are sized by ``MaxPorts`` today. The port
+       shaper count already follows ``NumPorts``
+   * - ``NumThresholdProfiles``
+     - 16
+     - 2
+     - the threshold profiles of ``tu_admit_check``
+   * - ``NumWredProfiles``
+     - 16
+     - 2
+     - the WRED profiles and their EWMA weights of ``tu_admit_check``
+   * - ``WheelSlots``
+     - 256
+     - 32
+     - the slot heads and occupancy of ``tu_shaper_wheel`` and the slot
+       arithmetic of ``tu_shaper_arm``
+   * - ``NumClasses`` honored below 8
+     - 8
+     - 4
+     - the rounds and quantum multipliers and the pick at S4 of
+       ``tu_class_sched``, which are sized by ``ClassSlots`` today
+   * - ``BatchEntries``
+     - 8
+     - 2
+     - the staged writes of ``tu_cfg_batch``
 
-Even if synthesis removes a large share of these bits, the flops and the
-fixed arithmetic beside them come to several times the 30,000 to 40,000
-cells that the stock flow routes in about an hour, so no choice of the
-configuration fields brings the whole top within it. A one-hour layout needs the units placed and routed one
-at a time, or parameters that the configuration struct does not have (listed
-in the known issues).
+The profile fields would remove most of the 4,656 profile bits of the
+admission run and the multiplexers around them. The shaper levels keep their
+bucket pipelines, checks and event FIFOs at any size, so they stay three runs.
+
+No layout or synthesis of these tops has been run yet. ``make lint-layout``
+checks them with Verilator and slang.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+``make netlist-reset`` and ``make netlist-smoke`` run the synthesized layout
+top in Icarus, with the ASAP7 cell models of the platform and the macro models
+in ``rtl/macros/``. The netlist is the one from ``make synth
+UNIT=tu_tm_layout`` unless ``NETLIST`` names another, for example a routed
+``6_final.v``. Verilator cannot run the cell models, because they use UDP
+tables.
+
+- Every flop and RAM starts at X, and reset is asserted after three cycles.
+  From two cycles into reset to the end of the run, ``s_axis_tready``,
+  ``deq_valid_o``, ``pready_o``, ``pslverr_o`` and ``credit_ready_o`` must be
+  0 or 1 on every falling edge.
+- The smoke run then returns 32,768 B of credit to every port, waits for
+  ``STATUS[0]``, and sends four descriptors to each of queues 5, 6, 70, 129
+  and 255. Each must leave exactly once, in order within its queue, on the
+  port of the reset tree map, with its length, queue and the color of its
+  precedence.
+
+No netlist of this tree exists, so neither target has been run. ``make
+netlist-rtl`` runs the same bench on the RTL of the layout top under
+Verilator, built with the flow's defines and the macro models, and passes
+both runs (20 of 20 descriptors out by cycle 477).

@@ -199,27 +199,41 @@ Shaping checks
 --------------
 
 The model keeps the CIR and PIR bucket of every subscriber, group and port in
-exact time, from the rate fields of table 11 (M × 2^(E − 32) bytes per tick)
-and the ``TICK`` in effect, with the reset entries of the specification. Every
-dequeue charges its length plus the overhead to the buckets of its
-subscriber, group and port at the cycle it appears on the bus. A write
-settles the buckets at the old rate up to the write and caps them at the new
-bursts. A CIR bucket stops at −1,048,576 B.
+exact time. A rate field is turned into the step rate of the specification
+with the ``TICK`` in force when the entry is written, and a later ``TICK``
+write changes no stored rate. A field of all zeros is open, and an open
+bucket stays at its burst and is never charged. Every dequeue charges its
+length plus the overhead to the other buckets of its subscriber, group and
+port at the cycle it appears on the bus. A write settles the buckets at the
+old rate up to the write and caps them at the new bursts. Both buckets are
+raised to −1,048,576 B before a refill.
 
 - No shaper sends beyond its bucket. Before its charge, the PIR bucket of each
-  node on the path must be above minus the refill of two ticks and 32 cycles.
-  The block refills in whole ticks, so it can credit up to one tick ahead of
-  exact time, and the dequeue appears on the bus some cycles after its check.
+  node on the path must be above minus the refill of 40 cycles. The check in
+  the block is exact at its step of 8 cycles, which can run up to one step
+  ahead of exact time, and the model charges a dequeue up to 32 cycles after
+  that check, so an older decision charged late can cost the model the
+  refill of that delay at the burst cap.
 - A rate increase is granted over the 256 cycles before its write completes,
   because the block takes the entry somewhere inside the command.
 - A strict packet counts as waiting for the strict check only once every PIR
-  bucket on its path has been positive for the strict window.
-- A subscriber or group whose table 11 entry differs from its reset value is
-  left out of its parent's DRR share check, because its own shaper or its
-  committed tier sets its share there.
+  bucket on its path has been positive for the strict window plus 36 cycles,
+  the return lateness with two returns due and one step.
+- A subscriber or group with a bucket that is not open is left out of its
+  parent's DRR share check, because its own shaper or its committed tier sets
+  its share there.
+
+Returns are timed from the cycle at which the model's PIR bucket turns
+positive. The specification allows 24 + 2 × n cycles from the start of that
+step with n returns due, and that step can start one step before the
+model's cycle. Our tests take n as 2 and add 48 cycles from a return to the
+first departure on an otherwise idle port, the figure of the strict window.
+A wait that begins within 8,192 cycles after a write of its node may return
+up to 8,192 cycles later than that, so rates are measured from after it.
 
 Rates are measured from departures. After a test starts measuring a node, the
-measurement waits for a charge to spend the node's PIR bucket (or, for a node
+measurement waits for a charge to spend the node's PIR bucket at least 8,228
+cycles after the node's last write (or, for a node
 that never spends it, 100,000 cycles plus one cycle per byte of burst), leaves
 out one more departure, and then takes the bytes charged (length plus
 overhead) from that departure up to the last one over the cycles between the
@@ -240,6 +254,13 @@ every wait with the bytes of its own queue ahead of it. It also counts the
 dequeues that leave a queue empty, so a share test can prove that both sides
 stayed backlogged over its window. Tests print their figures as ``RESULT``
 lines.
+
+The slot breakdown of ``shape_mixed_port`` comes from a measurement hook,
+not from the pins. ``tb_top`` reads the top's internal nets ``slot_outcome``
+and ``slot_outcome_valid`` (the node scheduler's outcome of each decision
+slot at its apply, ``tu_pkg::slot_outcome_e``) by a hierarchical reference,
+and the testbench counts each outcome over the window. No check of the
+model uses it, and the design is unchanged by it.
 
 Tests
 -----
@@ -382,11 +403,13 @@ Tests
      - a backlogged subscriber moved from 1 Gb/s to 3 Gb/s to 400 Mb/s; a
        subscriber at 1 Mb/s parked on the wheel behind a 9,216 B packet, then
        set to 1 Gb/s
-     - each rate within 1%, and the parked node back within the wheel bound
-       of the specification after its bucket turns positive at the new rate
+     - each rate within 1%, measured from 8,228 cycles after its write, and
+       the parked node's first departure within 8,192 + 36 + 48 cycles of the
+       cycle at which its bucket turns positive at the new rate, the bound
+       for a node written while it waits
    * - ``shape_idle_wrap``
      - ``TICK`` 8, a subscriber at 10 Mb/s with a 1,500 B burst sends one
-       burst, is idle for one timestamp wrap (2^20 ticks) plus up to 65,536
+       burst, is idle for one timestamp wrap (2^20 steps of 8 cycles) plus up to 65,536
        cycles, then gets 22 packets of 64 B
      - exactly 18 packets in each burst (1,500 B over 84 B charges), then the
        rate within 1%
@@ -419,11 +442,58 @@ Tests
      - as ``strict_wait`` on port 2, with the strict subscriber held to 10% of
        the port by its own PIR and offered 95% of that in random gaps
      - every strict wait within the ``strict_wait`` bound, plus the wait for
-       its own PIR that the model's bucket predicts at the post
+       its own PIR that the model's bucket predicts at the post and the return
+       lateness for two returns due
+   * - ``shape_table``
+     - table 11 reads after reset, a write with the read-only fields set,
+       refused rate and burst fields, both ends of the rate range, the open
+       setting with small bursts, a bad index
+     - open reset entries with 1 MB buckets, read-back as written, result 3
+       for each refused field (a zero mantissa counts only with a zero
+       exponent), buckets of an open entry at its bursts, result 1 or
+       ``pslverr`` for the bad index
+   * - ``shape_open_writeback``
+     - the table 11 entries of subscriber 1, group 0 and port 0 read after
+       reset and written back unchanged, then queue 9 backlogged with 64 B
+       packets for 150,000 packets
+     - result 0 and the same fields read back, then one dequeue per slot
+       (134 Gb/s with the overhead) measured from cycle 240,000 on, where
+       even a 1 MB burst at 100 Gb/s would have run out
+   * - ``throughput_shaped``
+     - the ``throughput`` run with every subscriber's PIR at 1.25 times its
+       share of the offered charges (41.0 Mb/s for 84 B per slot over 4,096
+       subscribers) and a 1,500 B burst
+     - one enqueue and one dequeue every 2 cycles (0.999 or more over the
+       window), no discard, no shaper overdrawn
+   * - ``shape_sibling_group``
+     - ``shape_sibling_change`` one level up: groups 6 and 22 on port 6 with
+       group quanta 1:3 and one backlogged subscriber each (48 and 176), group
+       6 under a 10 Gb/s PIR with a 1,500 B burst for 20,000 packets, then
+       opened
+     - the 10 Gb/s within 1%, then bytes 1:3 within 1%. The 1% holds only
+       while a sibling's turn at the parent's rate is shorter than PBS / PIR.
+       Here the turn is about 1,430 cycles and the burst lasts 480, so this
+       setup is a known miss of the rate
+   * - ``shape_strict_bulk``
+     - subscriber 24 on port 3 (MAC at 32 B per cycle, 32 KB pool) under a
+       1 Gb/s PIR with a 1,500 B burst and 1,500 B bulk packets, so every
+       bulk packet spends its bucket for about 4,900 cycles, and a strict
+       class 7. A 64 B strict packet is
+       posted at 49 offsets from −48 to +144 cycles of the cycle at which
+       the bucket turns positive again, twice. Subscribers 25 (9,216 B) and
+       26 (1,500 B) of the same group stay backlogged, and no other group is
+       loaded
+     - every strict wait within one maximum packet at the port rate plus 48
+       cycles, counted from the later of the post and the model's refill of
+       the bucket plus the return lateness; the port never quiet for more
+       than two maximum packets at its rate plus 48 cycles (624 cycles) while
+       a strict packet waits; at least four strict packets met a spending
+       bulk packet in flight
 
 The throughput target with shapers in the path at their open setting is the
-``throughput`` test itself, since every shaper is open after reset. Its 16
-ports share the load, so no port reaches its open 100 Gb/s PIR.
+``throughput`` test itself, since every shaper is open after reset.
+``throughput_shaped`` puts a shaper that spends and refills on every
+subscriber in the path.
 
 ``make test-shaping`` runs the measurements that do not fit the CI budget on
 the same build.
@@ -449,7 +519,9 @@ the same build.
    * - ``shape_mixed_port``
      - every group on port 0, 3,596 subscribers at 10 Mb/s and 500 at 120
        Mb/s, 1,500 B bursts, 64 B packets, all backlogged
-     - every subscriber within 1%, at least 99% of the offered load carried
+     - every subscriber within 1%, at least 99% of the offered load carried,
+       and squashes for PIR and stale-head slots each under 2% of the slots
+       of the window, with every slot outcome printed per slot
    * - ``shape_committed_refill_full``
      - ``shape_committed_refill`` at the figures of the design review: a group
        at 100 Mb/s, CIR 10 Mb/s for all, PIR 20 Mb/s for the first and 100 Mb/s
@@ -632,6 +704,104 @@ the specification written in the bench's terms. Each case starts from reset.
        admitted, and the threshold, WRED and meter entries read back at
        their reset values
 
+Node scheduler bench
+--------------------
+
+``make test-node`` runs ``tu_node_sched`` at 1,024 subscribers, 16 groups and
+4 ports (subscriber s in group s / 64, group g on port g mod 4). The bench
+plays the class scheduler and the queue manager with a queue of lengths per
+class, the port credits with a pool and a drain rate per port, and the
+shaper with a bucket model in thousandths of a byte. The model charges PIR
+and CIR at the commit, answers each ``DecSend`` with ``spend_valid_i`` in
+phase 1 of S6, and sends a ``ShaperPirReturn`` (with the bucket as its bound)
+or ``ShaperCirReturn`` when a spent bucket turns positive. Its S5 check is
+exact. The bench counts the slot outcomes and checks that every slot
+reports one. ``+CASE=<name>`` runs one case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Pass condition
+   * - ``minimum_quantum_config``
+     - node quanta one below and at 9,216 B plus overhead, a bad index, map
+       reads
+     - result 3, 0 and 1 as expected, reset values read back
+   * - ``random_traffic``
+     - 4,000 packets of 64 to 1,500 B on 64 subscribers with strict classes,
+       a strict node, PIR- and CIR-limited subscribers, credit-limited ports
+       and a pausing class
+     - every queue drained, with every engine assertion on
+   * - ``drr_one_to_three``, ``drr_minimum_quantum``,
+       ``drr_mixed_credit_squash``
+     - two backlogged siblings with quanta 1:3, 9,216 B or mixed packets,
+       the last on a port short of credit
+     - byte share 1:3 within 1%
+   * - ``single_packet_debt``
+     - single 9,216 B packets one at a time against a backlogged 64 B
+       sibling at the minimum quantum
+     - 50% within 1%
+   * - ``map_lookup``, ``class_index_bound``, ``remap_refused``,
+       ``table_check``
+     - map lookups beside activations, a class write past the last queue,
+       map writes of busy nodes, checks of map and node entries
+     - answers held, no strict class set, result 2 while busy, checks
+       answered as writes with nothing changed
+   * - ``group_wheel``, ``group_cir_tiers``, ``group_pir_return_excess``
+     - group spend and return events on the insertion channel
+     - no service while waiting, tiers and shares after each return
+   * - ``parked_pair``, ``release_race``, ``paused_strict``
+     - paused classes with parked subscribers, releases and new work
+     - parked state, drains and strict service as specified
+   * - ``credit_hold``, ``strict_behind_squash``, ``port_tiers``
+     - ports short of credit with strict arrivals, ports in each PIR and CIR
+       state
+     - holds end as specified, strict packets within 24 cycles, S1 order
+   * - ``wheel_returns``, ``cir_return``, ``resume_next``, ``resume_share``,
+       ``quantum_lowered``
+     - PIR- and CIR-limited subscribers beside DRR siblings
+     - shares within 1%, a returning subscriber within 8 sibling packets,
+       at least 99% of the CIR in the middle of a 500-entry excess list
+   * - ``reset_in_traffic``, ``batch_hold``
+     - reset under traffic and batch hold
+     - no decision during reset or the hold, traffic after it
+   * - ``bound_skip``
+     - 64 PIR-limited subscribers of one group, then 16 PIR-limited groups
+       of one port, 64 B packets summed to 93% of the slot rate
+     - at least 99% of the summed PIR carried at both levels, PIR squashes
+       and stale-head slots each under 2% of slots
+   * - ``spend_every_decision``
+     - 256 PIR-limited subscribers in the four groups of one port, 64 B
+       packets summed to 75% of the slot rate, so every decision spends its
+       subscriber
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
+   * - ``spend_cir_and_pir``
+     - the same port with CIR equal to PIR, so every return is a CIR return
+       followed by a PIR return
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
+   * - ``strict_after_last_pick``
+     - a strict packet for a subscriber between its last-packet pick and
+       its list apply, four times, beside eight unshaped siblings
+     - at least 1,350 packets in each of the next 1,500 slots, and the
+       strict packet sent after the return
+   * - ``stale_head_twice``
+     - a spent subscriber at the head of its list squashed for PIR with two
+       live subscribers behind it
+     - the two send in at least 280 of 300 slots, stale-head slots under 2%,
+       everything drained after the return
+   * - ``group_spend_at_apply``
+     - a PIR-limited group at 2 B per cycle, slow enough that its last packet
+       spends it, beside an unshaped group on one port
+     - the group within 1% of its PIR, more than 100 wheel turns, at least
+       95% of slots sending
+   * - ``group_resume_next``
+     - a PIR-limited group returning beside a sibling group with a long
+       turn
+     - served within 9 sibling packets of each return
+
 Statistics and configuration benches
 ------------------------------------
 
@@ -703,22 +873,28 @@ Shaper unit bench
 
 ``make test-shaper`` runs ``dv/unit/shaper/tb_shaper.sv`` against
 ``tu_shaper`` at 64 subscribers, 8 groups and 4 ports (subscriber s is in group
-s mod 8, group g on port g mod 4). The bench plays the node scheduler: it
-issues one S3 request per slot for the next subscriber that is not waiting,
-sends the check in S5, squashes on a low ok bit (and at random for credit,
-killing the younger decision through the failing node), commits in S6 and
-takes events with a random ready. An exact bucket model in the bench, with
-unwrapped ticks and 2^-32 B units, is charged at every commit. It is written
-from the interface specification. The bench checks at every commit that the
-model's PIR bucket of the subscriber, group and port was positive, and at
-every event that a spend follows a charge that left PIR not positive, that a
-return comes no earlier than the model's first positive tick and no later
-than the specified bound after its due tick, and that CIR events alternate.
-The bench learns that a record was placed at the return level from the arm
-inside the level, and counts the service slots lost to a full event FIFO for
-the bound. Table reads are
-compared with the model at the tick of the op that served them, which the
-bench takes as six cycles before the answer.
+s mod 8, group g on port g mod 4). ``CASE=<name>`` runs one case. The bench
+plays the node scheduler: it issues one S3 request per slot for the next
+subscriber that is not waiting, sends the check in S5, squashes on a low ok
+bit (and at random for credit, killing the younger decision through the
+failing node), commits in S6 and takes events with a random ready. It parks
+a node when its spend result or its own check says so, and lists it again
+at its return.
+
+An exact bucket model in the bench, in 2^-32 B with unwrapped steps, is
+written from the Shaping section of the interface specification and charged
+at the step of every check. The bench checks, in every case:
+
+- every check bit of subscriber, group and port against the model bucket at
+  the step of the check, after every older charge (decisions through a node
+  under a table command are left out, because they are held),
+- every ``spend_o`` against the model after the charge,
+- every return no earlier than the model's due step and within
+  24 + 2 × n cycles of it plus the stated allowances (slots with an event
+  not taken, table commands, one refresh per 128 cycles, one revolution
+  after a table write of the node),
+- every table read against the model at the step three cycles before the
+  answer, and that ``event_hold`` stays low.
 
 .. list-table::
    :header-rows: 1
@@ -727,41 +903,64 @@ bench takes as six cycles before the answer.
      - Stimulus
      - Pass condition
    * - ``open_reset``
-     - reads of reset entries, then 64 to 9,216 B decisions in every slot
-     - reset values read back, no squash
+     - reads of reset entries, each written back and read again, then 64 to
+       9,216 B decisions in every slot
+     - open rates and 1 MB bursts read back, the same entry after the write,
+       no squash and no wait
    * - ``refused_values``
-     - bursts of 1,499 B and 1 MB + 1, an unnormalized mantissa, 110 Gb/s,
-       60 kb/s, then 64 kb/s and 100 Gb/s
-     - result 3 for the first five, 0 and exact read-back for the last
+     - bursts of 1,499 B and 1 MB + 1, unnormalized mantissas, the old reset
+       rate, 110 Gb/s, 60 kb/s, a bad index, then check-only writes
+     - result 3 (or 1 for the index), check-only writes answer 3, 0 and 1 and
+       leave the entry unchanged
    * - ``random_traffic``
-     - random CIR (half of PIR) and PIR from 10 Mb/s to 10 Gb/s and bursts
-       from 1,500 to 20,000 B on every subscriber and group, 64 to 2,000 B
-       packets, 5% credit squashes, 10% idle slots, events taken 70% of the
-       time, a table read and a rate change of a recently picked subscriber
-       every 10,000 cycles
-     - every model check, every spend answered by one PirSpent
+     - ``TICK`` 8, random CIR (half of PIR) and PIR from 10 Mb/s to 10 Gb/s
+       and bursts from 1,500 to 20,000 B on every subscriber and group, 64 to
+       2,000 B packets, 5% credit squashes, 10% idle slots, events taken 70%
+       of the time, a table read and a rate change of a recently picked
+       subscriber every 10,000 cycles
+     - every check, spend and return
+   * - ``exact_check``
+     - ``TICK`` 37, four subscribers of one shaped group and port with bursts
+       near one packet, 64 to 1,500 B packets, 3% credit squashes, table reads
+       of the same nodes every 2,000 cycles
+     - every check equal to the model, at least one refusal
+   * - ``fine_refill``
+     - ``TICK`` 8, 37 and 64, one subscriber at 100 Gb/s with a 1,500 B burst
+       and 64 B, 9,216 B or mixed (64, 500, 1,500, 9,216 B) packets
+     - within 1% of 100 Gb/s, every return after a wait of at most 8 steps
+       within 32 cycles of its due step
+   * - ``tick_change``
+     - a 2 Gb/s subscriber written at ``TICK`` 64, ``TICK`` set to 8, the rate
+       written again, then ``TICK`` set to 16 with the rate written in the
+       next cycle, while the new S is being divided
+     - within 1% of 2 Gb/s in each of the four windows
+   * - ``spend_both``
+     - one 9,216 B packet spends both buckets of a subscriber with 1,500 B
+       bursts, first with CIR 2 Gb/s above PIR 1 Gb/s, then with CIR 1 Gb/s
+       below PIR 1.2 Gb/s
+     - the node in excess after the charge, a CIR return within the bound in
+       both orders
    * - ``full_wheel``
-     - ``TICK`` 2,000, every subscriber at 1 Gb/s with a 1,500 B PBS charged
-       one 9,216 B packet in the same tick
-     - every return within 4 × n + 200 cycles of its tick (n = 128)
+     - every subscriber at 1 Gb/s with a 1,500 B PBS charged one 9,216 B
+       packet within 16 steps
+     - all 64 wait at once, every return within the bound
    * - ``wheel_order``
      - eight subscribers at 80 Gb/s down to 625 Mb/s spent together, waits
-       from a few ticks to 4,952 ticks (past the horizon)
-     - returns in due order, none early, within the bound
+       from a few steps to past the horizon
+     - returns in due order, within the bound
    * - ``wheel_reads``
-     - ``TICK`` 2,000, one subscriber at CIR and PIR 2 Gb/s with 1,500 B
-       bursts spends both buckets 24 times, and is read through table 11 back
-       to back while it waits
+     - one subscriber at CIR and PIR 2 Gb/s with 1,500 B bursts spends both
+       buckets 24 times and is read back to back while it waits
      - every return within the bound, every read equal to the model
    * - ``refresh_meets_wheel``
-     - ``TICK`` 1,024, the period of the refresh sweep over the eight groups,
-       every group at 1 Gb/s with a 1,500 B PBS spent together
+     - every group at 1 Gb/s with a 1,500 B PBS under traffic for 20,000
+       cycles while the refresh sweep passes
      - every return within the bound
    * - ``cir_return_squash``
-     - ``TICK`` 2,000, one subscriber in the excess tier meets a single
-       decision squashed for credit at 16 offsets from 12 cycles before to 3
-       cycles after the tick at which its CIR bucket turns positive
-     - every CIR return within 4 × n + 200 cycles of that tick
+     - one subscriber in the excess tier meets a single decision squashed for
+       credit at 16 offsets from 12 cycles before to 3 cycles after the step at
+       which its CIR bucket turns positive
+     - every CIR return within the bound
    * - ``rate_decades``
      - ``TICK`` 8, 100 Gb/s, 10 Gb/s, 1 Gb/s, 100 Mb/s and 10 Mb/s PIR with
        1,500 B bursts, 64 B packets, backlogged for 600,000 cycles
@@ -771,16 +970,10 @@ bench takes as six cycles before the answer.
      - a backlogged subscriber moved from 50 to 20 Mb/s, and a 64 kb/s
        subscriber on the wheel raised to 10 Gb/s
      - 20 Mb/s within 1% after the change, the waiting subscriber back within
-       one revolution (256 ticks) plus 200 cycles
-   * - ``return_level``
-     - ``TICK`` 64, every subscriber at 1.5 Gb/s PIR with a 1,500 B PBS and
-       64 B packets (0.71 packets per slot), events taken in every slot
-     - records placed at the return level, fewer than one PIR event per
-       packet, every subscriber within 1% over 400,000 cycles, every return
-       within the bound from its due tick
+       one revolution (16,384 cycles) of the write
    * - ``timestamp_wrap``
-     - ``TICK`` 8, a 1 Mb/s subscriber spent and then idle for three wraps of
-       the 20-bit timestamp (25 million cycles)
+     - a 1 Mb/s subscriber spent and then idle for three wraps of the 20-bit
+       step count (25 million cycles)
      - read-back equal to the model (a full bucket), then exactly 18 packets
        of 64 B (the 1,500 B burst) before the next spend
 
@@ -908,8 +1101,8 @@ Design-review findings
    * - 9, node rotations with small quanta
      - ``config_regs`` (quantum range), ``drr_node`` (minimum quantum)
    * - 10, stale picks and PIR squashes
-     - ``shape_mixed_port``. Squashes are not visible at the pins, so the
-       test reports dequeues per slot instead
+     - ``shape_mixed_port``, which counts every slot outcome through the
+       measurement hook below
    * - 11, pause release between S4 and apply
      - ``test-node`` case ``release_race``; not covered at the top level
    * - 12, remap of an idle subscriber with a stale entry
@@ -924,6 +1117,21 @@ Design-review findings
      - ``credit`` (9,216 B pool with 9,216 B packets)
    * - 16, credit granted in the first cycle after reset
      - ``credit``
+   * - T1, spent head blocking the pick on the mixed port
+     - ``shape_mixed_port``, with stale-head and PIR-squash slots each under
+       2% of the slots
+   * - T2, spent node with a live strict entry blocking the port
+     - ``shape_strict_bulk``
+   * - T3, two pops of one stale head unlinking a live node
+     - not visible at the pins. A live node left unlinked would strand its
+       descriptors, which the drain and the conservation check of every
+       shaping test report
+   * - T4, unknown length counted as a maximum packet
+     - ``shape_range_fast`` group cases at 100 Gb/s with a 1,500 B burst
+       (``make test-shaping``)
+   * - T5, shaped node waiting out a sibling's turn
+     - ``shape_sibling_change`` and ``shape_sibling_group``, both known
+       misses of the rate while the sibling's turn outlasts the burst
 
 Cover points
 ------------
