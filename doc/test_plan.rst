@@ -1235,6 +1235,13 @@ Coverage of the requirements
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
        ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
        ``batch_atomic_shaper``, ``batch_length``, ``make formal-batch``
+   * - 90% of the RTL lines and branches, every exclusion with a reason,
+       every cover point below hit
+     - ``make coverage`` over the data of every unit bench and every
+       top-level test in CI, with a line and branch figure for each RTL file
+   * - One-line faults drawn across the units, each killed by its test
+     - ``make mutants``, each row of ``dv/mutants/mutants.tsv`` run against
+       the one bench case or top-level test named in the row
 
 Design-review findings
 ----------------------
@@ -1367,6 +1374,28 @@ runs whose coverage data counted the point in one ``make coverage`` run.
    * - ``c_batch_full_commit`` (``tu_cfg_batch``)
      - a commit of eight entries ending with result 0
      - ``test-cfg``
+
+One ``make coverage`` over the data of the unit benches and the top-level
+tests that pass gave these figures. Every RTL file with logic has data, and
+the report gives the figures of each file. Only ``tu_shaper_arm`` is under
+90%, with 5 of its 6 branches, because no test squashes a decision of a
+node that is still positive while the event FIFO of its level is full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines of the RTL covered (``make coverage``)
+     - 90%
+     - 99.0% (2,947 of 2,976)
+   * - Branches of the RTL covered (``make coverage``)
+     - 90%
+     - 98.5% (1,221 of 1,240)
+   * - Cover points hit (``make coverage``)
+     - all 16 of this plan
+     - 16, and the 17th point of the RTL
 
 Results
 -------

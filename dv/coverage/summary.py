@@ -74,6 +74,7 @@ class Exclusion:
         self.arm = arm
         self.reason = reason
         self.used = False
+        self.points = 0
         path = os.path.join(root, source)
         if not os.path.isfile(path):
             raise CoverageError(f"{where}: no file {source}")
@@ -115,6 +116,11 @@ def read_exclusions(path, root):
 
 
 # REPORT
+def has_logic(path):
+    with open(path, encoding="utf-8") as text:
+        return any(re.match(r"\s*(always|assign)\b", line) for line in text)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -132,6 +138,7 @@ def summarize(counts, exclusions):
         for exclusion in exclusions:
             if exclusion.matches(point):
                 exclusion.used = True
+                exclusion.points += 1
                 return True
         return False
 
@@ -167,11 +174,27 @@ def summarize(counts, exclusions):
     return line_hits, branches, covers, excluded_points, excluded_hits
 
 
+# Cover points named in the cover point section of the test plan
+def planned_covers(path):
+    names = set()
+    inside = False
+    with open(path, encoding="utf-8") as text:
+        lines = text.read().splitlines()
+    for number, line in enumerate(lines):
+        underline = number + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[number + 1])
+        if underline:
+            inside = line.strip() == "Cover points"
+        elif inside:
+            names.update(re.findall(r"``(c_\w+)``", line))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default=".")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--merged", required=True, help="data merged by verilator_coverage")
+    parser.add_argument("--plan", help="test plan whose cover points must all be hit")
     parser.add_argument("--detail", action="store_true", help="list every uncovered point")
     parser.add_argument("runs", nargs="*", help="data file every run must have written")
     options = parser.parse_args()
@@ -193,6 +216,7 @@ def main():
             raise CoverageError(f"no merged data {options.merged}")
         counts = read_data(options.merged, root)
         exclusions = read_exclusions(options.exclusions, root)
+        planned = planned_covers(options.plan) if options.plan else set()
     except (CoverageError, OSError, UnicodeDecodeError, ValueError) as error:
         print(f"error: {error}")
         print("coverage: 0 passed, 1 failed")
@@ -201,9 +225,13 @@ def main():
     line_hits, branches, covers, excluded_points, excluded_hits = summarize(counts, exclusions)
 
     # PER FILE
+    # The thresholds apply to the total. A file below either of them is marked.
     def row(name, line_hit, line_total, branch_hit, branch_total):
+        low = ((line_total and percent(line_hit, line_total) < LINE_THRESHOLD)
+               or (branch_total and percent(branch_hit, branch_total) < BRANCH_THRESHOLD))
         print(f"{name:28} {line_hit:5} /{line_total:5} {share(line_hit, line_total)}"
-              f" {branch_hit:5} /{branch_total:5} {share(branch_hit, branch_total)}")
+              f" {branch_hit:5} /{branch_total:5} {share(branch_hit, branch_total)}"
+              + (f"  below {LINE_THRESHOLD:.0f}%" if low else ""))
 
     print(f"{'file':28} {'lines':>20} {'branches':>21}")
     total = [0, 0, 0, 0]
@@ -216,9 +244,14 @@ def main():
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print(f"{excluded_points} points excluded by {len(exclusions)} entries")
+    for exclusion in exclusions:
+        count = f"{exclusion.points} point" + ("" if exclusion.points == 1 else "s")
+        print(f"  {exclusion.source}, {count}: {exclusion.reason}")
     rtl_files = sorted(os.path.relpath(os.path.join(root, "rtl", name), root)
                        for name in os.listdir(os.path.join(root, "rtl")) if name.endswith(".sv"))
-    structural = [source for source in rtl_files if source not in line_hits and source not in branches]
+    without_data = [source for source in rtl_files if source not in line_hits and source not in branches]
+    uncounted = [source for source in without_data if has_logic(os.path.join(root, source))]
+    structural = [source for source in without_data if source not in uncounted]
     if structural:
         print("files without statements: " + " ".join(structural))
     # An unreachable point that was hit means its exclusion is wrong.
@@ -255,6 +288,8 @@ def main():
     stale = [e.where for e in exclusions if not e.used]
     for where in stale:
         print(f"exclusion {where} matches no point")
+    check(not uncounted, "every RTL file with logic counted"
+          + ("" if not uncounted else ", no data for " + " ".join(uncounted)))
     check(not missing, f"data from {len(options.runs) - len(missing)} of {len(options.runs)} runs"
           + ("" if not missing else ", missing " + " ".join(os.path.basename(m) for m in missing)))
     check(total[1] > 0 and line_percent >= LINE_THRESHOLD and not stale,
@@ -263,6 +298,11 @@ def main():
           f"branch coverage {branch_percent:.1f}% (at least {BRANCH_THRESHOLD:.0f}%)")
     unhit = [point for point, count in covers if not count]
     check(not unhit, f"cover points hit {len(covers) - len(unhit)} of {len(covers)}")
+    if options.plan:
+        hit = {point.name.split(".")[-1] for point, count in covers if count}
+        missed = sorted(planned - hit)
+        check(planned and not missed, f"cover points of the test plan hit {len(planned) - len(missed)}"
+              f" of {len(planned)}" + (", not hit " + " ".join(missed) if missed else ""))
     print(f"coverage: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
