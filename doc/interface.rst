@@ -413,17 +413,14 @@ Node levels
   deficit is no longer positive. A child that goes idle loses a positive
   deficit and keeps a negative one.
 
-  A subscriber that comes back from the PIR wheel, or moves between the
-  committed and excess tiers, with a positive deficit resumes its turn at the
-  head of its list. It goes ahead of the head only when that head is ready to
-  send and, as of its last packet or wheel return, had room in its PIR bucket
-  for more than seven minimum packets plus overhead (an open PIR always has).
-  The head keeps its deficit, becomes second and continues after.
-  Otherwise, and whenever the deficit is not positive, the child goes to the
-  tail, with one more quantum when its deficit is not positive. A child whose
-  entry in the list still stands keeps that place. Groups always go to the
-  tail. Each child still gains exactly one quantum per turn, so the long-run
-  byte share is unchanged.
+  A subscriber or group that comes back from the PIR wheel, or moves between
+  the committed and excess tiers, with a positive deficit resumes its turn at
+  the head of its list. The head keeps its deficit, becomes second and
+  continues after. Otherwise, and whenever the deficit is not positive, the
+  child goes to the tail, with one more quantum when its deficit is not
+  positive. A child whose entry in the list still stands keeps that place.
+  Strict lists always append. Each child still gains exactly one quantum per
+  turn, so the long-run byte share is unchanged.
 
   A subscriber serves in its group's committed tier while its CIR bucket is
   positive and in the excess tier while its CIR is spent. A group serves in
@@ -446,12 +443,13 @@ Port level
   finish.
 
 Overlap
-  Up to four decisions are in flight between the group choice and apply, and
-  a node's turn is charged at apply. A child can therefore receive up to three
-  packets beyond its exact DRR turn. The charge is kept, so the long-run byte
-  share is exact. The reference model allows this excess and nothing more.
-  When the node at the head of a list has more decisions in flight than its
-  PIR is likely to cover, the next node of the list may be served first. This
+  Up to five decisions are in flight between the group choice and the list
+  apply, and a node's turn is charged at the list apply. A child can
+  therefore receive up to four packets beyond its exact DRR turn. The charge
+  is kept, so the long-run byte share is exact. The reference model allows
+  this excess and nothing more. A node whose PIR bucket, as of its last
+  charge or return, less the packets in flight through it is not positive is
+  passed over, and the next node of the list may be served first. This
   changes the order of service only, and the charges keep the shares.
 
 Strict wait

@@ -5,11 +5,11 @@ package tu_model_pkg;
 
   // Strict work older than this is visible to every decision that reaches the
   // output bus after it. It covers the intake FIFO, the enqueue stages and the
-  // four decisions in flight.
+  // decisions in flight.
   localparam longint StrictWindow = 48;
   localparam longint PauseWindow = 16;
   localparam longint ControlWindow = 32;  // a CONTROL write reaches intake and S1
-  localparam longint InFlight = 4;  // decisions between the group choice and apply
+  localparam longint InFlight = 5;  // decisions between the group choice and the list apply
   localparam int ShallowBacklog = 8;  // descriptors in the intake FIFO and enqueue stages
   localparam int MaxReported = 20;  // error lines printed per kind
   localparam int MaxSiblings = 64;  // children compared per parent
