@@ -234,7 +234,7 @@ to R13. The text was fixed for each of them before the RTL was written.
        positive pops the node at once. The list apply puts it on the wheel,
        and a squash or a decision that did not spend puts it back at the
        head.
-     - COVER_T1
+     - ``test-node`` cases ``spend_every_decision`` and ``bound_skip``, top test ``shape_mixed_port`` (``make test-shaping``), which still fails with 0.62 of the load carried, most slots lost to idle picks (known issues)
    * - T2
      - X is picked from the excess list and a strict packet links X into the
        strict list before the apply, which pops X from the excess list only.
@@ -244,7 +244,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - A PIR spend sets the node's location to the wheel, so every other
        entry of it is stale until the return relinks it in each tier with
        work. An insertion from below never links a parent on the wheel.
-     - COVER_T2
+     - ``test-node`` case ``strict_after_last_pick``, top test ``shape_strict_bulk``, which fails for 5 of 98 strict packets behind a credit hold (known issues)
    * - T3
      - Excess list [S, A, B] with S stale. Two picks in a row pass over S and
        take A. The first apply pops S and the second pops the new head A,
@@ -252,14 +252,14 @@ to R13. The text was fixed for each of them before the RTL was written.
      - high
      - Every pop carries the node its pick saw and is dropped when the head
        is another node by then or the node has already left.
-     - COVER_T3
+     - ``test-node`` case ``stale_head_twice``
    * - T4
      - A group at 100 Gb/s with a 1,500 B burst, its S3 decision counted as
        9,236 B, is picked only every other slot, which caps it at 67 Gb/s.
      - medium
      - A length not yet known counts as one minimum packet plus overhead, and
        the rare overdraw is refused at S5.
-     - COVER_T4
+     - ``test-node`` case ``bound_skip`` at group level, top tests ``shape_rates`` and ``shape_empty_rounds`` (100 Gb/s with a 1,500 B burst at 1.0000)
    * - T5
      - X at 200 Mb/s with a 1,500 B burst beside a greedy sibling in a 1 Gb/s
        group. Returned behind the sibling's 74 us turn, X's bucket caps after
@@ -269,7 +269,7 @@ to R13. The text was fixed for each of them before the RTL was written.
        subscriber and group level. The remaining miss once its own turn has
        ended is a known issue with its condition, and the target is
        unchanged.
-     - COVER_T5
+     - ``test-node`` cases ``resume_next`` and ``group_resume_next``, top tests ``shape_sibling_change`` (0.96) and ``shape_sibling_group`` (0.39), both in the known issues
    * - R1
      - A wheel return of a 120 Mb/s subscriber finds its bucket at 0.9 B,
        whose whole-byte bound is 0. A live head with bound 0 is never ready
@@ -278,7 +278,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - A positive bucket is reported with a bound of at least 1 B. Every
        decision that made a pop at its pick reaches the list apply, an idle
        S3 included.
-     - COVER_R1
+     - ``test-shaper`` checks every bound of ``spend_o`` and of a return against its model, and ``test-node`` case ``bound_skip`` returns nodes with a bound of 1
    * - R2
      - A list apply reads the list word in the cycle in which the apply of
        the slot before writes it, and gets the old word. A child popped by
@@ -288,7 +288,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - Each reader of the list RAM (pick, list apply, insertion) merges the
        writes that land between its read and its use, and a pop record is
        merged against the word that the reader holds.
-     - COVER_R2
+     - the node scheduler's assertions that compare every merged list view with a copy of the RAM contents, in every ``test-node`` case
    * - R3
      - A stale pop at the pick falls in the slot of a list-apply push at the
        head of the same list and is dropped, while the clear of the child's
@@ -296,7 +296,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - high
      - The entry flag of a stale head is cleared only when its pop is
        merged as a pop, and a dropped pop drops the clear.
-     - COVER_R3
+     - ``test-node`` cases ``random_traffic`` and ``stale_head_twice``. No directed case puts a push and a stale pop in one slot
    * - R4
      - A stale pop and an insertion that revives the same child fall in the
        same cycle. The child ends with no place in any list while it is
@@ -304,7 +304,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - high
      - The pick compares the insertion child of the same cycle with the head
        it pops and makes no stale pop of a child being revived.
-     - COVER_R4
+     - ``test-node`` case ``random_traffic``. No directed case puts a revival and a stale pop in one cycle
    * - R5
      - A last-packet pop at the pick empties the parent's list view. A
        younger S3 then pops the group from its port, and the child put back
@@ -312,7 +312,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - high
      - A popped child whose decision is in flight counts as work of its list,
        so no younger pick pops the parent while it can come back.
-     - COVER_R5
+     - ``test-node`` cases ``drr_mixed_credit_squash`` and ``random_traffic`` (credit-limited ports)
    * - R6
      - One charge spends CIR and PIR together. The node scheduler moves the
        node to the excess tier but the shaper arms no CIR record, so no CIR
@@ -321,7 +321,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - A CIR spend sets the shaper's excess flag and arms the CIR record
        whether or not PIR is spent too, and the PIR return is preceded by a
        CIR return when CIR is positive by then.
-     - COVER_R6
+     - ``test-shaper`` case ``spend_both``, ``test-node`` case ``spend_cir_and_pir`` (0.924 of its load, known issues)
    * - R7
      - The interface still stated four decisions in flight and the old
        resumed-turn rule, so a model written from it flags correct
@@ -329,7 +329,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - medium
      - The interface states five decisions in flight and the new rule at
        both levels.
-     - COVER_R7
+     - ``drr_node`` and the reference model's share allowance at five decisions in flight
    * - R8
      - A shaper table write during the 28-cycle divide that follows a
        ``TICK`` write uses an old or partial reciprocal, so a change from 64
@@ -337,7 +337,7 @@ to R13. The text was fixed for each of them before the RTL was written.
      - medium
      - A shaper table command waits until the divide of the current
        ``TICK`` has finished.
-     - COVER_R8
+     - ``test-shaper`` case ``tick_change``, with a rate written during the divide
    * - R9
      - Waits beyond the wheel's horizon need a second visit through the
        state RAM, which brings the subscriber level's service operations to
@@ -345,21 +345,21 @@ to R13. The text was fixed for each of them before the RTL was written.
      - medium
      - A wheel word keeps its due step, so a record past the horizon is
        pushed again by the scanner without a state-RAM operation.
-     - COVER_R9
+     - ``test-shaper`` cases ``full_wheel`` and ``wheel_order``, top test ``shape_mixed_port``
    * - R10
      - A record pushed into a later wheel slot than its due slot comes back
        8 steps late, beyond the stated lateness bound.
      - low
      - The record keeps its due step and is returned when that step is
        reached, whatever slot holds it.
-     - COVER_R10
+     - the shaper bench's lateness check at every return, in every ``test-shaper`` case
    * - R11
      - The bound on a return after a rate write fails when more than 24
        returns are due in the same step.
      - low
      - The record of a node whose rate is written is expired and placed
        again at the write, and the bound is stated with the returns due.
-     - COVER_R11
+     - ``test-shaper`` case ``rate_change``
    * - R12
      - The two copies of the shared section disagreed on whether the spend
        result is used in S6 or S7 and on the S1 event hold, which as written
@@ -367,11 +367,91 @@ to R13. The text was fixed for each of them before the RTL was written.
      - low
      - One text, with the list apply in S7 and no event hold, because the
        spends no longer pass through the event queue.
-     - COVER_R12
+     - the merged text of the section on shaped throughput
    * - R13
      - A last packet picked while other decisions of the same node are in
        flight stays at the head, which costs up to three idle slots per
        turn of several packets.
      - low
-     - COVER_R13_FIX
-     - COVER_R13
+     - A last packet pops its head at the pick even with older decisions of the same node in flight, and their list applies treat the node as held.
+     - ``test-node`` case ``spend_every_decision``
+
+All-or-nothing shadow batch
+---------------------------
+
+The change that checks every entry of a shadow batch before writing any of
+it was given, once written and built, to a reviewer who had no part in it.
+Each fault below was shown with a concrete case and fixed in the text and
+the RTL, except where the last column says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Subscriber S9 of group G3 waits on the wheel. A batch holds a
+       subscriber map and G3's group map, and both checks pass. The
+       subscriber map is written, S9 returns from the wheel, and the group
+       map is then refused, so the batch is written in part. A pause release
+       or a queued activation does the same.
+     - high
+     - The node scheduler holds wheel returns, pause drains and activations
+       at its insertion channel while the commit holds intake and S1, and
+       lets table requests through. A write refused after its check passed
+       fires an assertion.
+     - B1_COVER
+   * - B2
+     - Two group-map writes refused late were reported as one, with every
+       other entry said to be written.
+     - high
+     - The commit stops at the first refused write, and ``BATCH_STATUS``
+       gives a mask of the entries not written.
+     - ``test-cfg`` case ``batch_late_refusal``, ``make formal-batch``
+   * - B3
+     - A refused batch with a class entry still changed the node scheduler's
+       copy of the subscriber's strict mask, because a check request was
+       seen as a write.
+     - high
+     - Every unit that copies a table ignores a request with ``check`` set.
+     - top test ``batch_atomic`` (a strict bit in the first entry of a
+       refused batch, node share 3.0017)
+   * - B4
+     - No bound on ``BATCH_STATUS.busy`` was stated, so a testbench could not
+       tell a slow commit from a hung one.
+     - medium
+     - ``busy`` falls within 40 + 48 × n + 104 × s cycles of the command for
+       n entries of which s are shaper entries.
+     - top test ``batch_length``
+   * - B5
+     - The side of a counter event that met a commit was left free for ever,
+       and the model's window after the commit was too short with a full
+       intake.
+     - medium
+     - An enqueue counts before a command written 40 or more cycles after
+       ``busy`` falls.
+     - ``batch_rates`` and the counter checks of the reference model
+   * - B6
+     - A batch that moves one node was said never to end with result 2, but
+       a subscriber-map entry ahead of B1's group map still could.
+     - low
+     - The statement is removed.
+     - none needed
+   * - B7
+     - Two stages of one shaper entry applied both, so the earlier one capped
+       the buckets.
+     - low
+     - A second stage to the same table and index replaces the earlier slot.
+     - ``test-cfg`` case ``batch_stage_replace``, top test ``batch_length``
+   * - B8
+     - The test plan's model predicted a refusal for a group whose only
+       backlogged subscriber waits on the wheel, and a late result 2 that
+       the interface rules out.
+     - low
+     - The interface and the bench agree. The reference model's own batch
+       prediction still differs in the cases listed in the known issues.
+     - ``test-cfg`` cases ``batch_commit`` and ``batch_late_refusal``
