@@ -61,13 +61,13 @@ with the state seed of ``make test-top``.
   The interface specification still sends groups to the tail, while the
   shaped-throughput rules of the microarchitecture resume their turn at the
   head.
-- ``shape_range_fast``, ``shape_range_fast_short_tick``,
-  ``shape_committed_refill_full`` and ``shape_sibling_change_full`` (``make
-  test-shaping``) have not yet been run on this tree. Before the rework every
-  100 Gb/s case with a 1,500 B burst missed 1% (0.67 to 0.99), nine of ten
-  subscribers of the fully committed group never sent, and the long sibling
-  run gave 0.9600. ``shape_rates`` and ``shape_empty_rounds``, which failed
-  at 100 Gb/s with a 1,500 B burst before, now measure 1.0000 there.
+- ``shape_range_fast``, ``shape_range_fast_short_tick`` and
+  ``shape_sibling_change_full`` (``make test-shaping``) have not yet been run
+  on this tree. Before the rework every 100 Gb/s case with a 1,500 B burst
+  missed 1% (0.67 to 0.99), and the long sibling run gave 0.9600.
+  ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
+  which failed before, now pass (1.0000 at 100 Gb/s with a 1,500 B burst, and
+  1.0024 for the fully committed group).
 - A bucket gains a whole tick of refill at once. With the reset ``TICK`` of
   64 a 100 Gb/s bucket gains 2,000 B per tick, more than a 1,500 B burst, and
   even at ``TICK`` 8 the wheel return and the check's refill allowance lose
@@ -362,8 +362,9 @@ Verification gaps
   share checks. A test that opens a shaper writes the open setting, which
   takes the node back into them.
 - ``shape_idle_wrap`` idles for one timestamp wrap (2^20 steps, about 8.4
-  million cycles) and takes close to the two-minute budget of a CI test. Four
-  wraps run only in ``make test-shaping``.
+  million cycles). After the shaper rework it took 816 s alone, on a machine
+  that was also running a synthesis, far over the two-minute budget of a CI
+  test. Four wraps run only in ``make test-shaping``.
 - The node scheduler's RAM change and its split into ``tu_node_sched`` and
   ``tu_node_insert`` were checked by the node bench, its assertions that
   compare every merged view with a copy of the RAM contents, the top-level

@@ -1309,11 +1309,11 @@ no margin.
 Shaping results
 ---------------
 
-The shaping tests were run against the shaper engine and the node scheduler
-as merged on this branch. The ``make test-top`` figures come from the last run
-after merging the shaper engine with main. The ``make test-shaping`` figures
-were measured before that merge, on earlier versions of the shaper engine,
-and were not repeated after it. Rates are given as measured over configured.
+The shaping tests were run after the node scheduler and the shaper engine
+were reworked for shaped throughput, on the ``make build-top`` binary, each
+test alone with the state seed of ``make test-top``. Rates are given as
+measured over configured. The rows that say so were measured before the
+rework and have not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -1322,81 +1322,108 @@ and were not repeated after it. Rates are given as measured over configured.
      - Target
      - Measured
      - Make target
-   * - ``shape_rates``, ten cases from 1 Mb/s to 50 Gb/s
+   * - ``shape_rates``, eleven cases from 1 Mb/s to 100 Gb/s, the subscriber
+       at 100 Gb/s with 64 B and a 1,500 B burst among them
      - 1.00 within 1%
-     - 0.9998 to 1.0003
+     - 0.9998 to 1.0001, and 1.0000 at 100 Gb/s
      - ``make test-top``
-   * - ``shape_rates``, subscriber at 100 Gb/s, 64 B, 1,500 B burst
-     - 1.00 within 1%
-     - 0.6322 (fails)
-     - ``make test-top``
-   * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
-     - 1.00 within 1%
-     - 62 within 1%. Nine others are the 100 Gb/s cases with a 1,500 B
-       burst: 0.70 to 0.76 with 64 B, 0.983 to 0.990 with 9,216 B, 0.95 to
-       0.99 mixed. The tenth is a subscriber at 1 Gb/s with 64 B and a
-       1,500 B burst at 0.9525
-     - ``make test-shaping``
-   * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
-     - 1.00 within 1%
-     - 71 within 1%. A subscriber at 100 Gb/s with 64 B and a 1,500 B burst
-       gets 0.9784
-     - ``make test-shaping``
-   * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
-     - 1.00 within 1%
-     - 0.9998 to 1.0006. At 64 kb/s two packets of 64 B over 8.4 million
-       cycles (21 ms), in a run of 43 ms simulated
-     - ``make test-shaping``
    * - ``shape_empty_rounds`` at 20, 50 and 100 Gb/s
      - 1.00 within 1%
-     - 1.0001, 1.0000, 0.9896 (fails at 100 Gb/s)
+     - 1.0000, 1.0000, 1.0000
      - ``make test-top``
    * - ``shape_rate_change`` at 1 Gb/s, 3 Gb/s, 400 Mb/s, and the parked
        node at 1 Gb/s
      - 1.00 within 1%
-     - 0.9999, 0.9998, 1.0000, 1.0000
+     - 1.0000, 1.0000, 1.0000, 1.0000
      - ``make test-top``
-   * - ``shape_rate_change`` return of the parked node after its change
-     - 41,391 cycles (refill time plus 257 ticks and 4 × 2 + 200)
-     - 24,742 cycles
+   * - ``shape_rate_change`` first departure of the parked node after its
+       change
+     - 33,011 cycles (refill at 24,735 plus 8,192 + 36 + 48)
+     - 24,746 cycles
      - ``make test-top``
    * - ``shape_idle_wrap`` packets in the burst before and after the idle time
      - 18 and 18
      - 18 and 18, then 1.0000 of 10 Mb/s
      - ``make test-top``
-   * - ``shape_idle_wrap_full``, the same after four wraps (33.6 million
-       idle cycles)
-     - 18 and 18
-     - 18 and 18, then 1.0001 of 10 Mb/s
-     - ``make test-shaping``
    * - ``shape_strict_wait`` longest wait
      - 336 cycles with an empty strict queue, plus any wait for its own PIR
      - 34 cycles, 302 cycles inside the bound at worst
      - ``make test-top``
-   * - ``throughput`` with every shaper at its reset entry
+   * - ``shape_strict_bulk`` strict waits against the bound from the return
+     - 0 cycles over or less, four or more packets meeting a spending bulk
+       packet, port quiet 624 cycles or less
+     - 145 cycles over at worst (5 of 98 over, fails), 4 packets, 524 cycles
+     - ``make test-top``
+   * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
      - 1.000 and 1.000
      - ``make test-top``
+   * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
+       burst
+     - 1 enqueue and 1 dequeue per 2 cycles
+     - 1.000 and 1.000, with 16 departures that left a bucket spent in the
+       window
+     - ``make test-top``
+   * - ``shape_open_writeback``, reset entries written back
+     - result 0, then 1 dequeue per 2 cycles
+     - result 0 for all three, 1.000
+     - ``make test-top``
    * - ``shape_sibling_change`` shaped rate, then share
      - 1.00 within 1%, then 3.00 within 1%
-     - 0.3578 (20,021 packets, fails), then 3.0054
+     - 0.9603 (19,751 packets, fails), then 2.9982
      - ``make test-top``
-   * - ``shape_committed`` and ``shape_committed_refill``
-     - committed rate within 1%
-     - not measured, the committed subscriber stops being served (fails)
+   * - ``shape_sibling_group`` shaped group rate, then share
+     - 1.00 within 1%, then 3.00 within 1%
+     - 0.3923 (19,763 packets, fails), then 2.9951
+     - ``make test-top``
+   * - ``shape_sibling_control`` share
+     - 3.00 within 1%
+     - 2.9982
+     - ``make test-top``
+   * - ``shape_committed`` committed subscriber, group, excess share
+     - 1.00, 1.00 and 3.00 within 1%
+     - 1.0000, 1.0000, 3.0000
+     - ``make test-top``
+   * - ``shape_committed_refill``
+     - 100 Mb/s within 1%
+     - 1.0000
      - ``make test-top``
    * - ``shape_committed_refill_full``
      - 10 Mb/s within 1%
-     - not measured, nine of ten subscribers never send (fails)
+     - 1.0024 (42 packets over 20.4 million cycles)
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.014 to 1.036, and 0.457 to 0.471 (fails). The slow ones are served
-       late and then send what their buckets saved, which their window shows
-       as a rate above the setting
+     - 0.9998 to 1.0168, and 0.428 to 0.452 (fails)
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 0.65, at 0.465 dequeues per slot (fails)
+     - 0.6175, at 0.441 dequeues per slot (fails)
      - ``make test-shaping``
-
+   * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
+       head
+     - each under 0.02 of the slots
+     - 0.0000 and 0.0038, with 0.557 of the slots idle
+     - ``make test-shaping``
+   * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
+     - 1.00 within 1%
+     - before the rework: 62 within 1%, the 100 Gb/s cases with a 1,500 B
+       burst at 0.70 to 0.99 and a subscriber at 1 Gb/s with 64 B at 0.9525
+     - ``make test-shaping``
+   * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
+     - 1.00 within 1%
+     - before the rework: 71 within 1%, a subscriber at 100 Gb/s with 64 B
+       and a 1,500 B burst at 0.9784
+     - ``make test-shaping``
+   * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
+     - 1.00 within 1%
+     - before the rework: 0.9998 to 1.0006
+     - ``make test-shaping``
+   * - ``shape_idle_wrap_full``, four wraps (33.6 million idle cycles)
+     - 18 and 18
+     - before the rework: 18 and 18, then 1.0001 of 10 Mb/s
+     - ``make test-shaping``
+   * - ``shape_sibling_change_full`` over 1,000,000 packets
+     - 1.00 within 1%, then 3.00 within 1%
+     - before the rework: 0.9600, then 2.9982
+     - ``make test-shaping``
