@@ -353,6 +353,16 @@ Verification gaps
   check. The model's overdraw check therefore allows 40 cycles of refill (one
   step and 32 cycles from the check to the bus), and a rate increase is
   granted over the 256 cycles before its write completes.
+- The model gives a spent node on the path of a strict packet 36 cycles to
+  come back (the return lateness with n = 2 and one step) before the strict
+  window starts. Under many returns due at once the specification allows
+  more, and the pins do not show n, so a strict test on a heavily shaped port
+  could report a false strict error.
+- ``shape_strict_bulk`` relies on the timing of the design to place strict
+  packets between the pick and the apply of a spending bulk packet. After
+  the rework only 4 of its 98 strict packets did, exactly its minimum, so a
+  change of pipeline timing can leave the case of finding T2 untested and
+  fail the test on that count alone.
 - Empty class decisions and squashes are not visible at the pins.
   ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
   measurement hook read by hierarchical reference, so its slot breakdown
