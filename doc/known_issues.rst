@@ -28,8 +28,8 @@ with the state seed of ``make test-top``.
   ==========================================  =========
   Outcome of the slot                         Per slot
   ==========================================  =========
-  Idle (nothing started or nothing ready)     0.5569
-  Sent                                        0.4409
+  Idle (nothing started or nothing ready)     0.5560
+  Sent                                        0.4402
   Empty class decision                        0.0001
   Squashed for PIR (target under 0.02)        0.0000
   Squashed for another reason                 0.0000

@@ -1403,7 +1403,7 @@ rework and have not been repeated.
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0038, with 0.557 of the slots idle
+     - 0.0000 and 0.0038, with 0.556 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%

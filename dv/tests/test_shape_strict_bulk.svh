@@ -18,7 +18,7 @@ task automatic test_shape_strict_bulk(tu_env env);
   localparam int Burst = 1500;
   localparam int FirstOffset = -48;
   localparam int LastOffset = 144;
-  localparam int OffsetStep = 4;
+  localparam int OffsetStep = 2;
   localparam int Rounds = 2;
   localparam int MinHits = 4;
   localparam longint GapLimit = 2 * MaxPacketCycles + 48;  // port quiet while strict waits
