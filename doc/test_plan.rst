@@ -479,7 +479,7 @@ Tests
        1 Gb/s PIR with a 1,500 B burst and 1,500 B bulk packets, so every
        bulk packet spends its bucket for about 4,900 cycles, and a strict
        class 7. A 64 B strict packet is
-       posted at 49 offsets from −48 to +144 cycles of the cycle at which
+       posted at 97 offsets from −48 to +144 cycles of the cycle at which
        the bucket turns positive again, twice. Subscribers 25 (9,216 B) and
        26 (1,500 B) of the same group stay backlogged, and no other group is
        loaded
