@@ -28,8 +28,8 @@ with the state seed of ``make test-top``.
   ==========================================  =========
   Outcome of the slot                         Per slot
   ==========================================  =========
-  Idle (nothing started or nothing ready)     0.5569
-  Sent                                        0.4409
+  Idle (nothing started or nothing ready)     0.5560
+  Sent                                        0.4402
   Empty class decision                        0.0001
   Squashed for PIR (target under 0.02)        0.0000
   Squashed for another reason                 0.0000
@@ -61,13 +61,13 @@ with the state seed of ``make test-top``.
   The interface specification still sends groups to the tail, while the
   shaped-throughput rules of the microarchitecture resume their turn at the
   head.
-- ``shape_range_fast``, ``shape_range_fast_short_tick``,
-  ``shape_committed_refill_full`` and ``shape_sibling_change_full`` (``make
-  test-shaping``) have not yet been run on this tree. Before the rework every
-  100 Gb/s case with a 1,500 B burst missed 1% (0.67 to 0.99), nine of ten
-  subscribers of the fully committed group never sent, and the long sibling
-  run gave 0.9600. ``shape_rates`` and ``shape_empty_rounds``, which failed
-  at 100 Gb/s with a 1,500 B burst before, now measure 1.0000 there.
+- ``shape_range_fast``, ``shape_range_fast_short_tick`` and
+  ``shape_sibling_change_full`` (``make test-shaping``) have not yet been run
+  on this tree. Before the rework every 100 Gb/s case with a 1,500 B burst
+  missed 1% (0.67 to 0.99), and the long sibling run gave 0.9600.
+  ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
+  which failed before, now pass (1.0000 at 100 Gb/s with a 1,500 B burst, and
+  1.0024 for the fully committed group).
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.924 of their load, with 1.4% of slots on
@@ -423,6 +423,16 @@ Verification gaps
   check. The model's overdraw check therefore allows 40 cycles of refill (one
   step and 32 cycles from the check to the bus), and a rate increase is
   granted over the 256 cycles before its write completes.
+- The model gives a spent node on the path of a strict packet 36 cycles to
+  come back (the return lateness with n = 2 and one step) before the strict
+  window starts. Under many returns due at once the specification allows
+  more, and the pins do not show n, so a strict test on a heavily shaped port
+  could report a false strict error.
+- ``shape_strict_bulk`` relies on the timing of the design to place strict
+  packets between the pick and the apply of a spending bulk packet. After
+  the rework only 4 of its 98 strict packets did, exactly its minimum, so a
+  change of pipeline timing can leave the case of finding T2 untested and
+  fail the test on that count alone.
 - Empty class decisions and squashes are not visible at the pins.
   ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
   measurement hook read by hierarchical reference, so its slot breakdown
@@ -432,8 +442,9 @@ Verification gaps
   share checks. A test that opens a shaper writes the open setting, which
   takes the node back into them.
 - ``shape_idle_wrap`` idles for one timestamp wrap (2^20 steps, about 8.4
-  million cycles) and takes close to the two-minute budget of a CI test. Four
-  wraps run only in ``make test-shaping``.
+  million cycles). After the shaper rework it took 816 s alone, on a machine
+  that was also running a synthesis, far over the two-minute budget of a CI
+  test. Four wraps run only in ``make test-shaping``.
 - The node scheduler's RAM change and its split into ``tu_node_sched`` and
   ``tu_node_insert`` were checked by the node bench, its assertions that
   compare every merged view with a copy of the RAM contents, the top-level
