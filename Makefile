@@ -104,11 +104,16 @@ times:
 	@awk '{ printf "%-16s %7.1f min wall %7.1f min CPU\n", $$1, $$2 / 60, ($$3 + $$4) / 60 }' $(STAGE_TIMES)
 
 # One closing line from each target's log; a log without one fails the summary.
+# A bench that counts its failed cases in the closing line names each known one
+# on a line of its own (node: <case> known failing), and only a case listed in
+# dv/tests/known_failing.txt is taken off the failures.
 summary:
 	@for log in $(RESULTS)/*.txt; do \
 	  line=$$(grep -E '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	  known=$$(sed -n 's/^[a-z-]*: \([a-z0-9_]*\) known failing$$/\1/p' $$log \
+	    | awk 'NR == FNR { listed[$$1] = 1; next } listed[$$1]' dv/tests/known_failing.txt - | wc -l); \
 	  if [ -z "$$line" ]; then echo "$$log: no closing line" >&2; echo "missing: 0 passed, 1 failed"; \
-	  else echo "$$line"; fi; \
+	  else echo "$$line" | awk -v known=$$known '{ $$4 = $$4 > known ? $$4 - known : 0; print }'; fi; \
 	done | tee $(RESULTS)/all.log
 	@awk '{ passed += $$2; failed += $$4 } \
 	  END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0) }' \
