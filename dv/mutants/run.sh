@@ -156,11 +156,13 @@ else
 
   # EQUIVALENCE
   # A row with an eqy script of its own is proved equivalent instead of run. The
-  # script reads @GOLD@ and @GATE@ with the shared cells in @CELLS@.
+  # script reads @GOLD@ and @GATE@ with the shared cells in @CELLS@, and other files
+  # of the copy under @TREE@.
   proof=$root/dv/mutants/$id.eqy
   if [ -f "$proof" ] && [ -z "$other_test" ]; then
     cells="$tree/rtl/tu_pkg.sv $(sed "s|^|$tree/|" "$tree/rtl/cells.f" | tr '\n' ' ')"
-    sed -e "s|@CELLS@|$cells|" -e "s|@GOLD@|$target.orig|" -e "s|@GATE@|$target|" "$proof" \
+    sed -e "s|@CELLS@|$cells|" -e "s|@GOLD@|$target.orig|" -e "s|@GATE@|$target|" \
+      -e "s|@TREE@|$tree|g" "$proof" \
       > "$work/$id.eqy"
     (cd "$work" && timeout "$limit" eqy -f "$id.eqy" > "$work/eqy.log" 2>&1)
     status=$?
