@@ -47,8 +47,9 @@ Units
    * - ``tu_shaper``
      - CIR and PIR buckets per level in ``tu_shaper_level``, the S5 check in
        ``tu_shaper_check``, the E5 update in ``tu_shaper_update``, event
-       queues in ``tu_shaper_events``, returns in ``tu_shaper_arm``,
-       ``tu_shaper_short`` and ``tu_shaper_wheel``, step rates and
+       queues in ``tu_shaper_events``, returns in ``tu_shaper_returns``
+       (``tu_shaper_arm``, ``tu_shaper_short``, ``tu_shaper_wheel``), step
+       rates and
        reciprocals in ``tu_shaper_rate`` and ``tu_shaper_recip``
    * - ``tu_stats``
      - queue counter RAMs, drop-reason counters, counter table commands
@@ -1034,8 +1035,9 @@ reciprocal dividers (``tu_shaper_recip``) and one ``tu_shaper_level`` per
 level. A level keeps its state RAM, op pipeline and write history in
 ``tu_shaper_level``, the S5 check in ``tu_shaper_check``, the E5 update and
 its flags in ``tu_shaper_update``, its event queue in ``tu_shaper_events``
-and its returns in ``tu_shaper_arm`` (the wait), ``tu_shaper_short`` (the
-short-wait list) and ``tu_shaper_wheel`` (the slots). The subscriber and
+and its returns in ``tu_shaper_returns``, which holds ``tu_shaper_arm`` (the
+wait), ``tu_shaper_short`` (the short-wait list) and ``tu_shaper_wheel`` (the
+slots). The subscriber and
 group levels keep their state in ``tu_ram_1r1w`` (4,096 and 512 entries) and
 have a wheel and a short-wait list. The port level uses the same module with
 16 entries, which stay in flops, and no returns. The state RAM is cleared by
@@ -1206,10 +1208,11 @@ Wait
   the E5 write in four cycles: a = (−b) >> ``Es``, k' = (a × floor(2^31 /
   ``Ms``)) >> 31 and k = k' + 1 when (k' + 1) × ``Ms`` ≤ a. k' is never above
   floor(a / ``Ms``) and at most one below it while a < 2^31, so k is exact
-  for every wait up to 65,535 steps, where it is capped. The record is due at
-  step t + k + 1, the first step at which the bucket is positive. A capped
-  record is visited at its due step and armed again, which costs one service
-  op per 524,288 cycles of wait.
+  there, capped at 65,535 steps. The record is due at step t + k + 1, the
+  first step at which the bucket is positive. When a is 2^31 or more the wait
+  is at least 2^15 steps, and the record is placed 32,768 steps ahead, never
+  after its true due step. A capped record is visited and armed again, which
+  costs one service op per 262,144 cycles of wait.
 
 Short-wait list
   A record due less than 8 steps after the current step goes into the
@@ -1280,7 +1283,7 @@ Table commands
   range, which answers at once when ``check`` is set in the request or the
   value is refused. An accepted write computes the two
   step rates (a 12-cycle shift-and-add of M × S) and their reciprocals (a
-  17-cycle restoring divider). The level then holds the node. Every decision
+  32-cycle restoring divider). The level then holds the node. Every decision
   through it that reads the entry from then on answers its own check high and
   raises ``hold_o``, which the top turns into a low ``port_ok``, so the node
   scheduler squashes the decision without parking the node and the decision
@@ -1587,10 +1590,11 @@ keeps these RAMs in flops:
 
 - every RAM of the node scheduler (4,826 bits, of which the 32 × 29
   subscriber configuration is the largest),
-- the group and port shaper states (2 × 236 and 16 × 236 bits) and the two
-  wheels' next pointers (4,708 bits in all).
+- the group shaper state (2 × 286 bits).
 
-At product size only the port shaper state (3,776 bits) stays in flops.
+The port shaper state (16 × 286 bits) is above the limit at every size and
+goes on a register-file macro. At the layout size the two wheels' words
+(64 × 34 and 4 × 29 bits) also stay in flops.
 
 The 16 drop-reason counters of ``tu_stats`` (2,048 flop bits) are not a size.
 Every reason value from 0 to 15 is a counter that table 13 can write and read,
