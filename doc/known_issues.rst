@@ -46,8 +46,8 @@ These shaping tests fail and stay in the suite, listed in
   1,500 B burst gets 0.9784.
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
-  to 75% of the slot rate, carry 0.924 of their load, with 1.4% of slots on
-  stale heads. Every decision spends both buckets, so every return is a CIR
+  to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
+  stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
   return followed by a PIR return. Taking the pair in one insertion op raised
   the figure from 0.751. The rest of the loss has not been traced.
 - ``shape_mixed_port`` (``make test-shaping``, design-review finding 10): the

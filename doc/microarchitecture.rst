@@ -498,6 +498,10 @@ Pick rules
   decisions in flight until their list applies, and S3 sees only two entries
   of a list.
 
+  S2 also prefers a ready second group while S3 is serving the head group
+  from a list with no second entry. When that subscriber is a last packet,
+  the group has no work left for the next decision.
+
   A served head that is a last packet is also popped by its own pick (a held
   pop), whatever else of it is in flight. A served second entry is never
   popped at the pick. The head's entry flag stays set, because the decision
@@ -600,6 +604,29 @@ Pops in flight
 
   The merge is a chain of up to four compares at subscriber level and five
   at group level in front of the flag RAM addresses. It has not been timed.
+
+Late group pop
+  A group whose last subscriber in a tier is popped held at S3 has no work
+  left for later picks, but its own pick at S2 could not know that. When
+  the S3 pick pops the head of a list that has no second entry, and the
+  subscriber tier is the port tier, the decision's group record (still
+  without a pop) takes a held pop of the group in phase 1 of S3. The pop is
+  made on the view of the S2 pick of the same slot, with that view's head
+  and next entry, and only when:
+
+  - that view is of the decision's port and tier and has the group live at
+    its head;
+  - the S2 pick makes no pop of its own;
+  - neither the list apply of the slot nor the deferred insertion write of
+    the next phase 0 works on that port.
+
+  The deferred write merges only the youngest record after its link, and
+  the S2 view already holds the link, so a late pop next to that write
+  would be merged in the wrong order. From then on the group is held like a
+  group whose own pick was a last packet. Its list apply clears the entry
+  when the group has no work left, and otherwise pushes it back at the head
+  or appends it after a rotation, so a wrong guess only keeps the group out
+  of the port list until that apply.
 
 Flag queue
   Squashes for PIR and stale pops set or clear flag bits in phase 1, where

@@ -782,6 +782,12 @@ reports one. ``+CASE=<name>`` runs one case.
        followed by a PIR return
      - at least 99% carried, PIR squashes and stale-head slots each under
        2% of slots
+   * - ``spend_small_groups``
+     - 16 groups of two PIR-limited subscribers on one port, 64 B packets
+       summed to 72% of the slot rate, so a pick often takes the last work
+       of its group
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings

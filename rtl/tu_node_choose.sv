@@ -57,7 +57,8 @@ module tu_node_choose
     input  logic                     sub_held_in_flight_i,
     output logic                     s3_ok_o,
     output pick_t                    s3_pick_o,
-    output pick_pop_t                s3_pop_o
+    output pick_pop_t                s3_pop_o,
+    output logic                     s3_emptied_o           // held pop of the group's last work
 );
 
   function automatic logic same_bulk(tier_e a, tier_e b);
@@ -201,6 +202,14 @@ module tu_node_choose
     end
   end
 
+  // A head group that S3 serves from a list of one entry is likely to have no work left,
+  // and a late pop at S3 hides it only from the picks after this one.
+  logic head_thin_in_s3;
+
+  assign head_thin_in_s3 = flight_valid_i[FlightS3] && flight_i[FlightS3].action == ActServe
+      && flight_i[FlightS3].group == group_t'(group_head_i)
+      && flight_i[FlightS3].port_tier == s2_tier_i && !sub_has_second_i;
+
   // S2 GROUP
   // A head with a subscriber pop in flight gives way to a ready second group, because
   // until that pop is applied S3 sees the same stale subscriber and would spend the slot
@@ -223,7 +232,7 @@ module tu_node_choose
         bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i) &&
         (!bulk || group_second_flags_i.positive);
     prefer_second = ((group_popping(head) && !group_popping(second)) ||
-                     (waiting_q && waiting_group_q == head)) && second_ready;
+                     (waiting_q && waiting_group_q == head) || head_thin_in_s3) && second_ready;
     s2_pick_o = '0;
     s2_pick_o.port = s2_port_i;
     s2_pick_o.port_tier = s2_tier_i;
@@ -345,6 +354,10 @@ module tu_node_choose
       s3_pop_o = '0;
     end
   end
+
+  // A held pop of the only subscriber listed leaves the group without work in that tier.
+  assign s3_emptied_o = s3_ok_o && s3_i.action == ActServe && s3_pop_o.pop && s3_pop_o.held
+      && !sub_has_second_i && s3_i.tier == s3_i.port_tier;
 
   assign s3_found_none = flight_valid_i[FlightS3] && !s3_ok_o && s3_i.action == ActServe;
 

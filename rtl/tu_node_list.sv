@@ -40,6 +40,8 @@ module tu_node_list
     output logic                             pick_clear_room_o,
     output logic                             pick_held_in_flight_o,
     input  pick_pop_t                        pick_pop_i,
+    input  logic                             late_pop_i,             // phase 1
+    input  logic      [ ChildWidth-1:0]      late_node_i,
     output logic      [ NumParents-1:0][2:0] parent_nonempty_o,
 
     // INSERTION
@@ -388,6 +390,35 @@ module tu_node_list
         apply_child_i == child_of(pick_list_q.second)))));
   end
 
+  // LATE POP
+  // A child whose last work was taken at the next level down is popped held for its
+  // decision one slot after the pick, on the view of the current pick. The pop is dropped
+  // when the current pick, the list apply of the slot or the next deferred write works on
+  // the same list, because those would merge it out of order.
+  logic late_view;
+  logic late_pop;
+  record_t late_record;
+
+  assign late_view = record_q[0].parent == node_t'(pick_parent_i) && record_q[0].tier == pick_tier_i
+      && pick_list_q.nonempty && child_of(
+      pick_list_q.head
+  ) == late_node_i && live(
+      head_flags, pick_tier_i
+  );
+
+  assign late_pop = late_pop_i && late_view && !record_q[0].pop && !pick_pop_i.pop
+      && !(apply_active && apply_parent_i == pick_parent_i)
+      && !(deferred_q && deferred_parent_q == pick_parent_i && deferred_link_q[pick_tier_i]);
+
+  always_comb begin
+    late_record = record_q[0];
+    late_record.pop = 1'b1;
+    late_record.held = 1'b1;
+    late_record.included = 1'b0;
+    late_record.node = pick_list_q.head;
+    late_record.next = pick_next;
+  end
+
   assign clear_valid = phase_i && pick_pop_i.pop && !pick_pop_i.held;
   assign clear_child = child_of(pick_list_q.head);
 
@@ -687,6 +718,9 @@ module tu_node_list
         if (apply_commit && record_q[i-1].parent == node_t'(apply_parent_i)) begin
           record_q[i].included <= 1'b1;
         end
+      end
+      if (late_pop) begin
+        record_q[1] <= late_record;
       end
       record_q[0] <= '{
           pop: pick_pop_i.pop,

@@ -66,6 +66,8 @@ module tu_node_pipe
     input  logic                     sub_held_in_flight_i,
     output pick_t                    s3_pick_o,
     output pick_pop_t                sub_pop_o,
+    output logic                     group_late_pop_o,      // phase 1
+    output group_t                   group_late_node_o,
 
     // DECISION PIPELINE
     output logic       s3_valid_o,
@@ -216,6 +218,7 @@ module tu_node_pipe
   logic s3_ok;
   pick_t s3_pick;
   pick_pop_t s3_pop;
+  logic s3_emptied;
   logic s3_live;  // the S3 choice goes on to S4
   logic [FlightStages-1:0] flight_valid;
   pick_t [FlightStages-1:0] flight;
@@ -240,6 +243,8 @@ module tu_node_pipe
   // Pops are recorded only for choices that go on.
   assign group_pop_o = s2_live ? s2_pop : '0;
   assign sub_pop_o = s3_live ? s3_pop : '0;
+  assign group_late_pop_o = s3_live && s3_emptied;
+  assign group_late_node_o = s3_q.group;
   assign overhead_charge = charge_t'(ChargeWidth'(signed'(control_i.overhead)));
   assign min_charge = charge_t'(64) + overhead_charge;
 
@@ -315,7 +320,8 @@ module tu_node_pipe
       .sub_held_in_flight_i(sub_held_in_flight_i),
       .s3_ok_o(s3_ok),
       .s3_pick_o(s3_pick),
-      .s3_pop_o(s3_pop)
+      .s3_pop_o(s3_pop),
+      .s3_emptied_o(s3_emptied)
   );
 
   // S4 CLASS

@@ -168,6 +168,8 @@ module tu_node_sched
   logic group_pick_clear_room;
   logic group_unused_held_in_flight;
   pick_pop_t group_pick_pop;
+  logic group_late_pop;
+  group_t group_late_node;
   logic [NumPorts-1:0][2:0] port_nonempty;
   logic [MaxPorts-1:0][2:0] port_nonempty_all;
   logic group_ins_read;
@@ -268,6 +270,8 @@ module tu_node_sched
       .sub_held_in_flight_i(sub_pick_held_in_flight),
       .s3_pick_o(s3_pick),
       .sub_pop_o(sub_pick_pop),
+      .group_late_pop_o(group_late_pop),
+      .group_late_node_o(group_late_node),
       .s3_valid_o(s3_valid_o),
       .s4_valid_i(s4_valid_i),
       .s4_rsp_i(s4_rsp_i),
@@ -465,6 +469,8 @@ module tu_node_sched
       .pick_clear_room_o        (sub_pick_clear_room),
       .pick_held_in_flight_o    (sub_pick_held_in_flight),
       .pick_pop_i               (sub_pick_pop),
+      .late_pop_i               (1'b0),
+      .late_node_i              ('0),
       .parent_nonempty_o        (sub_parent_nonempty),
       .ins_read_i               (sub_ins_read),
       .ins_child_i              (sub_ins_child[SubWidth-1:0]),
@@ -539,6 +545,8 @@ module tu_node_sched
       .pick_clear_room_o(group_pick_clear_room),
       .pick_held_in_flight_o(group_unused_held_in_flight),
       .pick_pop_i(group_pick_pop),
+      .late_pop_i(group_late_pop),
+      .late_node_i(group_late_node[GroupIndexWidth-1:0]),
       .parent_nonempty_o(port_nonempty),
       .ins_read_i(group_ins_read),
       .ins_child_i(group_index),

@@ -1579,7 +1579,8 @@ module node_tb;
   task automatic pir_limited_run(bit group_level, int groups[], int rate_milli, int spread,
                                  output real carried, output real squash_share,
                                  output real stale_share, output real sent_share,
-                                 input bit with_cir = 1'b0);
+                                 input bit with_cir = 1'b0, input int per_group = SubsPerGroup,
+                                 input bit one_port = 1'b0);
     int nodes[$];
     int subs[$];
     longint bytes;
@@ -1601,7 +1602,14 @@ module node_tb;
       end
     end else begin
       foreach (groups[i]) begin
-        for (int s = 0; s < SubsPerGroup; s++) begin
+        if (one_port) begin
+          table_status_e status;
+          logic [127:0] data;
+          table_access(TableGroupMap, groups[i], 1'b1, 128'(0), status, data);
+          check(status == TableOk, "group map write refused");
+          port_of_group[groups[i]] = 0;
+        end
+        for (int s = 0; s < per_group; s++) begin
           subs.push_back(groups[i] * SubsPerGroup + s);
           nodes.push_back(groups[i] * SubsPerGroup + s);
         end
@@ -1691,6 +1699,27 @@ module node_tb;
     check(squash_share < 0.02, "PIR squashes over 2% of slots");
     check(stale_share < 0.02, "stale-head slots over 2% of slots");
     finish_test("spend_every_decision");
+  endtask
+
+  // Sixteen groups of two PIR-limited subscribers on port 0, summed to 72% of the slot rate as
+  // on the mixed port of the top.
+  // Every pick is the last packet of its subscriber and often of its group too, so the
+  // port list keeps meeting groups whose only work is the decision in flight.
+  task automatic test_spend_small_groups();
+    real carried;
+    real squash_share;
+    real stale_share;
+    real sent_share;
+    int groups[16];
+    foreach (groups[i]) groups[i] = i;
+    pir_limited_run(1'b0, groups, 920, 2, carried, squash_share, stale_share, sent_share,
+                    1'b0, 2, 1'b1);
+    $display("node: spend_small_groups %f carried, slots %f sent, %f PIR squash, %f stale",
+             carried, sent_share, squash_share, stale_share);
+    check(carried >= 0.99, "port of small groups below 99% of its offered load");
+    check(squash_share < 0.02, "PIR squashes over 2% of slots");
+    check(stale_share < 0.02, "stale-head slots over 2% of slots");
+    finish_test("spend_small_groups");
   endtask
 
   // The same port with CIR equal to PIR, as on the mixed port of the top, so every decision
@@ -2137,6 +2166,7 @@ module node_tb;
     if (selected("bound_skip")) test_bound_skip();
     if (selected("spend_every_decision")) test_spend_every_decision();
     if (selected("spend_cir_and_pir")) test_spend_cir_and_pir();
+    if (selected("spend_small_groups")) test_spend_small_groups();
     if (selected("strict_after_last_pick")) test_strict_after_last_pick();
     if (selected("stale_head_twice")) test_stale_head_twice();
     if (selected("group_spend_at_apply")) test_group_spend_at_apply();
