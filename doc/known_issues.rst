@@ -251,13 +251,26 @@ Decision pipeline
   cycles after the spend, which the shaper's step of eight cycles gives. An
   assertion checks it, and the node bench's shaper model holds each return
   for eight cycles.
-- On a local merge with the reworked shaper (``make build-top``, state seed
-  4099), ``shape_mixed_port`` carried 0.619 of its offered load at 0.442
-  dequeues per slot, with the 120 Mb/s subscribers at 0.42 to 0.45 of their
-  rate, while ``drr_node``, ``throughput``, ``strict_wait``,
-  ``shape_strict_wait`` and ``drr_class`` passed. Taking CIR and PIR returns
-  as one op did not change the figure. The top has no slot outcome count
-  yet, so the loss is not traced.
+- ``shape_mixed_port`` is not changed by the late group pop. With it, a
+  local build of the top (``make JOBS=2 build-top``, then the test alone
+  with ``+verilator+rand+reset+2 +verilator+seed+4099``) carried 0.6156 of
+  the offered load at 0.4395 dequeues per slot, with the 120 Mb/s
+  subscribers at 0.418 to 0.445 of their rate and the 10 Mb/s ones at 0.987
+  to 1.021. Per slot, 0.5601 were idle, 0.4395 sent and 0.0044 stale, with
+  no squashes or kills. ``drr_node``, ``throughput``, ``strict_wait``,
+  ``drr_class``, ``shape_strict_wait`` and ``throughput_shaped`` passed on
+  the same build. Only the 120 Mb/s subscribers lose, and a node that comes
+  back late still sends at its rate unless it misses whole refills, so we
+  suspect the return path (the shaper's wheel visits or the insertion
+  channel) rather than the picks. That is not traced yet.
+- ``spend_small_groups`` (``make test-node``) passes with and without the
+  late group pop (0.9998 carried), so it does not reproduce the loss of
+  ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
+  without the late pop and 0.985 with it.
+- Passing over a thin head group at S2 raises the stale-head slots of the
+  node bench, from 0.85% to 1.73% in ``spend_every_decision`` and from 1.4%
+  to 3.0% in ``spend_cir_and_pir``. With the late pop alone they are 1.19%
+  and 1.58%. The cause is not traced.
 - The node bench case ``margin_skip`` was replaced by ``bound_skip``, which
   checks 99% of the summed PIR at both levels (100.0% and 99.99%). The
   design review table still names ``margin_skip``.
