@@ -259,10 +259,14 @@ Decision pipeline
   to 1.021. Per slot, 0.5601 were idle, 0.4395 sent and 0.0044 stale, with
   no squashes or kills. ``drr_node``, ``throughput``, ``strict_wait``,
   ``drr_class``, ``shape_strict_wait`` and ``throughput_shaped`` passed on
-  the same build. Only the 120 Mb/s subscribers lose, and a node that comes
-  back late still sends at its rate unless it misses whole refills, so we
-  suspect the return path (the shaper's wheel visits or the insertion
-  channel) rather than the picks. That is not traced yet.
+  the same build. A second local build with counters in the node scheduler
+  showed where the slots go. Over 200,000 slots inside the window, S1 started
+  no decision in 0.588 of them, S2 found no group in 0.003 and S3 found no
+  subscriber in 0.019. The insertion channel took 0.051 shaper events per
+  slot (every one a CIR and PIR pair) and no activation. Most sends therefore
+  leave the bucket positive, and the loss is at S1, where the port is not
+  eligible (``port_ready_i`` low, its PIR, or no listed work). Which of these
+  holds S1 is not traced yet.
 - ``spend_small_groups`` (``make test-node``) passes with and without the
   late group pop (0.9998 carried), so it does not reproduce the loss of
   ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
