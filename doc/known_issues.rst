@@ -70,8 +70,8 @@ with the state seed of ``make test-top``.
   1.0024 for the fully committed group).
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
-  to 75% of the slot rate, carry 0.924 of their load, with 1.4% of slots on
-  stale heads. Every decision spends both buckets, so every return is a CIR
+  to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
+  stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
   return followed by a PIR return. Taking the pair in one insertion op raised
   the figure from 0.751. The rest of the loss has not been traced.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
@@ -231,13 +231,30 @@ Decision pipeline
   cycles after the spend, which the shaper's step of eight cycles gives. An
   assertion checks it, and the node bench's shaper model holds each return
   for eight cycles.
-- On a local merge with the reworked shaper (``make build-top``, state seed
-  4099), ``shape_mixed_port`` carried 0.619 of its offered load at 0.442
-  dequeues per slot, with the 120 Mb/s subscribers at 0.42 to 0.45 of their
-  rate, while ``drr_node``, ``throughput``, ``strict_wait``,
-  ``shape_strict_wait`` and ``drr_class`` passed. Taking CIR and PIR returns
-  as one op did not change the figure. The top has no slot outcome count
-  yet, so the loss is not traced.
+- ``shape_mixed_port`` is not changed by the late group pop. With it, a
+  local build of the top (``make JOBS=2 build-top``, then the test alone
+  with ``+verilator+rand+reset+2 +verilator+seed+4099``) carried 0.6156 of
+  the offered load at 0.4395 dequeues per slot, with the 120 Mb/s
+  subscribers at 0.418 to 0.445 of their rate and the 10 Mb/s ones at 0.987
+  to 1.021. Per slot, 0.5601 were idle, 0.4395 sent and 0.0044 stale, with
+  no squashes or kills. ``drr_node``, ``throughput``, ``strict_wait``,
+  ``drr_class``, ``shape_strict_wait`` and ``throughput_shaped`` passed on
+  the same build. A second local build with counters in the node scheduler
+  showed where the slots go. Over 200,000 slots inside the window, S1 started
+  no decision in 0.588 of them, S2 found no group in 0.003 and S3 found no
+  subscriber in 0.019. The insertion channel took 0.051 shaper events per
+  slot (every one a CIR and PIR pair) and no activation. Most sends therefore
+  leave the bucket positive, and the loss is at S1, where the port is not
+  eligible (``port_ready_i`` low, its PIR, or no listed work). Which of these
+  holds S1 is not traced yet.
+- ``spend_small_groups`` (``make test-node``) passes with and without the
+  late group pop (0.9998 carried), so it does not reproduce the loss of
+  ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
+  without the late pop and 0.985 with it.
+- Passing over a thin head group at S2 raises the stale-head slots of the
+  node bench, from 0.85% to 1.73% in ``spend_every_decision`` and from 1.4%
+  to 3.0% in ``spend_cir_and_pir``. With the late pop alone they are 1.19%
+  and 1.58%. The cause is not traced.
 - The node bench case ``margin_skip`` was replaced by ``bound_skip``, which
   checks 99% of the summed PIR at both levels (100.0% and 99.99%). The
   design review table still names ``margin_skip``.
