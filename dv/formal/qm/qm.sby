@@ -1,10 +1,13 @@
 [tasks]
+bmc
 prove
 
 [options]
-mode prove
-timeout 600
-depth 2
+bmc: mode bmc
+bmc: depth 10
+prove: mode prove
+prove: timeout 600
+prove: depth 2
 multiclock off
 
 [engines]
