@@ -169,7 +169,10 @@ module tu_node_sched
   logic group_unused_held_in_flight;
   pick_pop_t group_pick_pop;
   logic group_late_pop;
+  // The port list holds group indices, so a reduced build leaves the upper bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   group_t group_late_node;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumPorts-1:0][2:0] port_nonempty;
   logic [MaxPorts-1:0][2:0] port_nonempty_all;
   logic group_ins_read;

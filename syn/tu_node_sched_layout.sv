@@ -50,12 +50,18 @@ module tu_node_sched_layout
     input  shaper_event_t shaper_event_i,
     output logic          shaper_event_ready_o,
     input  shaper_port_t  shaper_port_i,
+    input  logic          spend_valid_i,
+    input  shaper_spend_t spend_i,
 
     // APPLY
     output logic       commit_valid_o,
     output commit_t    commit_o,
     input  logic       apply_rsp_valid_i,
-    input  apply_rsp_t apply_rsp_i
+    input  apply_rsp_t apply_rsp_i,
+
+    // SLOT OUTCOME
+    output logic          slot_outcome_valid_o,
+    output slot_outcome_e slot_outcome_o
 );
 
   tu_node_sched #(
@@ -97,10 +103,14 @@ module tu_node_sched_layout
       .shaper_event_i       (shaper_event_i),
       .shaper_event_ready_o (shaper_event_ready_o),
       .shaper_port_i        (shaper_port_i),
+      .spend_valid_i        (spend_valid_i),
+      .spend_i              (spend_i),
       .commit_valid_o       (commit_valid_o),
       .commit_o             (commit_o),
       .apply_rsp_valid_i    (apply_rsp_valid_i),
-      .apply_rsp_i          (apply_rsp_i)
+      .apply_rsp_i          (apply_rsp_i),
+      .slot_outcome_valid_o (slot_outcome_valid_o),
+      .slot_outcome_o       (slot_outcome_o)
   );
 
 endmodule
