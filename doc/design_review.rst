@@ -97,9 +97,9 @@ First review
      - A squash kills only younger decisions through the failed node, and S2
        and S3 skip a head whose PIR is used up in flight.
      - squashes under random traffic in ``test-node`` case ``random_traffic``,
-       the margin rule in ``test-node`` case ``margin_skip``, and the
-       mixed-rate port in ``shape_mixed_port`` (``make test-shaping``), which
-       fails with 86% of the load carried
+       the bound rule that replaced the margin in ``test-node`` case
+       ``bound_skip``, and the mixed-rate port in ``shape_mixed_port``
+       (``make test-shaping``), which fails with 0.62 of the load carried
 
 Second reading
 --------------
@@ -202,7 +202,7 @@ Cases found after the design landed, with the change that fixed them.
        then, and an insertion commit of the same node writes the merged flag
        itself and drops the held set.
      - ``test-node`` flag-current assertions in cases ``wheel_returns`` and
-       ``margin_skip``, which compare every merged read with a copy of the
+       ``bound_skip``, which compare every merged read with a copy of the
        flags kept per child
 
 Shaped-throughput change
@@ -400,11 +400,13 @@ the RTL, except where the last column says otherwise.
        map is then refused, so the batch is written in part. A pause release
        or a queued activation does the same.
      - high
-     - The node scheduler holds wheel returns, pause drains and activations
-       at its insertion channel while the commit holds intake and S1, and
-       lets table requests through. A write refused after its check passed
-       fires an assertion.
-     - B1_COVER
+     - The node scheduler is to hold wheel returns, pause drains and
+       activations at its insertion channel while the commit holds intake and
+       S1, and to let table requests through. A write refused after its check
+       passed fires an assertion.
+     - ``test-cfg`` case ``batch_late_refusal`` and ``make formal-batch`` on
+       the configuration side. The node scheduler's hold is not built yet, so
+       the case remains (known issues)
    * - B2
      - Two group-map writes refused late were reported as one, with every
        other entry said to be written.

@@ -37,6 +37,19 @@ with the state seed of ``make test-top``.
   Stale head popped (target under 0.02)       0.0038
   ==========================================  =========
 
+  Counters added to a local copy of the node scheduler (not in the tree)
+  showed where the idle slots come from. Over 200,000 slots of the window,
+  S1 started no decision in 0.588 of them, while S2 found no group in 0.003
+  and S3 no subscriber in 0.019. The insertion channel took shaper events in
+  only 0.05 of the slots, so most decisions leave their subscriber's bucket
+  positive, and the channel is not the limit. S1 starts a decision when the
+  port has a listed tier, ``port_ready`` (credit, enable, no hold) and the
+  port's PIR, and which of these is low has not been traced. The same run
+  with every subscriber's CIR open, so that no return comes as a CIR and
+  PIR pair, carried 0.6176, so the pairs are not the cause either. A
+  per-child membership check of the list engine, which would show a child
+  or group lost from its parent's list, is not built.
+
 - ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
   a subscriber coming back from its PIR wait leave later than one maximum
   packet at the port rate plus 48 cycles after its return, worst by 145
@@ -57,10 +70,9 @@ with the state seed of ``make test-top``.
 - ``shape_sibling_group``: the same one level up, a group at 10 Gb/s beside
   a sibling group with three times its quantum, gets 0.3923 of its rate, and
   2.9951 of the share after it is opened. The group falls much further short
-  than the subscriber, as a node sent to the tail after every spend would.
-  The interface specification still sends groups to the tail, while the
-  shaped-throughput rules of the microarchitecture resume their turn at the
-  head.
+  than the subscriber, as a node sent to the tail after every spend would,
+  although groups now resume their turn at the head as subscribers do. That
+  has not been traced.
 - ``shape_range_fast``, ``shape_range_fast_short_tick`` and
   ``shape_sibling_change_full`` (``make test-shaping``) have not yet been run
   on this tree. Before the rework every 100 Gb/s case with a 1,500 B burst
@@ -74,29 +86,47 @@ with the state seed of ``make test-top``.
   stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
   return followed by a PIR return. Taking the pair in one insertion op raised
   the figure from 0.751. The rest of the loss has not been traced.
+- ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
+  but with every subscriber's PIR at 1.25 times its share of the random
+  load and a 1,500 B burst only 16 departures of the window left a bucket
+  spent. The run therefore shows that shapers in the path cost no slots,
+  not that spends and returns all through the run do.
+- A shadow batch can still end with result 2 in one case. A group-map entry
+  is checked while the group's subscribers are on the wheel or parked, and
+  one of them is linked into the group by a wheel return, a pause drain or a
+  queued activation before the entry is written. The configuration unit
+  then stops at that entry with result 2, and an assertion
+  (``write_answered_as_checked``) marks the case. The fix is for the node
+  scheduler to hold those insertions while ``batch_hold`` is high, as the
+  shadow batch notes state. That hold is not built, and no top-level test
+  makes a wheel return fall inside a commit.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
 - Timing at 400 MHz is known only before placement, where wires have no
-  delay. The full product top with every unit (``make synth``) gave 630,157
-  cells, 1,329,116 um2, 128 SRAM macros and 2,977 register-file macros of
-  128 × 64 (most of them for the counter, occupancy and meter RAMs), and
-  +97.4 ps to flops and +104.0 ps to macros. That run was made from the tree
-  before the node scheduler's wheel and pause-list bits moved into RAM and
-  before the shaper's return level and refill bound, so those changes (the
-  head push decision and the shifted refill of the shaper check among them)
-  have not been timed. The run took about 4 hours.
-- No layout has been run, and the layout top is far above the 30,000 to
-  40,000 cells that the stock flow routes in about an hour. Its configuration
-  is now 32 subscribers, 2 groups, 16 ports, 512 descriptors and 32 meters.
-  The one synthesis (109,573 cells) had 8 groups and predates the shaper
-  engine, the statistics, the meter bank and the admission thresholds. The
-  current top has not been synthesized. A word-level Yosys count (read as in
-  ``make elab``, then ``opt``, ``memory -nomap`` and ``stat``) gives 52,658
-  flop bits, most of them in logic whose size the configuration struct does
-  not set.
+  delay. The full product top (``make synth``) was synthesized again from
+  the tree as it stood before the rework of the node scheduler and the
+  shaper (the first commit of this release's changes), which gave 530,913
+  cells, 1,317,730 um2, 128 SRAM macros and 2,978 register-file macros, in
+  2 hours 46 minutes of Yosys, 89% of it in ABC. SLACK_SENTENCE The reworked
+  node scheduler and shaper, the all-or-nothing batch and the other changes
+  of this release have not been synthesized. The ten worst paths by start
+  and end point are not yet named in the microarchitecture notes.
+- No layout has been run. The whole layout top comes to about 310,000 cells
+  by a word-level estimate, because most of its logic does not shrink with
+  ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a time at the
+  layout sizes, through thin tops in ``syn/`` (see the layout notes of the
+  microarchitecture). By the same estimate the admission run (about 47,000
+  cells) is over the 40,000 cells that route in about an hour and the class
+  scheduler (about 41,000) is at it, and the shaper's logic outside its
+  three levels (about 7,000 cells) is in no run. ``netlist-smoke`` and
+  ``netlist-reset`` have not been run, because no netlist of a layout top
+  exists yet.
 - These sizes are fixed by constants rather than configuration fields, so
-  the layout top cannot shrink them:
+  the layout runs cannot shrink them. The fields they need are named in the
+  layout notes of the microarchitecture (``NumPorts`` honored below 16,
+  threshold and WRED profile counts, wheel slots, ``NumClasses`` honored
+  below 8, batch entries):
 
   - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
     arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
@@ -106,7 +136,8 @@ with the state seed of ``make test-top``.
   - classes: the class scheduler's S4 multipliers and compares are built for
     ``ClassSlots`` (8) whatever ``NumClasses`` is
   - shaper wheel: 256 slots (``Slots`` in ``tu_shaper_wheel``)
-  - drop-reason counters: 16 (``NumReasons`` in ``tu_stats``)
+  - drop-reason counters: 16, which the interface fixes, because every
+    reason number from 0 to 15 can be read and cleared through table 13
   - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
   - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
     ``tu_macro_pkg``), so the WRED table (4,096 bits) is flops at every
@@ -255,9 +286,6 @@ Decision pipeline
   node bench, from 0.85% to 1.73% in ``spend_every_decision`` and from 1.4%
   to 3.0% in ``spend_cir_and_pir``. With the late pop alone they are 1.19%
   and 1.58%. The cause is not traced.
-- The node bench case ``margin_skip`` was replaced by ``bound_skip``, which
-  checks 99% of the summed PIR at both levels (100.0% and 99.99%). The
-  design review table still names ``margin_skip``.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
