@@ -1161,10 +1161,14 @@ and depth 4 by overflow.
      - Verilator, seed 2718
      - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496
        sends whose successor came from the link record
+   * - ``make formal-qm``, bounded check
+     - BMC, smtbmc with Bitwuzla, depth 10 from reset
+     - passes in 34 s on an idle machine (244 s under CI load)
    * - ``make formal-qm``, proof
      - k-induction, smtbmc with Bitwuzla, depth 2
      - undecided: the induction step was still open after 900 s, and the
-       target stops it at 600 s
+       target stops it at 600 s. It is listed as known failing
+       (``formal-qm-prove``), so it does not fail CI
 
 Coverage of the requirements
 ----------------------------

@@ -153,26 +153,28 @@ shaping measurements that are too long for CI on the top-level build, and
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
 
 The figures come from one run of every test on the fixed seeds in
-`dv/tb/tb.mk`. Of the `make test-shaping` runs, `shape_mixed_port` was
-measured on this tree, `shape_range_fast` before the shaper's refill bound
-and the node scheduler's head push and group skip, and
-`shape_range_fast_short_tick` and `shape_range_slow` before the shaper sent a
-CIR return ahead of a PIR return.
+`dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
+test run alone with the state seed of `make test-top`. Of the `make
+test-shaping` runs, `shape_mixed_port` and `shape_committed_refill_full`
+were measured on this tree, and `shape_range_fast`,
+`shape_range_fast_short_tick`, `shape_range_slow` and
+`shape_sibling_change_full` before the rework (their rows give those older
+figures).
 
 Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
 at its reduced size (see the microarchitecture notes). Slack is to flop and to
 macro data pins after the synthesis buffers are replaced by the flow's
-pre-placement buffering. The full product top was synthesized twice. The
-first run was from the tree before the shaper engine was merged. The second
-has every unit, from the tree as it stood before the node scheduler's wheel
-and pause-list bits moved into RAM and before the shaper's return level and
-refill bound, and took about 4 hours, 3.5 of them in technology mapping.
-Neither run has a failing data path before placement.
+pre-placement buffering. The full product top was synthesized three times.
+The latest run is of the tree as it stood before the rework of the node
+scheduler and the shaper, and took 2 hours 46 minutes in Yosys, 89% of it in
+ABC. The rework and the other changes of this release have not been
+synthesized. SYNTH_NOTE
 
 | Top | Cells | Area (um2) | Macros | Slack to flops | Slack to macros | Make target |
 |---|---|---|---|---|---|---|
-| `tu_tm`, every unit | 630,157 | 1,329,116 | 3,105 | +97.4 ps | +104.0 ps | `make synth` |
+| `tu_tm`, before the rework of the node scheduler and shaper | 530,913 | 1,317,730 | 3,106 | SLACK_FLOPS | SLACK_MACROS | `make synth` |
+| `tu_tm`, every unit, before the node lists moved into RAM | 630,157 | 1,329,116 | 3,105 | +97.4 ps | +104.0 ps | `make synth` |
 | `tu_tm`, without the shaper engine | 497,166 | 1,266,727 | 2,943 | +149.0 ps | +144.8 ps | `make synth` |
 | `tu_qm` | 29,809 | 503,633 | 384 | +801.5 ps | +753.8 ps | `make synth UNIT=tu_qm` |
 | `tu_class_sched` | 51,397 | 76,672 | 256 | +70.2 ps | +916.9 ps | `make synth UNIT=tu_class_sched` |
@@ -183,16 +185,15 @@ Neither run has a failing data path before placement.
 The layout top was synthesized once, before the hook replaced the synthesis
 buffers, so its slack figures keep the chained synthesis buffers.
 
-The layout top `tu_tm_layout` builds the whole design with 32 subscribers
-(256 queues), 2 groups, 16 ports, 512 descriptors and 32 meters, set in
-`TuLayoutCfg` of the package. These are the smallest sizes that keep every unit and
-every macro kind of the product. Fewer subscribers, meters or descriptors
-would move RAMs under 4,096 bits into flops and add cells, and the node
-scheduler's pause lists do not pass lint with fewer than 16 ports. The synthesis row above
-had 8 groups and predates the shaper engine, the statistics, the meter bank
-and the admission thresholds. Since then the top has only been counted at
-word level in Yosys, at 52,658 flop bits, most of them in logic that the
-configuration does not size. It is therefore far above the 30,000 to 40,000
-cells that route in about an hour, and no layout has been run (see the
-microarchitecture notes and the known issues).
+No layout has been run. The whole layout top `tu_tm_layout` (32
+subscribers, 2 groups, 16 ports, 512 descriptors and 32 meters, set in
+`TuLayoutCfg` of the package) comes to about 310,000 cells by a word-level
+estimate, because most of its logic is not sized by the configuration. `make
+pnr` therefore lays out the units one at a time at the layout sizes, through
+thin tops in `syn/` from the one config and SDC, with the per-unit port
+budgets in the SDC (`make pnr UNIT=<top>` runs one). `syn/flow_report.py`
+prints each run's cells, area, worst setup and hold slack per corner, DRC
+count and unrouted nets, and fails on a missing report. `make netlist-smoke`
+and `make netlist-reset` check a layout netlist in simulation and from X in
+Icarus. None of these has been run yet (see the known issues).
 
