@@ -108,7 +108,8 @@ with the state seed of ``make test-top``.
   the tree as it stood before the rework of the node scheduler and the
   shaper (the first commit of this release's changes), which gave 530,913
   cells, 1,317,730 um2, 128 SRAM macros and 2,978 register-file macros, in
-  2 hours 46 minutes of Yosys, 89% of it in ABC. SLACK_SENTENCE The reworked
+  2 hours 46 minutes of Yosys, 89% of it in ABC. The worst slack after the pre-placement
+  buffering was +134.9 ps to flops and +81.2 ps to macro pins. The reworked
   node scheduler and shaper, the all-or-nothing batch and the other changes
   of this release have not been synthesized. The ten worst paths by start
   and end point are not yet named in the microarchitecture notes.
