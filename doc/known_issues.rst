@@ -368,31 +368,22 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` has not been run on a clean clone since each mutant row runs
-  only the case it names and ``make ci`` runs the coverage tests beside
-  ``formal-qm`` and ``mutants``. We timed the stages one at a time with
-  ``/usr/bin/time`` on an 8-core machine that was also running a full
-  synthesis and other builds (load about 13), with ``JOBS=2``,
-  ``TOP_PARALLEL=4`` and ``MUTANT_JOBS=4``:
-
-  =========================================  =========  ========
-  Stage                                      Wall, min  CPU, min
-  =========================================  =========  ========
-  ``lint``                                   1.0        0.6
-  ``elab``                                   0.6        0.4
-  nine unit targets with coverage, in turn   29.9       35.6
-  ``test-top`` with coverage                 43.0       32.4
-  ``formal-qm``                              5.2        3.7
-  ``coverage-report``                        0.2        0.1
-  =========================================  =========  ========
-
-  Without the mutants the CPU times sum to 73 minutes. The mutant stage was
-  not timed to its end, because its node, shaper and configuration rows
-  still run whole benches (below), and one whole shaper bench took 20
-  minutes under this load. On 8 cores the run is set by the top-level build and the
-  longest top-level test (``shape_idle_wrap``, 6 CPU minutes with coverage),
-  which now starts first. Under this load the top-level build alone took
-  10 CPU minutes.
+- ``.ci/run`` has not been timed to its end on a clean clone since the
+  mutant rows run one case each and the tests, the formal targets and the
+  mutants run side by side. The last local run shared its 8 cores with a
+  full-size synthesis and up to five other builds and simulations (load 20
+  to 40). Its stages took, in wall and CPU seconds: ``lint`` 53 and 38,
+  ``elab`` 34 and 27, the nine unit targets with coverage 6,880 and 2,319
+  in all (``test-shaper`` alone 2,649 and 571), ``formal-qm`` 1,074 and 78
+  (600 of them in the undecided proof), ``formal-fifo`` 29 and 3,
+  ``formal-batch`` 728 and 50, and ``mutants`` 2,691 and 2,754. Under that
+  load the shared build of the shaper bench for the mutant baselines took
+  over the 1,500 s limit of a mutant run, so the five shaper rows had no
+  baseline and ``mutants`` failed, while each of those rows was killed by
+  its own case. On an idle machine that build takes a few minutes. On a
+  2-core machine the same limit is at risk, because the stages run side by
+  side. The shaper bench (34 minutes of CPU under load) is the longest unit
+  target, and the 30-minute aim on 8 cores is not shown to be met.
 - The unbounded queue-manager proof (k-induction at 16 descriptors and 4
   queues in ``make formal-qm``) is not decided. The induction step at depth 2
   with every invariant of the test plan was still open after 900 s with

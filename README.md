@@ -107,10 +107,10 @@ which runs, in order:
 `make ci` runs `test` once, on benches built with coverage counters under
 `build/coverage`, and `coverage` then reports over the data files those runs
 wrote (`make coverage` does both on its own). The mutant runs share a
-compiler cache, so `.ci/run` installs ccache when it is missing. On an
-8-core machine that was also running a synthesis, a clean clone passed
-`.ci/run` in 53 minutes with 164 minutes of CPU time in all, so a 2-core
-machine needs about 85 minutes.
+compiler cache, so `.ci/run` installs ccache when it is missing. The stage
+times of the last local run of `.ci/run` on a clean clone are in the known
+issues. That run shared its 8 cores with a synthesis and several other
+builds, and it was not timed to its end.
 `make synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
 UNIT=<module>` synthesizes one module alone. `make test-shaping` runs the
 shaping measurements that are too long for CI on the top-level build, and
