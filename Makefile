@@ -34,20 +34,19 @@ SIGNOFF := formal-qm formal-fifo formal-batch coverage-report mutants
 
 all: lint elab test
 
-# The tests and every sign-off target but the coverage report run side by side,
-# because the mutant runs build copies of the tree and need no test data. The report
-# follows once the tests have written their data.
+# The tests run first, and the sign-off targets after them, so that the mutant builds
+# never share the cores with the test builds. The coverage report follows the tests,
+# whose data it reads.
 ci:
 	rm -rf $(RESULTS)
 	mkdir -p $(RESULTS)
 	$(call timed,lint) $(MAKE) --no-print-directory lint
 	$(call timed,elab) $(MAKE) --no-print-directory elab
 	status=0; \
-	$(MAKE) --no-print-directory COVERAGE=1 test > $(RESULTS)/test.log 2>&1 & tests=$$!; \
+	$(MAKE) --no-print-directory COVERAGE=1 test > $(RESULTS)/test.log 2>&1 || status=1; \
+	cat $(RESULTS)/test.log; \
 	$(MAKE) --no-print-directory stages STAGES="$(filter-out coverage-report,$(SIGNOFF))" \
 	  STAGE_PARALLEL=$(words $(SIGNOFF)) || status=1; \
-	wait $$tests || status=1; \
-	cat $(RESULTS)/test.log; \
 	$(MAKE) --no-print-directory stages STAGES="$(filter coverage-report,$(SIGNOFF))" || status=1; \
 	$(MAKE) --no-print-directory times summary || status=1; \
 	exit $$status
