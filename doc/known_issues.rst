@@ -380,10 +380,11 @@ Verification gaps
   load the shared build of the shaper bench for the mutant baselines took
   over the 1,500 s limit of a mutant run, so the five shaper rows had no
   baseline and ``mutants`` failed, while each of those rows was killed by
-  its own case. On an idle machine that build takes a few minutes. On a
-  2-core machine the same limit is at risk, because the stages run side by
-  side. The shaper bench (34 minutes of CPU under load) is the longest unit
-  target, and the 30-minute aim on 8 cores is not shown to be met.
+  its own case. ``make ci`` now runs the sign-off targets after the tests
+  instead of beside them, and that order has not been timed. The shaper
+  bench (571 CPU seconds under load) is the longest unit target, and the
+  30-minute aim on 8 cores and the 100-minute limit on 2 cores are not shown
+  to be met.
 - The unbounded queue-manager proof (k-induction at 16 descriptors and 4
   queues in ``make formal-qm``) is not decided. The induction step at depth 2
   with every invariant of the test plan was still open after 900 s with
