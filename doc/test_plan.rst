@@ -802,8 +802,9 @@ immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
 
 The queue-manager harness (``dv/formal/qm/qm_formal_tb.sv``) drives
-``tu_qm`` at 16 descriptors, 4 classes of one subscriber and the product
-field widths (``TuFormalCfg``). It plays the class and node schedulers within
+``tu_qm`` with 4 classes of one subscriber and the product field widths
+(``TuFormalCfg``), at the 16 descriptors of the requirements and, as a
+smaller proof of the same properties, at 4. It plays the class and node schedulers within
 the slot contract of the microarchitecture. It enqueues in phase 0 while
 fewer than 16 descriptors are held, takes S4 decisions from ``row_o`` with the
 overlay of the two pops in flight, squashes at S5 (which also kills S4),
@@ -894,7 +895,10 @@ and depth 4 by overflow.
      - Verilator, seed 2718
      - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496
        sends whose successor came from the link record
-   * - ``make formal-qm``, proof
+   * - ``make formal-qm``, proof at 4 descriptors
+     - k-induction, smtbmc with Bitwuzla, depth 2
+     - proved, 204 s
+   * - ``make formal-qm``, proof at 16 descriptors
      - k-induction, smtbmc with Bitwuzla, depth 2
      - undecided: the induction step was still open after 900 s, and the
        target stops it at 600 s
@@ -925,7 +929,8 @@ Coverage of the requirements
    * - No shaper sends beyond its bucket
      - model in every test
    * - Free list and queue lists proved at 16 descriptors and 4 queues
-     - ``make formal-qm`` (undecided, see Formal proofs)
+     - ``make formal-qm``, proved at 4 descriptors and undecided at 16 (see
+       Formal proofs)
    * - A queue empties exactly at its visit
      - ``empty_at_visit``
    * - A 9,216 B packet behind a 64 B quantum

@@ -1,13 +1,15 @@
-# Queue-manager proof at 16 descriptors and 4 queues, and a random run of its harness.
+# Queue-manager proofs at 4 and 16 descriptors with 4 queues, and a random run of the harness.
 QM_FORMAL_BUILD := $(BUILD)/formal-qm
 QM_HARNESS_SEED ?= 2718
+QM_FORMAL_TASKS := descriptors4 descriptors16
 QM_HARNESS_SOURCES := rtl/tu_pkg.sv rtl/tu_macro_pkg.sv rtl/tu_init_sweep.sv rtl/tu_ram_1rw.sv \
   rtl/tu_ram_1r1w.sv $(shell cat rtl/qm.f) dv/formal/qm/qm_formal_tb.sv dv/formal/qm/qm_formal_sim.sv
 
 .PHONY: formal-qm
 
 # The harness runs first under Verilator with the shared RAM cells, so every property of the
-# proof is also checked as concurrent SVA. The proof then runs with the RAM models.
+# proof is also checked as concurrent SVA. The proofs then run with the RAM models, at 4
+# descriptors and at the 16 of the requirements.
 formal-qm:
 	rm -rf $(QM_FORMAL_BUILD)
 	mkdir -p $(QM_FORMAL_BUILD)
@@ -24,11 +26,13 @@ formal-qm:
 	fi; \
 	grep -E '^(PASS|FAIL|qm harness)|Assertion|Error' $(QM_FORMAL_BUILD)/sim.log | head -20 || \
 	  echo "harness simulation did not run, see $(QM_FORMAL_BUILD)/sim_build.log"; \
-	if (cd $(QM_FORMAL_BUILD) && TMPDIR=/tmp sby -f qm.sby prove > prove.log 2>&1); then \
-	  passed=$$((passed + 1)); \
-	else \
-	  failed=$$((failed + 1)); \
-	fi; \
-	grep -E 'summary: (successful|failed|engine|Elapsed clock)|DONE' $(QM_FORMAL_BUILD)/prove.log || \
-	  echo "sby did not run"; \
+	for task in $(QM_FORMAL_TASKS); do \
+	  if (cd $(QM_FORMAL_BUILD) && TMPDIR=/tmp sby -f qm.sby $$task > $$task.log 2>&1); then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	  grep -E 'summary: (successful|failed|engine|Elapsed clock)|DONE' $(QM_FORMAL_BUILD)/$$task.log || \
+	    echo "$$task: sby did not run"; \
+	done; \
 	echo "formal-qm: $$passed passed, $$failed failed"; test $$failed -eq 0

@@ -1,7 +1,9 @@
 // Proof harness of the queue manager: a free environment that keeps to the slot contract.
 module qm_formal_tb
   import tu_pkg::*;
-(
+#(
+    parameter int unsigned ProofDescriptors = TuFormalCfg.NumDescriptors
+) (
     input logic clk_i,
 
     // free choices of the environment
@@ -18,10 +20,18 @@ module qm_formal_tb
     input logic         send_port
 );
 
-  localparam tu_cfg_t Cfg = TuFormalCfg;
+  function automatic tu_cfg_t proof_cfg();
+    tu_cfg_t cfg;
+    cfg = TuFormalCfg;
+    cfg.NumDescriptors = ProofDescriptors;
+    return cfg;
+  endfunction
+
+  localparam tu_cfg_t Cfg = proof_cfg();
   localparam int unsigned NumClasses = Cfg.NumClasses;
   localparam int unsigned NumDescriptors = Cfg.NumDescriptors;
   localparam int unsigned DescAddrWidth = width_of(NumDescriptors);
+  localparam int unsigned ClassIndexWidth = width_of(NumClasses);
   localparam int unsigned TallyWidth = $clog2(NumDescriptors + 1);
 
   typedef logic [TallyWidth-1:0] tally_t;
@@ -415,7 +425,7 @@ module qm_formal_tb
       dequeue_when_sent : assert (dequeue_valid == expect_dequeue_q);
       release_with_dequeue : assert (release_valid == dequeue_valid);
       if (commit_send) begin
-        send_from_backlog : assert (backlog_q[s6_q.class_id] != '0);
+        send_from_backlog : assert (backlog_q[s6_q.class_id[ClassIndexWidth-1:0]] != '0);
       end
       if (init_done) begin
         row_counts_match : assert (row_counts_held);
@@ -436,7 +446,7 @@ module qm_formal_tb
 
   send_from_backlog :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      commit_send |-> backlog_q[s6_q.class_id] != '0);
+      commit_send |-> backlog_q[s6_q.class_id[ClassIndexWidth-1:0]] != '0);
 
   row_counts_match :
   assert property (@(posedge clk_i) disable iff (!rst_n) init_done |-> row_counts_held);
