@@ -319,7 +319,7 @@ Verification gaps
   (``make formal-qm``, task ``descriptors16``) is undecided, so the target
   fails. The induction step at depth 2 with every invariant of the test plan
   was still open after 900 s with Bitwuzla, and the target stops it at 600 s.
-  The same properties are proved at 4 descriptors in 204 s, and the list
+  The same properties are proved at 4 descriptors in 158 s, and the list
   invariants alone were still open after 15 minutes at 8. At 16 they pass in
   the harness run of the same target and in the proof and unit builds of
   ``make test-qm``.

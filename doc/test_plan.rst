@@ -897,7 +897,7 @@ and depth 4 by overflow.
        sends whose successor came from the link record
    * - ``make formal-qm``, proof at 4 descriptors
      - k-induction, smtbmc with Bitwuzla, depth 2
-     - proved, 204 s
+     - proved, 158 s
    * - ``make formal-qm``, proof at 16 descriptors
      - k-induction, smtbmc with Bitwuzla, depth 2
      - undecided: the induction step was still open after 900 s, and the

@@ -592,8 +592,8 @@ module tu_qm
   assign send_was_read = desc_read_last_q && desc_read_pointer_q == commit_i.pointer;
 
   // LIST CHECKS
-  // Ghost state follows every descriptor from enqueue to send, and each list is walked from
-  // its head every cycle. The walk is built at the proof and unit sizes only.
+  // Ghost state follows every descriptor from enqueue to send. Every descriptor is checked
+  // against its queue each cycle, so the checks are built at the proof and unit sizes only.
   localparam int unsigned MaxWalkedDescriptors = 64;
   localparam bit WalkLists = NumDescriptors <= MaxWalkedDescriptors && !tu_macro_pkg::use_macros(
       NumSubscribers, RowWidth
@@ -610,6 +610,7 @@ module tu_qm
     descriptor_t  ghost_desc_q    [NumDescriptors];
     seq_t         enq_seq_q       [NumSubscribers] [NumClasses];
     seq_t         deq_seq_q       [NumSubscribers] [NumClasses];
+    desc_addr_t   ghost_at_q      [NumSubscribers] [NumClasses] [2**DescAddrWidth];  // by sequence
     descriptor_t  sent_desc_q;
     queue_t       sent_queue_q;
 
@@ -646,8 +647,10 @@ module tu_qm
     always_ff @(posedge clk_i) begin
       if (enq_write.valid) begin
         ghost_queue_q[desc_addr_t'(enq_pointer)] <= enq_q.queue;
-        ghost_seq_q[desc_addr_t'(enq_pointer)]   <= enq_seq_q[enq_row][enq_slot];
-        ghost_desc_q[desc_addr_t'(enq_pointer)]  <= desc_wdata;
+        ghost_seq_q[desc_addr_t'(enq_pointer)] <= enq_seq_q[enq_row][enq_slot];
+        ghost_desc_q[desc_addr_t'(enq_pointer)] <= desc_wdata;
+        ghost_at_q[enq_row][enq_slot][desc_addr_t'(enq_seq_q[enq_row][enq_slot])] <=
+            desc_addr_t'(enq_pointer);
       end
       if (apply_send) begin
         sent_desc_q  <= ghost_desc_q[desc_addr_t'(commit_i.pointer)];
@@ -763,13 +766,15 @@ module tu_qm
       end
       owned_total = count_t'(owned_count) == count_sum;
 
+      // Each owned descriptor is the one recorded at its position, so no two share one.
       positions_distinct = 1'b1;
       for (int d = 0; d < NumDescriptors; d++) begin
-        for (int e = d + 1; e < NumDescriptors; e++) begin
-          if (owned_q[d] && owned_q[e] && ghost_queue_q[d] == ghost_queue_q[e] &&
-              ghost_seq_q[d] == ghost_seq_q[e]) begin
-            positions_distinct = 1'b0;
-          end
+        owner = ghost_queue_q[d];
+        owner_row = row_addr_t'(owner[QueueWidth-1:ClassWidth]);
+        owner_slot = class_index_t'(owner[ClassWidth-1:0]);
+        if (owned_q[d] &&
+            ghost_at_q[owner_row][owner_slot][desc_addr_t'(ghost_seq_q[d])] != desc_addr_t'(d)) begin
+          positions_distinct = 1'b0;
         end
       end
       free_complement = u_free.gen_free_set.free_set == ~owned_q;
@@ -822,8 +827,7 @@ module tu_qm
         end else if (phase1 && descriptor_t'(u_desc_ram.gen_behavioral.read_q) !=
                      ghost_desc_q[desc_addr_t'(desc_read_pointer_q)]) begin
           read_data_current = 1'b0;
-        end else if (phase0 && !out_pending_q &&
-                     desc_rdata != ghost_desc_q[desc_addr_t'(desc_read_pointer_q)]) begin
+        end else if (phase0 && desc_rdata != ghost_desc_q[desc_addr_t'(desc_read_pointer_q)]) begin
           read_data_current = 1'b0;
         end
       end

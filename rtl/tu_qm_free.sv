@@ -139,17 +139,25 @@ module tu_qm_free
 
   // FREE SET
   // The list holds pointers in the counter range, in the RAM window, in the spares and in a
-  // refill in flight. Outside the counter range every held pointer is compared with every
-  // other, so the checks are built at the proof and unit sizes only.
+  // refill in flight. Each RAM entry is checked against the entry its pointer was last pushed
+  // to, and the spares and a refill against every entry, so the checks are built at the proof
+  // and unit sizes only.
   localparam int unsigned MaxWalkedDescriptors = 64;
 
   if (NumDescriptors <= MaxWalkedDescriptors) begin : gen_free_set
     localparam int unsigned NumSlots = NumDescriptors + SpareDepth + 1;
 
-    pointer_t                      slot_pointer                                         [NumSlots];
-    logic     [      NumSlots-1:0] slot_valid;
-    logic     [NumDescriptors-1:0] free_set;  // pointers held once or more
-    logic                          free_distinct;  // none held twice, none out of range
+    pointer_t slot_pointer[NumSlots];
+    logic [NumSlots-1:0] slot_valid;
+    logic [NumDescriptors-1:0] free_set;  // pointers held once or more
+    logic free_distinct;  // none held twice, none out of range
+    addr_t pushed_at_q[NumDescriptors];  // RAM entry of the last push
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        pushed_at_q[addr_t'(push_pointer_i)] <= write_addr_q;
+      end
+    end
 
     always_comb begin
       for (int j = 0; j < NumDescriptors; j++) begin
@@ -168,10 +176,17 @@ module tu_qm_free
         if (slot_valid[i] && 32'(slot_pointer[i]) >= 32'(fresh_q)) begin
           free_distinct = 1'b0;
         end
-        for (int j = i + 1; j < NumSlots; j++) begin
+        for (int j = (i < NumDescriptors) ? NumDescriptors : i + 1; j < NumSlots; j++) begin
           if (slot_valid[i] && slot_valid[j] && slot_pointer[i] == slot_pointer[j]) begin
             free_distinct = 1'b0;
           end
+        end
+      end
+
+      // Each pointer in the RAM window sits where it was pushed, so no two entries share one.
+      for (int j = 0; j < NumDescriptors; j++) begin
+        if (slot_valid[j] && pushed_at_q[addr_t'(slot_pointer[j])] != addr_t'(j)) begin
+          free_distinct = 1'b0;
         end
       end
 
