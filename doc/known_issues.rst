@@ -317,12 +317,10 @@ Verification gaps
   class benches, which every row of those units runs whole.
 - The queue-manager proof at the 16 descriptors of the requirements
   (``make formal-qm``, task ``descriptors16``) is undecided, so the target
-  fails. The induction step at depth 2 with every invariant of the test plan
-  was still open after 900 s with Bitwuzla, and the target stops it at 600 s.
-  The same properties are proved at 4 descriptors in 158 s, and the list
-  invariants alone were still open after 15 minutes at 8. At 16 they pass in
-  the harness run of the same target and in the proof and unit builds of
-  ``make test-qm``.
+  fails. Its induction step at depth 2 is still open when the target stops it
+  at 600 s. The same properties are proved at 4 descriptors in 158 s by the
+  same target, and at 16 they pass in its harness run and in the proof and
+  unit builds of ``make test-qm``.
 - The admission bench (``make test-admit``) runs a reduced build of 512
   queues, 16 meters and 256 descriptors, and checks the color-aware meter
   rates against upper bounds only. Admission and metering at the product size

@@ -804,9 +804,9 @@ Verilator.
 The queue-manager harness (``dv/formal/qm/qm_formal_tb.sv``) drives
 ``tu_qm`` with 4 classes of one subscriber and the product field widths
 (``TuFormalCfg``), at the 16 descriptors of the requirements and, as a
-smaller proof of the same properties, at 4. It plays the class and node schedulers within
-the slot contract of the microarchitecture. It enqueues in phase 0 while
-fewer than 16 descriptors are held, takes S4 decisions from ``row_o`` with the
+smaller proof of the same properties, at 4. It plays the class and node
+schedulers within the slot contract of the microarchitecture. It enqueues in
+phase 0 while a descriptor is free, takes S4 decisions from ``row_o`` with the
 overlay of the two pops in flight, squashes at S5 (which also kills S4),
 kills S4 alone, and commits at S6. Every choice is a free input within those
 rules, and so are the handle, length and color of each enqueue. The RAMs are
@@ -900,8 +900,8 @@ and depth 4 by overflow.
      - proved, 158 s
    * - ``make formal-qm``, proof at 16 descriptors
      - k-induction, smtbmc with Bitwuzla, depth 2
-     - undecided: the induction step was still open after 900 s, and the
-       target stops it at 600 s
+     - undecided: the induction step is still open when the target stops
+       it at 600 s
 
 Coverage of the requirements
 ----------------------------
