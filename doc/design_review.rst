@@ -269,7 +269,7 @@ to R13. The text was fixed for each of them before the RTL was written.
        subscriber and group level. The remaining miss once its own turn has
        ended is a known issue with its condition, and the target is
        unchanged.
-     - ``test-node`` cases ``resume_next`` and ``group_resume_next``, top tests ``shape_sibling_change`` (0.96) and ``shape_sibling_group`` (0.39), both in the known issues
+     - ``test-node`` cases ``resume_next`` and ``group_resume_next``, top tests ``shape_sibling_change`` (0.96, in the known issues) and ``shape_sibling_group`` (1.0000)
    * - R1
      - A wheel return of a 120 Mb/s subscriber finds its bucket at 0.9 B,
        whose whole-byte bound is 0. A live head with bound 0 is never ready

@@ -67,12 +67,10 @@ with the state seed of ``make test-top``.
   miss of the shaped-throughput plan. The 1% holds only while a sibling's
   turn is shorter than PBS / PIR. The 1:3 share after its PIR is opened is
   2.9982.
-- ``shape_sibling_group``: the same one level up, a group at 10 Gb/s beside
-  a sibling group with three times its quantum, gets 0.3923 of its rate, and
-  2.9951 of the share after it is opened. The group falls much further short
-  than the subscriber, as a node sent to the tail after every spend would,
-  although groups now resume their turn at the head as subscribers do. That
-  has not been traced.
+- ``shape_sibling_group``, the same case one level up, passes on this tree
+  (1.0000 of the rate, then 2.9984), although the sibling group's turn is
+  also longer than PBS / PIR. Why the group meets the rate where the
+  subscriber does not has not been traced.
 - ``shape_range_fast``, ``shape_range_fast_short_tick`` and
   ``shape_sibling_change_full`` (``make test-shaping``) have not yet been run
   on this tree. Before the rework every 100 Gb/s case with a 1,500 B burst
@@ -385,18 +383,22 @@ Verification gaps
   bench (571 CPU seconds under load) is the longest unit target, and the
   30-minute aim on 8 cores and the 100-minute limit on 2 cores are not shown
   to be met.
-- The unbounded queue-manager proof (k-induction at 16 descriptors and 4
-  queues in ``make formal-qm``) is not decided. The induction step at depth 2
-  with every invariant of the test plan was still open after 900 s with
-  Bitwuzla, and the target stops it at 600 s. It stays in the target as a
-  known failure, listed as ``formal-qm-prove`` in
-  ``dv/tests/known_failing.txt``, so it does not fail CI. The same target
-  runs the harness in simulation and a bounded check of 10 cycles from
-  reset, which pass. The bounded check was 20 cycles with the lighter
-  harness of earlier releases. With the proof's invariants its twelfth step
-  alone took over two minutes, so it was cut to 10, which does not reach a
-  full free list. The properties also pass in the proof and unit builds
-  of ``make test-qm``.
+- The queue-manager proof at the 16 descriptors of the requirements
+  (``make formal-qm``, task ``descriptors16``) is not decided. Its induction
+  step at depth 2 is still open when the target stops it at 600 s (900 s
+  and other engines did not decide it either). It stays in the target as a
+  known failure, listed as ``formal-qm-descriptors16`` in
+  ``dv/tests/known_failing.txt``, so it does not fail CI. The same
+  properties are proved at 4 descriptors by the same target (158 s), and at
+  16 they pass a bounded check of 10 cycles from reset, the harness run and
+  the proof and unit builds of ``make test-qm``. The bounded check was 20
+  cycles with the lighter harness of earlier releases. With the proof's
+  invariants its twelfth step alone took over two minutes, so it stops at
+  10, which does not reach a full free list.
+- Before this release the bounded check read the sources with
+  ``SYNTHESIS`` defined, so it checked only the harness assertions and none
+  of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.
+  The checks now read the sources with ``SYNTHESIS`` undefined.
 - The admission bench (``make test-admit``) runs a reduced build of 512
   queues, 16 meters and 256 descriptors, and checks the color-aware meter
   rates against upper bounds only. Admission and metering at the product size

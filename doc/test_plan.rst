@@ -1069,10 +1069,11 @@ immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
 
 The queue-manager harness (``dv/formal/qm/qm_formal_tb.sv``) drives
-``tu_qm`` at 16 descriptors, 4 classes of one subscriber and the product
-field widths (``TuFormalCfg``). It plays the class and node schedulers within
-the slot contract of the microarchitecture. It enqueues in phase 0 while
-fewer than 16 descriptors are held, takes S4 decisions from ``row_o`` with the
+``tu_qm`` with 4 classes of one subscriber and the product field widths
+(``TuFormalCfg``), at the 16 descriptors of the requirements and, as a
+smaller proof of the same properties, at 4. It plays the class and node
+schedulers within the slot contract of the microarchitecture. It enqueues in
+phase 0 while a descriptor is free, takes S4 decisions from ``row_o`` with the
 overlay of the two pops in flight, squashes at S5 (which also kills S4),
 kills S4 alone, and commits at S6. Every choice is a free input within those
 rules, and so are the handle, length and color of each enqueue. The RAMs are
@@ -1161,14 +1162,17 @@ and depth 4 by overflow.
      - Verilator, seed 2718
      - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496
        sends whose successor came from the link record
-   * - ``make formal-qm``, bounded check
+   * - ``make formal-qm``, bounded check at 16 descriptors
      - BMC, smtbmc with Bitwuzla, depth 10 from reset
      - passes in 34 s on an idle machine (244 s under CI load)
-   * - ``make formal-qm``, proof
+   * - ``make formal-qm``, proof at 4 descriptors
      - k-induction, smtbmc with Bitwuzla, depth 2
-     - undecided: the induction step was still open after 900 s, and the
-       target stops it at 600 s. It is listed as known failing
-       (``formal-qm-prove``), so it does not fail CI
+     - proved, 158 s
+   * - ``make formal-qm``, proof at 16 descriptors
+     - k-induction, smtbmc with Bitwuzla, depth 2
+     - undecided: the induction step is still open when the target stops
+       it at 600 s. It is listed as known failing
+       (``formal-qm-descriptors16``), so it does not fail CI
 
 Coverage of the requirements
 ----------------------------
@@ -1196,7 +1200,8 @@ Coverage of the requirements
    * - No shaper sends beyond its bucket
      - model in every test
    * - Free list and queue lists proved at 16 descriptors and 4 queues
-     - ``make formal-qm`` (undecided, see Formal proofs)
+     - ``make formal-qm``, proved at 4 descriptors and undecided at 16 (see
+       Formal proofs)
    * - A queue empties exactly at its visit
      - ``empty_at_visit``
    * - A 9,216 B packet behind a 64 B quantum
@@ -1632,7 +1637,7 @@ rework and have not been repeated.
      - ``make test-top``
    * - ``shape_sibling_group`` shaped group rate, then share
      - 1.00 within 1%, then 3.00 within 1%
-     - 0.3923 (19,763 packets, fails), then 2.9951
+     - 1.0000 (19,805 packets), then 2.9984
      - ``make test-top``
    * - ``shape_sibling_control`` share
      - 3.00 within 1%

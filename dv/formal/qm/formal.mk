@@ -1,15 +1,18 @@
-# Queue-manager checks at 16 descriptors and 4 queues: a random run of the harness, a bounded
-# check of 10 cycles and the unbounded proof. With the invariants of the proof each step of the
-# bounded check costs far more than before, and 12 steps already take minutes.
+# Queue-manager checks with 4 queues: a random run of the harness, a bounded check of 10
+# cycles and the unbounded proof at 16 descriptors, and the unbounded proof at 4.
 QM_FORMAL_BUILD := $(BUILD)/formal-qm
 QM_HARNESS_SEED ?= 2718
+QM_FORMAL_TASKS := bounded16 descriptors4 descriptors16
 QM_HARNESS_SOURCES := rtl/tu_pkg.sv rtl/tu_macro_pkg.sv rtl/tu_init_sweep.sv rtl/tu_ram_1rw.sv \
   rtl/tu_ram_1r1w.sv $(shell cat rtl/qm.f) dv/formal/qm/qm_formal_tb.sv dv/formal/qm/qm_formal_sim.sv
 
 .PHONY: formal-qm
 
 # The harness runs first under Verilator with the shared RAM cells, so every property of the
-# proof is also checked as concurrent SVA. The proof then runs with the RAM models.
+# proof is also checked as concurrent SVA. The proofs then run with the RAM models. With the
+# invariants of the proof each step of the bounded check costs far more than with the old
+# harness, and 12 steps already take minutes, so it stops at 10. A task listed in
+# dv/tests/known_failing.txt as formal-qm-<task> is reported as known failing.
 formal-qm:
 	rm -rf $(QM_FORMAL_BUILD)
 	mkdir -p $(QM_FORMAL_BUILD)
@@ -26,20 +29,16 @@ formal-qm:
 	fi; \
 	grep -E '^(PASS|FAIL|qm harness)|Assertion|Error' $(QM_FORMAL_BUILD)/sim.log | head -20 || \
 	  echo "harness simulation did not run, see $(QM_FORMAL_BUILD)/sim_build.log"; \
-	if (cd $(QM_FORMAL_BUILD) && TMPDIR=/tmp sby -f qm.sby bmc > bmc.log 2>&1); then \
-	  passed=$$((passed + 1)); \
-	else \
-	  failed=$$((failed + 1)); \
-	fi; \
-	grep -E 'summary: (successful|failed|engine|Elapsed clock)|DONE' $(QM_FORMAL_BUILD)/bmc.log || \
-	  echo "bmc: sby did not run"; \
-	if (cd $(QM_FORMAL_BUILD) && TMPDIR=/tmp sby -f qm.sby prove > prove.log 2>&1); then \
-	  passed=$$((passed + 1)); \
-	elif awk '$$1 == "formal-qm-prove" { found = 1 } END { exit !found }' dv/tests/known_failing.txt; then \
-	  echo "formal-qm: the unbounded proof is known failing (not decided)"; \
-	else \
-	  failed=$$((failed + 1)); \
-	fi; \
-	grep -E 'summary: (successful|failed|engine|Elapsed clock)|DONE' $(QM_FORMAL_BUILD)/prove.log || \
-	  echo "prove: sby did not run"; \
+	for task in $(QM_FORMAL_TASKS); do \
+	  if (cd $(QM_FORMAL_BUILD) && TMPDIR=/tmp sby -f qm.sby $$task > $$task.log 2>&1); then \
+	    passed=$$((passed + 1)); \
+	  elif awk -v name=formal-qm-$$task '$$1 == name { found = 1 } END { exit !found }' \
+	      dv/tests/known_failing.txt; then \
+	    echo "formal-qm: $$task known failing"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	  grep -E 'summary: (successful|failed|engine|Elapsed clock)|DONE' $(QM_FORMAL_BUILD)/$$task.log || \
+	    echo "$$task: sby did not run"; \
+	done; \
 	echo "formal-qm: $$passed passed, $$failed failed"; test $$failed -eq 0

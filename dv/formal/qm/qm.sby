@@ -1,20 +1,26 @@
 [tasks]
-bmc
-prove
+bounded16
+descriptors4
+descriptors16
 
 [options]
-bmc: mode bmc
-bmc: depth 10
-prove: mode prove
-prove: timeout 600
-prove: depth 2
+bounded16: mode bmc
+bounded16: depth 10
+descriptors4: mode prove
+descriptors4: depth 2
+descriptors4: timeout 900
+descriptors16: mode prove
+descriptors16: depth 2
+descriptors16: timeout 600
 multiclock off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -DFORMAL --top qm_formal_tb tu_pkg.sv tu_macro_pkg.sv formal_rams.sv tu_init_sweep.sv tu_qm_free.sv tu_qm.sv qm_formal_tb.sv
+descriptors4: read_slang -U SYNTHESIS -DFORMAL -G ProofDescriptors=4 --top qm_formal_tb tu_pkg.sv tu_macro_pkg.sv formal_rams.sv tu_init_sweep.sv tu_qm_free.sv tu_qm.sv qm_formal_tb.sv
+bounded16: read_slang -U SYNTHESIS -DFORMAL -G ProofDescriptors=16 --top qm_formal_tb tu_pkg.sv tu_macro_pkg.sv formal_rams.sv tu_init_sweep.sv tu_qm_free.sv tu_qm.sv qm_formal_tb.sv
+descriptors16: read_slang -U SYNTHESIS -DFORMAL -G ProofDescriptors=16 --top qm_formal_tb tu_pkg.sv tu_macro_pkg.sv formal_rams.sv tu_init_sweep.sv tu_qm_free.sv tu_qm.sv qm_formal_tb.sv
 prep -top qm_formal_tb
 opt -fast
 

@@ -97,7 +97,7 @@ which runs, in order:
 | `lint` | Verilator `-Wall` and slang on every shipped build (product, layout size, queue manager at proof size, macro-tiled RAMs) |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `test` | unit benches and the top-level tests, assertions on, from random initial state, on fixed seeds |
-| `formal-qm` | the queue manager's lists and free list at 16 descriptors and 4 queues: its harness in simulation, a bounded check of 10 cycles, and the k-induction proof, which is not decided yet and is listed as known failing |
+| `formal-qm` | the queue manager's lists and free list with 4 queues: its harness in simulation at 16 descriptors, a bounded check of 10 cycles at 16, a k-induction proof at 4, and the k-induction proof at 16, which is not decided yet and is listed as known failing |
 | `formal-fifo` | proof of the FIFO cell against a reference queue at depths 1, 3 and 4 |
 | `formal-batch` | proof that a shadow batch is written whole or not at all, with a 40-cycle cover run |
 | `coverage` | line and branch coverage of the RTL over every run of `test`, at least 90% each, and every cover point hit |
@@ -140,7 +140,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0000, and 1.0024 over the long run | `make test-top` (`shape_committed_refill`), `make test-shaping` (`shape_committed_refill_full`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
-| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.3923 of the rate, then 2.9951 | `make test-top` (`shape_sibling_group`) |
+| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
 | Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles (16 departures left a bucket spent) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
