@@ -71,11 +71,10 @@ module tu_shaper_returns
 
   // The arm takes the list first, and the wheel moves a record in when the list has
   // room and the arm does not push.
-  assign push_short = push_valid && short_room && $signed(
-      push_due - now_i
-  ) < $signed(
-      stamp_t'(ShortSteps)
-  );
+  always_comb begin
+    push_short = push_valid && short_room &&
+        $signed(push_due - now_i) < $signed(stamp_t'(ShortSteps));
+  end
 
   tu_shaper_short #(
       .RecordWidth(RecordWidth),
