@@ -92,7 +92,7 @@ signoff:
 
 stages:
 	mkdir -p $(RESULTS)
-	printf '%s\n' $(filter $(LONG_TESTS),$(STAGES)) $(filter-out $(LONG_TESTS),$(STAGES)) \
+	printf '%s\n' $(foreach stage,$(LONG_TESTS),$(filter $(stage),$(STAGES))) $(filter-out $(LONG_TESTS),$(STAGES)) \
 	  | xargs -P $(STAGE_PARALLEL) -I{} sh -c '$(call timed,{}) $(MAKE) --no-print-directory {} \
 	    > $(RESULTS)/{}.txt 2>&1; echo $$? > $(RESULTS)/{}.status'
 	status=0; for target in $(STAGES); do \
@@ -138,6 +138,7 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 # The longest top-level tests start first, so that they do not set the end of the run.
-TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_committed_refill shape_committed admit_throughput
+TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_rates shape_committed_refill shape_committed \
+  admit_throughput
 TOP_TESTS := $(foreach test,$(TOP_LONG_TESTS),$(filter $(test),$(TOP_TESTS))) \
   $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS))

@@ -116,9 +116,12 @@ def read_exclusions(path, root):
 
 
 # REPORT
+# Verilator counts procedural blocks and the arms of ?:, so a file whose only logic is
+# plain continuous assignments has no points.
 def has_logic(path):
     with open(path, encoding="utf-8") as text:
-        return any(re.match(r"\s*(always|assign)\b", line) for line in text)
+        return any(re.match(r"\s*always", line) or re.match(r"\s*assign\b.*\?", line)
+                   for line in text)
 
 
 def percent(hit, total):
