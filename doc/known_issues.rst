@@ -312,28 +312,28 @@ Verification gaps
 - ``.ci/run`` has not been run on a clean clone since each mutant row runs
   only the case it names and ``make ci`` runs the coverage tests beside
   ``formal-qm`` and ``mutants``. We timed the stages one at a time with
-  ``/usr/bin/time`` on an 8-core machine that was also running a full
-  synthesis and other builds (load about 13), with ``JOBS=2``,
-  ``TOP_PARALLEL=4`` and ``MUTANT_JOBS=4``:
+  ``/usr/bin/time`` on the merged node and shaper rework, on an 8-core
+  machine that was also running a full synthesis and other builds (load 13
+  to 19), with ``JOBS=2``, ``TOP_PARALLEL=2`` and ``MUTANT_JOBS=2``:
 
   =========================================  =========  ========
   Stage                                      Wall, min  CPU, min
   =========================================  =========  ========
-  ``lint``                                   1.0        0.6
-  ``elab``                                   0.6        0.4
-  nine unit targets with coverage, in turn   29.9       35.6
-  ``test-top`` with coverage                 43.0       32.4
+  ``lint``                                   0.7        0.7
+  ``elab``                                   0.5        0.5
+  nine unit targets with coverage, in turn   26.1       32.0
+  ``test-top`` with coverage                 31.5       47.6
   ``formal-qm``                              5.2        3.7
   ``coverage-report``                        0.2        0.1
+  ``mutants`` (43 rows, empty cache)         29.5       45.7
   =========================================  =========  ========
 
-  Without the mutants the CPU times sum to 73 minutes. The mutant stage was
-  not timed to its end, because its node, shaper and configuration rows
-  still run whole benches (below), and one whole shaper bench took 20
-  minutes under this load. On 8 cores the run is set by the top-level build and the
-  longest top-level test (``shape_idle_wrap``, 6 CPU minutes with coverage),
-  which now starts first. Under this load the top-level build alone took
-  10 CPU minutes.
+  The CPU times sum to 130 minutes, so a 2-core machine needs at least 65
+  minutes. On 8 cores the run is set by the top-level build (10 CPU
+  minutes) and ``shape_idle_wrap`` (8.6 CPU minutes with coverage), which
+  now starts first. The longest mutant jobs are the eqy proof of m31 (7
+  minutes) and the shaper baseline build (4 minutes). The ``formal-qm``
+  figure is from before the merge.
 - The queue-manager proof is bounded at 20 cycles (``make formal-qm``). The
   unbounded proof was still open after 10 minutes.
 - The admission bench (``make test-admit``) runs a reduced build of 512

@@ -1195,10 +1195,12 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - ``test-cfg``
 
 One ``make coverage`` over the data of the unit benches and the top-level
-tests that pass gave these figures. Every RTL file with logic has data, and
-the report gives the figures of each file. Only ``tu_shaper_arm`` is under
-90%, with 5 of its 6 branches, because no test squashes a decision of a
-node that is still positive while the event FIFO of its level is full.
+tests that pass, and one ``make mutants``, gave these figures on the tree
+with the node scheduler and shaper rework. Every RTL file with logic has
+data, and the report gives the figures of each file. Two files are under
+90%, each by one branch. ``tu_tick`` has 4 of 5, because no test writes a
+``TICK`` of 0, and ``tu_shaper_check`` has 7 of 8, because no PIR bucket
+falls below the floor of the check.
 
 .. list-table::
    :header-rows: 1
@@ -1208,13 +1210,16 @@ node that is still positive while the event FIFO of its level is full.
      - Measured
    * - Lines of the RTL covered (``make coverage``)
      - 90%
-     - 99.0% (2,947 of 2,976)
+     - 99.2% (3,308 of 3,333)
    * - Branches of the RTL covered (``make coverage``)
      - 90%
-     - 98.5% (1,221 of 1,240)
+     - 98.3% (1,387 of 1,411)
    * - Cover points hit (``make coverage``)
      - all 16 of this plan
      - 16, and the 17th point of the RTL
+   * - Mutant rows (``make mutants``)
+     - each killed by its case or proved equivalent, at most two waived
+     - 37 killed, 4 proved equivalent by eqy, 2 waived (m04, m08), of 43
 
 Results
 -------
