@@ -109,7 +109,7 @@ times:
 # dv/tests/known_failing.txt is taken off the failures.
 summary:
 	@for log in $(RESULTS)/*.txt; do \
-	  line=$$(grep -E '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	  line=$$(grep -E '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
 	  known=$$(sed -n 's/^[a-z-]*: \([a-z0-9_]*\) known failing$$/\1/p' $$log \
 	    | awk 'NR == FNR { listed[$$1] = 1; next } listed[$$1]' dv/tests/known_failing.txt - | wc -l); \
 	  if [ -z "$$line" ]; then echo "$$log: no closing line" >&2; echo "missing: 0 passed, 1 failed"; \
