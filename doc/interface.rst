@@ -413,17 +413,14 @@ Node levels
   deficit is no longer positive. A child that goes idle loses a positive
   deficit and keeps a negative one.
 
-  A subscriber that comes back from the PIR wheel, or moves between the
-  committed and excess tiers, with a positive deficit resumes its turn at the
-  head of its list. It goes ahead of the head only when that head is ready to
-  send and, as of its last packet or wheel return, had room in its PIR bucket
-  for more than seven minimum packets plus overhead (an open PIR always has).
-  The head keeps its deficit, becomes second and continues after.
-  Otherwise, and whenever the deficit is not positive, the child goes to the
-  tail, with one more quantum when its deficit is not positive. A child whose
-  entry in the list still stands keeps that place. Groups always go to the
-  tail. Each child still gains exactly one quantum per turn, so the long-run
-  byte share is unchanged.
+  A subscriber or group that comes back from the PIR wheel, or moves between
+  the committed and excess tiers, with a positive deficit resumes its turn at
+  the head of its list. The head keeps its deficit, becomes second and
+  continues after. Otherwise, and whenever the deficit is not positive, the
+  child goes to the tail, with one more quantum when its deficit is not
+  positive. A child whose entry in the list still stands keeps that place.
+  Strict lists always append. Each child still gains exactly one quantum per
+  turn, so the long-run byte share is unchanged.
 
   A subscriber serves in its group's committed tier while its CIR bucket is
   positive and in the excess tier while its CIR is spent. A group serves in
@@ -446,12 +443,13 @@ Port level
   finish.
 
 Overlap
-  Up to four decisions are in flight between the group choice and apply, and
-  a node's turn is charged at apply. A child can therefore receive up to three
-  packets beyond its exact DRR turn. The charge is kept, so the long-run byte
-  share is exact. The reference model allows this excess and nothing more.
-  When the node at the head of a list has more decisions in flight than its
-  PIR is likely to cover, the next node of the list may be served first. This
+  Up to five decisions are in flight between the group choice and the list
+  apply, and a node's turn is charged at the list apply. A child can
+  therefore receive up to four packets beyond its exact DRR turn. The charge
+  is kept, so the long-run byte share is exact. The reference model allows
+  this excess and nothing more. A node whose PIR bucket, as of its last
+  charge or return, less the packets in flight through it is not positive is
+  passed over, and the next node of the list may be served first. This
   changes the order of service only, and the charges keep the shares.
 
 Strict wait
@@ -760,11 +758,15 @@ in the setup phase of the transfer.
      - RO
      - 0
      - [3:0] entries staged, [4] busy, [5] done, [7:6] result, [10:8]
-       failing entry, [13:12] result code of the failing entry
+       failing entry, [13:12] result code of the failing entry, [23:16]
+       entries not written
 
 With enqueue enable low, ``s_axis_tready`` stays low. With dequeue enable low,
 no new decision starts and queued descriptors wait. A credit overflow in the
-cycle of the ``ERROR`` write that clears its bit leaves the bit set.
+cycle of the ``ERROR`` write that clears its bit leaves the bit set. A write of
+``TICK`` or ``OVERHEAD`` while a batch commit runs (``BATCH_STATUS.busy``
+high) completes with ``pslverr_o`` and changes nothing, because the checks of
+the batch depend on both.
 
 Table commands
   A write to ``TABLE_CMD`` with all four strobes set starts one command on
@@ -894,14 +896,15 @@ the fields above are ignored and read as zero.
 
 A class write with a quantum outside 64 to 65,536, or a node write with a
 quantum under 9,216 plus the current overhead, ends with result 3 and changes
-nothing. A subscriber-map write for a subscriber that is backlogged or still
+nothing. So does a queue-profile write whose meter number is at or above the
+number of meters, which can happen only in a build with fewer than 4,096
+meters. A subscriber-map write for a subscriber that is backlogged or still
 has an entry in any list of its group, and a group-map write for a group that
 has an entry in any list of its port, end with result 2 and change nothing.
-Software retries them once the node has drained and been passed over. A
-check of a tree-map entry, which the shadow batch makes before it applies
-anything, ends with the result that a write of that entry would get at that
-time and changes nothing. Writes
-to the other tables take effect between decisions whatever the traffic.
+Software retries them once the node has drained and been passed over. Writes
+to the other tables take effect between decisions whatever the traffic. The
+shadow batch checks every entry against these rules before it writes any of
+them.
 
 Statistics
 ----------
@@ -947,8 +950,10 @@ from the command:
 - A dequeue or a drop whose descriptor left the dequeue bus before the cycle
   of the ``TABLE_CMD`` write is counted before the command.
 - An enqueue or a drop whose beat was taken 32 cycles or more before the
-  cycle of the ``TABLE_CMD`` write is counted before the command, unless a
-  batch commit ran in between.
+  cycle of the ``TABLE_CMD`` write is counted before the command. When
+  ``BATCH_STATUS.busy`` was high at any time between the two, the command
+  must also come 40 cycles or more after ``busy`` fell, which covers the four
+  beats that the intake FIFO can hold through a commit.
 - A dequeue or a drop whose descriptor leaves the dequeue bus after
   ``TABLE_STATUS.done`` has risen, and an enqueue or a drop whose beat is
   taken after it, is counted after the command.
@@ -958,32 +963,44 @@ Shadow batch
 ------------
 
 A shadow batch applies up to eight writes to the configuration tables (0 to
-11, of those that are built), so that no decision and no admission sees part
-of them. Software stages the
-writes one at a time and then commits them together.
+11, of those that are built) as one change. Every entry is checked before any
+of them is written, and nothing that a check depends on can change until the
+last write, so a batch is written whole or not at all. No decision and no
+admission sees part of it. Software stages the writes one at a time and then
+commits them together.
 
 Staging
   A ``TABLE_CMD`` write with the write and stage bits set (0x500 plus the
-  table number) is checked like a write and then stored in the batch
-  instead of being sent to the table. It takes ``TABLE_INDEX`` and the data
-  registers as they are at that moment, and it runs and ends like a command:
-  ``TABLE_STATUS.done`` rises with result 0, and ``BATCH_STATUS`` bits 3:0
-  count the entries staged. A class entry with a quantum outside 64 to 65,536
-  ends with result 3 and is not staged. Staging does not wait for
-  initialization. A stage command completes with ``pslverr_o`` and changes
-  nothing when the table number is bad or 12 and above, when the index is bad,
-  when the write bit is clear, when eight entries are staged already, or
-  when a commit runs.
+  table number) is stored in the batch instead of being sent to the table.
+  It takes ``TABLE_INDEX`` and the data registers as they are at that
+  moment, and it runs and ends like a command: ``TABLE_STATUS.done`` rises
+  with result 0, and ``BATCH_STATUS`` bits 3:0 count the entries staged.
+  A stage for a table and index that the batch already holds replaces that
+  entry in its place, so the count and the positions of the other entries do
+  not change. Only the later value is checked and written, and its buckets
+  (shaper and meter) see one write. Values are not checked when they are
+  staged, so a class entry with a quantum outside 64 to 65,536 is staged and
+  then refused by the commit. Staging does not wait for initialization. A
+  stage command completes with ``pslverr_o`` and changes nothing when the
+  table number is bad or 12 and above, when the index is bad, when the write
+  bit is clear, when eight entries are staged already (even if it would
+  replace one of them), or when a commit runs.
 
 Commit
   A write of ``BATCH_CMD`` with bit 0 set and bit 1 clear commits the batch.
   ``BATCH_STATUS.busy`` is high and ``done`` low from the next cycle until
-  the commit ends. The commit waits for initialization to end, holds intake
-  and the scheduler, waits for every decision and descriptor in flight to
-  finish, checks every staged tree-map entry (tables 4 and 5), and then
-  writes every entry in staging order. Two entries for one table entry
-  leave the later one in the table. The hold is released as the last write
-  ends. A commit empties the batch whatever its result, and it leaves
+  the commit ends. The commit runs these steps:
+
+  1. It waits for initialization to end, holds intake and the scheduler, and
+     waits for every decision and descriptor in flight to finish.
+  2. It checks every entry in staging order. A check gets the result that a
+     single write of the entry would get at that time (see Registers) and
+     changes nothing. The first check with a non-zero result ends the commit
+     with result 1.
+  3. It writes every entry in staging order.
+  4. It releases the hold as the last write ends.
+
+  A commit empties the batch whatever its result, and it leaves
   ``TABLE_STATUS``, ``TABLE_CMD`` and the data registers as they were.
 
 Results
@@ -997,18 +1014,55 @@ Results
      * - 0
        - every entry was written
      * - 1
-       - a tree-map entry would have ended with a non-zero result, and
-         nothing was written
+       - an entry was refused, and nothing was written
      * - 2
-       - an entry was refused by its table while being written, and every
-         other entry was written
+       - a write was refused after its check had passed, and the commit
+         stopped there
 
-  For results 1 and 2, bits 10:8 give the position of the first failing
-  entry (0 is the first staged) and bits 13:12 the result that entry got,
-  with the codes of ``TABLE_STATUS``. Both fields are zero for result 0. A
-  tree-map entry fails its check for the reasons that refuse a single write
-  of it (a backlogged node, or one still in a list). A value out of range in
-  a table other than 1 is found only while writing, which gives result 2.
+  For results 1 and 2, bits 10:8 give the position of the refused entry (0
+  is the first staged) and bits 13:12 the result that entry got, with the
+  codes of ``TABLE_STATUS``. Bits 23:16 hold one bit per position for the
+  entries that the commit did not write. They are all set for result 1, and
+  for result 2 they are set from the refused entry to the last one. All three
+  fields are zero for result 0.
+
+  The block never gives result 2, because every entry gets at its write the
+  result of its check (see Checks and writes). A testbench treats it as an
+  error. The result and the mask are defined so that such a fault leaves
+  software a complete account of what was written.
+
+Checks and writes
+  While a commit runs, nothing that a check depends on can change:
+
+  - No beat enters admission and no decision starts, so no node gains or
+    loses descriptors and no list entry is served.
+  - The node scheduler holds wheel returns, pause releases and the
+    activations of enqueues taken before the hold, and applies them in order
+    once the hold drops. No subscriber or group is linked into a list of its
+    parent during the commit, so a tree-map entry that passed its check
+    passes its write.
+  - ``TICK`` and ``OVERHEAD`` cannot be written, so the rate limits of the
+    meter and shaper checks and the floor of the node quantum stay as they
+    were checked.
+  - Table commands and other batch commands are refused.
+
+  The tree-map checks are those of a single write (see Registers). A
+  group-map entry depends on list membership only. A subscriber that
+  waits on the shaper's wheel or is parked by a pause has no list entry, so
+  the group-map entry of a group whose backlogged subscribers all wait or
+  are parked passes its check and its write, although the group holds
+  descriptors.
+
+Length
+  Once initialization has ended, ``BATCH_STATUS.busy`` falls at most 40 + 48
+  × n + 104 × s cycles after the cycle of the ``BATCH_CMD`` write, for a batch
+  of n entries of which s are shaper entries. A commit of eight shaper
+  entries therefore takes at most 1,256 cycles, and one of eight other
+  entries at most 424. The strict-priority wait and the throughput of
+  Scheduling are stated for a block without a commit. A descriptor that is
+  in the block, or that arrives, while a commit runs waits in addition for
+  the time ``busy`` is high, and a shaped node whose wheel return falls due
+  inside a commit returns when the hold drops.
 
 Errors
   Each of these writes completes with ``pslverr_o`` and changes nothing:
@@ -1018,6 +1072,7 @@ Errors
     command is busy.
   - ``BATCH_CMD`` with bits 0 and 1 both set.
   - A stage command with eight entries already staged.
+  - ``TICK`` or ``OVERHEAD`` while a commit runs.
 
   A ``BATCH_CMD`` write with bit 1 set and bit 0 clear empties the batch
   without writing anything. A ``BATCH_CMD`` write with strobe 0 clear
@@ -1028,12 +1083,12 @@ Traffic
   intake FIFO keeps taking beats until it is full. Every descriptor that
   leaves the dequeue bus before ``BATCH_STATUS.busy`` falls was decided, and
   for a discard admitted, with none of the batch, and every one that leaves
-  after it with all of it. A shaper or meter entry in the batch acts as a
-  single write of it does. Its buckets are refilled at the old rates up to
-  the tick of its write, capped at the new bursts and refilled at the new
-  rates after it. That write falls between the ``BATCH_CMD`` write and the
-  fall of ``BATCH_STATUS.busy``, and its exact cycle inside that span is not
-  visible at the pins.
+  after it with all of it, or with none of it when the result is 1. A
+  shaper or meter entry in the batch acts as a single write of it does. Its
+  buckets are refilled at the old rates up to the tick of its write, capped
+  at the new bursts and refilled at the new rates after it. That write falls
+  between the ``BATCH_CMD`` write and the fall of ``BATCH_STATUS.busy``, and
+  its exact cycle inside that span is not visible at the pins.
 
 Reset
   A reset in the middle of a batch, staged or committing, empties it and

@@ -498,6 +498,10 @@ Pick rules
   decisions in flight until their list applies, and S3 sees only two entries
   of a list.
 
+  S2 also prefers a ready second group while S3 is serving the head group
+  from a list with no second entry. When that subscriber is a last packet,
+  the group has no work left for the next decision.
+
   A served head that is a last packet is also popped by its own pick (a held
   pop), whatever else of it is in flight. A served second entry is never
   popped at the pick. The head's entry flag stays set, because the decision
@@ -600,6 +604,29 @@ Pops in flight
 
   The merge is a chain of up to four compares at subscriber level and five
   at group level in front of the flag RAM addresses. It has not been timed.
+
+Late group pop
+  A group whose last subscriber in a tier is popped held at S3 has no work
+  left for later picks, but its own pick at S2 could not know that. When
+  the S3 pick pops the head of a list that has no second entry, and the
+  subscriber tier is the port tier, the decision's group record (still
+  without a pop) takes a held pop of the group in phase 1 of S3. The pop is
+  made on the view of the S2 pick of the same slot, with that view's head
+  and next entry, and only when:
+
+  - that view is of the decision's port and tier and has the group live at
+    its head;
+  - the S2 pick makes no pop of its own;
+  - neither the list apply of the slot nor the deferred insertion write of
+    the next phase 0 works on that port.
+
+  The deferred write merges only the youngest record after its link, and
+  the S2 view already holds the link, so a late pop next to that write
+  would be merged in the wrong order. From then on the group is held like a
+  group whose own pick was a last packet. Its list apply clears the entry
+  when the group has no work left, and otherwise pushes it back at the head
+  or appends it after a rotation, so a wrong guess only keeps the group out
+  of the port list until that apply.
 
 Flag queue
   Squashes for PIR and stale pops set or clear flag bits in phase 1, where
@@ -843,13 +870,53 @@ Tables
 with exactly one single-cycle ``table_rsp_valid`` and ``table_rsp_t``, after
 writing or reading the entry in a cycle where its RAM port is free, so no
 decision sees half an entry. Units ignore table numbers they do not own. The
-node scheduler also reads the strict bit of every class table write, without
-answering it, and keeps its own copy of each subscriber's strict mask.
+node scheduler also reads the strict bit of every class table write with
+``check`` clear, without answering it, and keeps its own copy of each
+subscriber's strict mask.
 
-A request with ``check`` set is meant for the tree-map tables (4 and 5). The
-node scheduler answers it with the result that a write of the same entry would
-get in that slot and changes nothing. Note that the answer can be out of date
-one slot later, since an activation may list the node in between.
+A request with ``check`` set is a write that is answered and not applied. The
+unit that owns the table answers it with the result that a write of the same
+entry would get in that slot and changes nothing. Every other unit ignores it,
+including any unit that snoops writes of a table it does not own. The node
+scheduler's strict-mask copy therefore takes a class request only when
+``write`` is set and ``check`` is clear (``table_ours`` in
+``tu_node_insert``), so the check of a class entry in a batch that is later
+refused leaves the mask as it was.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Check
+     - Answered by
+   * - class
+     - quantum from 64 to 65,536
+     - ``tu_class_sched``, in the cycle after the request
+   * - subscriber and group node
+     - quantum at least 9,216 plus ``OVERHEAD``
+     - the node scheduler's insertion channel
+   * - subscriber and group map
+     - node not in use, as for a write
+     - the node scheduler's insertion channel
+   * - queue profile
+     - meter number below the number of meters
+     - ``tu_admit``, in its next phase 1
+   * - meter
+     - rates and bursts in range at the current ``TICK``
+     - ``tu_meter``, after the product and compare steps of a write
+   * - shaper
+     - rates and bursts in range
+     - ``tu_shaper``
+   * - port, threshold, WRED
+     - none
+     - the owning unit, as for a write
+
+The class quantum is checked in two places. ``tu_cfg`` refuses a single class
+write with a bad quantum before it sends it, because the node scheduler would
+copy its strict bit, and ``tu_class_sched`` answers a class check with result 3
+for a quantum outside 64 to 65,536. A class write that reaches the units is
+therefore always in range, which ``class_write_in_range`` in ``tu_cfg``
+asserts.
 
 .. list-table::
    :header-rows: 1
@@ -911,28 +978,32 @@ one slot later, since an activation may list the node in between.
      - subscriber, then group, then port
      - ``shaper_entry_t``
 
-A request with ``clear`` set is a counter read with clear. A request with
-``check`` set is only sent for tables 4 and 5, and the node scheduler answers
-it with the status a write would get, without changing anything.
+A request with ``clear`` set is a counter read with clear. Only the shadow
+batch sends requests with ``check`` set.
 
 Shadow batch
 ------------
 
 ``tu_cfg_batch``, inside ``tu_cfg``, keeps up to eight staged writes (table,
-index and 128 data bits) in flops. A staged class entry goes through the divider when it is staged, so
-the reciprocal is stored with it and the commit needs no divider time. A
-commit runs these steps:
+index and 128 data bits) in flops. A stage compares its table and index with
+every live slot and writes into the matching slot when there is one, so a
+batch never holds two entries for one table entry. A staged class entry goes
+through the divider when it is staged, so the reciprocal is stored with it
+and the commit needs no divider time. A class entry with a quantum out of
+range skips the divider and is stored with a reciprocal of zero, to be
+refused by its check. A commit runs these steps:
 
 1. Wait for ``init_done``.
 2. Raise ``control.batch_hold``. The node scheduler starts no decision at S1
    and admission pops no beat into E1 while it is high.
 3. Wait 32 cycles for the work in flight to finish.
-4. Send a request with ``check`` set for every staged entry of tables 4 and
-   5, in staging order. The first answer that is not ``TableOk`` ends the
-   commit with result 1.
-5. Send every staged entry as a write, in staging order, each once the
-   previous one has been answered. The first answer that is not
-   ``TableOk`` is recorded for result 2, and the rest are still sent.
+4. Send every staged entry with ``check`` set, in staging order, each once
+   the previous one has been answered. The first answer that is not
+   ``TableOk`` ends the commit with result 1.
+5. Send every entry as a write, in staging order. A refused write ends the
+   commit at once, with result 1 when no write has been taken yet and
+   result 2 otherwise, and the positions from the refused one on are
+   recorded as not written.
 6. Drop the hold and set ``done``.
 
 The drain bound follows from the pipelines. The units sample
@@ -941,8 +1012,66 @@ slot before the hold took effect leaves S6 six slots later, and its apply
 writes land in that last slot. A beat popped into E1 in that slot leaves E5
 five slots later. That gives 2 + 12 = 14 cycles. The 32 cycles we wait also
 cover nine slots of the node scheduler's insertion channel, so the
-activations of the last enqueues are in the lists before a tree-map entry is
-checked.
+activations queued before the hold are in the lists before a tree-map entry
+is checked.
+
+Every check stays valid up to the write of its entry, because each unit
+keeps the state that its check reads while ``batch_hold`` is high:
+
+- With intake and S1 held no node gains or loses descriptors.
+- ``tu_cfg`` refuses writes of ``TICK`` and ``OVERHEAD`` while
+  ``batch_busy`` is high, so the rate limits of the meter and shaper checks
+  and the node quantum floor cannot move.
+- The node scheduler must not link a node into a list of its parent while
+  ``batch_hold`` is high. Its insertion channel holds wheel returns, pause
+  drains and activations at its input and passes only table requests, and
+  releases the held events in order when the hold drops. The wheel keeps
+  counting under the hold, so a return that falls due in a commit is late by
+  at most the rest of the commit. The held events must wait in the queues
+  that already carry them, which stall as they do while the channel is busy,
+  and none may be dropped.
+
+The node scheduler's part is not yet built. Until it is, a wheel return, a
+pause drain or a queued activation that links a subscriber into a group's
+lists between the check and the write of that group's map entry gets the
+write refused with code 2, and the commit ends with result 2 when a write of
+the batch was taken before it. ``write_answered_as_checked`` in
+``tu_cfg_batch`` fires in that case.
+
+``tu_cfg_batch`` keeps counters of the checks passed, the writes taken and
+the writes refused in each commit, for its assertions only. The assertions
+state the commit's invariants:
+
+- No two live slots hold the same table and index.
+- No write is sent after a refused check or a refused write, or before
+  every entry has passed its check.
+- Result 0 means that every entry was taken, and result 1 that none was.
+- Result 2 means that the writes ahead of the named entry were taken and
+  that entry was refused.
+- The mask of entries not written holds exactly the staged positions from
+  the number of writes taken on.
+- Every write gets the answer of its check (``LateRefusalFatal``, cleared
+  only by benches that drive the fault path).
+
+``make formal-batch`` proves all but the last at three entries with a drain
+of two cycles. The harness answers every request after any delay. It gives
+each entry a status of its own for its check and lets any write get any
+status, which stands for a unit that breaks the hold. It also keeps its own
+copy of the staged slots, with replacement, and checks that checks and
+writes go out in staging order, that the status names the first refused
+entry and its code, and that the mask of entries not written is the one the
+interface specification gives. The proofs are unbounded (``abc pdr``). A
+cover run of 40 cycles reaches result 0 with three entries after a replaced
+stage, result 2 with three entries, and result 1 from a check and from a
+write. The harness resets only at the start, so a reset inside a commit is
+left to the ``batch_reset`` cases of the configuration bench and the top
+level.
+
+A commit's length is bounded as the interface specification states. The
+bound counts 34 cycles before the first check, at most 24 cycles for the
+request and answer of a check and as many for a write, and 104 more for a
+shaper write, which computes the rate steps and their reciprocals as a
+single shaper command does.
 
 Shaped throughput
 -----------------

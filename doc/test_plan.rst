@@ -119,7 +119,11 @@ writes the batch to its configuration mirror at the first ``BATCH_STATUS``
 read that shows the commit ended. It predicts result 1 for a tree-map entry
 whose node holds descriptors, and result 2 for a node quantum under 9,216 B
 plus the overhead. It cannot see a stale list entry, so tests commit tree-map
-entries only for nodes that are backlogged or have been idle since reset.
+entries only for nodes that are backlogged or have been idle since reset. A
+commit whose batch holds a value out of range is checked against the result
+that the interface specification gives it (``batch_commit_expect`` in
+``test_batch_errors.svh``), and the model takes that result, because its
+prediction does not cover the value checks of a commit.
 
 The pins place the write of each entry only between the ``BATCH_CMD`` write
 and that read, so rate entries are applied with that span:
@@ -359,11 +363,47 @@ Tests
      - a batch with a subscriber move of a backlogged subscriber, one with a
        group move, a commit of nothing, a ninth stage, a commit, discard and
        table command during a commit, both command bits, no strobe 0, refused
-       stages, a short node quantum and two entries for one class
-     - results, failing entry and code as specified and predicted by the model,
-       ``pslverr`` where specified, and every table entry read back, the
-       entries of a refused batch unchanged, ``TABLE_STATUS``, ``TABLE_CMD``
-       and the data registers unchanged by a commit
+       stages, a short node quantum second in a batch of eight stages with
+       WRED, port, class and profile entries and two stages for one class
+       (seven slots), a class quantum of 63 last in the same batch, the
+       corrected batch, and ``TICK`` and ``OVERHEAD`` writes during a commit
+     - results, failing entry and code as specified, ``pslverr`` where
+       specified, every table entry read back, every entry of a refused
+       batch unchanged, the corrected batch written whole, ``TABLE_STATUS``,
+       ``TABLE_CMD`` and the data registers unchanged by a commit, ``TICK``
+       and ``OVERHEAD`` unchanged by the refused writes
+   * - ``batch_atomic``
+     - port 1 backlogged as in ``batch_weights`` with the other ports loaded,
+       then under that load a batch of eight (class quanta reversed, node
+       quanta raised, two queue profiles swapping their enables, a meter)
+       whose first entry also sets the strict bit of class 0 of subscriber 8
+       and whose last entry is a meter with PIR just above 100 Gb/s, the same
+       with a class quantum of 65,537 last, and the corrected batch, each
+       commit met by 120 to 240 beats alternating between the two queues
+     - result 1 naming entry 7 with code 3 for both refused batches, every
+       witness admitted with the old profiles and every entry read back
+       unchanged after them, class and node shares 1:3 within 1% before,
+       between and (reversed) after, and the corrected batch written whole
+       with its witnesses in one cut, all under the model's admission and
+       scheduling checks
+   * - ``batch_atomic_shaper``
+     - as ``batch_atomic`` with subscriber 16 shaped to 2 Gb/s and
+       backlogged with 9,216 B packets, and a batch that raises it to 5 Gb/s,
+       changes a group shaper, a profile and the DRR weights, and ends with a
+       shaper entry whose PBS is 1,000 B
+     - result 1 naming entry 7 with code 3, every entry unchanged, the
+       subscriber at 2 Gb/s within 1% over 300,000 cycles after the refused
+       batch under the model's overdraw check, then 5 Gb/s within 1% after
+       the corrected batch, with the shares as in ``batch_atomic``
+   * - ``batch_length``
+     - eight shaper entries committed idle, then eight mixed entries (one
+       shaper) and eight shaper entries, each committed after 64 descriptors
+       are posted, then
+       two stages of the shaper entry of idle subscriber 16 with a PBS of
+       1,500 B and then 1 MB
+     - ``BATCH_STATUS.busy`` low within 40 + 48 × n + 104 × s cycles of the
+       ``BATCH_CMD`` write, bits 23:16 zero, one entry staged after the
+       repeated stage and a PIR bucket above 1,000,000 B after its commit
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -479,7 +519,7 @@ Tests
        1 Gb/s PIR with a 1,500 B burst and 1,500 B bulk packets, so every
        bulk packet spends its bucket for about 4,900 cycles, and a strict
        class 7. A 64 B strict packet is
-       posted at 49 offsets from −48 to +144 cycles of the cycle at which
+       posted at 97 offsets from −48 to +144 cycles of the cycle at which
        the bucket turns positive again, twice. Subscribers 25 (9,216 B) and
        26 (1,500 B) of the same group stay backlogged, and no other group is
        loaded
@@ -782,6 +822,12 @@ reports one. ``+CASE=<name>`` runs one case.
        followed by a PIR return
      - at least 99% carried, PIR squashes and stale-head slots each under
        2% of slots
+   * - ``spend_small_groups``
+     - 16 groups of two PIR-limited subscribers on one port, 64 B packets
+       summed to 72% of the slot rate, so a pick often takes the last work
+       of its group
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings
@@ -841,7 +887,14 @@ event in that cycle, which is the order the microarchitecture gives.
        after initialization
      - every counter zero after reset, then as above
 
-The configuration bench gains these batch cases.
+The configuration bench gains these batch cases. Its table responder stands
+for the units. It answers a check with the status the case gives the entry,
+refuses a class check with a quantum out of range as the class unit does, and
+refuses a write after its check only where the case says so. The bench builds
+``tu_cfg`` with ``LateRefusalFatal`` clear, so that such a refusal is a case
+and not an assertion failure.
+``Vtb_cfg +CASE=<name>`` (``make test-cfg CFG_CASE=<name>``) runs one case
+after a reset.
 
 .. list-table::
    :header-rows: 1
@@ -850,17 +903,38 @@ The configuration bench gains these batch cases.
      - Stimulus
      - Pass condition
    * - ``batch_commit``
-     - a batch of eight entries over tables 0 to 6 and 11, batches of every
-       size, 40 batches with random check refusals and write refusals
-     - checks of the tree-map entries in order up to the first refusal, then
-       every write in order with the class reciprocal, all under one hold
-       pulse and no earlier than 32 cycles after it rises; ``BATCH_STATUS``
-       result, failing entry and code as specified
+     - a batch of eight stages over tables 0 to 6 and 11 with two for one
+       class, batches of every size over tables 0 to 6 and 8 to 11, 40
+       batches with random check refusals and writes refused after their
+       checks
+     - a check of every entry in order up to the first refusal, then the
+       writes in staging order with the class reciprocal up to the first
+       refused one, all under one hold pulse and no earlier than 32 cycles
+       after it rises; ``BATCH_STATUS`` result, failing entry, code and
+       entries not written as specified
+   * - ``batch_refusal_positions``
+     - a full batch with an entry of each of the eleven tables refused by its
+       check at each of the eight positions (a class quantum out of range for
+       table 1)
+     - result 1 naming that entry and its code, no write sent
+   * - ``batch_late_refusal``
+     - a group-map write refused after its check as the first write, and
+       two group-map writes refused behind a taken subscriber-map write
+     - result 1 with one write sent, then result 2 naming entry 1 with two
+       writes sent and entries 1 to 3 marked not written
+   * - ``batch_stage_replace``
+     - two stages each of one shaper entry and one class entry (the second
+       class stage with a quantum of 63, the third in range), then eight
+       stages and a repeat of one of them
+     - two entries staged, only the later values checked and written, and
+       the ninth stage refused with ``pslverr_o``
    * - ``batch_errors``
      - empty commit, both command bits, a ninth stage, stages of counter
        tables, of table 7, without the write bit or with a bad index, batch
-       commands while a command or a commit runs
-     - ``pslverr_o`` and no change in every case, discard empties the batch
+       commands, ``TICK`` and ``OVERHEAD`` writes while a command or a commit
+       runs
+     - ``pslverr_o`` and no change in every case, discard empties the batch,
+       a ``CONTROL`` write during a commit taken
    * - ``batch_init_wait``
      - commit before initialization ends
      - no hold and no request until it ends, then the batch is written
@@ -986,6 +1060,116 @@ window of a few packets is enough at low rates. What it measures is the rate
 quantization and any refill lost at the burst cap, which is where a late
 return would show.
 
+Formal proofs
+-------------
+
+``make formal-qm`` and ``make formal-fifo`` run SymbiYosys. Each property is
+written twice in the assertion section of its module or harness: as an
+immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
+Verilator.
+
+The queue-manager harness (``dv/formal/qm/qm_formal_tb.sv``) drives
+``tu_qm`` at 16 descriptors, 4 classes of one subscriber and the product
+field widths (``TuFormalCfg``). It plays the class and node schedulers within
+the slot contract of the microarchitecture. It enqueues in phase 0 while
+fewer than 16 descriptors are held, takes S4 decisions from ``row_o`` with the
+overlay of the two pops in flight, squashes at S5 (which also kills S4),
+kills S4 alone, and commits at S6. Every choice is a free input within those
+rules, and so are the handle, length and color of each enqueue. The RAMs are
+the behavioral models of ``dv/formal/qm/formal_rams.sv``.
+
+Ghost state in ``tu_qm`` records, for every descriptor, the queue it was
+enqueued to, its sequence number in that queue and its contents, and counts
+the enqueues and sends of every queue. A descriptor's position is its
+sequence number less the sends of its queue. These properties are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Meaning
+   * - ``send_oldest_first``, ``send_true_head``
+     - ``tu_qm``
+     - every send pops position 0 of its queue
+   * - ``dequeue_of_send``, ``dequeue_when_sent``
+     - ``tu_qm``, harness
+     - the dequeue follows the send by one cycle and carries the queue,
+       handle, length and color enqueued with that descriptor
+   * - ``free_or_owned``, ``free_and_owned_total``, ``free_pointers_distinct``
+     - ``tu_qm``, ``tu_qm_free``
+     - every descriptor is held once by the free list or owned by one queue
+   * - ``enq_pointer_unowned``, ``enq_has_pointer``, ``no_underflow``,
+       ``no_overflow``
+     - ``tu_qm``, ``tu_qm_free``
+     - an enqueue takes a free pointer, and the free list never under- or
+       overflows
+   * - ``list_counts``, ``list_head_first``, ``list_tail_last``,
+       ``list_links``, ``list_positions``, ``list_positions_distinct``,
+       ``owned_equals_counts``
+     - ``tu_qm``
+     - each count equals the enqueues less the sends of its queue, the head
+       and tail hold the first and last positions, every owned descriptor
+       short of the tail links to the next position with its length, and
+       owned descriptors fill the positions exactly
+   * - ``descriptor_contents_kept``, ``descriptor_read_current``
+     - ``tu_qm``
+     - an owned descriptor keeps its enqueued contents, and the read of a
+       send returns them
+   * - ``row_copies_current``, ``row_reads_current``, ``send_new_head``,
+       ``commit_has_copy``
+     - ``tu_qm``
+     - the S4 to S6 copies, the forwarded row reads and the link record keep
+       the apply exact
+   * - ``backlog_after_apply``, ``activation_when_empty``
+     - ``tu_qm``
+     - the backlog answer and the activation agree with the counts
+   * - ``window_matches``, ``spares_filled``, ``spare_in_range``
+     - ``tu_qm_free``
+     - RAM window and spare refill of the free list
+   * - ``first_decision_held``, ``second_decision_held``,
+       ``pipeline_matches``, ``in_use_matches``, ``row_counts_match``
+     - harness
+     - the two pops in flight name positions 0 and 1 of their queues with
+       the right links, and the harness counts agree with the design
+
+The checks in ``tu_qm`` and ``tu_qm_free`` are built at 64 descriptors or
+fewer, so they run in the proof and unit builds of ``make test-qm``. The
+harness properties run under Verilator in ``make formal-qm`` with random
+choices (``dv/formal/qm/qm_formal_sim.sv``, 400,000 cycles, alternating fill
+and drain periods of 400 cycles), which must see the lists full and a send
+whose successor came from the link record.
+
+The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
+queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
+It checks pop order, the count, both flags, a held ``pop_valid_o`` with
+stable data, a held ``push_ready_o``, and every stored entry against the
+reference. Depth 1 has a single slot, depth 3 wraps its pointers by compare
+and depth 4 by overflow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Method
+     - Result
+   * - ``make formal-fifo``
+     - k-induction, smtbmc with Yices, depth 4
+     - proved at depths 1, 3 and 4, induction closes at 2 steps, about 1 s
+       each
+   * - ``make formal-qm``, harness run
+     - Verilator, seed 2718
+     - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496
+       sends whose successor came from the link record
+   * - ``make formal-qm``, bounded check
+     - BMC, smtbmc with Bitwuzla, depth 10 from reset
+     - passes in 34 s on an idle machine (244 s under CI load)
+   * - ``make formal-qm``, proof
+     - k-induction, smtbmc with Bitwuzla, depth 2
+     - undecided: the induction step was still open after 900 s, and the
+       target stops it at 600 s. It is listed as known failing
+       (``formal-qm-prove``), so it does not fail CI
+
 Coverage of the requirements
 ----------------------------
 
@@ -1012,7 +1196,7 @@ Coverage of the requirements
    * - No shaper sends beyond its bucket
      - model in every test
    * - Free list and queue lists proved at 16 descriptors and 4 queues
-     - formal run of the queue manager, outside this plan
+     - ``make formal-qm`` (undecided, see Formal proofs)
    * - A queue empties exactly at its visit
      - ``empty_at_visit``
    * - A 9,216 B packet behind a 64 B quantum
@@ -1059,7 +1243,8 @@ Coverage of the requirements
    * - Shadowed, hitless updates of rates, weights, profiles and the tree
        map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
-       ``batch_quantum_down``, ``batch_rates``
+       ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
+       ``batch_atomic_shaper``, ``batch_length``, ``make formal-batch``
    * - 90% of the RTL lines and branches, every exclusion with a reason,
        every cover point below hit
      - ``make coverage`` over the data of every unit bench and every
@@ -1188,10 +1373,16 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - a counter command held back a cycle by an event on its RAM
      - ``test-stats``
    * - ``c_batch_refused`` (``tu_cfg_batch``)
-     - a tree-map check refused during a commit
+     - a check refused during a commit
      - ``test-cfg``
+   * - ``c_batch_refused_at_write`` (``tu_cfg_batch``)
+     - a write refused after its check
+     - ``test-cfg`` (``batch_late_refusal``)
+   * - ``c_batch_stage_replaced`` (``tu_cfg_batch``)
+     - a stage that replaces a staged entry
+     - ``test-cfg`` (``batch_stage_replace``), ``batch_length``
    * - ``c_batch_full_commit`` (``tu_cfg_batch``)
-     - the last write of a commit of eight entries
+     - a commit of eight entries ending with result 0
      - ``test-cfg``
 
 One ``make coverage`` over the data of the unit benches and the top-level
@@ -1226,7 +1417,8 @@ Results
 
 Every test above passes on the product-size top, built and run by
 ``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``, except the
-shaping tests that the known issues list. The policy tests measured the
+shaping tests, which the known issues list. The
+policy tests measured the
 following figures.
 
 .. list-table::
@@ -1309,25 +1501,25 @@ The statistics and batch tests measured these figures in the same run.
      - 200
    * - ``batch_weights`` class and node ratios before the batch
      - 3.00 within 1%
-     - 2.9978 and 2.9990
+     - 2.9955 and 3.0016
    * - ``batch_weights`` class and node ratios after the batch
      - 3.00 within 1%
-     - 3.0065 and 2.9949
+     - 2.9977 and 2.9995
    * - ``batch_weights`` witnesses admitted out of order
      - 0
      - 0 (20 before the batch, 220 after)
    * - ``batch_weights`` commit of eight entries under load
      - none stated
-     - 83 cycles
+     - 110 cycles
    * - ``batch_quantum_down`` ratio before and after the swaps
      - 1.00 and 3.00 within 1%
-     - 0.9964 and 3.0024
+     - 0.9964 and 3.0003
    * - ``batch_rates`` class and node ratios before the batch
      - 3.00 within 1%
      - 2.9999 and 2.9988
    * - ``batch_rates`` class and node ratios after the batch
      - 3.00 within 1%
-     - 2.9967 and 2.9974
+     - 2.9998 and 2.9978
    * - ``batch_rates`` subscriber raised from 2 to 5 Gb/s, 9,216 B
      - 1.00 within 1% over 300,000 cycles
      - 1.0000 (51 packets over 300,800 cycles)
@@ -1336,20 +1528,43 @@ The statistics and batch tests measured these figures in the same run.
      - 1.0001 (195 packets over 311,984 cycles)
    * - ``batch_rates`` return of the subscriber parked at 1 Mb/s, then set
        to 1 Gb/s
-     - 41,288 cycles after the commit (refill time plus 257 ticks and
+     - 41,290 cycles after the commit (refill time plus 257 ticks and
        4 × 4 + 200)
-     - 24,620 cycles, with the refill at 1 Gb/s done by 24,624
+     - 24,446 cycles, with the refill at 1 Gb/s done by 24,626
    * - ``batch_rates`` meter green and green plus yellow rates after the
-       batch, 8 Gb/s offered over 315,856 cycles
+       batch, 8 Gb/s offered over 315,440 cycles
      - 0.9375 and 1.5625 B per cycle, within one burst, one packet and one
-       tick of refill (0.0429 and 0.0810)
-     - 0.9407 and 1.5662, with 295,278 B dropped as red
+       tick of refill (0.0430 and 0.0812)
+     - 0.9389 and 1.5667, with 294,743 B dropped as red
    * - ``batch_rates`` commit of eight entries under load, with beats taken
        and descriptors out while it ran, and descriptors out between the last
        busy and the first done read
      - none stated
-     - 209 cycles, 5 beats and 3 descriptors (the last 9 cycles after
+     - 302 cycles, 5 beats and 5 descriptors (the last 13 cycles after
        ``BATCH_CMD``), 0
+   * - ``batch_atomic`` class and node ratios before, between the refused
+       batches and the corrected one, and after it
+     - 3.00 within 1%
+     - 3.0037 and 2.9958, 2.9975 and 3.0017, 2.9956 and 3.0030
+   * - ``batch_atomic`` refused batches, meter and then class entry last
+     - result 1, entry 7, code 3, and no witness admitted with a new profile
+     - both as targeted, 120 of 120 witnesses old each time
+   * - ``batch_atomic`` witnesses of the corrected batch admitted out of
+       order
+     - 0
+     - 0 (20 before the batch, 220 after)
+   * - ``batch_errors`` short node quantum second and class quantum of 63
+       last in a batch of eight stages in seven slots
+     - result 1 naming the entry with code 3
+     - entry 1 and entry 6, code 3, no entry changed
+   * - ``batch_length`` busy time of eight shaper entries idle and under
+       load, eight mixed entries, and a repeated shaper stage
+     - below 1,256, 1,256, 528 and 192 cycles (40 + 48 × n + 104 × s)
+     - 609, 609, 162 and 105 cycles at the last read that showed busy
+   * - ``batch_length`` PIR bucket of idle subscriber 16 after a PBS of
+       1,500 B was replaced by 1 MB in the batch
+     - above 1,000,000 B
+     - 1,048,576 B
 
 The longest strict wait sits exactly on its bound, so that test passes with
 no margin.
@@ -1357,11 +1572,11 @@ no margin.
 Shaping results
 ---------------
 
-The shaping tests were run against the shaper engine and the node scheduler
-as merged on this branch. The ``make test-top`` figures come from the last run
-after merging the shaper engine with main. The ``make test-shaping`` figures
-were measured before that merge, on earlier versions of the shaper engine,
-and were not repeated after it. Rates are given as measured over configured.
+The shaping tests were run after the node scheduler and the shaper engine
+were reworked for shaped throughput, on the ``make build-top`` binary, each
+test alone with the state seed of ``make test-top``. Rates are given as
+measured over configured. The rows that say so were measured before the
+rework and have not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -1370,81 +1585,108 @@ and were not repeated after it. Rates are given as measured over configured.
      - Target
      - Measured
      - Make target
-   * - ``shape_rates``, ten cases from 1 Mb/s to 50 Gb/s
+   * - ``shape_rates``, eleven cases from 1 Mb/s to 100 Gb/s, the subscriber
+       at 100 Gb/s with 64 B and a 1,500 B burst among them
      - 1.00 within 1%
-     - 0.9998 to 1.0003
+     - 0.9998 to 1.0001, and 1.0000 at 100 Gb/s
      - ``make test-top``
-   * - ``shape_rates``, subscriber at 100 Gb/s, 64 B, 1,500 B burst
-     - 1.00 within 1%
-     - 0.6322 (fails)
-     - ``make test-top``
-   * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
-     - 1.00 within 1%
-     - 62 within 1%. Nine others are the 100 Gb/s cases with a 1,500 B
-       burst: 0.70 to 0.76 with 64 B, 0.983 to 0.990 with 9,216 B, 0.95 to
-       0.99 mixed. The tenth is a subscriber at 1 Gb/s with 64 B and a
-       1,500 B burst at 0.9525
-     - ``make test-shaping``
-   * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
-     - 1.00 within 1%
-     - 71 within 1%. A subscriber at 100 Gb/s with 64 B and a 1,500 B burst
-       gets 0.9784
-     - ``make test-shaping``
-   * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
-     - 1.00 within 1%
-     - 0.9998 to 1.0006. At 64 kb/s two packets of 64 B over 8.4 million
-       cycles (21 ms), in a run of 43 ms simulated
-     - ``make test-shaping``
    * - ``shape_empty_rounds`` at 20, 50 and 100 Gb/s
      - 1.00 within 1%
-     - 1.0001, 1.0000, 0.9896 (fails at 100 Gb/s)
+     - 1.0000, 1.0000, 1.0000
      - ``make test-top``
    * - ``shape_rate_change`` at 1 Gb/s, 3 Gb/s, 400 Mb/s, and the parked
        node at 1 Gb/s
      - 1.00 within 1%
-     - 0.9999, 0.9998, 1.0000, 1.0000
+     - 1.0000, 1.0000, 1.0000, 1.0000
      - ``make test-top``
-   * - ``shape_rate_change`` return of the parked node after its change
-     - 41,391 cycles (refill time plus 257 ticks and 4 × 2 + 200)
-     - 24,742 cycles
+   * - ``shape_rate_change`` first departure of the parked node after its
+       change
+     - 33,011 cycles (refill at 24,735 plus 8,192 + 36 + 48)
+     - 24,746 cycles
      - ``make test-top``
    * - ``shape_idle_wrap`` packets in the burst before and after the idle time
      - 18 and 18
      - 18 and 18, then 1.0000 of 10 Mb/s
      - ``make test-top``
-   * - ``shape_idle_wrap_full``, the same after four wraps (33.6 million
-       idle cycles)
-     - 18 and 18
-     - 18 and 18, then 1.0001 of 10 Mb/s
-     - ``make test-shaping``
    * - ``shape_strict_wait`` longest wait
      - 336 cycles with an empty strict queue, plus any wait for its own PIR
      - 34 cycles, 302 cycles inside the bound at worst
      - ``make test-top``
-   * - ``throughput`` with every shaper at its reset entry
+   * - ``shape_strict_bulk`` strict waits against the bound from the return
+     - 0 cycles over or less, four or more packets meeting a spending bulk
+       packet, port quiet 624 cycles or less
+     - 145 cycles over at worst (5 of 98 over, fails), 4 packets, 524 cycles
+     - ``make test-top``
+   * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
      - 1.000 and 1.000
      - ``make test-top``
+   * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
+       burst
+     - 1 enqueue and 1 dequeue per 2 cycles
+     - 1.000 and 1.000, with 16 departures that left a bucket spent in the
+       window
+     - ``make test-top``
+   * - ``shape_open_writeback``, reset entries written back
+     - result 0, then 1 dequeue per 2 cycles
+     - result 0 for all three, 1.000
+     - ``make test-top``
    * - ``shape_sibling_change`` shaped rate, then share
      - 1.00 within 1%, then 3.00 within 1%
-     - 0.3578 (20,021 packets, fails), then 3.0054
+     - 0.9603 (19,751 packets, fails), then 2.9982
      - ``make test-top``
-   * - ``shape_committed`` and ``shape_committed_refill``
-     - committed rate within 1%
-     - not measured, the committed subscriber stops being served (fails)
+   * - ``shape_sibling_group`` shaped group rate, then share
+     - 1.00 within 1%, then 3.00 within 1%
+     - 0.3923 (19,763 packets, fails), then 2.9951
+     - ``make test-top``
+   * - ``shape_sibling_control`` share
+     - 3.00 within 1%
+     - 2.9982
+     - ``make test-top``
+   * - ``shape_committed`` committed subscriber, group, excess share
+     - 1.00, 1.00 and 3.00 within 1%
+     - 1.0000, 1.0000, 3.0000
+     - ``make test-top``
+   * - ``shape_committed_refill``
+     - 100 Mb/s within 1%
+     - 1.0000
      - ``make test-top``
    * - ``shape_committed_refill_full``
      - 10 Mb/s within 1%
-     - not measured, nine of ten subscribers never send (fails)
+     - 1.0024 (42 packets over 20.4 million cycles)
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.014 to 1.036, and 0.457 to 0.471 (fails). The slow ones are served
-       late and then send what their buckets saved, which their window shows
-       as a rate above the setting
+     - 0.9998 to 1.0168, and 0.428 to 0.452 (fails)
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 0.65, at 0.465 dequeues per slot (fails)
+     - 0.6175, at 0.441 dequeues per slot (fails)
      - ``make test-shaping``
-
+   * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
+       head
+     - each under 0.02 of the slots
+     - 0.0000 and 0.0038, with 0.556 of the slots idle
+     - ``make test-shaping``
+   * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
+     - 1.00 within 1%
+     - before the rework: 62 within 1%, the 100 Gb/s cases with a 1,500 B
+       burst at 0.70 to 0.99 and a subscriber at 1 Gb/s with 64 B at 0.9525
+     - ``make test-shaping``
+   * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
+     - 1.00 within 1%
+     - before the rework: 71 within 1%, a subscriber at 100 Gb/s with 64 B
+       and a 1,500 B burst at 0.9784
+     - ``make test-shaping``
+   * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
+     - 1.00 within 1%
+     - before the rework: 0.9998 to 1.0006
+     - ``make test-shaping``
+   * - ``shape_idle_wrap_full``, four wraps (33.6 million idle cycles)
+     - 18 and 18
+     - before the rework: 18 and 18, then 1.0001 of 10 Mb/s
+     - ``make test-shaping``
+   * - ``shape_sibling_change_full`` over 1,000,000 packets
+     - 1.00 within 1%, then 3.00 within 1%
+     - before the rework: 0.9600, then 2.9982
+     - ``make test-shaping``

@@ -63,7 +63,8 @@ module tb_cfg;
   tu_cfg #(
       .Cfg(Cfg),
       .table_req_t(table_req_t),
-      .table_rsp_t(table_rsp_t)
+      .table_rsp_t(table_rsp_t),
+      .LateRefusalFatal(1'b0)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -124,12 +125,24 @@ module tb_cfg;
   int unsigned responder_delay_max = 6;
   table_status_e responder_status = TableOk;
   table_status_e check_answers[bit [23:0]];  // answer to a check, TableOk if absent
-  table_status_e write_answers[bit [23:0]];  // answer to a write that is refused
+  table_status_e write_answers[bit [23:0]];  // write refused after its check passed
   int unsigned request_cycles[$];
   bit responder_pending;
   int unsigned responder_countdown;
   table_req_t responder_request;
   bit previous_request_valid;
+
+  function automatic bit quantum_bad(logic [TableDataWidth-1:0] entry);
+    return entry[16:0] < 64 || entry[16:0] > 65536;
+  endfunction
+
+  // The class unit refuses a quantum out of range, and every other answer to a
+  // check is set by the case.
+  function automatic table_status_e check_answer(table_req_t request);
+    bit [23:0] key = {request.table_id, request.index};
+    if (request.table_id == TableClass && quantum_bad(request.data)) return TableBadValue;
+    return check_answers.exists(key) ? check_answers[key] : TableOk;
+  endfunction
 
   function automatic logic [TableDataWidth-1:0] stored_entry(table_req_t request);
     bit [23:0] key = {request.table_id, request.index};
@@ -149,8 +162,7 @@ module tb_cfg;
         table_rsp_valid   = 1'b1;
         table_rsp.status  = responder_status;
         if (responder_request.check) begin
-          automatic bit [23:0] key = {responder_request.table_id, responder_request.index};
-          table_rsp.status = check_answers.exists(key) ? check_answers[key] : TableOk;
+          table_rsp.status = check_answer(responder_request);
         end else if (responder_request.write
                      && write_answers.exists({responder_request.table_id, responder_request.index}))
             begin
@@ -201,6 +213,7 @@ module tb_cfg;
   logic [1:0] model_batch_result;
   logic [2:0] model_batch_entry;
   logic [1:0] model_batch_code;
+  logic [7:0] model_batch_unwritten;
   logic [31:0] model_data[4];
   logic model_done;
   logic [1:0] model_result;
@@ -220,6 +233,7 @@ module tb_cfg;
     model_batch_result = '0;
     model_batch_entry = '0;
     model_batch_code = '0;
+    model_batch_unwritten = '0;
     model_done = 1'b0;
     model_result = '0;
     for (int w = 0; w < 4; w++) model_data[w] = '0;
@@ -317,7 +331,9 @@ module tb_cfg;
 
   function automatic logic [31:0] expected_batch_word();
     return {
-      18'd0,
+      8'd0,
+      model_batch_unwritten,
+      2'd0,
       model_batch_code,
       1'b0,
       model_batch_entry,
@@ -572,6 +588,8 @@ module tb_cfg;
     header_is("TU_BATCH_STATUS_ENTRY_MASK", 32'h700);
     header_is("TU_BATCH_STATUS_CODE_SHIFT", 12);
     header_is("TU_BATCH_STATUS_CODE_MASK", 32'h3000);
+    header_is("TU_BATCH_STATUS_UNWRITTEN_SHIFT", 16);
+    header_is("TU_BATCH_STATUS_UNWRITTEN_MASK", 32'hFF_0000);
     header_is("TU_BATCH_ENTRIES", BatchEntries);
     header_is("TU_COUNTER_DROP", StatDrop);
     header_is("TU_COUNTER_DEQUEUE", StatDequeue);
@@ -963,17 +981,14 @@ module tb_cfg;
     end
   end
 
-  function automatic bit tree_map_table(logic [3:0] table_id);
-    return table_id == TableSubscriberMap || table_id == TableGroupMap;
-  endfunction
 
   // One stage command from software's view. A class entry carries its reciprocal
-  // in the batch, and a bad quantum is not staged.
+  // in the batch, and one with a bad quantum is staged without it.
   task automatic stage_entry(table_e table_id, int unsigned index, logic [TableDataWidth-1:0] entry);
     int unsigned cycles;
     int unsigned request_count = requests.size();
-    bit bad_quantum = table_id == TableClass && (entry[16:0] < 64 || entry[16:0] > 65536);
     table_req_t staged = '0;
+    bit replaced = 1'b0;
 
     write_register(AddrTableIndex, 32'(index), 4'h7, 1'b0);
     model_index = 20'(index);
@@ -986,15 +1001,21 @@ module tb_cfg;
     wait_command(cycles);
     if (requests.size() != request_count) fail("a stage command sent a request");
     model_done = 1'b1;
-    model_result = bad_quantum ? TableBadValue : TableOk;
-    if (!bad_quantum) begin
-      staged.table_id = table_id;
-      staged.index = 20'(index);
-      staged.write = 1'b1;
-      staged.data = entry;
-      if (table_id == TableClass) staged.data[49:24] = 26'(reference_recip(64'(entry[16:0])));
-      model_staged.push_back(staged);
+    model_result = TableOk;
+    staged.table_id = table_id;
+    staged.index = 20'(index);
+    staged.write = 1'b1;
+    staged.data = entry;
+    if (table_id == TableClass) begin
+      staged.data[49:24] = quantum_bad(entry) ? '0 : 26'(reference_recip(64'(entry[16:0])));
     end
+    foreach (model_staged[i]) begin
+      if (model_staged[i].table_id == staged.table_id && model_staged[i].index == staged.index) begin
+        model_staged[i] = staged;
+        replaced = 1'b1;
+      end
+    end
+    if (!replaced) model_staged.push_back(staged);
     expect_register(AddrTableStatus, expected_status_word());
     expect_register(AddrBatchStatus, expected_batch_word());
   endtask
@@ -1005,17 +1026,47 @@ module tb_cfg;
     return entry;
   endfunction
 
+  function automatic table_e random_table();
+    table_e tables[11] = '{
+        TableQueueProfile,
+        TableClass,
+        TableSubscriberNode,
+        TableGroupNode,
+        TableSubscriberMap,
+        TableGroupMap,
+        TablePort,
+        TableMeter,
+        TableThreshold,
+        TableWred,
+        TableShaper
+    };
+    return tables[$urandom_range(10)];
+  endfunction
+
+  function automatic bit staged_already(table_e table_id, int unsigned index);
+    foreach (model_staged[i]) begin
+      if (model_staged[i].table_id == table_id && model_staged[i].index == 20'(index)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Entries for distinct table entries, so that each one takes a slot of its own.
   task automatic stage_random(int unsigned count);
-    int unsigned tables[8] = '{0, 1, 2, 3, 4, 5, 6, 11};
     repeat (count) begin
-      table_e table_id = table_e'(tables[$urandom_range(7)]);
-      stage_entry(table_id, $urandom_range(table_size(table_id) - 1), random_entry(table_id));
+      table_e table_id;
+      int unsigned index;
+      do begin
+        table_id = random_table();
+        index = $urandom_range(table_size(table_id) - 1);
+      end while (staged_already(table_id, index));
+      stage_entry(table_id, index, random_entry(table_id));
     end
   endtask
 
-  // Commits the batch and checks the requests against the staged entries: the
-  // tree-map checks in order up to the first refusal, then every write in order,
-  // all under the hold and after the drain.
+  // Commits the batch and checks the requests against the staged entries: a check
+  // of every entry in staging order up to the first refusal, then the writes in
+  // staging order up to the first refused one, all under one hold and after the
+  // drain. A refused write stops the commit, with result 1 when it was the first.
   task automatic commit_batch();
     int unsigned request_count = requests.size();
     int unsigned rises = hold_rises;
@@ -1040,25 +1091,28 @@ module tb_cfg;
     model_batch_result = 2'd0;
     model_batch_entry = '0;
     model_batch_code = '0;
+    model_batch_unwritten = '0;
     next = request_count;
     foreach (model_staged[i]) begin
-      bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
-      if (!tree_map_table(model_staged[i].table_id)) continue;
+      table_req_t check = model_staged[i];
+      table_status_e answer;
+      check.check = 1'b1;
+      answer = check_answer(check);
       if (next >= requests.size()) begin
         fail($sformatf("no check for staged entry %0d", i));
         break;
       end
-      if (requests[next] !== {model_staged[i].table_id, model_staged[i].index, 1'b1, 1'b0, 1'b1,
-                              model_staged[i].data}) begin
+      if (requests[next] !== check) begin
         fail($sformatf("check %0d is %p, expected entry %0d", next - request_count,
                        requests[next], i));
       end
       next++;
-      if (check_answers.exists(key) && check_answers[key] != TableOk) begin
+      if (answer != TableOk) begin
         refused = 1'b1;
         model_batch_result = 2'd1;
         model_batch_entry = 3'(i);
-        model_batch_code = check_answers[key];
+        model_batch_code = answer;
+        model_batch_unwritten = 8'((1 << model_staged.size()) - 1);
         break;
       end
     end
@@ -1073,10 +1127,12 @@ module tb_cfg;
           fail($sformatf("write %0d is %p, expected %p", i, requests[next], model_staged[i]));
         end
         next++;
-        if (write_answers.exists(key) && model_batch_result == 2'd0) begin
-          model_batch_result = 2'd2;
+        if (write_answers.exists(key) && write_answers[key] != TableOk) begin
+          model_batch_result = i == 0 ? 2'd1 : 2'd2;
           model_batch_entry = 3'(i);
           model_batch_code = write_answers[key];
+          model_batch_unwritten = 8'(((1 << model_staged.size()) - 1) & ~((1 << i) - 1));
+          break;
         end
       end
     end
@@ -1119,29 +1175,166 @@ module tb_cfg;
       commit_batch();
     end
 
-    // Refused tree-map checks and entries refused while writing
+    // Random check refusals, and writes refused after their check
     repeat (40) begin
       check_answers.delete();
       write_answers.delete();
       stage_random($urandom_range(BatchEntries, 1));
       foreach (model_staged[i]) begin
         bit [23:0] key = {model_staged[i].table_id, model_staged[i].index};
-        if (tree_map_table(model_staged[i].table_id) && $urandom_range(3) == 0) begin
-          check_answers[key] = table_status_e'($urandom_range(3, 1));
-        end
-        if ($urandom_range(5) == 0) write_answers[key] = table_status_e'($urandom_range(3, 1));
+        if ($urandom_range(7) == 0) check_answers[key] = table_status_e'($urandom_range(3, 1));
+        if ($urandom_range(9) == 0) write_answers[key] = table_status_e'($urandom_range(3, 1));
       end
       commit_batch();
     end
     check_answers.delete();
     write_answers.delete();
-
-    // A class entry with a bad quantum is not staged.
-    stage_entry(TableClass, 5, 128'd63);
-    stage_entry(TableClass, 6, 128'd1000);
-    commit_batch();
     check_all_registers();
     finish_test("batch_commit", errors_at_start);
+  endtask
+
+  // Every kind of entry refused by its check at every position of a full batch.
+  // Nothing is written, and the status names the entry and its result.
+  task automatic test_batch_refusal_positions();
+    int unsigned errors_at_start = errors;
+    table_e kinds[11] = '{
+        TableQueueProfile,
+        TableClass,
+        TableSubscriberNode,
+        TableGroupNode,
+        TableSubscriberMap,
+        TableGroupMap,
+        TablePort,
+        TableMeter,
+        TableThreshold,
+        TableWred,
+        TableShaper
+    };
+    init_done = 1'b1;
+    responder_status = TableOk;
+    foreach (kinds[k]) begin
+      for (int position = 0; position < BatchEntries; position++) begin
+        int unsigned refused_index = $urandom_range(table_size(kinds[k]) - 1);
+        bit [23:0] refused_key = {kinds[k], 20'(refused_index)};
+        table_status_e code = table_status_e'($urandom_range(3, 1));
+        int unsigned request_count;
+        check_answers.delete();
+        write_answers.delete();
+        for (int i = 0; i < BatchEntries; i++) begin
+          if (i == position) begin
+            logic [TableDataWidth-1:0] entry = random_entry(kinds[k]);
+            if (kinds[k] == TableClass) begin
+              entry[16:0] = $urandom_range(1) != 0 ? 17'($urandom_range(63)) : 17'($urandom_range(
+                  131071, 65537));
+              code = TableBadValue;
+            end else begin
+              check_answers[refused_key] = code;
+            end
+            stage_entry(kinds[k], refused_index, entry);
+          end else begin
+            table_e table_id;
+            int unsigned index;
+            do begin
+              table_id = random_table();
+              index = $urandom_range(table_size(table_id) - 1);
+            end while ({table_id, 20'(index)} == refused_key || staged_already(table_id, index));
+            stage_entry(table_id, index, random_entry(table_id));
+          end
+        end
+        request_count = requests.size();
+        commit_batch();
+        if (model_batch_result != 2'd1 || model_batch_entry != 3'(position)
+            || model_batch_code != code) begin
+          fail($sformatf("table %0d at position %0d gave result %0d, entry %0d, code %0d",
+                         kinds[k], position, model_batch_result, model_batch_entry,
+                         model_batch_code));
+        end
+        for (int i = request_count; i < requests.size(); i++) begin
+          if (!requests[i].check) fail("a refused batch sent a write");
+        end
+      end
+    end
+    check_answers.delete();
+    check_all_registers();
+    finish_test("batch_refusal_positions", errors_at_start);
+  endtask
+
+  // Writes refused after their checks passed, which only a unit that lets state move
+  // under the hold can cause. Refused as the first write, nothing is written. Refused
+  // behind a taken write, the commit stops and names every entry not written.
+  task automatic test_batch_late_refusal();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count;
+    int unsigned writes;
+    init_done = 1'b1;
+    check_answers.delete();
+    write_answers.delete();
+
+    write_answers[{TableGroupMap, 20'd6}] = TableBusy;
+    stage_entry(TableGroupMap, 6, 128'd2);
+    stage_entry(TableClass, 40, 128'd3000);
+    stage_entry(TableMeter, 12, random_entry(TableMeter));
+    stage_entry(TableSubscriberMap, 30, 128'd6);
+    request_count = requests.size();
+    commit_batch();
+    writes = 0;
+    for (int i = request_count; i < requests.size(); i++) writes += int'(!requests[i].check);
+    if (model_batch_result != 2'd1 || model_batch_entry != 3'd0 || writes != 1) begin
+      fail($sformatf("first write refused: result %0d, entry %0d, %0d writes sent",
+                     model_batch_result, model_batch_entry, writes));
+    end
+
+    // Two group moves refused behind a taken subscriber move
+    write_answers.delete();
+    write_answers[{TableGroupMap, 20'd3}] = TableBusy;
+    write_answers[{TableGroupMap, 20'd4}] = TableBusy;
+    stage_entry(TableSubscriberMap, 1, 128'd0);
+    stage_entry(TableGroupMap, 3, 128'd2);
+    stage_entry(TableGroupMap, 4, 128'd2);
+    stage_entry(TablePort, 2, 128'h1FF);
+    request_count = requests.size();
+    commit_batch();
+    writes = 0;
+    for (int i = request_count; i < requests.size(); i++) writes += int'(!requests[i].check);
+    if (model_batch_result != 2'd2 || model_batch_entry != 3'd1 || model_batch_unwritten != 8'h0E
+        || writes != 2) begin
+      fail($sformatf("later write refused: result %0d, entry %0d, unwritten %h, %0d writes sent",
+                     model_batch_result, model_batch_entry, model_batch_unwritten, writes));
+    end
+    write_answers.delete();
+    check_all_registers();
+    finish_test("batch_late_refusal", errors_at_start);
+  endtask
+
+  // A second stage to one table entry takes the earlier slot, so the count stays and
+  // only the later data is checked and written, in the earlier position.
+  task automatic test_batch_stage_replace();
+    int unsigned errors_at_start = errors;
+    int unsigned request_count;
+    init_done = 1'b1;
+    check_answers.delete();
+    write_answers.delete();
+
+    stage_entry(TableShaper, 16, 128'd1500);
+    stage_entry(TableClass, 9, 128'd512);
+    stage_entry(TableShaper, 16, 128'd1048576);
+    stage_entry(TableClass, 9, 128'd63);
+    if (model_staged.size() != 2) fail("a repeated stage took a slot of its own");
+    stage_entry(TableClass, 9, 128'd4096);
+    request_count = requests.size();
+    commit_batch();
+    if (requests.size() != request_count + 4) fail("a replaced entry was checked or written");
+    if (table_memory[{TableShaper, 20'd16}] != 128'd1048576) fail("shaper entry not the later one");
+    if (table_memory[{TableClass, 20'd9}][16:0] != 17'd4096) fail("class entry not the later one");
+
+    // Eight slots taken, then a repeat of a staged entry is still refused.
+    stage_random(BatchEntries);
+    write_register(AddrTableIndex, 32'(model_staged[0].index), 4'h7, 1'b0);
+    model_index = model_staged[0].index;
+    write_register(AddrTableCmd, 32'h500 | 32'(model_staged[0].table_id), 4'hF, 1'b1);
+    commit_batch();
+    check_all_registers();
+    finish_test("batch_stage_replace", errors_at_start);
   endtask
 
   task automatic test_batch_errors();
@@ -1204,10 +1397,14 @@ module tb_cfg;
     write_register(AddrBatchCmd, 32'h2, 4'h1, 1'b1);
     write_register(AddrTableCmd, 32'h500 | 32'(TablePort), 4'hF, 1'b1);
     write_register(AddrTableCmd, 32'h006, 4'hF, 1'b1);
+    write_register(AddrTick, 32'h8, 4'h3, 1'b1);
+    write_register(AddrOverhead, 32'h0, 4'h1, 1'b1);
+    write_register(AddrControl, 32'h1, 4'h1, 1'b0);
+    model_control = 2'b01;
     read_register(AddrTableStatus, status, 1'b0);
     if (status[0] !== 1'b0) fail("TABLE_STATUS busy during a commit");
     do read_register(AddrBatchStatus, status, 1'b0); while (status[4]);
-    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) request_count++;
+    request_count += model_staged.size();
     if (requests.size() != request_count + 2) begin
       fail($sformatf("%0d requests for a batch of two", requests.size() - request_count));
     end
@@ -1216,6 +1413,8 @@ module tb_cfg;
     model_batch_result = 2'd0;
     model_batch_entry = '0;
     model_batch_code = '0;
+    write_register(AddrTick, 32'h8, 4'h3, 1'b0);
+    model_tick = 16'h8;
     check_all_registers();
     finish_test("batch_errors", errors_at_start);
   endtask
@@ -1235,7 +1434,7 @@ module tb_cfg;
       logic [31:0] status;
       do read_register(AddrBatchStatus, status, 1'b0); while (status[4]);
     end
-    foreach (model_staged[i]) if (tree_map_table(model_staged[i].table_id)) request_count++;
+    request_count += model_staged.size();
     if (requests.size() != request_count + 3) fail("batch not written after initialization");
     model_staged.delete();
     model_batch_done = 1'b1;
@@ -1269,29 +1468,45 @@ module tb_cfg;
   endtask
 
   // MAIN
+  // +CASE=<name> runs one case after a reset.
+  string selected = "";
+
+  function automatic bit chosen(string name);
+    return selected == "" || selected == name;
+  endfunction
+
   initial begin
     int unsigned seed;
     seed = DefaultSeed;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("CASE=%s", selected));
     process::self().srandom(seed);
     $display("cfg: seed %0d", seed);
     model_reset();
     @(negedge clk);
+    if (selected != "" && selected != "reset_values") apply_reset();
 
-    test_reset_values();
-    test_register_header();
-    test_register_access();
-    test_access_errors();
-    test_error_register();
-    test_table_commands();
-    test_command_errors();
-    test_class_reciprocal();
-    test_init_wait();
-    test_batch_commit();
-    test_batch_errors();
-    test_batch_init_wait();
-    test_batch_reset();
-    test_reset_in_command();
+    if (chosen("reset_values")) test_reset_values();
+    if (chosen("register_header")) test_register_header();
+    if (chosen("register_access")) test_register_access();
+    if (chosen("access_errors")) test_access_errors();
+    if (chosen("error_register")) test_error_register();
+    if (chosen("table_commands")) test_table_commands();
+    if (chosen("command_errors")) test_command_errors();
+    if (chosen("class_reciprocal")) test_class_reciprocal();
+    if (chosen("init_wait")) test_init_wait();
+    if (chosen("batch_commit")) test_batch_commit();
+    if (chosen("batch_refusal_positions")) test_batch_refusal_positions();
+    if (chosen("batch_late_refusal")) test_batch_late_refusal();
+    if (chosen("batch_stage_replace")) test_batch_stage_replace();
+    if (chosen("batch_errors")) test_batch_errors();
+    if (chosen("batch_init_wait")) test_batch_init_wait();
+    if (chosen("batch_reset")) test_batch_reset();
+    if (chosen("reset_in_command")) test_reset_in_command();
+    if (passed + failed == 0) begin
+      $display("no case named %s", selected);
+      failed++;
+    end
 
     $display("cfg: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -97,9 +97,11 @@ which runs, in order:
 | `lint` | Verilator `-Wall` and slang on every shipped build (product, layout size, queue manager at proof size, macro-tiled RAMs) |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `test` | unit benches and the top-level tests, assertions on, from random initial state, on fixed seeds |
-| `formal-qm` | bounded check of the queue manager's lists and free list at 16 descriptors and 4 queues, depth 20 cycles |
+| `formal-qm` | the queue manager's lists and free list at 16 descriptors and 4 queues: its harness in simulation, a bounded check of 10 cycles, and the k-induction proof, which is not decided yet and is listed as known failing |
+| `formal-fifo` | proof of the FIFO cell against a reference queue at depths 1, 3 and 4 |
+| `formal-batch` | proof that a shadow batch is written whole or not at all, with a 40-cycle cover run |
 | `coverage` | line and branch coverage of the RTL over every run of `test`, at least 90% each, and every cover point hit |
-| `mutants` | 44 one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each killed by its test, proved equivalent by eqy, or waived with a reason |
+| `mutants` | one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each run against the one bench case or top-level test its row names and killed there, proved equivalent by eqy, or waived with a reason |
 
 `.ci/run` runs `make ci` and ends with one line that sums every target.
 `make ci` runs `test` once, on benches built with coverage counters under
@@ -129,15 +131,17 @@ shaping measurements that are too long for CI on the top-level build, and
 | Shaper rate, 1 Mb/s and 64 kb/s, 32 subscribers each, shaper alone | within 1% | 0.99983 and 0.99987 | `make test-shaper-rates` |
 | Shaper events, 64 subscribers at 1.5 Gb/s with 64 B packets, shaper alone | fewer than 1 PIR event per packet | 0.598 | `make test-shaper` (`return_level`) |
 | Shaper wheel return, every subscriber due in one tick, 64 subscribers | 4 × 128 + 200 = 712 cycles | 137 cycles | `make test-shaper` (`full_wheel`) |
-| Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 10 of 11 within 1%; 100 Gb/s with 64 B packets and a 1,500 B burst at 0.647 | `make test-top` (`shape_rates`) |
+| Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 11 of 11 within 1% (0.9998 to 1.0001), 100 Gb/s with 64 B packets and a 1,500 B burst at 1.0000 | `make test-top` (`shape_rates`) |
 | Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 62 of 72; every 100 Gb/s case with a 1,500 B burst is out (0.67 to 0.99), and 1 Gb/s with 64 B at 0.95 | `make test-shaping` (`shape_range_fast`) |
 | The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 100 Gb/s subscriber with 64 B and a 1,500 B burst at 0.978 | `make test-shaping` (`shape_range_fast_short_tick`) |
 | Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0006) | `make test-shaping` (`shape_range_slow`) |
-| 20, 50 and 100 Gb/s with a 64 B class quantum and 9,216 B packets | within 1% | 1.0001, 1.0000, 0.9896 | `make test-top` (`shape_empty_rounds`) |
-| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 120 Mb/s ones at 0.764 to 0.799, 10 Mb/s ones at 0.985 to 1.050, 86% carried | `make test-shaping` (`shape_mixed_port`) |
+| 20, 50 and 100 Gb/s with a 64 B class quantum, 9,216 B packets and a 1,500 B burst | within 1% | 1.0000, 1.0000, 1.0000 | `make test-top` (`shape_empty_rounds`) |
+| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 0.6175 of the offered load carried, 120 Mb/s ones at 0.43 to 0.45, 10 Mb/s ones at 0.9998 to 1.0168. Per slot: 0.441 sent, 0.557 idle, 0.004 stale heads, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
-| Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0072 | `make test-top` (`shape_committed_refill`) |
-| Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9601 of the rate, then 2.9962 | `make test-top` (`shape_sibling_change`) |
+| Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0000, and 1.0024 over the long run | `make test-top` (`shape_committed_refill`), `make test-shaping` (`shape_committed_refill_full`) |
+| Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
+| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.3923 of the rate, then 2.9951 | `make test-top` (`shape_sibling_group`) |
+| Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles (16 departures left a bucket spent) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
 | Meter green and yellow bytes against RFC 2698, same run, PIR 100 Gb/s | within 1% | 0.9988 | `make test-admit` (`meter_blind_mark`) |
@@ -149,26 +153,28 @@ shaping measurements that are too long for CI on the top-level build, and
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
 
 The figures come from one run of every test on the fixed seeds in
-`dv/tb/tb.mk`. Of the `make test-shaping` runs, `shape_mixed_port` was
-measured on this tree, `shape_range_fast` before the shaper's refill bound
-and the node scheduler's head push and group skip, and
-`shape_range_fast_short_tick` and `shape_range_slow` before the shaper sent a
-CIR return ahead of a PIR return.
+`dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
+test run alone with the state seed of `make test-top`. Of the `make
+test-shaping` runs, `shape_mixed_port` and `shape_committed_refill_full`
+were measured on this tree, and `shape_range_fast`,
+`shape_range_fast_short_tick`, `shape_range_slow` and
+`shape_sibling_change_full` before the rework (their rows give those older
+figures).
 
 Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
 at its reduced size (see the microarchitecture notes). Slack is to flop and to
 macro data pins after the synthesis buffers are replaced by the flow's
-pre-placement buffering. The full product top was synthesized twice. The
-first run was from the tree before the shaper engine was merged. The second
-has every unit, from the tree as it stood before the node scheduler's wheel
-and pause-list bits moved into RAM and before the shaper's return level and
-refill bound, and took about 4 hours, 3.5 of them in technology mapping.
-Neither run has a failing data path before placement.
+pre-placement buffering. The full product top was synthesized three times.
+The latest run is of the tree as it stood before the rework of the node
+scheduler and the shaper, and took 2 hours 46 minutes in Yosys, 89% of it in
+ABC. The rework and the other changes of this release have not been
+synthesized. SYNTH_NOTE
 
 | Top | Cells | Area (um2) | Macros | Slack to flops | Slack to macros | Make target |
 |---|---|---|---|---|---|---|
-| `tu_tm`, every unit | 630,157 | 1,329,116 | 3,105 | +97.4 ps | +104.0 ps | `make synth` |
+| `tu_tm`, before the rework of the node scheduler and shaper | 530,913 | 1,317,730 | 3,106 | SLACK_FLOPS | SLACK_MACROS | `make synth` |
+| `tu_tm`, every unit, before the node lists moved into RAM | 630,157 | 1,329,116 | 3,105 | +97.4 ps | +104.0 ps | `make synth` |
 | `tu_tm`, without the shaper engine | 497,166 | 1,266,727 | 2,943 | +149.0 ps | +144.8 ps | `make synth` |
 | `tu_qm` | 29,809 | 503,633 | 384 | +801.5 ps | +753.8 ps | `make synth UNIT=tu_qm` |
 | `tu_class_sched` | 51,397 | 76,672 | 256 | +70.2 ps | +916.9 ps | `make synth UNIT=tu_class_sched` |
@@ -179,16 +185,15 @@ Neither run has a failing data path before placement.
 The layout top was synthesized once, before the hook replaced the synthesis
 buffers, so its slack figures keep the chained synthesis buffers.
 
-The layout top `tu_tm_layout` builds the whole design with 32 subscribers
-(256 queues), 2 groups, 16 ports, 512 descriptors and 32 meters, set in
-`TuLayoutCfg` of the package. These are the smallest sizes that keep every unit and
-every macro kind of the product. Fewer subscribers, meters or descriptors
-would move RAMs under 4,096 bits into flops and add cells, and the node
-scheduler's pause lists do not pass lint with fewer than 16 ports. The synthesis row above
-had 8 groups and predates the shaper engine, the statistics, the meter bank
-and the admission thresholds. Since then the top has only been counted at
-word level in Yosys, at 52,658 flop bits, most of them in logic that the
-configuration does not size. It is therefore far above the 30,000 to 40,000
-cells that route in about an hour, and no layout has been run (see the
-microarchitecture notes and the known issues).
+No layout has been run. The whole layout top `tu_tm_layout` (32
+subscribers, 2 groups, 16 ports, 512 descriptors and 32 meters, set in
+`TuLayoutCfg` of the package) comes to about 310,000 cells by a word-level
+estimate, because most of its logic is not sized by the configuration. `make
+pnr` therefore lays out the units one at a time at the layout sizes, through
+thin tops in `syn/` from the one config and SDC, with the per-unit port
+budgets in the SDC (`make pnr UNIT=<top>` runs one). `syn/flow_report.py`
+prints each run's cells, area, worst setup and hold slack per corner, DRC
+count and unrouted nets, and fails on a missing report. `make netlist-smoke`
+and `make netlist-reset` check a layout netlist in simulation and from X in
+Icarus. None of these has been run yet (see the known issues).
 
