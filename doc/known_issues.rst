@@ -390,7 +390,10 @@ Verification gaps
   minutes. On 8 cores the run is set by the top-level build (10 CPU
   minutes) and ``shape_idle_wrap`` (8.6 CPU minutes with coverage), which
   now starts first. The longest mutant jobs are the eqy proof of m31 (7
-  minutes) and the shaper baseline build (4 minutes). The ``formal-qm``
+  minutes) and the shaper baseline build (4 minutes). A second
+  ``make mutants`` on the tree after the queue-manager and batch changes,
+  with ``MUTANT_JOBS=4`` and the other benches running beside it, took 23.5
+  minutes and 52.8 CPU minutes, with every row passing. The ``formal-qm``
   figure is from before it gained the unbounded proof, which the target
   stops at 600 s, so that stage now takes at least 10 minutes of wall time.
 - The unbounded queue-manager proof (k-induction at 16 descriptors and 4
