@@ -1391,7 +1391,8 @@ with the node scheduler and shaper rework. Every RTL file with logic has
 data, and the report gives the figures of each file. Two files are under
 90%, each by one branch. ``tu_tick`` has 4 of 5, because no test writes a
 ``TICK`` of 0, and ``tu_shaper_check`` has 7 of 8, because no PIR bucket
-falls below the floor of the check.
+falls below the floor of the check. The coverage figures were not measured
+again after the later queue-manager, FIFO and batch changes.
 
 .. list-table::
    :header-rows: 1
