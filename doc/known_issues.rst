@@ -421,10 +421,6 @@ Verification gaps
   checked by the top-level tests.
 - The unit benches of the port and configuration units run only at the
   product size.
-- The configuration bench does not take ``+CASE`` yet, so its mutant rows
-  and baselines run the whole bench (a few seconds), although each row names
-  the case that failed first under its fault. Whether that case kills its
-  row alone is therefore not shown for that unit.
 - A mutant row whose line has moved is applied to the nearest line whose
   code equals its old text. A deleted line whose text also appears elsewhere
   in the file (a reset assignment, say) therefore moves to that line
