@@ -91,7 +91,7 @@ signoff:
 
 stages:
 	mkdir -p $(RESULTS)
-	printf '%s\n' $(filter $(LONG_TESTS),$(STAGES)) $(filter-out $(LONG_TESTS),$(STAGES)) \
+	printf '%s\n' $(foreach stage,$(LONG_TESTS),$(filter $(stage),$(STAGES))) $(filter-out $(LONG_TESTS),$(STAGES)) \
 	  | xargs -P $(STAGE_PARALLEL) -I{} sh -c '$(call timed,{}) $(MAKE) --no-print-directory {} \
 	    > $(RESULTS)/{}.txt 2>&1; echo $$? > $(RESULTS)/{}.status'
 	status=0; for target in $(STAGES); do \
@@ -108,7 +108,7 @@ times:
 # dv/tests/known_failing.txt is taken off the failures.
 summary:
 	@for log in $(RESULTS)/*.txt; do \
-	  line=$$(grep -E '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	  line=$$(grep -E '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
 	  known=$$(sed -n 's/^[a-z-]*: \([a-z0-9_]*\) known failing$$/\1/p' $$log \
 	    | awk 'NR == FNR { listed[$$1] = 1; next } listed[$$1]' dv/tests/known_failing.txt - | wc -l); \
 	  if [ -z "$$line" ]; then echo "$$log: no closing line" >&2; echo "missing: 0 passed, 1 failed"; \
@@ -139,6 +139,7 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 # The longest top-level tests start first, so that they do not set the end of the run.
-TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_committed_refill shape_committed admit_throughput
+TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_rates shape_committed_refill shape_committed \
+  admit_throughput
 TOP_TESTS := $(foreach test,$(TOP_LONG_TESTS),$(filter $(test),$(TOP_TESTS))) \
   $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS))
