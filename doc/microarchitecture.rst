@@ -1292,7 +1292,8 @@ Spend result
   The E5 of a ``DecSend`` registers ``spend_o`` at the end of phase 0 of S6,
   so ``spend_valid_o`` is high in phase 1. The bits come from the written
   buckets of the subscriber and group levels, after the RAM-write mux and off
-  the E5 loop.
+  the E5 loop. ``spend_matches_written_bucket`` compares every spend result
+  with the entry that its E5 wrote.
 
   .. list-table::
      :header-rows: 1
@@ -1319,7 +1320,10 @@ Decision writes
   with CIR still not positive. A decision refused by this level writes its
   refill with no charge, and the node waits for PIR with a PIR record, which
   the node scheduler matches by parking the node at the squash. Decisions
-  raise no events.
+  raise no events. Assertions check that a node that starts to wait, or that
+  a visit or table write leaves waiting, has a PIR bucket that is not
+  positive (``wait_starts_spent``, ``visit_keeps_spent``), and that a waiting
+  node has a linked record (``wait_is_armed``).
 
 Returns
   Every return comes from a visit of a record, or from a table command. A
@@ -1350,7 +1354,9 @@ Short-wait list
   service op and offers the first ready entry. Service ops issue in this
   order: a table command, a refresh (one every 64 slots at subscriber and
   group level, kept pending when it cannot issue), then a ready short-list
-  entry. A record that finds the list full goes onto the wheel.
+  entry. A record that finds the list full goes onto the wheel. A refresh
+  raises no event, so it does not wait for room in the event FIFO (below),
+  and the sweep keeps its period while the node scheduler takes no events.
 
 Wheel
   The wheel has 256 slots of 4 steps (32 cycles), a horizon of 1,024 steps
@@ -1398,13 +1404,27 @@ Events
   whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
-  activations. Service ops issue only while the FIFO has at least eight free
-  entries, which covers the three service ops in flight with two events each
-  and the registered push. Decisions raise no events, so the FIFO never
-  limits a decision and ``event_hold`` in ``shaper_port_t`` is never
-  asserted. A return costs one event, so the mixed port of the section on
-  shaped throughput needs about 0.71 events per slot, and the return level
-  of earlier versions is no longer used.
+  activations and table commands. A return costs one event, so the mixed
+  port of the section on shaped throughput needs about 0.71 events per slot.
+
+Event FIFO occupancy
+  Only visits and table commands push entries, one per op. Decisions and
+  refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
+  or a table command issues only while the FIFO holds at most 24 entries
+  (eight free). Its entry is counted seven cycles after it issues (E5, the
+  registered push, the FIFO write), and service ops issue in phase 0 only,
+  so at most three earlier entries are still uncounted when one issues. The
+  FIFO therefore never holds more than 28 of its 32 entries, whatever the
+  node scheduler takes, and ``event_queue_never_full`` asserts that bound.
+  The bound does not depend on the return rate or on the drain. A slow drain
+  only delays returns and table commands, by the 2 cycles per slot without
+  a shaper event that the lateness bound allows. No decision waits for the
+  FIFO or is refused because of it, so the hold at S1 that the shaped
+  throughput rules give for a full event queue is never needed.
+  ``event_hold`` in ``shaper_port_t`` is tied low. It stays in the struct
+  because ``tu_node_pipe`` reads it. The shaper bench case
+  ``event_queue_full`` fills the FIFO to its limit and checks the decisions
+  that pass meanwhile.
 
 Table commands
   A command waits while the ``TICK`` divider runs, so a rate write always

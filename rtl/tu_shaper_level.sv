@@ -54,7 +54,7 @@ module tu_shaper_level
   localparam int unsigned HistoryDepth = 4;
   localparam int unsigned FifoDepth = 32;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
-  localparam int unsigned FifoReserve = 8;  // three service ops in flight, two events each
+  localparam int unsigned FifoReserve = 8;  // covers the four entries of service ops in flight
   localparam int unsigned RefreshPeriodWidth = 6;  // one refresh every 64 slots
   localparam int unsigned TableWaitCycles = 8;
   localparam int unsigned PartialWidth = 25;
@@ -195,7 +195,9 @@ module tu_shaper_level
   assign fifo_room = 32'(fifo_count) + FifoReserve <= FifoDepth;
   assign service_slot = !phase_i && init_done && fifo_room;
   assign table_issue = service_slot && table_pending_q && table_wait_q == '0;
-  assign refresh_issue = service_slot && !table_issue && refresh_pending_q;
+  // A refresh raises no event, so it issues whatever the event queue holds. The sweep
+  // period then holds while the node scheduler takes no events.
+  assign refresh_issue = !phase_i && init_done && !table_issue && refresh_pending_q;
   assign short_issue = service_slot && !table_issue && !refresh_issue && short_valid;
 
   always_comb begin
@@ -726,6 +728,29 @@ module tu_shaper_level
 
   refused_check_matches_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_write && op5.failed |-> !pir_positive);
+
+  // The spend result is the written entry, which the history holds for one cycle.
+  spend_matches_written_bucket :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spend_valid_q |-> history_q[0].valid && spend_pir_q == (history_q[0].state.pir <= 0)
+      && spend_cir_q == (history_q[0].state.cir <= 0)
+      && spend_bound_q == bound_of(
+      history_q[0].state.pir
+  ));
+
+  // Only service ops push events, one entry each, and one issues only while the queue
+  // has FifoReserve entries free. At most four are in flight from issue to the count
+  // (cycles c to c + 6), so the queue never holds more than 28 entries and is never
+  // full, whatever the node scheduler takes.
+  localparam int unsigned ServiceOpsInFlight = 4;
+
+  event_queue_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(fifo_count) <= FifoDepth - FifoReserve + ServiceOpsInFlight);
+
+  decision_raises_no_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op5.valid && op5.kind == OpDecision |-> event_count == '0);
 
   if (HasWheel) begin : gen_wheel_assertions
     // A node that starts to wait, or that a visit leaves waiting, has a spent bucket.

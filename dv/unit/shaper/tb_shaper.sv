@@ -39,6 +39,7 @@ module tb_shaper;
   localparam int unsigned SeedRateChange = 32'h5a9e_0003;
   localparam int unsigned SeedExactCheck = 32'h5a9e_0004;
   localparam int unsigned SeedFineRefill = 32'h5a9e_0005;
+  localparam int unsigned SeedEventQueue = 32'h5a9e_0006;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -1305,6 +1306,53 @@ module tb_shaper;
            "%0d nodes waited at once, latest return %0d cycles", waits_most, max_lateness));
   endtask
 
+  // The node scheduler takes no event while 48 subscribers spend and come due, so
+  // their returns fill the subscriber event queue to its issue limit. Decisions go on
+  // through the 16 open subscribers and are checked against the model, and the
+  // refresh sweep keeps its period. The queue then drains and every return is checked.
+  task automatic case_event_queue_full();
+    localparam int Shaped = 48;
+    localparam longint StallCycles = 20_000;
+    localparam int Limit = 32 - 8;  // FifoDepth - FifoReserve of tu_shaper_level
+    longint stall_end;
+    longint checks_start;
+    longint refreshes;
+    int most;
+    start(64, SeedEventQueue);
+    for (int s = 0; s < Shaped; s++) configure(s, '0, rate_field(10.0e9), 1 << 20, 1500, TableOk);
+    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
+    length_choice = '{9216};
+    ready_percent = 0;
+    traffic_on = 1'b1;
+    checks_start = checks_compared;
+    refreshes = 0;
+    most = 0;
+    stall_end = cycle + StallCycles;
+    while (cycle < stall_end) begin
+      @(negedge clk);
+      if (int'(dut.u_subscriber.fifo_count) > most) most = int'(dut.u_subscriber.fifo_count);
+      if (dut.u_subscriber.refresh_issue) refreshes++;
+    end
+    ready_percent = 100;
+    repeat (4000) @(negedge clk);
+    traffic_on = 1'b0;
+    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
+    settle(200_000);
+    if (most <= Limit) error($sformatf("the event queue reached only %0d entries", most));
+    if (checks_compared - checks_start < StallCycles / 4)
+      error($sformatf("only %0d checks while the queue was full", checks_compared - checks_start));
+    if (refreshes < StallCycles / 128 - 1)
+      error($sformatf("%0d refreshes in %0d cycles without events", refreshes, StallCycles));
+    finish("event_queue_full", $sformatf(
+           "queue at %0d of 32 entries, %0d checks and %0d refreshes in %0d cycles, latest return %0d cycles",
+           most,
+           checks_compared - checks_start,
+           refreshes,
+           StallCycles,
+           max_lateness
+           ));
+  endtask
+
   // A node in the excess tier meets one decision squashed for credit next to its
   // CIR return, at offsets swept across the due step.
   task automatic case_cir_return_squash();
@@ -1496,6 +1544,7 @@ module tb_shaper;
       if (selected("wheel_reads")) case_wheel_reads();
       if (selected("refresh_meets_wheel")) case_refresh_meets_wheel();
       if (selected("cir_return_squash")) case_cir_return_squash();
+      if (selected("event_queue_full")) case_event_queue_full();
       if (selected("rate_decades")) case_rate_decades(1'b0);
       if (selected("rate_change")) case_rate_change();
       if (selected("timestamp_wrap")) case_timestamp_wrap();
