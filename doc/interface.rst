@@ -535,9 +535,11 @@ Return lateness
   step and not yet made. The bound holds when the node scheduler accepts a
   shaper event in every slot. Each slot in which it takes an activation or a
   table command instead, each table command of the level and each refresh
-  of the level adds 2 cycles. A return is never before its due step. A node
-  due back within 8 steps of its spend, with nothing else due, is therefore
-  back within 24 cycles of its bucket turning positive.
+  of the level adds 2 cycles. A table command of a waiting node can add one
+  cycle more for each other wait of the level that ends in the same 4-step
+  window, counted modulo 2,048 steps. A return is never before its due
+  step. A node due back within 8 steps of its spend, with nothing else due,
+  is therefore back within 24 cycles of its bucket turning positive.
 
 Bound
   ``ShaperPirReturn`` and the spend result of a decision carry the PIR

@@ -134,7 +134,7 @@ with the state seed of ``make test-top``.
     ``queue_profile_t``. A profile count in ``tu_cfg_t`` would be needed.
   - classes: the class scheduler's S4 multipliers and compares are built for
     ``ClassSlots`` (8) whatever ``NumClasses`` is
-  - shaper wheel: 256 slots (``Slots`` in ``tu_shaper_wheel``)
+  - shaper wheel: 512 slots (``Slots`` in ``tu_shaper_wheel``)
   - drop-reason counters: 16, which the interface fixes, because every
     reason number from 0 to 15 can be read and cleared through table 13
   - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
@@ -178,21 +178,6 @@ Enqueue path
 - Descriptors in use, like the byte counts, see a release two cycles late, so
   reason 4 can fire for a descriptor that the queue manager could just have
   taken.
-
-- The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
-  16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
-  with the squash of the decision ahead selecting the answer) have not been
-  timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
-  multiply and a compare in one cycle) and the 32-entry compare of
-  ``tu_shaper_short``.
-- A table write cannot take a linked wheel record out of its slot list. It
-  makes the record due at once, and the scanner reaches it within one
-  revolution (8,192 cycles), so a node left waiting by a rate write, or one
-  that starts a wait within a revolution after it, can return up to that
-  much later than its due step (shaper bench ``rate_change`` and
-  ``random_traffic``).
-- Decisions raise no shaper events, so ``event_hold`` in ``shaper_port_t`` is
-  never asserted and the hold at S1 that reads it never acts.
 
 Configuration and statistics
 
@@ -304,44 +289,45 @@ Decision pipeline
 
 Shaper engine
 
-- The shaper check rounds the ticks elapsed since the node's last write down
-  to their three leading bits, which can leave out up to a fifth of the
-  refill past seven ticks, and it ignores refresh and wheel writes made while
-  the decision is in flight. A decision can therefore still be squashed for a
-  bucket that is positive. Such a refusal costs the node scheduler a park and
-  a return. While the event FIFO is more than half full every check is low,
-  so every decision through that level is squashed until the node scheduler
-  takes events again.
+- The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
+  16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
+  with the squash of the decision ahead selecting the answer) have not been
+  timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
+  multiply and a compare in one cycle), the 32-entry compare of
+  ``tu_shaper_short`` and the wheel walk, which drives the word RAM's read
+  address from its own read data in one cycle.
 - A shaper table command holds its node for about 14 cycles. Decisions
   through it are refused at port level in that time, which squashes the
   younger decisions of the whole port.
-- A node has one wheel record per bucket, and staleness is kept in the entry's
-  flags rather than a generation tag. When a table command returns a waiting
-  node early, or raises its rate, the node's next PIR return can wait for the
-  older record and be late by up to 256 ticks. For the same reason a refresh
-  no longer returns a waiting node, so a node whose record estimate was far
-  early waits for that record.
-- A node spent while its level's event FIFO holds four or more entries
-  returns at min(PBS / 2, 128 ticks of PIR) and then sends that much in one
-  run. Measured over a short window its rate can be off by up to that level
-  over the window's bytes. The unit bench checks the rate with the bucket's
-  change credited (``return_level``), which leaves that error out.
-- A refresh or wheel visit is dropped while a decision touches the node. A
-  CIR record of a node that is sent in every few slots is then visited again
-  every tick until the node's own charge returns it to the committed tier.
-- The shaper treats ``TICK`` below 8 as 8, and the forwarding relies on it.
-  Rates are per tick, so every rate must be rewritten after ``TICK`` changes.
+- A node has one wheel record per bucket, and staleness is kept in the
+  entry's flags rather than a generation tag. A table command cannot take a
+  linked record out of its slot list. It makes the record due at once, and
+  the walk takes the record's slot out of turn, which delays the other
+  returns of the level by one cycle for each record in that slot.
+- A refresh or wheel visit is dropped while a decision touches the node, and
+  a dropped visit is armed again at once in the short-wait list. The CIR
+  record of a node in excess that is sent in every two or three slots is
+  then retried in every free service slot of its level, and its CIR return
+  waits until a visit falls between two of its decisions.
+- ``event_hold`` in ``shaper_port_t`` is tied low. The event FIFO never holds
+  more than 28 of its 32 entries (microarchitecture, Shaper engine), so no
+  decision is held or refused for it, and the field stays only because
+  ``tu_node_pipe`` reads it.
+- Shaper events take the insertion channel only in slots without an
+  activation or a table command, and nothing bounds how long that can last.
+  While the channel takes no events, returns and shaper table commands wait
+  (the refresh sweep does not), and every such slot adds 2 cycles to the
+  return lateness.
+- The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
+  leaves every stored step rate as it is, so software rewrites every rate
+  after it.
 - The CIR bucket is charged in the excess tier too, and is held at −1 MB
   (less one packet) at worst. A node that has sent far above its CIR returns
   to the committed tier only after that debt is refilled.
-- The reset rate of every shaper is the top of the rate format (about 25 Tb/s
-  at ``TICK`` 64), which software cannot write back. The open setting is
-  therefore not 100 Gb/s with 1 MB bursts as first planned.
-- Two modules are past the 600-line split, counting the non-blank,
-  non-comment lines ahead of their assertions: ``tu_node_list`` (609) and
-  ``tu_shaper_level`` (626).
-- The wheel heads (two levels × 256 slots × 13 bits) and the port buckets are
-  in flops.
+- ``tu_node_list`` is past the 600-line split, with 638 non-blank,
+  non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
+- The wheel heads (two levels × 512 slots × 13 bits), the short-wait lists
+  (two levels × 32 records and due steps) and the port buckets are in flops.
 
 RAMs and timing
 

@@ -1359,27 +1359,51 @@ Short-wait list
   and the sweep keeps its period while the node scheduler takes no events.
 
 Wheel
-  The wheel has 256 slots of 4 steps (32 cycles), a horizon of 1,024 steps
-  (8,192 cycles). Each slot is a linked list of records, with heads in flops
-  and a ``tu_ram_1r1w`` word per record (two per node) that holds the next
-  record and the full 20-bit due step. A record is pushed into the slot of
-  its due step, or 255 slots ahead of the scanner when it is due past the
-  horizon, or into the slot being scanned when its due slot is already
-  behind. The scanner takes slot s once ``now`` has reached the first step
-  of slot s − 1 and walks its list, one record every two cycles. A record
+  The wheel has 512 slots of 4 steps (32 cycles), so one revolution is 2,048
+  steps (16,384 cycles). Each slot is a linked list of records, with heads in
+  flops and a ``tu_ram_1r1w`` word per record (two per node) that holds the
+  next record and the full 20-bit due step. A record is pushed into the slot
+  of its due step modulo the wheel, or into the slot being scanned when its
+  due slot is already behind. The scanner takes slot s once ``now`` has
+  reached the first step of slot s − 1, detaches its list and walks it, one
+  record per cycle. The read of each record is issued from the word of the
+  record before it, a RAM-output to RAM-address path in one cycle. A record
   due in slot s or earlier moves into the short-wait list with its due step,
-  and the scanner stalls while the list is full. A record due later is pushed
-  again further ahead by the scanner. Neither move needs a state-RAM op, so
+  and the scanner stalls while the list is full. A record due in a later
+  revolution is pushed again into the same slot, where it starts a new list
+  that waits for the next revolution. Neither move needs a state-RAM op, so
   every record costs exactly one service op, its visit at the due step. Arm
   pushes take the wheel's write port first, and a re-push waits for a free
-  cycle. A push into the slot being walked starts a new list that the
+  cycle. An arm push into the slot being walked starts a new list that the
   scanner takes again.
+
+Scanner budget
+  A record costs the walk one cycle for each revolution it spends on the
+  wheel, and one more for each cycle in which the arm or an expiry takes the
+  write port from its re-push. On the mixed port of the section on shaped
+  throughput the subscriber level arms about 0.36 records per cycle. The 10
+  Mb/s subscribers wait about 3,360 steps and are walked twice, the 120 Mb/s
+  ones once, so the walk takes about 0.5 records per cycle. A wheel of 256
+  slots walked at two cycles per record would need 1.6 cycles per cycle
+  there, and its scanner would fall further behind at every revolution.
+  Records that wait many revolutions cost one cycle per revolution each, so
+  the 8,192 records of the subscriber level would take half of the walk.
+
+Expiry
+  A table command of a waiting node makes each linked record of the node due
+  at the command's step, in the arm, in the short-wait list, or in its wheel
+  word by a masked write. The masked write reads the word's old due in the
+  same cycle, which names the record's slot, and the walk takes that slot
+  out of turn when it is next idle. The record therefore reaches the
+  short-wait list after at most one list walk instead of a revolution. A
+  table command of the level issues only while no expiry is being handled,
+  so at most two slots wait for such a walk.
 
 Service ops
   A level has one service op per slot. On the mixed port of the section on
   shaped throughput the subscriber level uses about 0.71 per slot for
-  returns and 1/64 for the refresh, whatever the waits, because horizon
-  passes are made by the scanner.
+  returns and 1/64 for the refresh, whatever the waits, because the scanner
+  walks the records of later revolutions.
 
 Return lateness
   A short wait is armed four cycles after its E5 and can therefore reach the
@@ -1390,7 +1414,8 @@ Return lateness
   a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n cycles,
   where n counts the returns of both levels due at or before that step and
   not yet offered. Each slot in which the node scheduler takes no shaper
-  event, and each table command or refresh of the level, adds 2 cycles. A
+  event, and each table command or refresh of the level, adds 2 cycles, and
+  each expiry walk adds one cycle per record in the expired record's slot. A
   node spent with a short wait and nothing else due is therefore offered
   back within 24 cycles, inside the 32 cycles that the shaped throughput
   rules need. ``tu_shaper_short`` asserts that a ready entry issues within
@@ -1440,12 +1465,10 @@ Table commands
   the command goes in as a service op, which settles both buckets at the old
   rate up to its op time, caps them at the new bursts and writes the new
   configuration. A waiting node whose PIR bucket is then positive returns at
-  once. A linked record cannot leave its slot list, so the write expires it
-  instead: its due step becomes the write's step, in the wheel word (a masked
-  write) or in the short-wait list. The scanner then moves it to the list
-  when it reaches the slot, within one revolution, and its visit returns the
-  node or arms it again with the new rate. The hold ends with the write. A
-  read is the same op with the configuration unchanged.
+  once. A linked record cannot leave its slot list, so the command expires
+  it instead (above), and its visit returns the node or arms it again with
+  the new rate. The hold ends with the write. A read is the same op with the
+  configuration unchanged.
 
 RAMs
 ----

@@ -965,8 +965,8 @@ at the step of every check. The bench checks, in every case:
 - every ``spend_o`` against the model after the charge,
 - every return no earlier than the model's due step and within
   24 + 2 × n cycles of it plus the stated allowances (slots with an event
-  not taken, table commands, one refresh per 128 cycles, one revolution
-  after a table write of the node),
+  not taken, table commands, one refresh per 128 cycles, 8,192 cycles
+  after a table command of the node),
 - every table read against the model at the step three cycles before the
   answer, and that ``event_hold`` stays low.
 
@@ -1035,6 +1035,14 @@ at the step of every check. The bench checks, in every case:
        credit at 16 offsets from 12 cycles before to 3 cycles after the step at
        which its CIR bucket turns positive
      - every CIR return within the bound
+   * - ``event_queue_full``
+     - 48 subscribers at 10 Gb/s with an open CIR and a 1,500 B PBS, each
+       charged one 9,216 B packet, while the bench takes no event for 20,000
+       cycles and keeps sending through the 16 open subscribers, then takes
+       every event
+     - the subscriber event FIFO above 24 entries (28 is its bound), at
+       least 5,000 checks compared and one refresh per 128 cycles while no
+       event is taken, every return within the bound afterwards
    * - ``rate_decades``
      - ``TICK`` 8, 100 Gb/s, 10 Gb/s, 1 Gb/s, 100 Mb/s and 10 Mb/s PIR with
        1,500 B bursts, 64 B packets, backlogged for 600,000 cycles
@@ -1044,7 +1052,7 @@ at the step of every check. The bench checks, in every case:
      - a backlogged subscriber moved from 50 to 20 Mb/s, and a 64 kb/s
        subscriber on the wheel raised to 10 Gb/s
      - 20 Mb/s within 1% after the change, the waiting subscriber back within
-       one revolution (16,384 cycles) of the write
+       8,392 cycles of the write
    * - ``timestamp_wrap``
      - a 1 Mb/s subscriber spent and then idle for three wraps of the 20-bit
        step count (25 million cycles)

@@ -191,10 +191,11 @@ module tu_shaper_level
   logic short_valid;
   record_t short_record;
   logic short_issue;
+  logic wheel_busy;
 
   assign fifo_room = 32'(fifo_count) + FifoReserve <= FifoDepth;
   assign service_slot = !phase_i && init_done && fifo_room;
-  assign table_issue = service_slot && table_pending_q && table_wait_q == '0;
+  assign table_issue = service_slot && table_pending_q && table_wait_q == '0 && !wheel_busy;
   // A refresh raises no event, so it issues whatever the event queue holds. The sweep
   // period then holds while the node scheduler takes no events.
   assign refresh_issue = !phase_i && init_done && !table_issue && refresh_pending_q;
@@ -682,11 +683,13 @@ module tu_shaper_level
         .pop_valid_o    (short_valid),
         .pop_record_o   (short_record),
         .pop_i          (short_issue),
-        .stall_i        (!service_slot || table_issue || refresh_issue)
+        .stall_i        (!service_slot || table_issue || refresh_issue),
+        .busy_o         (wheel_busy)
     );
   end else begin : gen_no_returns
     assign short_valid  = 1'b0;
     assign short_record = '0;
+    assign wheel_busy   = 1'b0;
   end
 
   // Commit records are checked against the pipeline by an assertion only, and a

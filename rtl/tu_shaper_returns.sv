@@ -31,7 +31,9 @@ module tu_shaper_returns
     output logic                   pop_valid_o,
     output logic [RecordWidth-1:0] pop_record_o,
     input  logic                   pop_i,
-    input  logic                   stall_i
+    input  logic                   stall_i,
+
+    output logic busy_o  // the wheel still handles an expiry
 );
 
   localparam int unsigned ShortSteps = 8;  // a record due sooner goes to the short-wait list
@@ -114,7 +116,8 @@ module tu_shaper_returns
       .move_valid_o  (move_valid),
       .move_record_o (move_record),
       .move_due_o    (move_due),
-      .move_ready_i  (!push_short && short_room)
+      .move_ready_i  (!push_short && short_room),
+      .busy_o        (busy_o)
   );
 
 endmodule

@@ -27,15 +27,16 @@ module tu_shaper_wheel
     output logic                       move_valid_o,
     output logic [    RecordWidth-1:0] move_record_o,
     output logic [ShaperTimeWidth-1:0] move_due_o,
-    input  logic                       move_ready_i
+    input  logic                       move_ready_i,
+
+    output logic busy_o  // an expiry is still being written or looked up
 );
 
-  localparam int unsigned Slots = 256;
+  localparam int unsigned Slots = 512;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned StepsLog2 = 2;  // steps per slot
   localparam int unsigned NumberWidth = ShaperTimeWidth - StepsLog2;
   localparam int unsigned Records = 2 * Entries;
-  localparam logic [NumberWidth-1:0] Horizon = NumberWidth'(Slots - 1);
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
   typedef logic [NumberWidth-1:0] number_t;  // slot number, unwrapped
@@ -85,19 +86,28 @@ module tu_shaper_wheel
   logic to_list;
   logic repush;
   logic record_done;
+  logic chain;
+  record_t read_address;
+  logic detach_extra;
+  logic detaching;
+  slot_t detach_slot;
   number_t push_number;
   logic push_current;
   slot_t push_slot;
-  number_t repush_number;
   slot_t repush_slot;
 
-  // expiry waiting for the write port
+  // expiry waiting for the word RAM, then the look-up of its slot
   logic expire_pir_q;
   logic expire_cir_q;
   logic [NodeWidth-1:0] expire_node_q;
   stamp_t expire_due_q;
   logic expire_write;
   record_t expire_record;
+  logic lookup_q;
+  number_t lookup_number;
+  logic lookup_walk;
+  logic [1:0] extra_valid_q;
+  slot_t extra_slot_q[2];
 
   assign walking = walk_q == WalkMove || walk_q == WalkHold;
   assign word = (walk_q == WalkMove) ? read_word : hold_q;
@@ -117,34 +127,51 @@ module tu_shaper_wheel
     end
   end
 
+  // An expiry writes the new due and reads the old one in the same cycle. It takes both
+  // RAM ports ahead of the walk and after the arm, so it waits at most for a walk read.
+  assign expire_write = (expire_pir_q || expire_cir_q) && !push_valid_i && walk_q != WalkRead;
+
   // A record due by the scanned slot goes to the list, and a later one is pushed again
-  // further ahead. The arm takes the write port first.
+  // into the slot of its due step.
   assign to_list = walking && $signed(number_of(word_due) - scan_q) <= 0;
-  assign repush = walking && !to_list && !push_valid_i;
+  assign repush = walking && !to_list && !push_valid_i && !expire_write;
   assign record_done = (to_list && move_ready_i) || repush;
+
+  // The read of the next record is issued in the cycle its predecessor is done, so the
+  // walk takes one record per cycle. This puts the word RAM's read data on its read
+  // address within one cycle, a path that has not been timed.
+  assign chain = walking && record_done && word.next_valid && !expire_write;
+  assign read_address = expire_write ? expire_record : chain ? word.next : drain_q;
 
   assign move_valid_o = to_list;
   assign move_record_o = drain_q;
   assign move_due_o = word_due;
 
-  // Pushes past the horizon wait at its end, and pushes behind the scanner go into the
+  // A record goes into the slot of its due step, modulo the wheel, so a record due past
+  // one revolution is walked once per revolution. Pushes behind the scanner go into the
   // slot being scanned, which is then taken again.
   always_comb begin
     push_number  = number_of(push_due_i);
     push_current = $signed(push_number - scan_q) <= 0;
     if (push_current) push_number = scan_q;
-    else if (push_number - scan_q > Horizon) push_number = scan_q + Horizon;
-    push_slot = slot_t'(push_number);
+    push_slot   = slot_t'(push_number);
 
-    repush_number = number_of(word_due);
-    if (repush_number - scan_q > Horizon) repush_number = scan_q + Horizon;
-    repush_slot = slot_t'(repush_number);
+    repush_slot = slot_t'(number_of(word_due));
   end
 
+  // The slot of an expired record is walked out of turn when the walk is idle, so the
+  // record does not wait for the scanner to come round.
   assign detach = walk_q == WalkIdle && fresh_q;
-  assign advance = walk_q == WalkIdle && !fresh_q && $signed(
+  assign detach_extra = walk_q == WalkIdle && !fresh_q && extra_valid_q[0];
+  assign detaching = detach || detach_extra;
+  assign detach_slot = detach ? slot_t'(scan_q) : extra_slot_q[0];
+  assign advance = walk_q == WalkIdle && !fresh_q && !extra_valid_q[0] && $signed(
       scan_q - number_of(now_i)
   ) <= 0 && !(push_valid_i && push_current);
+
+  // The old due of the expired record gives its slot, unless the scanner has reached it.
+  assign lookup_number = number_of(read_word.due);
+  assign lookup_walk = lookup_q && $signed(lookup_number - scan_q) > 0;
 
   // WORD RAM
   logic ram_write;
@@ -153,7 +180,6 @@ module tu_shaper_wheel
   word_t ram_mask;
   slot_t write_slot;
 
-  assign expire_write = !push_valid_i && !repush && (expire_pir_q || expire_cir_q);
   assign expire_record = expire_pir_q ? {1'b0, expire_node_q} : {1'b1, expire_node_q};
   assign write_slot = push_valid_i ? push_slot : repush_slot;
 
@@ -164,7 +190,7 @@ module tu_shaper_wheel
     ram_data = '0;
     ram_mask = '1;
     if (push_valid_i || repush) begin
-      ram_data.next_valid = head_valid_q[write_slot] && !(detach && write_slot == slot_t'(scan_q));
+      ram_data.next_valid = head_valid_q[write_slot] && !(detaching && write_slot == detach_slot);
       ram_data.next = head_q[write_slot];
       ram_data.due = push_valid_i ? push_due_i : word_due;
     end else begin
@@ -179,8 +205,8 @@ module tu_shaper_wheel
       .Width($bits(word_t))
   ) u_words (
       .clk_i  (clk_i),
-      .re_i   (walk_q == WalkRead),
-      .raddr_i(drain_q),
+      .re_i   (walk_q == WalkRead || chain || expire_write),
+      .raddr_i(read_address),
       .rdata_o(read_word),
       .we_i   (ram_write),
       .waddr_i(ram_address),
@@ -206,13 +232,30 @@ module tu_shaper_wheel
       expire_cir_q <= 1'b0;
       expire_node_q <= '0;
       expire_due_q <= '0;
+      lookup_q <= 1'b0;
+      extra_valid_q <= '0;
+      extra_slot_q <= '{default: '0};
     end else begin
-      if (detach) begin
-        fresh_q <= 1'b0;
-        if (head_valid_q[slot_t'(scan_q)]) begin
-          walk_q <= WalkRead;
-          drain_q <= head_q[slot_t'(scan_q)];
-          head_valid_q[slot_t'(scan_q)] <= 1'b0;
+      if (detach) fresh_q <= 1'b0;
+      if (detaching && head_valid_q[detach_slot]) begin
+        walk_q <= WalkRead;
+        drain_q <= head_q[detach_slot];
+        head_valid_q[detach_slot] <= 1'b0;
+      end
+
+      // EXTRA WALKS
+      lookup_q <= expire_write;
+      if (detach_extra) begin
+        extra_valid_q   <= {1'b0, extra_valid_q[1]};
+        extra_slot_q[0] <= extra_slot_q[1];
+      end
+      if (lookup_walk) begin
+        if (!extra_valid_q[0] || (detach_extra && !extra_valid_q[1])) begin
+          extra_valid_q[0] <= 1'b1;
+          extra_slot_q[0]  <= slot_t'(lookup_number);
+        end else begin
+          extra_valid_q[1] <= 1'b1;
+          extra_slot_q[1]  <= slot_t'(lookup_number);
         end
       end
 
@@ -221,17 +264,23 @@ module tu_shaper_wheel
         fresh_q <= 1'b1;
       end
 
+      // An expiry written while a record is walked reaches it through the patch.
       if (walk_q == WalkRead) begin
-        walk_q <= WalkMove;
-        patch_q <= expire_write && expire_record == drain_q;
-        patch_due_q <= expire_due_q;
+        walk_q  <= WalkMove;
+        patch_q <= 1'b0;
       end else if (walking && record_done) begin
-        walk_q  <= word.next_valid ? WalkRead : WalkIdle;
+        walk_q  <= !word.next_valid ? WalkIdle : chain ? WalkMove : WalkRead;
         drain_q <= word.next;
         patch_q <= 1'b0;
-      end else if (walk_q == WalkMove) begin
-        walk_q <= WalkHold;
-        hold_q <= read_word;
+      end else begin
+        if (walk_q == WalkMove) begin
+          walk_q <= WalkHold;
+          hold_q <= read_word;
+        end
+        if (walking && expire_write && expire_record == drain_q) begin
+          patch_q <= 1'b1;
+          patch_due_q <= expire_due_q;
+        end
       end
 
       if (push_valid_i || repush) head_valid_q[write_slot] <= 1'b1;
@@ -249,6 +298,8 @@ module tu_shaper_wheel
       end
     end
   end
+
+  assign busy_o = expire_pir_q || expire_cir_q || lookup_q || extra_valid_q != '0;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -275,6 +326,17 @@ module tu_shaper_wheel
   expiry_not_overlapping :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       expire_valid_i |-> !expire_pir_q && !expire_cir_q);
+
+  // A table command issues only while the wheel is not busy, so one command's two
+  // expiries are all that can be looked up at once.
+  extra_walks_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_walk |-> !extra_valid_q[1] || detach_extra);
+
+  walk_reads_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_q == WalkMove |-> $past(
+      walk_q == WalkRead || chain
+  ));
 
   // The scanner stays within one slot of the step count while the short-wait list has
   // room, so a record is moved before its due step.

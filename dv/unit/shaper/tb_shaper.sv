@@ -30,7 +30,7 @@ module tb_shaper;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
-  localparam int RevolutionCycles = 8192;  // one turn of the wheel
+  localparam int RewriteCycles = 8192;  // return allowance after a table command of a waiting node
   localparam int LogSteps = 8192;
 
   // SEEDS
@@ -273,7 +273,7 @@ module tb_shaper;
       pir_due[n] = 0;
       slack_cycles[n] = 0;
       stale_until[n] = 0;
-      last_table_cycle[n] = -RevolutionCycles;
+      last_table_cycle[n] = -RewriteCycles;
       cir_due[n] = 0;
       sent_bytes[n] = 0;
       first_spend_step[n] = -1;
@@ -303,7 +303,7 @@ module tb_shaper;
     if (waiting[node]) return;
     waiting[node] = 1'b1;
     pir_due[node] = due_of(pir[node], stamp[node]);
-    slack_cycles[node] = cycle < stale_until[node] ? RevolutionCycles : 0;
+    slack_cycles[node] = cycle < stale_until[node] ? RewriteCycles : 0;
     if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
     waits_now++;
     if (waits_now > waits_most) waits_most = waits_now;
@@ -451,7 +451,7 @@ module tb_shaper;
         end else begin
           lateness = cycle - cir_due[node] * StepCycles;
           bound = return_bound(cir_due[node], node) +
-              (last_table_cycle[node] + RevolutionCycles > cycle ? RevolutionCycles : 0);
+              (last_table_cycle[node] + RewriteCycles > cycle ? RewriteCycles : 0);
           if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
           if (!waiting[node] && lateness > bound) begin
             error($sformatf(
@@ -839,14 +839,14 @@ module tb_shaper;
     // A waiting node is examined at once. One that stays waiting, and any wait that
     // begins within one revolution, may come back as late as one revolution after
     // the write.
-    if (node < Waiters) stale_until[node] = answer_cycle + RevolutionCycles;
+    if (node < Waiters) stale_until[node] = answer_cycle + RewriteCycles;
     last_table_cycle[node] = answer_cycle;
     if (node < Waiters && waiting[node]) begin
       if (pir_at(node, at_step) > 0) begin
         pir_due[node] = at_step;
       end else begin
         pir_due[node] = due_of(pir[node], at_step);
-        slack_cycles[node] = RevolutionCycles;
+        slack_cycles[node] = RewriteCycles;
       end
     end
     if (node < Waiters && excess[node]) cir_due[node] = due_of(cir[node], at_step);
@@ -1237,8 +1237,10 @@ module tb_shaper;
     repeat (2 * Subscribers + 20) @(negedge clk);
     traffic_on = 1'b0;
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
-    settle(20_000);
+    settle(200_000);
     if (waits_most != Subscribers) error($sformatf("only %0d nodes waited at once", waits_most));
+    if (event_count[ShaperPirReturn] != Subscribers)
+      error($sformatf("%0d of %0d nodes returned", event_count[ShaperPirReturn], Subscribers));
     finish("full_wheel", $sformatf("%0d nodes, latest return %0d cycles", Subscribers, max_lateness
            ));
   endtask
@@ -1488,7 +1490,7 @@ module tb_shaper;
     end
     if (!waiting[1]) error("the 64 kb/s node is not waiting");
     configure(1, rate_field(100.0e9), rate_field(10.0e9), 1500, 1500, TableOk);
-    returned_by = cycle + RevolutionCycles + 200;
+    returned_by = cycle + RewriteCycles + 200;
     while (waiting[1] && cycle < returned_by) @(negedge clk);
     if (waiting[1]) error("a node on the wheel did not come back after its rate was raised");
     drain();
