@@ -15,41 +15,6 @@ These shaping tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``shape_mixed_port`` (``make test-shaping``, design-review findings 10 and
-  T1): 0.6175 of the offered load is carried, at 0.441 dequeues per slot
-  against about 0.71 offered. The 500 subscribers at 120 Mb/s get 0.428 to
-  0.452 of their rate and the 3,596 at 10 Mb/s measure 0.9998 to 1.0168,
-  because they are served late and then send what their buckets saved (425
-  of them ran dry in the window). The target is every subscriber within 1%
-  and 99% of the offered load. The slot outcomes, counted from the top's
-  ``slot_outcome`` net over the 1,000,000 slots of the window, meet their own
-  targets and show where the loss is:
-
-  ==========================================  =========
-  Outcome of the slot                         Per slot
-  ==========================================  =========
-  Idle (nothing started or nothing ready)     0.5560
-  Sent                                        0.4402
-  Empty class decision                        0.0001
-  Squashed for PIR (target under 0.02)        0.0000
-  Squashed for another reason                 0.0000
-  Killed behind a squash                      0.0000
-  Stale head popped (target under 0.02)       0.0038
-  ==========================================  =========
-
-  Counters added to a local copy of the node scheduler (not in the tree)
-  showed where the idle slots come from. Over 200,000 slots of the window,
-  S1 started no decision in 0.588 of them, while S2 found no group in 0.003
-  and S3 no subscriber in 0.019. The insertion channel took shaper events in
-  only 0.05 of the slots, so most decisions leave their subscriber's bucket
-  positive, and the channel is not the limit. S1 starts a decision when the
-  port has a listed tier, ``port_ready`` (credit, enable, no hold) and the
-  port's PIR, and which of these is low has not been traced. The same run
-  with every subscriber's CIR open, so that no return comes as a CIR and
-  PIR pair, carried 0.6176, so the pairs are not the cause either. A
-  per-child membership check of the list engine, which would show a child
-  or group lost from its parent's list, is not built.
-
 - ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
   a subscriber coming back from its PIR wait leave later than one maximum
   packet at the port rate plus 48 cycles after its return, worst by 145
@@ -71,13 +36,25 @@ with the state seed of ``make test-top``.
   (1.0000 of the rate, then 2.9984), although the sibling group's turn is
   also longer than PBS / PIR. Why the group meets the rate where the
   subscriber does not has not been traced.
-- ``shape_range_fast``, ``shape_range_fast_short_tick`` and
-  ``shape_sibling_change_full`` (``make test-shaping``) have not yet been run
-  on this tree. Before the rework every 100 Gb/s case with a 1,500 B burst
-  missed 1% (0.67 to 0.99), and the long sibling run gave 0.9600.
+- ``shape_sibling_change_full`` (``make test-shaping``) gives the shaped
+  subscriber 0.9600 of its rate over 999,717 packets, the same miss as
+  ``shape_sibling_change`` over a long run, and then 2.9906 for the share.
+- ``shape_range_fast_short_tick`` (``make test-shaping``) has 71 of its 72
+  cases within 1%. A subscriber at 1 Gb/s with 64 B packets and a 1,500 B
+  burst gets 0.9726. The case shares port 0 with the other cases below
+  10 Gb/s, and while the 1 MB bursts of some of them hold the port at its MAC
+  rate the port's DRR round lasts 1,500 to 4,500 cycles. The test keeps 8
+  packets queued for this subscriber (1,024 cycles at its rate), so it sends
+  those 8 in its turn and then waits for the next one, and its bucket
+  reaches the cap in between. The stimulus does not keep the case
+  backlogged, and neither the shaper nor the node scheduler holds it back.
+  The same case gets 1.0023 at the reset ``TICK``.
+- ``shape_range_fast`` (all 72 cases at the reset ``TICK``, 0.9976 to
+  1.0053) and ``shape_range_slow`` (20 cases, 0.9998 to 1.0003) pass, as do
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
-  which failed before, now pass (1.0000 at 100 Gb/s with a 1,500 B burst, and
-  1.0024 for the fully committed group).
+  which failed before the rework. ``shape_mixed_port`` passes since the wheel
+  walks one record per cycle over 512 slots (the microarchitecture's scanner
+  budget), with 1.0011 of the offered load carried.
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on

@@ -1671,16 +1671,16 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 0.9998 to 1.0168, and 0.428 to 0.452 (fails)
+     - 1.0000 to 1.0001, and 1.0003 to 1.0007
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 0.6175, at 0.441 dequeues per slot (fails)
+     - 1.0011, at 0.7148 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0038, with 0.556 of the slots idle
+     - 0.0000 and 0.0149, with 0.2692 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%
@@ -1702,5 +1702,5 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_sibling_change_full`` over 1,000,000 packets
      - 1.00 within 1%, then 3.00 within 1%
-     - before the rework: 0.9600, then 2.9982
+     - 0.9600 (999,717 packets, fails), then 2.9906
      - ``make test-shaping``
