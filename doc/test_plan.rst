@@ -1616,7 +1616,7 @@ rework and have not been repeated.
    * - ``shape_rate_change`` first departure of the parked node after its
        change
      - 33,011 cycles (refill at 24,735 plus 8,192 + 36 + 48)
-     - 24,746 cycles
+     - 24,744 cycles
      - ``make test-top``
    * - ``shape_idle_wrap`` packets in the burst before and after the idle time
      - 18 and 18

@@ -112,7 +112,7 @@ module tu_shaper_wheel
   assign walking = walk_q == WalkMove || walk_q == WalkHold;
   assign word = (walk_q == WalkMove) ? read_word : hold_q;
 
-  // An expiry that has not reached the RAM yet, or that reached it during the read,
+  // An expiry that has not reached the RAM yet, or that reached it after the read,
   // still applies to the record being walked.
   always_comb begin
     word_due = word.due;
