@@ -31,3 +31,16 @@ close $report
 
 report_checks -path_delay max -to $flop_pins -fields {fanout} \
   > $::env(REPORTS_DIR)/1_synth_flop_path.rpt
+
+# Ten worst endpoints of each group, by start and end point
+foreach {name pins} [list flops $flop_pins macros $macro_pins] {
+  set file $::env(REPORTS_DIR)/1_synth_worst_$name.rpt
+  if {[llength $pins] == 0} {
+    set report [open $file w]
+    puts $report "no $name"
+    close $report
+  } else {
+    report_checks -path_delay max -to $pins -group_path_count 10 -endpoint_path_count 1 \
+      -sort_by_slack -format summary > $file
+  }
+}
