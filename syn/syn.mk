@@ -24,7 +24,8 @@ synth:
 	$(SYN_FLOW) DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(SYN_VARIANT) synth-report
 	grep -E 'cells$$|fake|Chip area' $(SYN_REPORTS)/synth_stat.txt
 	cat $(SYN_REPORTS)/1_synth_endpoints.rpt
-	cat $(SYN_REPORTS)/1_synth_worst_flops.rpt $(SYN_REPORTS)/1_synth_worst_macros.rpt
+	cat $(SYN_REPORTS)/1_synth_worst_flops.rpt $(SYN_REPORTS)/1_synth_worst_macros.rpt \
+	  $(SYN_REPORTS)/1_synth_s4_loop.rpt
 
 # Each layout top in turn through to a routed and reported design. A run that stops
 # does not stop the next one, but it fails pnr even if older reports of it remain.

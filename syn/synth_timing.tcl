@@ -32,15 +32,53 @@ close $report
 report_checks -path_delay max -to $flop_pins -fields {fanout} \
   > $::env(REPORTS_DIR)/1_synth_flop_path.rpt
 
+# The reports below are written even if one of them fails, with the error in place of the
+# paths, so that a slip in them does not throw away the synthesis before it.
+proc write_failure {file message} {
+  set report [open $file a]
+  puts $report "report failed: $message"
+  close $report
+}
+
 # Ten worst endpoints of each group, by start and end point
 foreach {name pins} [list flops $flop_pins macros $macro_pins] {
   set file $::env(REPORTS_DIR)/1_synth_worst_$name.rpt
-  if {[llength $pins] == 0} {
-    set report [open $file w]
-    puts $report "no $name"
-    close $report
-  } else {
+  set report [open $file w]
+  puts $report "ten worst endpoints to $name"
+  close $report
+  if {[llength $pins] > 0 && [catch {
     report_checks -path_delay max -to $pins -group_path_count 10 -endpoint_path_count 1 \
-      -sort_by_slack -format summary > $file
+      -sort_by_slack -format summary >> $file
+  } message]} {
+    write_failure $file $message
   }
+}
+
+# S4 loop at product size, from the queue-row and class-state RAMs through the class pick
+# to the link RAM, across the queue manager and the class scheduler
+set file $::env(REPORTS_DIR)/1_synth_s4_loop.rpt
+set report [open $file w]
+puts $report "S4 loop"
+close $report
+if {[catch {
+  set loop_cells [dict create]
+  set loop_pins {}
+  foreach pin $macro_pins {
+    set cell [get_cells -of_objects $pin]
+    set name [get_full_name $cell]
+    if {[string match *u_qm*u_link_ram* $name]} {
+      lappend loop_pins $pin
+    } elseif {[string match *u_qm*u_row_ram* $name] ||
+              [string match *u_class_sched*u_state_ram* $name]} {
+      dict set loop_cells $name $cell
+    }
+  }
+  set loop_cells [dict values $loop_cells]
+  if {[llength $loop_cells] == 0 || [llength $loop_pins] == 0} {
+    error "no source macros ([llength $loop_cells]) or link RAM pins ([llength $loop_pins])"
+  }
+  report_checks -path_delay max -from $loop_cells -to $loop_pins \
+    -fields {fanout} >> $file
+} message]} {
+  write_failure $file $message
 }
