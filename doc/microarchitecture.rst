@@ -280,7 +280,11 @@ Descriptor read
   from ``s4_rsp_o`` of the class scheduler, which is held through S5. The read
   mux of the descriptor RAM is registered, so the descriptor is ready in phase
   1 of S6 for ``dequeue_valid_o``. A read for a decision that is then squashed
-  is not used. This is the RAM's only read, once per slot.
+  is not used. This is the RAM's only read, once per slot. The descriptor
+  keeps the port that admitted the packet, and the release to admission
+  carries that port, while ``dequeue_o`` carries the port of the decision. A
+  group moved to another port while its packets wait therefore returns their
+  bytes to the port that counted them.
 
 Credit
   The port unit compares ``credit_check_o.length`` with the port's credit in
@@ -1464,7 +1468,7 @@ The arrays of the queue manager and the class scheduler at product size:
      - Mux rows
      - Read latency
    * - Descriptor
-     - 65,536 x 48
+     - 65,536 x 52
      - 2,048 x 39 SRAM
      - 64
      - 32

@@ -321,7 +321,8 @@ module tu_admit
           handle: e5_q.handle,
           length: length_t'(e5_q.length),
           queue: queue_t'(e5_q.queue),
-          color: e5_q.color
+          color: e5_q.color,
+          port: e5_q.port
       };
 
   assign stat_valid_o = phase0 && e6_valid_q;

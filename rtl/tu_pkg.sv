@@ -198,12 +198,14 @@ package tu_pkg;
     logic   police;  // red packet of a meter in police mode
   } meter_rsp_t;
 
-  // Queue manager enqueue.
+  // Queue manager enqueue. The port is the one that admitted the packet, which its
+  // release charges back even if the group has moved since.
   typedef struct packed {
     handle_t handle;
     length_t length;
     queue_t  queue;
     color_e  color;
+    port_t   port;
   } qm_enq_t;
 
   // A queue became non-empty.
@@ -245,6 +247,7 @@ package tu_pkg;
     handle_t handle;
     length_t length;
     color_e  color;
+    port_t   port;  // admitting port
   } descriptor_t;
 
   // DECISION PIPELINE

@@ -451,7 +451,12 @@ module tu_qm
   assign desc_read  = phase0 && s5_valid_i && s5_rsp_i.kind == DecSend;
   assign desc_req   = desc_read || enq_write.valid;
   assign desc_addr  = phase0 ? desc_addr_t'(s5_rsp_i.pointer) : desc_addr_t'(enq_pointer);
-  assign desc_wdata = '{handle: enq_q.handle, length: enq_q.length, color: enq_q.color};
+  assign desc_wdata = '{
+      handle: enq_q.handle,
+      length: enq_q.length,
+      color: enq_q.color,
+      port: enq_q.port
+  };
 
   tu_ram_1rw #(
       .Depth(NumDescriptors),
@@ -527,7 +532,7 @@ module tu_qm
           color: desc_rdata.color
       };
   assign release_valid_o = out_pending_q;
-  assign release_o = '{queue: out_queue_q, port: out_port_q, length: out_length_q};
+  assign release_o = '{queue: out_queue_q, port: desc_rdata.port, length: out_length_q};
 
   logic unused;
   assign unused = ^{

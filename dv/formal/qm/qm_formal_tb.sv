@@ -194,7 +194,8 @@ module qm_formal_tb
           handle: HandleWidth'(enq_handle),
           length: length_t'(enq_length) + 1'b1,
           queue: {subscriber_t'(0), enq_class},
-          color: color_e'(enq_color == 2'd3 ? 2'd2 : enq_color)
+          color: color_e'(enq_color == 2'd3 ? 2'd2 : enq_color),
+          port: '0
       };
 
   assign s3_valid = live && phase1 && s3_go;

@@ -128,6 +128,7 @@ module qm_tb
     handle_t handle;
     length_t length;
     color_e  color;
+    port_t   port;  // admitting port, which the release returns
   } packet_t;
 
   typedef struct packed {
@@ -427,8 +428,15 @@ module qm_tb
       packet.handle = next_handle++;
       packet.length = length_t'(1 + $urandom % Cfg.MaxPacketBytes);
       packet.color = color_e'($urandom % 3);
+      packet.port = port_t'($urandom);
       enq_valid = 1'b1;
-      enq = '{handle: packet.handle, length: packet.length, queue: queue, color: packet.color};
+      enq = '{
+          handle: packet.handle,
+          length: packet.length,
+          queue: queue,
+          color: packet.color,
+          port: packet.port
+      };
       expect_activation = model_q[queue].size() == 0;
       expect_activation_queue = queue;
       if (s6_decision.valid && s6_decision.kind == DecSend && queue == queue_number(
@@ -465,7 +473,8 @@ module qm_tb
     if (release_valid != expect_dequeue) begin
       fail("release without a dequeue");
     end else if (release_valid) begin
-      if (release_desc.queue != expect_queue || release_desc.length != expect_packet.length) begin
+      if (release_desc.queue != expect_queue || release_desc.length != expect_packet.length ||
+          release_desc.port != expect_packet.port) begin
         fail("release fields");
       end
       in_use--;
