@@ -111,37 +111,33 @@ with the state seed of ``make test-top``.
   node scheduler and shaper, the all-or-nothing batch and the other changes
   of this release have not been synthesized. The ten worst paths by start
   and end point are not yet named in the microarchitecture notes.
-- No layout has been run. The whole layout top comes to about 310,000 cells
-  by a word-level estimate, because most of its logic does not shrink with
-  ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a time at the
-  layout sizes, through thin tops in ``syn/`` (see the layout notes of the
-  microarchitecture). By the same estimate the admission run (about 47,000
-  cells) is over the 40,000 cells that route in about an hour and the class
-  scheduler (about 41,000) is at it, and the shaper's logic outside its
-  three levels (about 7,000 cells) is in no run. ``netlist-smoke`` and
-  ``netlist-reset`` have not been run, because no netlist of a layout top
-  exists yet.
-- These sizes are fixed by constants rather than configuration fields, so
-  the layout runs cannot shrink them. The fields they need are named in the
-  layout notes of the microarchitecture (``NumPorts`` honored below 16,
-  threshold and WRED profile counts, wheel slots, ``NumClasses`` honored
-  below 8, batch entries):
+- No layout has been run. The whole layout top comes to about 357,000 cells
+  by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
+  most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
+  lays out the units one at a time at the layout sizes (see the layout notes
+  of the microarchitecture). By the same estimate three runs are over the
+  40,000 cells that route in about an hour: the node scheduler (about
+  83,600), the subscriber shaper level (about 54,300) and the group shaper
+  level (about 46,200). The shaper's logic outside its three levels (about
+  7,000 cells) is in no run. ``netlist-smoke`` and ``netlist-reset`` have not
+  been run, because no netlist of a layout top exists yet.
+- The sizes of the node scheduler and the shaper levels are fixed by
+  constants rather than configuration fields, so the layout runs cannot
+  shrink them. The fields they need are named in the layout notes of the
+  microarchitecture (``NumPorts`` honored below 16, a lower flop limit for
+  the node scheduler's RAMs, wheel slots, short-wait entries and the event
+  FIFO depth):
 
   - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
     arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
     ``tu_cfg`` size per-port state by ``MaxPorts``
-  - threshold and WRED profiles: 16 each, set by the 4-bit profile fields of
-    ``queue_profile_t``. A profile count in ``tu_cfg_t`` would be needed.
-  - classes: the class scheduler's S4 multipliers and compares are built for
-    ``ClassSlots`` (8) whatever ``NumClasses`` is
   - shaper wheel: 256 slots (``Slots`` in ``tu_shaper_wheel``)
   - drop-reason counters: 16, which the interface fixes, because every
     reason number from 0 to 15 can be read and cleared through table 13
-  - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
   - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
-    ``tu_macro_pkg``), so the WRED table (4,096 bits) is flops at every
-    size. The 16 port shapers grew to 286 bits each (4,576 bits) with the
-    step rates, so they now go on a register-file macro
+    ``tu_macro_pkg``), which puts all 30 RAMs of the node scheduler in flops
+    at the layout size. The 16 port shapers grew to 286 bits each (4,576
+    bits) with the step rates, so they now go on a register-file macro
 
 Design weaknesses
 -----------------

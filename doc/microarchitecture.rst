@@ -1588,24 +1588,35 @@ Layout size
 -----------
 
 The design is laid out unit by unit at the package configuration
-``TuLayoutCfg``, which sets 32 subscribers (256 queues), 2 groups, 16 ports,
-512 descriptors and 32 meters. The whole layout top ``tu_tm_layout`` comes to
-about 310,000 cells by the estimate below, and most of that logic does not
-scale with the configuration, so no choice of the fields brings it near the
-40,000 cells that the stock flow routes in about an hour on our machines.
-Its one synthesis (``make synth UNIT=tu_tm_layout``, 109,573 cells with 8
-groups) came before the shaper engine, the statistics, the meter bank and the
-admission thresholds were added.
+``TuLayoutCfg``, which sets 32 subscribers (256 queue numbers), 4 classes, 2
+groups, 16 ports, 512 descriptors, 32 meters and 2 threshold and 2 WRED
+profiles. The whole layout top ``tu_tm_layout`` comes to about 357,000 cells by
+the estimate below, and most of that logic does not scale with the
+configuration, so no choice of the fields brings it near the 40,000 cells
+that the stock flow routes in about an hour on our machines. Its one
+synthesis (``make synth UNIT=tu_tm_layout``, 109,573 cells with 8 groups) came
+before the shaper engine, the statistics, the meter bank and the admission
+thresholds were added.
 
 Each unit has a thin top in ``syn/`` (``tu_<unit>_layout``) that builds it
 with ``TuLayoutCfg`` and brings its neighbors' signals out as ports. ``make
-pnr`` lays out the runs below one after the other and then prints the flow
-report, and ``make pnr UNIT=<top>`` lays out one of them. A failed run does
-not stop the next one. The shaper engine is about 103,000 cells as one run,
-so its three levels (``tu_shaper_level``) are laid out apart. The shaper's own
-logic around them (the two reciprocal units, the tick and the table decode,
-about 7,000 cells) is in no run until the engine fits in one, and
-``tu_shaper_layout`` is kept for that run.
+pnr`` lays out the runs listed in ``syn/layout_runs.mk`` one after the other
+and then prints the flow report, and ``make pnr UNIT=<run>`` lays out one of
+them. A failed run does not stop the next one.
+
+The shaper engine is about 103,000 cells as one run, so its three levels
+(``tu_shaper_level``) are laid out apart. They share one top,
+``tu_shaper_level_layout``, whose parameter ``LevelNumber`` (a ``level_e``
+value) picks the level. The runs keep their own names
+(``tu_shaper_subscriber_layout``, ``tu_shaper_group_layout`` and
+``tu_shaper_port_layout``). The flow is given the run name as
+``DESIGN_NICKNAME``, and ``syn/config.mk`` then builds the shared top at that
+level and files the reports and results under the run name. The name must
+come on the command line, because the flow passes only command-line
+variables to its steps. The shaper's own logic around the levels (the two
+reciprocal units, the tick and the table decode, about 7,000 cells) is in no
+run until the engine fits in one, and ``tu_shaper_layout`` is kept for that
+run.
 
 .. list-table::
    :header-rows: 1
@@ -1613,60 +1624,64 @@ about 7,000 cells) is in no run until the engine fits in one, and
    * - Run
      - Estimated cells
      - Macros
-   * - ``tu_qm_layout``
-     - 16,800
-     - 4 SRAM, 8 register files
-   * - ``tu_class_sched_layout``
-     - 40,600
-     - 8 register files
-   * - ``tu_node_sched_layout``
-     - 33,100
+   * - ``tu_cfg_layout``
+     - 9,800
      - none
-   * - ``tu_admit_layout``
-     - 47,200
-     - 4 register files
-   * - ``tu_meter_layout``
-     - 17,700
-     - 4 register files
    * - ``tu_port_layout``
      - 11,500
      - none
-   * - ``tu_cfg_layout``
-     - 9,000
-     - none
+   * - ``tu_qm_layout``
+     - 17,100
+     - 4 SRAM, 4 register files
+   * - ``tu_meter_layout``
+     - 18,100
+     - 4 register files
+   * - ``tu_shaper_port_layout``
+     - 21,300
+     - 5 register files
    * - ``tu_stats_layout``
      - 27,500
      - 12 register files
-   * - ``tu_shaper_subscriber_layout``
-     - 35,200
+   * - ``tu_class_sched_layout``
+     - 27,900
+     - 8 register files
+   * - ``tu_admit_layout``
+     - 31,400
      - 4 register files
    * - ``tu_shaper_group_layout``
-     - 31,600
+     - 46,200
      - none
-   * - ``tu_shaper_port_layout``
-     - 29,700
+   * - ``tu_shaper_subscriber_layout``
+     - 54,300
+     - 5 register files
+   * - ``tu_node_sched_layout``
+     - 83,600
      - none
 
-The admission run is past the limit because of its 16 threshold and 16 WRED
-profiles, and the class scheduler run is at it. The parameters that would
-shrink them are listed below.
+The node scheduler and the subscriber and group shaper levels are over the
+limit. Their sizes are fixed in RTL that is being reworked, and the fields
+that would shrink them are listed below.
 
 Estimate
 ~~~~~~~~
 
 The counts come from ``make layout-stat``, which reads each top in Yosys with
 the macros as black boxes, flattens it, and runs ``opt`` and ``memory -nomap``
-without technology mapping. We weigh each word-level cell by its width: one
-cell per flop bit (1.8 with an enable or a synchronous reset), one per
-multiplexer bit, 0.3 per AND or OR bit, 5 per adder bit, 2 per comparator bit,
-one per partial-product bit of a multiplier, and 1.8 per bit of a RAM left in
-flops plus 0.6 per bit for each of its read ports. Multiplexer chains wider
-than 1,024 bits, which
-``proc`` builds for an indexed write into a flop array, count 0.4 per bit. On
-the current tree the same weights give 11,452 cells for ``tu_port``, 30,045 for
-``tu_qm`` and 50,949 for ``tu_class_sched`` at product size, against 11,412,
-29,809 and 51,397 from their syntheses. Those syntheses ran on older trees, so
-the agreement within 1% is partly luck, and we allow about 10% either way.
+without technology mapping. ``syn/layout_estimate.py`` then weighs each
+word-level cell by its width: one cell per flop bit (1.8 with an enable or a
+synchronous reset), one per multiplexer bit, 0.3 per AND or OR bit, 5 per
+adder bit, 2 per comparator bit and one per partial-product bit of a
+multiplier. A RAM left in flops costs 1.8 per bit, plus 0.6 per bit for each
+read port and two per entry for each write port whose address is a signal.
+A port at a constant address, which a loop over a flop array builds, costs
+nothing to read and one multiplexer bit per data bit to write. Multiplexer
+chains wider than 1,024 bits, which ``proc`` builds for an indexed write into
+a flop array, count 0.4 per bit.
+
+On the current tree the same weights give 11,500 cells for ``tu_port``,
+30,900 for ``tu_qm`` and 51,200 for ``tu_class_sched`` at product size,
+against 11,412, 29,809 and 51,397 from their syntheses. Those syntheses ran on
+older trees, so we allow about 10% either way.
 
 Sizes
 ~~~~~
@@ -1678,38 +1693,65 @@ Sizes
      - Product
      - Layout
      - Reason
-   * - Subscribers (queues and statistics rows)
+   * - ``NumSubscribers`` (queue numbers)
      - 4,096 (32,768)
      - 32 (256)
      - queue-row, class, profile, occupancy, shaper and counter RAMs still go
        on register files
-   * - Classes
+   * - ``NumClasses``
      - 8
-     - 8
-     - the class scheduler's S4 logic is built for eight classes whatever the
-       count
-   * - Groups
+     - 4
+     - the class scheduler builds its rounds and gain multipliers only for the
+       classes that exist, which takes its run from 40,900 to 27,900 cells
+   * - ``NumGroups``
      - 512
      - 2
      - two is the fewest that the shaper wheel accepts
-   * - Ports
+   * - ``NumPorts``
      - 16
      - 16
      - the node scheduler's pause lists index their per-port arrays with the
        full port number, which does not lint below 16 ports
-   * - Descriptors
+   * - ``NumDescriptors``
      - 65,536
      - 512
      - the smallest count at which the descriptor, link and free-pointer RAMs
        are all over 4,096 bits and go on SRAM macros
-   * - Meters
+   * - ``NumMeters``
      - 4,096
      - 32
      - one per subscriber, as at product size
-   * - Intake FIFO
+   * - ``InFifoDepth``
      - 4
      - 4
      - as at product size
+   * - ``NumThresholdProfiles``
+     - 16
+     - 2
+     - with the WRED profiles, takes the admission run from 47,300 to 31,400
+       cells
+   * - ``NumWredProfiles``
+     - 16
+     - 2
+     - see above. Each WRED profile holds three colors of 84 bits in flops
+   * - ``BatchEntries``
+     - 8
+     - 8
+     - the configuration run fits at 9,800 cells, so the batch keeps its
+       product size
+
+Queue numbers keep three class bits at every size. With 4 classes a
+descriptor for class 4 to 7 is dropped as a bad format, and a class write
+for one is refused as a bad index, as for any queue number past the
+configuration.
+
+A build with fewer profiles has holes in the threshold and WRED tables. A
+command on threshold index ``NumThresholdProfiles`` to 15, or on a WRED index
+whose profile (index / 4) is ``NumWredProfiles`` or more, completes with
+``pslverr_o`` like any bad index. The port limits and the buffer size keep
+their indices (16 + p and 32). A queue-profile write that names a missing
+threshold or WRED profile ends with result 3 and changes nothing, as one that
+names a missing meter does.
 
 A RAM of up to ``MaxFlopBits`` (4,096 bits, in ``tu_macro_pkg``) is built in
 flops, matching the flow's limit on memories. A smaller count therefore does
@@ -1717,13 +1759,13 @@ not always remove cells, because below these counts the subscriber, meter and
 free-pointer RAMs move from macros into flops. At the layout size the rule
 keeps these RAMs in flops:
 
-- every RAM of the node scheduler (4,826 bits, of which the 32 × 29
-  subscriber configuration is the largest),
-- the group shaper state (2 × 286 bits).
+- every RAM of the node scheduler (30 arrays, 10,058 bits, of which the two
+  16 × 114 group-list RAMs are the largest),
+- the subscriber wheel's words (64 × 27 bits), and the group shaper state
+  (2 × 286 bits) and wheel words (4 × 23 bits).
 
 The port shaper state (16 × 286 bits) is above the limit at every size and
-goes on a register-file macro. At the layout size the two wheels' words
-(64 × 34 and 4 × 29 bits) also stay in flops.
+goes on a register-file macro.
 
 The 16 drop-reason counters of ``tu_stats`` (2,048 flop bits) are not a size.
 Every reason value from 0 to 15 is a counter that table 13 can write and read,
@@ -1732,9 +1774,10 @@ so the count is fixed by the interface and does not follow the configuration.
 Parameters for a smaller layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These sizes are fixed in the unit RTL today. Each would become a field of
-``tu_cfg_t`` with the product value as its default, and ``TuLayoutCfg`` would
-then use the smaller value given.
+These sizes are fixed in the node scheduler and shaper RTL today. Each would
+become a field of ``tu_cfg_t`` with the product value as its default, and
+``TuLayoutCfg`` would then use the smaller value given. The savings are from
+the estimate.
 
 .. list-table::
    :header-rows: 1
@@ -1746,39 +1789,39 @@ then use the smaller value given.
    * - ``NumPorts`` honored below 16
      - 16
      - 2
-     - the node scheduler's port-level and pause lists, the credit counters
-       and holds of ``tu_port`` and the port limits and port byte counts of
-       ``tu_admit_check``, which are sized by ``MaxPorts`` today. The port
-       shaper count already follows ``NumPorts``
-   * - ``NumThresholdProfiles``
-     - 16
-     - 2
-     - the threshold profiles of ``tu_admit_check``
-   * - ``NumWredProfiles``
-     - 16
-     - 2
-     - the WRED profiles and their EWMA weights of ``tu_admit_check``
+     - the node scheduler's group lists (two 16 × 114 flop RAMs, about 11,000
+       cells), its pause lists and port choice, and the credit counters of
+       ``tu_port`` and port limits of ``tu_admit_check``, which follow
+       ``MaxPorts`` today
+   * - ``NodeFlopBits``
+     - 4,096
+     - 512
+     - a lower limit for the node scheduler's RAMs in the layout build, so
+       that its subscriber flag, configuration and deficit RAMs (about
+       12,000 cells of flops) go on register files
    * - ``WheelSlots``
      - 256
      - 32
-     - the slot heads and occupancy of ``tu_shaper_wheel`` and the slot
-       arithmetic of ``tu_shaper_arm``
-   * - ``NumClasses`` honored below 8
+     - the slot heads (256 × 6 bits) and words of ``tu_shaper_wheel`` and
+       the slot arithmetic of ``tu_shaper_arm``, about 8,000 cells in the
+       subscriber run
+   * - ``ShortEntries``
+     - 32
      - 8
-     - 4
-     - the rounds and quantum multipliers and the pick at S4 of
-       ``tu_class_sched``, which are sized by ``ClassSlots`` today
-   * - ``BatchEntries``
+     - the short-wait list of ``tu_shaper_short`` (due times, records and
+       their compares), about 7,000 cells in each wheel level
+   * - ``ShaperEventDepth``
+     - 32
      - 8
-     - 2
-     - the staged writes of ``tu_cfg_batch``
+     - the event FIFO of each shaper level (32 × 46 bits), about 2,700 cells
 
-The profile fields would remove most of the 4,656 profile bits of the
-admission run and the multiplexers around them. The shaper levels keep their
-bucket pipelines, checks and event FIFOs at any size, so they stay three runs.
+With the last three the subscriber level would come to about 36,000 cells
+and the group level to about 33,000. The node scheduler needs both of its
+fields and would still be near 60,000, so it may have to be split into its
+subscriber and group list halves.
 
-No layout or synthesis of these tops has been run yet. ``make lint-layout``
-checks them with Verilator and slang.
+``make lint-layout`` checks every layout top with Verilator and slang, the
+shared shaper top at each of its three levels.
 
 Netlist checks
 ~~~~~~~~~~~~~~
@@ -1795,12 +1838,13 @@ tables.
   ``deq_valid_o``, ``pready_o``, ``pslverr_o`` and ``credit_ready_o`` must be
   0 or 1 on every falling edge.
 - The smoke run then returns 32,768 B of credit to every port, waits for
-  ``STATUS[0]``, and sends four descriptors to each of queues 5, 6, 70, 129
-  and 255. Each must leave exactly once, in order within its queue, on the
+  ``STATUS[0]``, and sends four descriptors to each of queues 3, 2, 66, 129
+  and 251, which are of classes 1 to 3 because the layout build has four.
+  Each must leave exactly once, in order within its queue, on the
   port of the reset tree map, with its length, queue and the color of its
   precedence.
 
 No netlist of this tree exists, so neither target has been run. ``make
 netlist-rtl`` runs the same bench on the RTL of the layout top under
 Verilator, built with the flow's defines and the macro models, and passes
-both runs (20 of 20 descriptors out by cycle 477).
+both runs (20 of 20 descriptors out by cycle 479).

@@ -349,7 +349,9 @@ module tu_admit
   // A check is answered as the write would be and writes nothing.
   assign table_index_ok = queue_exists(WireQueueWidth'(table_q.index));
   assign table_profile = queue_profile_t'(table_q.data[ProfileWidth-1:0]);
-  assign table_value_ok = !table_q.write || 32'(table_profile.meter) < Cfg.NumMeters;
+  assign table_value_ok = !table_q.write || (32'(table_profile.meter) < Cfg.NumMeters
+      && 32'(table_profile.threshold_profile) < Cfg.NumThresholdProfiles
+      && 32'(table_profile.wred_profile) < Cfg.NumWredProfiles);
   assign table_serve = phase1 && table_pending_q && init_done;
   assign table_apply = table_serve && table_index_ok && table_value_ok && table_q.write
       && !table_q.check;

@@ -51,12 +51,17 @@ module tu_admit_check
   localparam int unsigned HalfSpan = SpanWidth / 2;
   localparam int unsigned RandomWidth = 16;
   localparam int unsigned InUseWidth = $clog2(Cfg.NumDescriptors + 1);
-  localparam int unsigned NumProfiles = 16;
+  localparam int unsigned NumThresholdProfiles = Cfg.NumThresholdProfiles;
+  localparam int unsigned NumWredProfiles = Cfg.NumWredProfiles;
+  localparam int unsigned ThresholdIndexWidth = width_of(NumThresholdProfiles);
+  localparam int unsigned WredIndexWidth = width_of(NumWredProfiles);
   localparam int unsigned NumColors = 3;
   localparam int unsigned AlphaOne = 8;  // alpha = 2^(exponent - 8)
   localparam logic [RandomWidth-1:0] RandomSeed = 16'hACE1;
 
   typedef logic [QueueAddrWidth-1:0] queue_addr_t;
+  typedef logic [ThresholdIndexWidth-1:0] threshold_index_t;
+  typedef logic [WredIndexWidth-1:0] wred_index_t;
   typedef logic [BytesWidth-1:0] bytes_t;
   typedef logic signed [BytesWidth+1:0] signed_bytes_t;
   typedef logic [SpanWidth-1:0] span_t;
@@ -123,39 +128,52 @@ module tu_admit_check
   assign init_done_o = init_done;
 
   // THRESHOLD AND WRED TABLES
-  bytes_t                static_limit_q   [NumProfiles];
-  alpha_t                alpha_q          [NumProfiles];
-  logic                  dynamic_q        [NumProfiles];
-  bytes_t                port_limit_q     [   MaxPorts];
-  bytes_t                buffer_size_q;
-  wred_entry_t           wred_q           [NumProfiles] [NumColors];
-  weight_t               weight_q         [NumProfiles];
+  bytes_t                 static_limit_q        [NumThresholdProfiles];
+  alpha_t                 alpha_q               [NumThresholdProfiles];
+  logic                   dynamic_q             [NumThresholdProfiles];
+  bytes_t                 port_limit_q          [            MaxPorts];
+  bytes_t                 buffer_size_q;
+  wred_entry_t            wred_q                [     NumWredProfiles] [NumColors];
+  weight_t                weight_q              [     NumWredProfiles];
 
-  logic                  table_rsp_q;
-  table_rsp_t            table_rsp_data_q;
-  logic                  table_threshold;
-  logic                  table_wred;
-  logic            [5:0] table_slot;
-  logic            [3:0] table_profile;
-  logic            [1:0] table_color;
-  threshold_word_t       threshold_word;
-  wred_word_t            wred_word;
+  logic                   table_rsp_q;
+  table_rsp_t             table_rsp_data_q;
+  logic                   table_threshold;
+  logic                   table_wred;
+  logic             [5:0] table_slot;
+  logic             [3:0] table_profile;
+  logic             [1:0] table_color;
+  threshold_index_t       table_threshold_index;
+  wred_index_t            table_wred_index;
+  threshold_index_t       e2_threshold_index;
+  wred_index_t            e2_wred_index;
+  threshold_word_t        threshold_word;
+  wred_word_t             wred_word;
 
   assign table_threshold = table_req_valid_i && table_req_i.table_id == TableThreshold;
   assign table_wred = table_req_valid_i && table_req_i.table_id == TableWred;
   assign table_slot = table_req_i.index[5:0];
   assign table_profile = table_slot[5:2];
   assign table_color = table_slot[1:0];
+
+  // A build with fewer profiles has no entry at the higher profile numbers, and the
+  // configuration unit refuses them, so only the low index bits are decoded.
+  assign table_threshold_index = threshold_index_t'(table_slot[3:0]);
+  assign table_wred_index = wred_index_t'(table_profile);
+  assign e2_threshold_index = threshold_index_t'(e2_threshold_profile_i);
+  assign e2_wred_index = wred_index_t'(e2_wred_profile_i);
   assign threshold_word = threshold_word_t'(table_req_i.data);
   assign wred_word = wred_word_t'(table_req_i.data);
 
   // Every value is taken, so a check is answered and writes nothing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p < NumProfiles; p++) begin
+      for (int p = 0; p < NumThresholdProfiles; p++) begin
         static_limit_q[p] <= NoLimit;
         alpha_q[p] <= alpha_t'(AlphaOne);
         dynamic_q[p] <= 1'b0;
+      end
+      for (int p = 0; p < NumWredProfiles; p++) begin
         weight_q[p] <= '0;
         for (int c = 0; c < NumColors; c++) begin
           wred_q[p][c] <= '{min: NoLimit, max: NoLimit, span: '0};
@@ -167,18 +185,18 @@ module tu_admit_check
       buffer_size_q <= NoLimit;
     end else if (table_req_i.write && !table_req_i.check) begin
       if (table_threshold && table_slot < 6'd16) begin
-        static_limit_q[table_slot[3:0]] <= threshold_word.limit;
-        alpha_q[table_slot[3:0]] <= threshold_word.alpha;
-        dynamic_q[table_slot[3:0]] <= threshold_word.dynamic;
+        static_limit_q[table_threshold_index] <= threshold_word.limit;
+        alpha_q[table_threshold_index] <= threshold_word.alpha;
+        dynamic_q[table_threshold_index] <= threshold_word.dynamic;
       end else if (table_threshold && table_slot < 6'd32) begin
         port_limit_q[table_slot[3:0]] <= threshold_word.limit;
       end else if (table_threshold) begin
         buffer_size_q <= threshold_word.limit;
       end
       if (table_wred && table_color == 2'd3) begin
-        weight_q[table_profile] <= weight_t'(table_req_i.data[3:0]);
+        weight_q[table_wred_index] <= weight_t'(table_req_i.data[3:0]);
       end else if (table_wred) begin
-        wred_q[table_profile][table_color] <= '{
+        wred_q[table_wred_index][table_color] <= '{
             min: wred_word.min,
             max: wred_word.max,
             span: wred_word.span
@@ -202,9 +220,9 @@ module tu_admit_check
     if (table_threshold && table_slot < 6'd16) begin
       table_rsp_data_q.data <= TableDataWidth'(threshold_word_t
 '{
-          limit: static_limit_q[table_slot[3:0]],
-          alpha: alpha_q[table_slot[3:0]],
-          dynamic: dynamic_q[table_slot[3:0]],
+          limit: static_limit_q[table_threshold_index],
+          alpha: alpha_q[table_threshold_index],
+          dynamic: dynamic_q[table_threshold_index],
           default: '0
       }
       );
@@ -213,13 +231,13 @@ module tu_admit_check
     end else if (table_threshold) begin
       table_rsp_data_q.data <= TableDataWidth'(buffer_size_q);
     end else if (table_wred && table_color == 2'd3) begin
-      table_rsp_data_q.data <= TableDataWidth'(weight_q[table_profile]);
+      table_rsp_data_q.data <= TableDataWidth'(weight_q[table_wred_index]);
     end else if (table_wred) begin
       table_rsp_data_q.data <= TableDataWidth'(wred_word_t
 '{
-          min: wred_q[table_profile][table_color].min,
-          max: wred_q[table_profile][table_color].max,
-          span: wred_q[table_profile][table_color].span,
+          min: wred_q[table_wred_index][table_color].min,
+          max: wred_q[table_wred_index][table_color].max,
+          span: wred_q[table_wred_index][table_color].span,
           default: '0
       }
       );
@@ -269,12 +287,12 @@ module tu_admit_check
   always_ff @(posedge clk_i) begin
     if (phase1) begin
       for (int c = 0; c < NumColors; c++) begin
-        e3_wred_q[c] <= wred_q[e2_wred_profile_i][c];
+        e3_wred_q[c] <= wred_q[e2_wred_index][c];
       end
-      e3_weight_q <= weight_q[e2_wred_profile_i];
-      e3_static_q <= static_limit_q[e2_threshold_profile_i];
-      e3_alpha_q <= alpha_q[e2_threshold_profile_i];
-      e3_dynamic_q <= dynamic_q[e2_threshold_profile_i];
+      e3_weight_q <= weight_q[e2_wred_index];
+      e3_static_q <= static_limit_q[e2_threshold_index];
+      e3_alpha_q <= alpha_q[e2_threshold_index];
+      e3_dynamic_q <= dynamic_q[e2_threshold_index];
       e3_port_limit_q <= port_limit_q[e2_port_i];
       e3_size_q <= buffer_size_q;
       e3_random_q <= e2_random_q;
@@ -615,7 +633,8 @@ module tu_admit_check
   end
 
   logic unused;
-  assign unused = ^{e3_queue_i, table_req_i.index, table_req_i.clear, threshold_word.reserved0,
+  assign unused = ^{e3_queue_i, table_req_i.index, table_req_i.clear, e2_threshold_profile_i,
+                    e2_wred_profile_i, threshold_word.reserved0,
                     threshold_word.reserved1, wred_word.reserved0, wred_word.reserved1,
                     wred_word.reserved2, sums_q.buffer_sum[BytesWidth], e4_size_q};
 
@@ -644,6 +663,14 @@ module tu_admit_check
 
   no_release_during_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid |-> !release_write_q);
+
+  threshold_profile_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_threshold && table_slot < 6'd16 |-> 32'(table_slot) < NumThresholdProfiles);
+
+  wred_profile_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_wred |-> 32'(table_profile) < NumWredProfiles);
 
   // COVER POINTS
   c_average_above_max_on_empty :

@@ -37,7 +37,7 @@ module tu_cfg
   localparam int unsigned ClassEntryWidth = $bits(class_entry_t);
   localparam int unsigned MinClassQuantum = 64;
   localparam int unsigned MaxClassQuantum = 65536;
-  localparam int unsigned BatchEntries = 8;
+  localparam int unsigned BatchEntries = Cfg.BatchEntries;
   localparam int unsigned BatchDrainCycles = 32;
   localparam int unsigned StagedWidth = $clog2(BatchEntries + 1);
   localparam int unsigned BatchPositionWidth = $clog2(BatchEntries);
@@ -258,8 +258,15 @@ module tu_cfg
   assign stage_error = command_stage && (!command_write
       || command_table inside {TableQueueCounter, TableDropCounter}
       || 32'(batch_staged) >= BatchEntries);
+  // A build with fewer threshold or WRED profiles leaves holes in those two tables.
+  logic profile_missing;
+
+  assign profile_missing = (command_table == TableThreshold && table_index_q < 16
+      && 32'(table_index_q) >= Cfg.NumThresholdProfiles)
+      || (command_table == TableWred && 32'(table_index_q[5:2]) >= Cfg.NumWredProfiles);
+
   assign command_error = busy || batch_busy || pstrb_i != 4'hF
-      || 32'(table_index_q) >= table_size || stage_error;
+      || 32'(table_index_q) >= table_size || profile_missing || stage_error;
 
   // BATCH COMMAND CHECKS
   logic batch_write;

@@ -2,6 +2,7 @@
 module tu_class_resolve
   import tu_pkg::*;
 #(
+    parameter int unsigned Classes = ClassSlots,
     parameter int unsigned DeficitWidth = 17,
     parameter int unsigned RoundsWidth = 8,
     localparam type deficit_t = logic [DeficitWidth-1:0],
@@ -41,18 +42,28 @@ module tu_class_resolve
 
   // Classes after the winner in round order gain one round less.
   for (genvar c = 0; c < ClassSlots; c++) begin : gen_class
-    logic [GainWidth-1:0] gain;
-    // verilator lint_off UNUSEDSIGNAL // a skip leaves every deficit under head plus quantum, so the top bits are zero
-    logic [GainWidth-1:0] total;
-    // verilator lint_on UNUSEDSIGNAL
     class_t position;
 
     assign position = class_t'(c) - visit_i - 1'b1;
     assign after[c] = contender_i[c] && position > winner_position;
-    assign gain = GainWidth'(rounds) * GainWidth'(quantum_i[c]);
-    assign total = GainWidth'(deficit_i[c]) + gain - (after[c] ? GainWidth'(quantum_i[c]) : '0);
 
-    assign deficit_o[c] = contender_i[c] ? DeficitWidth'(total) : deficit_i[c];
+    if (c < Classes) begin : gen_built
+      logic [GainWidth-1:0] gain;
+      // verilator lint_off UNUSEDSIGNAL // a skip leaves every deficit under head plus quantum, so the top bits are zero
+      logic [GainWidth-1:0] total;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign gain = GainWidth'(rounds) * GainWidth'(quantum_i[c]);
+      assign total = GainWidth'(deficit_i[c]) + gain - (after[c] ? GainWidth'(quantum_i[c]) : '0);
+      assign deficit_o[c] = contender_i[c] ? DeficitWidth'(total) : deficit_i[c];
+    end else begin : gen_absent
+      // A class that the build leaves out never contends.
+      logic unused;
+
+      assign unused = ^quantum_i[c];
+      assign deficit_o[c] = deficit_i[c];
+    end
+
     assign remaining_o[c] = rounds_i[c] - rounds + RoundsWidth'(after[c]);
     assign fits_o[c] = contender_i[c]
         && (after[c] ? rounds_i[c] <= rounds : rounds_i[c] <= rounds + 1'b1);

@@ -2,6 +2,7 @@
 module tu_class_rounds
   import tu_pkg::*;
 #(
+    parameter int unsigned Classes = ClassSlots,
     parameter int unsigned RoundsWidth = 8,
     localparam type rounds_t = logic [RoundsWidth-1:0]
 ) (
@@ -17,16 +18,27 @@ module tu_class_rounds
 
   localparam int unsigned ProductWidth = LengthWidth + ClassRecipWidth;
 
-  logic [ClassSlots-1:0][ProductWidth-1:0] product;
   class_t [ClassSlots-1:0] position;
 
   // ROUNDS PER CLASS
   // The reciprocal is ceil(2^31 / quantum), which gives the exact ceiling for any
   // shortfall below 2^15 because quantum times the rounding error stays under 2^31.
   for (genvar c = 0; c < ClassSlots; c++) begin : gen_class
-    assign product[c] = ProductWidth'(shortfall_i[c]) * ProductWidth'(recip_i[c]);
-    assign rounds_o[c] = known_i[c] ? known_rounds_i[c]
-        : product[c][ClassRecipShift+:RoundsWidth] + 1'b1;
+    if (c < Classes) begin : gen_built
+      // verilator lint_off UNUSEDSIGNAL // the bits below the binary point and above the rounds field are dropped
+      logic [ProductWidth-1:0] product;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign product = ProductWidth'(shortfall_i[c]) * ProductWidth'(recip_i[c]);
+      assign rounds_o[c] = known_i[c] ? known_rounds_i[c]
+          : product[ClassRecipShift+:RoundsWidth] + 1'b1;
+    end else begin : gen_absent
+      // A class that the build leaves out never contends.
+      logic unused;
+
+      assign unused = ^{shortfall_i[c], recip_i[c], known_i[c], known_rounds_i[c]};
+      assign rounds_o[c] = '0;
+    end
     assign position[c] = class_t'(c) - visit_i - 1'b1;
   end
 

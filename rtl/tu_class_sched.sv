@@ -339,6 +339,7 @@ module tu_class_sched
   assign strict_only = s4_req_q.tier == TierStrict && !s4_req_q.node_strict;
 
   tu_class_resolve #(
+      .Classes     (Cfg.NumClasses),
       .DeficitWidth(DeficitWidth),
       .RoundsWidth (RoundsWidth)
   ) u_resolve (
@@ -365,7 +366,7 @@ module tu_class_sched
     assign popped2 = pop2_q && record2_q.class_id == class_t'(c);
     assign in_flight = 2'(popped1) + 2'(popped2);
     assign count = row_i[c].count;
-    assign backlog[c] = count > count_t'(in_flight);
+    assign backlog[c] = c < Cfg.NumClasses && count > count_t'(in_flight);  // class built
     assign several[c] = count > count_t'(in_flight) + 1'b1;
 
     always_comb begin
@@ -495,6 +496,7 @@ module tu_class_sched
   class_t                       winner_class;
 
   tu_class_rounds #(
+      .Classes    (Cfg.NumClasses),
       .RoundsWidth(RoundsWidth)
   ) u_rounds (
       .visit_i       (s4_visit_q),

@@ -17,6 +17,9 @@ package tu_pkg;
     int unsigned NumMeters;
     int unsigned MaxPacketBytes;
     int unsigned InFifoDepth;
+    int unsigned NumThresholdProfiles;
+    int unsigned NumWredProfiles;
+    int unsigned BatchEntries;
   } tu_cfg_t;
 
   // Each build selects one configuration and uses a subset of the widths, so the
@@ -31,7 +34,10 @@ package tu_pkg;
       NumDescriptors: 65536,
       NumMeters: 4096,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
 
   // queue-manager proof size
@@ -44,23 +50,31 @@ package tu_pkg;
       NumDescriptors: 16,
       NumMeters: 4,
       MaxPacketBytes: 9216,
-      InFifoDepth: 2
+      InFifoDepth: 2,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
 
   // layout size
   // Subscribers, descriptors and meters stay at the smallest counts whose RAMs still
   // go on macros, because a smaller RAM falls back to flops and adds cells. Sixteen
-  // ports are the fewest that the node scheduler's pause lists accept.
+  // ports are the fewest that the node scheduler's pause lists accept. Four classes
+  // and two profiles of each kind bring the class scheduler and admission runs under
+  // the size that routes in an hour.
   localparam tu_cfg_t TuLayoutCfg = '{
       NumQueues: 256,
-      NumClasses: 8,
+      NumClasses: 4,
       NumSubscribers: 32,
       NumGroups: 2,
       NumPorts: 16,
       NumDescriptors: 512,
       NumMeters: 32,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 2,
+      NumWredProfiles: 2,
+      BatchEntries: 8
   };
 
 

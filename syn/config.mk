@@ -8,9 +8,22 @@ TU_RTL := $(shell cd $(TU_ROOT) && awk 'function expand(list, line, status) { \
   if (status < 0) print list; \
   close(list) } BEGIN { expand("rtl/tu_tm.f") }')
 
+include $(TU_ROOT)/syn/layout_runs.mk
+
 export PLATFORM = asap7
 export DESIGN_NAME ?= tu_tm_layout
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# A run is named by DESIGN_NICKNAME, which the flow passes on to each step. A shaper
+# level run keeps its name for its reports and results and builds the shared top at
+# its level.
+ifneq ($(call run_level,$(DESIGN_NICKNAME)),)
+ifneq ($(origin DESIGN_NICKNAME),command line)
+$(error a shaper level run is named by DESIGN_NICKNAME on the command line)
+endif
+export VERILOG_TOP_PARAMS := LevelNumber $(call run_level,$(DESIGN_NICKNAME))
+override DESIGN_NAME := $(LEVEL_TOP)
+endif
 
 # Every layout top is read, and DESIGN_NAME picks the one that is built.
 export VERILOG_FILES = $(addprefix $(TU_ROOT)/,$(TU_RTL)) $(wildcard $(TU_ROOT)/syn/tu_*_layout.sv)

@@ -64,17 +64,9 @@ set unit_budgets {
     input {s3_req_i s3_valid_i check_i check_valid_i s5_squash_i} 1300
     output {ok_o} 700
   }
-  tu_shaper_subscriber_layout {
+  tu_shaper_level_layout {
     input {dec_valid_i dec_node_i check_valid_i check_length_i squash_i} 1300
-    output {ok_o margin_o} 700
-  }
-  tu_shaper_group_layout {
-    input {dec_valid_i dec_node_i check_valid_i check_length_i squash_i} 1300
-    output {ok_o margin_o} 700
-  }
-  tu_shaper_port_layout {
-    input {dec_valid_i dec_node_i check_valid_i check_length_i squash_i} 1300
-    output {ok_o margin_o} 700
+    output {ok_o hold_o} 700
   }
   tu_admit_layout {
     input {phase_i control_i start_i} 300

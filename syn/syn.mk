@@ -5,14 +5,11 @@ UNIT ?= tu_tm
 SYN_BUILD := $(CURDIR)/$(BUILD)/syn
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
+flow_run = DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1)
 SYN_VARIANT = $(if $(filter %_layout,$(UNIT)),layout,product)
 SYN_REPORTS = $(SYN_BUILD)/reports/asap7/$(UNIT)/$(SYN_VARIANT)
 
-# The layout runs of a release, one unit at a time at the layout configuration. The
-# whole layout top and the whole shaper engine are too large for one run.
-LAYOUT_UNITS := tu_qm_layout tu_class_sched_layout tu_node_sched_layout tu_admit_layout \
-  tu_meter_layout tu_port_layout tu_cfg_layout tu_stats_layout tu_shaper_subscriber_layout \
-  tu_shaper_group_layout tu_shaper_port_layout
+include syn/layout_runs.mk
 PNR_UNITS := $(if $(filter command line,$(origin UNIT)),$(UNIT),$(LAYOUT_UNITS))
 
 .PHONY: synth pnr pnr-report layout-stat lint-layout netlist-reset netlist-smoke netlist-rtl
@@ -21,7 +18,7 @@ PNR_UNITS := $(if $(filter command line,$(origin UNIT)),$(UNIT),$(LAYOUT_UNITS))
 # its synthesis with pnr.
 synth:
 	test -n "$(FLOW_HOME)"
-	$(SYN_FLOW) DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(SYN_VARIANT) synth-report
+	$(SYN_FLOW) $(call flow_run,$(UNIT)) FLOW_VARIANT=$(SYN_VARIANT) synth-report
 	grep -E 'cells$$|fake|Chip area' $(SYN_REPORTS)/synth_stat.txt
 	cat $(SYN_REPORTS)/1_synth_endpoints.rpt
 
@@ -33,7 +30,7 @@ pnr:
 	  case $$unit in *_layout) ;; *) echo "$$unit is not a layout top"; exit 1;; esac; \
 	done
 	stopped=""; for unit in $(PNR_UNITS); do \
-	  $(SYN_FLOW) DESIGN_NAME=$$unit FLOW_VARIANT=layout finish || stopped="$$stopped $$unit"; \
+	  $(SYN_FLOW) $(call flow_run,$$unit) FLOW_VARIANT=layout finish || stopped="$$stopped $$unit"; \
 	done; \
 	status=0; $(MAKE) --no-print-directory pnr-report || status=1; \
 	if [ -n "$$stopped" ]; then echo "flow stopped for$$stopped"; status=1; fi; \
@@ -49,19 +46,28 @@ MACRO_MODULES = $(basename $(notdir $(filter rtl/macros/fake%,$(shell cat rtl/ma
 
 layout-stat:
 	mkdir -p $(LAYOUT_STAT)
-	for unit in $(PNR_UNITS); do \
-	  TMPDIR=/tmp yosys -q -l $(LAYOUT_STAT)/$$unit.log -p "read_slang -D TU_ASAP7_MACROS -D SYNTHESIS \
-	    $(addprefix --blackboxed-module ,$(MACRO_MODULES)) --top $$unit -f rtl/macros.f -f $(TOP_F) \
-	    syn/$$unit.sv; hierarchy -check -top $$unit; proc; flatten; opt; memory -nomap; opt; \
-	    tee -q -o $(LAYOUT_STAT)/$$unit.txt stat -width; write_json $(LAYOUT_STAT)/$$unit.json"; \
-	done
+	$(foreach unit,$(PNR_UNITS),$(call stat_run,$(unit),$(call run_top,$(unit)),$(call run_level,$(unit))))
+	python3 syn/layout_estimate.py $(foreach unit,$(PNR_UNITS),$(LAYOUT_STAT)/$(unit).json)
+
+define stat_run
+TMPDIR=/tmp yosys -q -l $(LAYOUT_STAT)/$(1).log -p "read_slang -D TU_ASAP7_MACROS -D SYNTHESIS \
+  $(addprefix --blackboxed-module ,$(MACRO_MODULES)) --top $(2) $(if $(3),-G LevelNumber=$(3)) \
+  -f rtl/macros.f -f $(TOP_F) syn/$(2).sv; hierarchy -check -top $(2); proc; flatten; opt; \
+  memory -nomap; opt; tee -q -o $(LAYOUT_STAT)/$(1).txt stat -width; write_json $(LAYOUT_STAT)/$(1).json"
+
+endef
 
 # Lint of the layout tops, which CI does not build. The package constants of the node
 # scheduler are unused in every top that leaves it out.
 lint-layout:
-	for unit in $(basename $(notdir $(wildcard syn/tu_*_layout.sv))); do \
+	for unit in $(filter-out $(LEVEL_TOP),$(basename $(notdir $(wildcard syn/tu_*_layout.sv)))); do \
 	  verilator --lint-only -Wall syn/layout.vlt --top-module $$unit -f $(TOP_F) syn/$$unit.sv; \
 	  slang --quiet --top $$unit -f $(TOP_F) syn/$$unit.sv; \
+	done
+	for level in 0 1 2; do \
+	  verilator --lint-only -Wall syn/layout.vlt --top-module $(LEVEL_TOP) -GLevelNumber=$$level \
+	    -f $(TOP_F) syn/$(LEVEL_TOP).sv; \
+	  slang --quiet --top $(LEVEL_TOP) -G LevelNumber=$$level -f $(TOP_F) syn/$(LEVEL_TOP).sv; \
 	done
 
 # NETLIST CHECKS

@@ -105,7 +105,7 @@ module tb_netlist;
   end
 
   // TRAFFIC
-  int queues[NumTestQueues] = '{5, 6, 70, 129, 255};
+  int queues[NumTestQueues] = '{3, 2, 66, 129, 251};
   logic [127:0] beats[NumBeats];
   int beat_queue[NumBeats];
   int beat_length[NumBeats];

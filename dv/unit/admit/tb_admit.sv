@@ -12,7 +12,10 @@ module tb_admit;
       NumDescriptors: 256,
       NumMeters: 16,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
   localparam int unsigned QueueCount = Cfg.NumSubscribers * ClassSlots;
   localparam int unsigned FractionBits = 20;

@@ -11,7 +11,10 @@ module tb_class;
       NumDescriptors: 4096,
       NumMeters: 16,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
 
   localparam int Subscribers = 16;

@@ -11,7 +11,10 @@ module node_tb;
       NumDescriptors: 65536,
       NumMeters: 1024,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
 
   localparam int SubscriberCount = NodeCfg.NumSubscribers;

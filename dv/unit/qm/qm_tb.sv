@@ -11,7 +11,10 @@ package qm_tb_pkg;
       NumDescriptors: 64,
       NumMeters: 1,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
 
 `ifdef QM_PRODUCT

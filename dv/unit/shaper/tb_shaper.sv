@@ -11,7 +11,10 @@ module tb_shaper;
       NumDescriptors: 1024,
       NumMeters: 64,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
 
   localparam int Subscribers = ShaperCfg.NumSubscribers;

@@ -13,7 +13,10 @@ module tb_stats #(
       NumDescriptors: 16,
       NumMeters: 4,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
   localparam int unsigned DefaultSeed = 32'h7374_6174;  // "stat"
   localparam int unsigned WatchdogCycles = 400_000;

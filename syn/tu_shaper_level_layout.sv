@@ -1,9 +1,14 @@
-// Subscriber level of the shaper engine alone at the layout size.
-module tu_shaper_subscriber_layout
+// One level of the shaper engine alone at the layout size.
+module tu_shaper_level_layout
   import tu_pkg::*;
 #(
-    localparam int unsigned Entries = TuLayoutCfg.NumSubscribers,
-    localparam bit HasWheel = 1'b1,
+    // The flow gives the level as a number, because Verilator takes no enumeration
+    // name on its command line.
+    parameter int unsigned LevelNumber = LevelSubscriber,
+    localparam level_e Level = level_e'(LevelNumber),
+    localparam int unsigned Entries = Level == LevelSubscriber ? TuLayoutCfg.NumSubscribers
+        : Level == LevelGroup ? TuLayoutCfg.NumGroups : TuLayoutCfg.NumPorts,
+    localparam bit HasWheel = Level != LevelPort,
     localparam int unsigned NodeWidth = width_of(Entries),
     localparam int unsigned FlagEntries = HasWheel ? 1 : Entries
 ) (
@@ -49,7 +54,7 @@ module tu_shaper_subscriber_layout
   tu_shaper_level #(
       .Entries(Entries),
       .HasWheel(HasWheel),
-      .Level(LevelSubscriber)
+      .Level(Level)
   ) u_level (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
