@@ -189,14 +189,16 @@ The layout top was synthesized once, before the hook replaced the synthesis
 buffers, so its slack figures keep the chained synthesis buffers.
 
 No layout has been run. The whole layout top `tu_tm_layout` (32
-subscribers, 2 groups, 16 ports, 512 descriptors and 32 meters, set in
-`TuLayoutCfg` of the package) comes to about 310,000 cells by a word-level
-estimate, because most of its logic is not sized by the configuration. `make
-pnr` therefore lays out the units one at a time at the layout sizes, through
-thin tops in `syn/` from the one config and SDC, with the per-unit port
-budgets in the SDC (`make pnr UNIT=<top>` runs one). `syn/flow_report.py`
-prints each run's cells, area, worst setup and hold slack per corner, DRC
-count and unrouted nets, and fails on a missing report. `make netlist-smoke`
-and `make netlist-reset` check a layout netlist in simulation and from X in
-Icarus. None of these has been run yet (see the known issues).
+subscribers, 4 classes, 2 groups, 16 ports, 512 descriptors, 32 meters and 2
+threshold and 2 WRED profiles, set in `TuLayoutCfg` of the package) comes to
+about 357,000 cells by a word-level estimate (`make layout-stat`), because
+most of its logic is not sized by the configuration. `make pnr` therefore lays
+out the units one at a time at the layout sizes, through thin tops in `syn/`
+from the one config and SDC, with the per-unit port budgets in the SDC (`make
+pnr UNIT=<run>` runs one). The three shaper levels are runs of one top,
+`tu_shaper_level_layout`, at three levels. `syn/flow_report.py` prints each
+run's cells, area, worst setup and hold slack per corner, DRC count and
+unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
+netlist-reset` check a layout netlist in simulation and from X in Icarus.
+None of these has been run yet (see the known issues).
 
