@@ -1751,7 +1751,8 @@ whose profile (index / 4) is ``NumWredProfiles`` or more, completes with
 ``pslverr_o`` like any bad index. The port limits and the buffer size keep
 their indices (16 + p and 32). A queue-profile write that names a missing
 threshold or WRED profile ends with result 3 and changes nothing, as one that
-names a missing meter does.
+names a missing meter does. The configuration bench checks the holes on a
+second ``tu_cfg`` at ``TuLayoutCfg`` (case ``reduced_profiles``).
 
 A RAM of up to ``MaxFlopBits`` (4,096 bits, in ``tu_macro_pkg``) is built in
 flops, matching the flow's limit on memories. A smaller count therefore does

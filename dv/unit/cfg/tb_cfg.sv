@@ -3,6 +3,7 @@ module tb_cfg;
   import tu_pkg::*;
 
   localparam tu_cfg_t Cfg = TuProductCfg;
+  localparam tu_cfg_t ReducedCfg = TuLayoutCfg;  // fewer threshold and WRED profiles
   localparam int unsigned DefaultSeed = 32'h0063_6667;  // "cfg"
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned PollLimit = 200;
@@ -50,6 +51,9 @@ module tb_cfg;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
+  logic [31:0] main_prdata;
+  logic main_pready;
+  logic main_pslverr;
   logic init_done = 1'b0;
   control_t control;
   logic table_req_valid;
@@ -60,6 +64,47 @@ module tb_cfg;
 
   always #5 clk = ~clk;
 
+  // A second unit at the reduced size shares the APB signals and answers while
+  // reduced_select is set. No unit answers its table requests.
+  logic reduced_select = 1'b0;
+  logic [31:0] reduced_prdata;
+  logic reduced_pready;
+  logic reduced_pslverr;
+  control_t reduced_control;
+  logic reduced_req_valid;
+  table_req_t reduced_req;
+
+  assign prdata  = reduced_select ? reduced_prdata : main_prdata;
+  assign pready  = reduced_select ? reduced_pready : main_pready;
+  assign pslverr = reduced_select ? reduced_pslverr : main_pslverr;
+
+  tu_cfg #(
+      .Cfg(ReducedCfg),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t),
+      .LateRefusalFatal(1'b0)
+  ) u_reduced (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel && reduced_select),
+      .penable_i        (penable && reduced_select),
+      .pwrite_i         (pwrite),
+      .pprot_i          (pprot),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .prdata_o         (reduced_prdata),
+      .pready_o         (reduced_pready),
+      .pslverr_o        (reduced_pslverr),
+      .init_done_i      (1'b0),
+      .control_o        (reduced_control),
+      .table_req_valid_o(reduced_req_valid),
+      .table_req_o      (reduced_req),
+      .table_rsp_valid_i(1'b0),
+      .table_rsp_i      ('0),
+      .credit_overflow_i('0)
+  );
+
   tu_cfg #(
       .Cfg(Cfg),
       .table_req_t(table_req_t),
@@ -68,16 +113,16 @@ module tb_cfg;
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .psel_i           (psel),
-      .penable_i        (penable),
+      .psel_i           (psel && !reduced_select),
+      .penable_i        (penable && !reduced_select),
       .pwrite_i         (pwrite),
       .pprot_i          (pprot),
       .paddr_i          (paddr),
       .pwdata_i         (pwdata),
       .pstrb_i          (pstrb),
-      .prdata_o         (prdata),
-      .pready_o         (pready),
-      .pslverr_o        (pslverr),
+      .prdata_o         (main_prdata),
+      .pready_o         (main_pready),
+      .pslverr_o        (main_pslverr),
       .init_done_i      (init_done),
       .control_o        (control),
       .table_req_valid_o(table_req_valid),
@@ -1467,6 +1512,41 @@ module tb_cfg;
     finish_test("batch_reset", errors_at_start);
   endtask
 
+  // A build with fewer profiles refuses their table indices, whether as a command or
+  // as a stage, and keeps the port and buffer indices. The reduced unit is never
+  // initialized, so a command that it takes stays pending and goes last.
+  task automatic test_reduced_profiles();
+    int unsigned errors_at_start = errors;
+    logic [31:0] word;
+    logic [19:0] index;
+    bit missing;
+    reduced_select = 1'b1;
+    word = {8'(ReducedCfg.NumClasses), 8'(ReducedCfg.NumPorts), 16'(ReducedCfg.NumSubscribers)};
+    expect_register(AddrSize0, word);
+    for (int table_id = TableThreshold; table_id <= TableWred; table_id++) begin
+      for (int slot = 0; slot < 64; slot++) begin
+        if (table_id == TableThreshold && slot > 32) break;
+        index = 20'(slot);
+        missing = table_id == TableThreshold ? slot < 16 && slot >= ReducedCfg.NumThresholdProfiles
+            : slot / 4 >= ReducedCfg.NumWredProfiles;
+        if (!missing && slot % 8 != 1 && slot != 32) continue;
+        write_register(AddrTableIndex, 32'(index), 4'h7, 1'b0);
+        write_register(AddrTableCmd, 32'h500 | 32'(table_id), 4'hF, missing);
+        if (missing) begin
+          write_register(AddrTableCmd, 32'h100 | 32'(table_id), 4'hF, 1'b1);
+          write_register(AddrTableCmd, 32'(table_id), 4'hF, 1'b1);
+        end
+      end
+    end
+    read_register(AddrBatchStatus, word, 1'b0);
+    if (word[3:0] != 4'd5) fail($sformatf("%0d entries staged, expected 5", word[3:0]));
+    write_register(AddrTableIndex, 32'd17, 4'h7, 1'b0);
+    write_register(AddrTableCmd, 32'(TableThreshold), 4'hF, 1'b0);
+    reduced_select = 1'b0;
+    apply_reset();
+    finish_test("reduced_profiles", errors_at_start);
+  endtask
+
   // MAIN
   // +CASE=<name> runs one case after a reset.
   string selected = "";
@@ -1503,6 +1583,7 @@ module tb_cfg;
     if (chosen("batch_init_wait")) test_batch_init_wait();
     if (chosen("batch_reset")) test_batch_reset();
     if (chosen("reset_in_command")) test_reset_in_command();
+    if (chosen("reduced_profiles")) test_reduced_profiles();
     if (passed + failed == 0) begin
       $display("no case named %s", selected);
       failed++;
