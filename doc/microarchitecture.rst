@@ -1743,7 +1743,11 @@ Sizes
 Queue numbers keep three class bits at every size. With 4 classes a
 descriptor for class 4 to 7 is dropped as a bad format, and a class write
 for one is refused as a bad index, as for any queue number past the
-configuration.
+configuration. The class scheduler treats a class that is not built as never
+backlogged, so the classes that are built see the same decisions as in an
+eight-class build whose upper classes are empty. The class bench checks this
+with a four-class copy that runs in lockstep with the eight-class one (case
+``four_classes``).
 
 A build with fewer profiles has holes in the threshold and WRED tables. A
 command on threshold index ``NumThresholdProfiles`` to 15, or on a WRED index

@@ -117,6 +117,65 @@ module tb_class;
       .commit_i         (commit)
   );
 
+  // FOUR-CLASS COPY
+  // A copy built for four classes takes the same inputs. While work and table
+  // writes stay in classes 0 to 3, every output must match the eight-class build.
+  // It is held in reset outside its own case, where the decisions follow the
+  // eight-class build and would trip its assertions.
+  function automatic tu_cfg_t four_class_cfg();
+    tu_cfg_t cfg = BenchCfg;
+    cfg.NumClasses = 4;
+    return cfg;
+  endfunction
+
+  localparam tu_cfg_t FourClassCfg = four_class_cfg();
+
+  logic       four_init_done;
+  logic       four_table_rsp_valid;
+  table_rsp_t four_table_rsp;
+  logic       four_link_req_valid;
+  pointer_t   four_link_req;
+  logic       four_s4_valid;
+  class_rsp_t four_s4_rsp;
+  bit         four_enable = 1'b0;
+  bit         lockstep = 1'b0;
+  int         lockstep_mismatches;
+
+  tu_class_sched #(
+      .Cfg(FourClassCfg)
+  ) dut_four (
+      .clk_i            (clk),
+      .rst_ni           (rst_n && four_enable),
+      .phase_i          (phase),
+      .init_done_o      (four_init_done),
+      .table_req_valid_i(table_req_valid),
+      .table_req_i      (table_req),
+      .table_rsp_valid_o(four_table_rsp_valid),
+      .table_rsp_o      (four_table_rsp),
+      .pause_i          (pause),
+      .s3_valid_i       (s3_valid),
+      .s3_req_i         (s3_req),
+      .row_i            (row),
+      .link_req_valid_o (four_link_req_valid),
+      .link_req_o       (four_link_req),
+      .link_i           (link),
+      .s4_valid_o       (four_s4_valid),
+      .s4_rsp_o         (four_s4_rsp),
+      .s4_kill_i        (s4_kill),
+      .s5_squash_i      (s5_squash),
+      .commit_valid_i   (commit_valid),
+      .commit_i         (commit)
+  );
+
+  always @(negedge clk) begin
+    if (lockstep && rst_n && {four_init_done, four_table_rsp_valid, four_table_rsp,
+        four_link_req_valid, four_link_req, four_s4_valid, four_s4_rsp} !== {init_done,
+        table_rsp_valid, table_rsp, link_req_valid, link_req, s4_valid, s4_rsp}) begin
+      lockstep_mismatches++;
+      fail("four-class build differs from the eight-class build");
+    end
+  end
+
   // QUEUE MANAGER MODEL
   packet_t lists[Subscribers][ClassSlots][$];
   bit in_flight[Subscribers][ClassSlots][$];  // link_valid of each pop not yet applied
@@ -971,6 +1030,38 @@ module tb_class;
     finish_test("config_meets_skip", skips > 5000);
   endtask
 
+  // Four classes with two strict, under kills, squashes, rotations, pause flips and
+  // quantum writes, with the four-class copy in lockstep.
+  task automatic test_four_classes();
+    traffic_t traffic = quiet_traffic(12);
+    four_enable = 1'b1;
+    reset_bench();
+    lockstep = 1'b1;
+    lockstep_mismatches = 0;
+    for (int s = 12; s < 16; s++) begin
+      for (int c = 0; c < 4; c++) set_class(s, c, 64 + 457 * c, c == 0 || (c == 3 && s == 13));
+    end
+    traffic.subscriber_count = 4;
+    traffic.slots = 30000;
+    traffic.refill = 8'b0000_1111;
+    traffic.depth = 2;
+    traffic.request_percent = 90;
+    traffic.kill_percent = 5;
+    traffic.squash_percent = 5;
+    traffic.rotate_percent = 5;
+    traffic.strict_tier_percent = 20;
+    traffic.node_strict_percent = 20;
+    traffic.pause_percent = 10;
+    traffic.config_percent = 10;
+    traffic.small_quanta = 1'b1;
+    traffic.sizes = '{64, 500, 1500, 9216};
+    run_traffic(traffic);
+    lockstep = 1'b0;
+    four_enable = 1'b0;
+    $display("  %0d sends, %0d skips, %0d lockstep mismatches", sends, skips, lockstep_mismatches);
+    finish_test("four_classes", sends > 10000 && skips > 100);
+  endtask
+
   function automatic bit selected(string name);
     if (chosen_case == name) case_found = 1'b1;
     return chosen_case == "" || chosen_case == name;
@@ -996,6 +1087,7 @@ module tb_class;
     if (selected("config_under_traffic")) test_config_under_traffic();
     if (selected("config_meets_skip")) test_config_meets_skip();
     if (selected("random_long")) test_random_long();
+    if (selected("four_classes")) test_four_classes();
 
     if (chosen_case != "" && !case_found) begin
       $display("FAIL no case named %s", chosen_case);
