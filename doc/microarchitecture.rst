@@ -1659,7 +1659,7 @@ run.
      - none
 
 The node scheduler and the subscriber and group shaper levels are over the
-limit. Their sizes are fixed in RTL that is being reworked, and the fields
+limit. Their sizes are fixed by constants in their own RTL, and the fields
 that would shrink them are listed below.
 
 Estimate
@@ -1781,8 +1781,7 @@ Parameters for a smaller layout
 
 These sizes are fixed in the node scheduler and shaper RTL today. Each would
 become a field of ``tu_cfg_t`` with the product value as its default, and
-``TuLayoutCfg`` would then use the smaller value given. The savings are from
-the estimate.
+``TuLayoutCfg`` would then use the smaller value given.
 
 .. list-table::
    :header-rows: 1
@@ -1800,30 +1799,34 @@ the estimate.
        ``MaxPorts`` today
    * - ``NodeFlopBits``
      - 4,096
-     - 512
+     - 128
      - a lower limit for the node scheduler's RAMs in the layout build, so
-       that its subscriber flag, configuration and deficit RAMs (about
-       12,000 cells of flops) go on register files
+       that its subscriber flag, configuration and deficit RAMs go on
+       register files
    * - ``WheelSlots``
      - 256
      - 32
      - the slot heads (256 × 6 bits) and words of ``tu_shaper_wheel`` and
-       the slot arithmetic of ``tu_shaper_arm``, about 8,000 cells in the
-       subscriber run
+       the slot arithmetic of ``tu_shaper_arm``
    * - ``ShortEntries``
      - 32
      - 8
-     - the short-wait list of ``tu_shaper_short`` (due times, records and
-       their compares), about 7,000 cells in each wheel level
+     - the short-wait list of ``tu_shaper_returns`` and ``tu_shaper_short``
+       (due times, records and their compares)
    * - ``ShaperEventDepth``
      - 32
-     - 8
-     - the event FIFO of each shaper level (32 × 46 bits), about 2,700 cells
+     - 16
+     - the event FIFO of each shaper level (32 × 46 bits), which must stay
+       above its reserve of 8
 
-With the last three the subscriber level would come to about 36,000 cells
-and the group level to about 33,000. The node scheduler needs both of its
-fields and would still be near 60,000, so it may have to be split into its
-subscriber and group list halves.
+We set the last three by hand in a copy of the tree, without checking that
+the shaper still works at those sizes. The estimate then gives 39,000 cells
+for the subscriber level and 34,200 for the group level. The same copy with
+every node scheduler RAM over 128 bits on register files gives 54,300 cells
+and 21 macros for the node scheduler (59,800 and 9 macros at 512 bits). Its
+logic alone is past the limit, so it needs two runs, for example its
+subscriber and its group list halves, in addition to ``NumPorts`` honored
+below 16.
 
 ``make lint-layout`` checks every layout top with Verilator and slang, the
 shared shaper top at each of its three levels.
