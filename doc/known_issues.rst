@@ -126,7 +126,9 @@ with the state seed of ``make test-top``.
   shrink them. The fields they need are named in the layout notes of the
   microarchitecture (``NumPorts`` honored below 16, a lower flop limit for
   the node scheduler's RAMs, wheel slots, short-wait entries and the event
-  FIFO depth):
+  FIFO depth). With every node scheduler RAM on register files its logic
+  alone is still about 54,000 cells, so it also needs two runs. The fixed
+  sizes are these:
 
   - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
     arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
