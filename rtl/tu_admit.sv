@@ -321,7 +321,8 @@ module tu_admit
           handle: e5_q.handle,
           length: length_t'(e5_q.length),
           queue: queue_t'(e5_q.queue),
-          color: e5_q.color
+          color: e5_q.color,
+          port: e5_q.port
       };
 
   assign stat_valid_o = phase0 && e6_valid_q;
@@ -349,7 +350,9 @@ module tu_admit
   // A check is answered as the write would be and writes nothing.
   assign table_index_ok = queue_exists(WireQueueWidth'(table_q.index));
   assign table_profile = queue_profile_t'(table_q.data[ProfileWidth-1:0]);
-  assign table_value_ok = !table_q.write || 32'(table_profile.meter) < Cfg.NumMeters;
+  assign table_value_ok = !table_q.write || (32'(table_profile.meter) < Cfg.NumMeters
+      && 32'(table_profile.threshold_profile) < Cfg.NumThresholdProfiles
+      && 32'(table_profile.wred_profile) < Cfg.NumWredProfiles);
   assign table_serve = phase1 && table_pending_q && init_done;
   assign table_apply = table_serve && table_index_ok && table_value_ok && table_q.write
       && !table_q.check;
