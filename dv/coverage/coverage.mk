@@ -25,5 +25,5 @@ coverage-report:
 	verilator_coverage --write $(COVERAGE_REPORT)/merged.dat $(wildcard $(COVERAGE_FILES))
 	verilator_coverage --annotate $(COVERAGE_REPORT)/annotated $(COVERAGE_REPORT)/merged.dat \
 	  > $(COVERAGE_REPORT)/annotate.log
-	python3 dv/coverage/summary.py --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/test_plan.rst \
+	python3 dv/coverage/summary.py --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/test_plan.rst --units $(TOP_F) \
 	  --merged $(COVERAGE_REPORT)/merged.dat $(COVERAGE_FILES) | tee $(COVERAGE_REPORT)/summary.txt

@@ -192,12 +192,29 @@ def planned_covers(path):
     return names
 
 
+# The product file list names one list per unit, and a file given there directly
+# belongs to the top.
+def read_units(path, root):
+    units = {}
+    with open(os.path.join(root, path), encoding="utf-8") as text:
+        for entry in text.read().split():
+            if entry.endswith(".f"):
+                unit = os.path.splitext(os.path.basename(entry))[0]
+                with open(os.path.join(root, entry), encoding="utf-8") as listed:
+                    for source in listed.read().split():
+                        units.setdefault(source, unit)
+            elif entry.endswith(".sv"):
+                units.setdefault(entry, "top")
+    return units
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default=".")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--merged", required=True, help="data merged by verilator_coverage")
     parser.add_argument("--plan", help="test plan whose cover points must all be hit")
+    parser.add_argument("--units", help="product file list whose unit lists group the files")
     parser.add_argument("--detail", action="store_true", help="list every uncovered point")
     parser.add_argument("runs", nargs="*", help="data file every run must have written")
     options = parser.parse_args()
@@ -220,6 +237,7 @@ def main():
         counts = read_data(options.merged, root)
         exclusions = read_exclusions(options.exclusions, root)
         planned = planned_covers(options.plan) if options.plan else set()
+        units = read_units(options.units, root) if options.units else {}
     except (CoverageError, OSError, UnicodeDecodeError, ValueError) as error:
         print(f"error: {error}")
         print("coverage: 0 passed, 1 failed")
@@ -244,6 +262,18 @@ def main():
         total = [a + b for a, b in zip(total, figures)]
         row(source, *figures)
     row("total", *total)
+    if units:
+        print()
+        print(f"{'unit':28} {'lines':>20} {'branches':>21}")
+        unit_figures = collections.defaultdict(lambda: [0, 0, 0, 0])
+        for source in set(line_hits) | set(branches):
+            lines = line_hits.get(source, {})
+            figures = (sum(1 for c in lines.values() if c), len(lines)) + tuple(branches[source][:2])
+            unit = unit_figures[units.get(source, "other")]
+            unit[:] = [a + b for a, b in zip(unit, figures)]
+        for unit in sorted(unit_figures):
+            row(unit, *unit_figures[unit])
+        print()
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print(f"{excluded_points} points excluded by {len(exclusions)} entries")
