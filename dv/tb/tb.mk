@@ -23,13 +23,17 @@ TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_STATE_SEED) +veri
 
 .PHONY: build-top test-top test-shaping
 
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/tests/*.svh dv/model/*) sw/tu_regs.h
+
 # Warnings are not fatal to Verilator here because RTL warnings belong to the
 # lint target. A warning in the testbench still fails the build.
-build-top:
+build-top: $(TOP_BUILD)/obj/Vtb_top
+
+$(TOP_BUILD)/obj/Vtb_top: $(TOP_SOURCES)
 	mkdir -p $(TOP_BUILD)
 	verilator $(TOP_VERILATOR_FLAGS) -CFLAGS -I$(CURDIR)/sw --top-module tb_top -f dv/tb/tb.f \
 	  --Mdir $(TOP_BUILD)/obj -o Vtb_top > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
-	@! grep -A3 -E '^%Warning-[A-Z0-9_]+: dv/' $(TOP_BUILD)/build.log
+	@if grep -A3 -E '^%Warning-[A-Z0-9_]+: dv/' $(TOP_BUILD)/build.log; then rm -f $@; exit 1; fi
 
 test-top: build-top
 	@: > $(TOP_BUILD)/results.txt; passed=0; failed=0; known=0; \
