@@ -8,18 +8,28 @@ TOP_F := rtl/tu_tm.f
 JOBS ?= $(shell nproc)
 
 # COVERAGE=1 builds every bench with coverage counters under build/coverage, and each
-# run writes its own data file there. make ci takes its coverage from those test runs.
+# run writes its own data file there. make ci takes its coverage from those test runs,
+# and make mutants builds its mutants the same way.
+# Verilator then leaves its C++ files ungrouped, one object each, so that a mutant
+# build compiles only the files its fault changed and takes the rest from the
+# compiler cache.
 COVERAGE ?= 0
 COVERAGE_BUILD := build/coverage
 COVERAGE_DATA := $(COVERAGE_BUILD)/data
 ifeq ($(COVERAGE),1)
 BUILD := $(COVERAGE_BUILD)
-COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_FLAGS := --coverage-line --coverage-user --output-groups 0
 endif
 coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(CURDIR)/$(COVERAGE_DATA)/$(1).dat)
 
 # Benches whose runs are shorter than their C++ compile build without optimization.
 QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Every Verilator build goes through one compiler cache when ccache is installed, so
+# the mutant builds of make mutants compile only the files their fault changed.
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 # CASE=<name> runs one case of a unit bench (make test-class CASE=drr_share).
 CASE ?=
@@ -30,26 +40,39 @@ TESTS := $(UNIT_TESTS) test-top
 TEST_PARALLEL ?= 4  # targets of make test at once
 SIGNOFF := formal-qm formal-fifo formal-batch coverage-report mutants
 
-.PHONY: all ci lint lint-verilator lint-slang elab test signoff stages summary times clean
+.PHONY: all ci lint lint-verilator lint-slang elab test build-benches signoff stages summary times clean
 
 all: lint elab test
 
-# The tests run first, and the sign-off targets after them, so that the mutant builds
-# never share the cores with the test builds. The coverage report follows the tests,
-# whose data it reads.
+# CI
+# Every bench is built first, with coverage counters, beside lint and elab. The tests,
+# the proofs and the mutants then run side by side on those builds, and the coverage
+# report reads the data the tests wrote. Half the cores go to the top-level tests and
+# a quarter to the mutants, and at most half as many targets as cores run at once,
+# so that every run keeps a core to itself and meets its time limit on two cores.
+CI_BUILDS := build-top build-benches lint elab
+CI_STAGES := test-top mutants formal-qm test-shaper formal-batch $(filter-out test-shaper,$(UNIT_TESTS)) formal-fifo
+CI_PARALLEL = $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
+CI_TOP_PARALLEL = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+CI_MUTANT_JOBS = $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
+
 ci:
-	rm -rf $(RESULTS)
-	mkdir -p $(RESULTS)
-	$(call timed,lint) $(MAKE) --no-print-directory lint
-	$(call timed,elab) $(MAKE) --no-print-directory elab
+	rm -rf $(RESULTS) $(COVERAGE_DATA)
+	mkdir -p $(RESULTS) $(COVERAGE_DATA)
 	status=0; \
-	$(MAKE) --no-print-directory COVERAGE=1 test > $(RESULTS)/test.log 2>&1 || status=1; \
-	cat $(RESULTS)/test.log; \
-	$(MAKE) --no-print-directory stages STAGES="$(filter-out coverage-report,$(SIGNOFF))" \
-	  STAGE_PARALLEL=$(words $(SIGNOFF)) || status=1; \
-	$(MAKE) --no-print-directory stages STAGES="$(filter coverage-report,$(SIGNOFF))" || status=1; \
+	$(MAKE) --no-print-directory COVERAGE=1 stages STAGES="$(CI_BUILDS)" STAGE_LOGS=$(RESULTS)/builds \
+	  STAGE_PARALLEL=3 || status=1; \
+	$(MAKE) --no-print-directory COVERAGE=1 stages STAGES="$(CI_STAGES)" STAGE_PARALLEL=$(CI_PARALLEL) \
+	  TOP_PARALLEL=$(CI_TOP_PARALLEL) MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
+	$(MAKE) --no-print-directory stages STAGES=coverage-report || status=1; \
 	$(MAKE) --no-print-directory times summary || status=1; \
 	exit $$status
+
+# Every unit bench binary, as make test builds it
+build-benches: $(SHAPER_DIR)/Vtb_shaper $(NODE_DIR)/Vnode_tb $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class \
+  $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit \
+  $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats) \
+  $(foreach mode,$(RAM_MODES),$(RAM_BUILD)/$(mode)/Vram_tb)
 
 # LINT
 # Every shipped build: the product top, the layout top, the queue manager at its
@@ -74,12 +97,13 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # STAGES
-# Every target runs, STAGE_PARALLEL at a time, with its log in $(RESULTS)/<target>.txt
+# Every target runs, STAGE_PARALLEL at a time, with its log in $(STAGE_LOGS)/<target>.txt
 # and its wall and CPU seconds added to the times table. The logs are shown in list
 # order once all have ended, and any failure fails the whole list.
 STAGE_PARALLEL ?= 1
+STAGE_LOGS ?= $(RESULTS)
 STAGE_TIMES = $(RESULTS)/times.log
-LONG_TESTS := test-top test-shaper  # started first, as they take longest
+LONG_TESTS := build-top test-top mutants formal-qm test-shaper  # started first, as they take longest
 timed = /usr/bin/time -a -o $(STAGE_TIMES) -f "$(1) %e %U %S"
 
 test:
@@ -90,12 +114,12 @@ signoff:
 	$(MAKE) --no-print-directory stages STAGES="$(SIGNOFF)"
 
 stages:
-	mkdir -p $(RESULTS)
+	mkdir -p $(RESULTS) $(STAGE_LOGS)
 	printf '%s\n' $(foreach stage,$(LONG_TESTS),$(filter $(stage),$(STAGES))) $(filter-out $(LONG_TESTS),$(STAGES)) \
 	  | xargs -P $(STAGE_PARALLEL) -I{} sh -c '$(call timed,{}) $(MAKE) --no-print-directory {} \
-	    > $(RESULTS)/{}.txt 2>&1; echo $$? > $(RESULTS)/{}.status'
+	    > $(STAGE_LOGS)/{}.txt 2>&1; echo $$? > $(STAGE_LOGS)/{}.status'
 	status=0; for target in $(STAGES); do \
-	  cat $(RESULTS)/$$target.txt; [ "$$(cat $(RESULTS)/$$target.status)" = 0 ] || status=1; \
+	  cat $(STAGE_LOGS)/$$target.txt; [ "$$(cat $(STAGE_LOGS)/$$target.status)" = 0 ] || status=1; \
 	done; exit $$status
 
 # Wall and CPU minutes of every stage run since the results were cleared

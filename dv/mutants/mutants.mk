@@ -10,8 +10,10 @@ MUTANT_WAIVERS := 2
 # already fails there proves nothing.
 # A row passes when its mutant is killed, or when it survives with a waiver in the
 # table. Every other outcome fails, a time-out included.
-# The baselines of one bench run as one job, which builds the unchanged tree once.
-# Rows with an eqy proof need no baseline. Top-level jobs start first, as they take longest.
+# The baselines of one bench run as one job on the benches of make test, and build
+# them first when make test has not. Rows with an eqy proof need no baseline.
+# Top-level jobs start first, as they take longest.
+mutants: export MUTANT_BASE_JOBS := $(JOBS)
 mutants:
 	@rm -rf $(MUTANT_BUILD)/base-*
 	@mkdir -p $(MUTANT_BUILD)

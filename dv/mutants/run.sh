@@ -4,17 +4,17 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 limit=${MUTANT_SECONDS:-1500}
-# Builds skip optimization, because a single case runs for less time than the C++
-# compile takes. The shaper bench runs long cases and keeps an optimized build.
-fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
-optimized_build=(BUILD=build JOBS=1)
+# A mutant is built exactly as make test builds its bench with COVERAGE=1, in the
+# same folder of its own copy of the tree. The compiler cache that make test filled
+# then holds every C++ file the fault leaves unchanged, and the baseline is the
+# bench that make test built.
+build=(COVERAGE=1 BUILD=build/coverage JOBS=1)
+build_dir=build/coverage
 
-# Every copy of the tree compiles mostly the same C++ files, so they share a compiler
-# cache and a mutant compiles little more than the files its fault changed.
 command -v ccache > /dev/null || { echo "$1: ccache is missing" >&2; exit 1; }
 export OBJCACHE=ccache
-export CCACHE_DIR=$root/build/mutants/ccache
-export CCACHE_BASEDIR=$root/build/mutants
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=$root
 
 # Baselines of several tests of one bench run one after the other on one build.
 if [ "$1" = base ] && [ $# -gt 2 ]; then
@@ -74,23 +74,20 @@ case_name=""
 [[ $test == *:* ]] && case_name=${test#*:}
 
 case $bench in
-  top) binaries=(build/top/obj/Vtb_top) ;;
-  test-ram) binaries=(build/ram/macros/Vram_tb build/ram/behavioral/Vram_tb) ;;
-  test-qm) binaries=(build/qm/unit/Vqm_tb build/qm/proof/Vqm_tb build/qm/product/Vqm_tb) ;;
-  test-class) binaries=(build/class/Vtb_class) ;;
-  test-node) binaries=(build/node/Vnode_tb) ;;
-  test-cfg) binaries=(build/cfgport/cfg/Vtb_cfg) ;;
-  test-port) binaries=(build/cfgport/port/Vtb_port) ;;
-  test-stats) binaries=(build/stats/8/Vtb_stats build/stats/1024/Vtb_stats) ;;
-  test-admit) binaries=(build/admit/Vtb_admit) ;;
-  test-shaper) binaries=(build/shaper/Vtb_shaper) ;;
+  top) binaries=(top/obj/Vtb_top) ;;
+  test-ram) binaries=(ram/macros/Vram_tb ram/behavioral/Vram_tb) ;;
+  test-qm) binaries=(qm/unit/Vqm_tb qm/proof/Vqm_tb qm/product/Vqm_tb) ;;
+  test-class) binaries=(class/Vtb_class) ;;
+  test-node) binaries=(node/Vnode_tb) ;;
+  test-cfg) binaries=(cfgport/cfg/Vtb_cfg) ;;
+  test-port) binaries=(cfgport/port/Vtb_port) ;;
+  test-stats) binaries=(stats/8/Vtb_stats stats/256/Vtb_stats) ;;
+  test-admit) binaries=(admit/Vtb_admit) ;;
+  test-shaper) binaries=(shaper/Vtb_shaper) ;;
   *) report not-run "unknown test $test" ;;
 esac
+binaries=("${binaries[@]/#/$build_dir/}")
 [ "$bench" = top ] && [ -z "$case_name" ] && report not-run "top needs a test name"
-build=("${fast_build[@]}")
-case $bench in
-  test-shaper) build=("${optimized_build[@]}") ;;
-esac
 
 # Plusargs a bench is run with, from its make file
 run_flags() {
@@ -105,28 +102,25 @@ run_flags() {
 }
 
 build_binaries() {
-  if [ "$bench" = top ]; then
-    timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" build-top
-  else
-    timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" "${binaries[@]}"
-  fi
+  timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" "${binaries[@]}"
 }
 
 # COPY OF THE TREE
-# The unchanged tree of a bench is built once and shared by the baseline of each of
-# its cases.
+# The baseline runs on the benches of the tree itself, which make test has built
+# when it ran first. The baselines of one bench build it once between them.
 if [ "$1" = base ]; then
-  tree=$root/build/mutants/base-$bench/tree
+  tree=$root
   exec 9> "$root/build/mutants/base-$bench.lock"
   flock 9
-  if [ ! -f "$tree/../built" ]; then
-    copy_tree "$tree"
-    build_binaries > "$tree/../build.log" 2>&1
-    echo $? > "$tree/../built"
+  if [ ! -f "$root/build/mutants/base-$bench.built" ]; then
+    build_base=("${build[@]/#JOBS=*/JOBS=${MUTANT_BASE_JOBS:-1}}")
+    build=("${build_base[@]}")
+    build_binaries > "$root/build/mutants/base-$bench.log" 2>&1
+    echo $? > "$root/build/mutants/base-$bench.built"
   fi
   flock -u 9
-  status=$(cat "$tree/../built")
-  [ "$status" -eq 124 ] && report timeout "the build took over $limit s, see $tree/../build.log"
+  status=$(cat "$root/build/mutants/base-$bench.built")
+  [ "$status" -eq 124 ] && report timeout "the build took over $limit s, see $root/build/mutants/base-$bench.log"
 else
   tree=$work/tree
   copy_tree "$tree"
@@ -191,7 +185,9 @@ done
 log=$work/test.log
 : > "$log"
 if [ -z "$case_name" ]; then
-  timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" "$test" >> "$log" 2>&1
+  mkdir -p "$work/data"
+  timeout "$limit" make -C "$tree" --no-print-directory "${build[@]}" \
+    COVERAGE_DATA="$(realpath --relative-to="$tree" "$work/data")" "$test" >> "$log" 2>&1
   status=$?
 else
   flags=$(run_flags)
@@ -202,7 +198,8 @@ else
     select=+CASE=$case_name
     [ "$bench" = top ] && select=+TEST=$case_name
     # shellcheck disable=SC2086 # the flags are separate plusargs
-    (cd "$tree" && timeout "$limit" "$binary" $flags "$select") > "$output" 2>&1
+    (cd "$tree" && timeout "$limit" "$binary" $flags "$select" \
+      "+verilator+coverage+file+${output%.log}.dat") > "$output" 2>&1
     result=$?
     cat "$output" >> "$log"
     [ $result -eq 124 ] && { status=124; break; }
