@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 
 import argparse
+import atexit
+import hashlib
 import pathlib
 import re
 import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -233,16 +236,30 @@ def test_for(relative):
     sys.exit(f"no test for {relative}")
 
 
+random_source = RANDOM_SOURCE
+
+
+# A named seed stands for the SHA-256 counter stream of its name, so that a draw can
+# be repeated from the name alone.
+def seed_source(name):
+    stream = tempfile.NamedTemporaryFile(prefix="draw-", delete=False)
+    for block in range(1 << 15):
+        stream.write(hashlib.sha256(f"{name}:{block}".encode()).digest())
+    stream.close()
+    atexit.register(pathlib.Path(stream.name).unlink)
+    return pathlib.Path(stream.name)
+
+
 def shuffled(items):
     text = "".join(f"{item}\n" for item in items)
-    result = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"], input=text,
+    result = subprocess.run(["shuf", f"--random-source={random_source}"], input=text,
                             capture_output=True, text=True, check=True)
     return result.stdout.splitlines()
 
 
 def pick_numbers(count):
     result = subprocess.run(["shuf", "-r", "-n", str(count), "-i", "0-65535",
-                             f"--random-source={RANDOM_SOURCE}"],
+                             f"--random-source={random_source}"],
                             capture_output=True, text=True, check=True)
     return [int(value) for value in result.stdout.split()]
 
@@ -305,7 +322,12 @@ def main():
                         "changed since REVISION their share of --total rows")
     parser.add_argument("--total", type=int, default=30,
                         help="rows shared out over all candidate lines by --since")
+    parser.add_argument("--seed", metavar="NAME",
+                        help="draw from the stream of this name instead of random_source.bin")
     arguments = parser.parse_args()
+    global random_source
+    if arguments.seed:
+        random_source = seed_source(arguments.seed)
 
     header, rows = read_table()
     if not header:
@@ -333,30 +355,46 @@ def main():
             pool[f"{candidate['file']}:{candidate['line']}"] = candidate
 
     wanted = {"control": arguments.control, "datapath": arguments.datapath}
+    quota = None
     if arguments.since:
-        # The share follows the candidate lines, and the live rows of those files count toward it.
+        # Each file added or changed since the revision gets its share of the total by its
+        # candidate lines, and its own live rows count toward that share.
         changed = changed_files(arguments.since)
-        changed_pool = {key: c for key, c in pool.items() if c["file"] in changed}
-        share = round(arguments.total * len(changed_pool) / len(pool)) if pool else 0
-        live = sum(1 for row in rows if row["file"] in changed)
-        missing = max(0, share - live)
-        print(f"draw: {len(changed)} files changed since {arguments.since}, "
-              f"{len(changed_pool)} of {len(pool)} candidate lines, share {share}, {live} live rows")
-        pool = changed_pool
+        quota = {}
+        for source in sorted(changed):
+            lines = sum(1 for candidate in pool.values() if candidate["file"] == source)
+            share = round(arguments.total * lines / len(pool)) if pool else 0
+            live = sum(1 for row in rows if row["file"] == source)
+            if lines:
+                print(f"draw: {source} changed since {arguments.since}, {lines} of {len(pool)} "
+                      f"candidate lines, share {share}, {live} live rows")
+            if share > live:
+                quota[source] = share - live
+        pool = {key: candidate for key, candidate in pool.items() if candidate["file"] in quota}
+        missing = sum(quota.values())
         wanted = {"control": (missing + 1) // 2, "datapath": missing // 2}
 
+    # A file whose quota is left after the split by kind takes lines of either kind.
     drawn = []
-    for kind in ("control", "datapath"):
-        keys = [key for key, candidate in pool.items() if candidate["kind"] == kind]
+    passes = ("control", "datapath") + (("either",) if quota is not None else ())
+    for kind in passes:
+        keys = [key for key, candidate in pool.items() if kind in ("either", candidate["kind"])]
         for key in shuffled(keys):
-            if wanted[kind] == 0:
+            if kind != "either" and wanted[kind] == 0:
                 break
             candidate = pool[key]
             if (candidate["file"], candidate["code"]) in used:
                 continue
+            if quota is not None:
+                if quota[candidate["file"]] == 0:
+                    continue
+                quota[candidate["file"]] -= 1
+                if kind == "either":
+                    wanted[max(wanted, key=wanted.get)] -= 1
             used.add((candidate["file"], candidate["code"]))
             drawn.append(candidate)
-            wanted[kind] -= 1
+            if kind != "either":
+                wanted[kind] -= 1
     if any(wanted.values()):
         sys.exit(f"too few candidate lines: {wanted}")
 
