@@ -1262,6 +1262,7 @@ Coverage of the requirements
        every cover point below hit
      - ``make coverage`` over the data of every unit bench and every
        top-level test in CI, with a line and branch figure for each RTL file
+       and for each unit file list of ``rtl/tu_tm.f``
    * - One-line faults drawn across the units, each killed by its test
      - ``make mutants``, each row of ``dv/mutants/mutants.tsv`` run against
        the one bench case or top-level test named in the row

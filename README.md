@@ -90,7 +90,7 @@ The test command is
 make ci
 ```
 
-which runs, in order:
+which runs these targets:
 
 | Target | What it checks |
 |---|---|
@@ -100,17 +100,19 @@ which runs, in order:
 | `formal-qm` | the queue manager's lists and free list with 4 queues: its harness in simulation at 16 descriptors, a bounded check of 10 cycles at 16, a k-induction proof at 4, and the k-induction proof at 16, which is not decided yet and is listed as known failing |
 | `formal-fifo` | proof of the FIFO cell against a reference queue at depths 1, 3 and 4 |
 | `formal-batch` | proof that a shadow batch is written whole or not at all, with a 40-cycle cover run |
-| `coverage` | line and branch coverage of the RTL over every run of `test`, at least 90% each, and every cover point hit |
+| `coverage` | line and branch coverage of the RTL over every run of `test`, at least 90% each, reported for each file and each unit, and every cover point hit |
 | `mutants` | one-line faults drawn across the units (`dv/mutants/mutants.tsv`), each run against the one bench case or top-level test its row names and killed there, proved equivalent by eqy, or waived with a reason |
 
 `.ci/run` runs `make ci` and ends with one line that sums every target.
-`make ci` runs `test` once, on benches built with coverage counters under
-`build/coverage`, and `coverage` then reports over the data files those runs
-wrote (`make coverage` does both on its own). The mutant runs share a
-compiler cache, so `.ci/run` installs ccache when it is missing. The stage
-times of the last local run of `.ci/run` on a clean clone are in the known
-issues. That run shared its 8 cores with a synthesis and several other
-builds, and it was not timed to its end.
+`make ci` first builds every bench once, with coverage counters under
+`build/coverage`, beside `lint` and `elab`. The tests, the formal targets and
+the mutants then run side by side on those builds, with half of the cores for
+the top-level tests and a quarter for the mutants, and `coverage` reports over
+the data files the tests wrote (`make coverage` does both on its own). A
+mutant is built in its own copy of the tree exactly as its bench was, and
+every build goes through ccache, so a mutant compiles only the C++ files its
+fault changed. `.ci/run` installs ccache when it is missing. The wall and CPU
+time of every stage are in `build/results/times.log` (`make times`).
 `make synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
 UNIT=<module>` synthesizes one module alone. `make test-shaping` runs the
 shaping measurements that are too long for CI on the top-level build, and
