@@ -122,9 +122,10 @@ stages:
 	  cat $(STAGE_LOGS)/$$target.txt; [ "$$(cat $(STAGE_LOGS)/$$target.status)" = 0 ] || status=1; \
 	done; exit $$status
 
-# Wall and CPU minutes of every stage run since the results were cleared
+# Wall and CPU minutes of every stage run since the results were cleared. time notes
+# a failed stage on a line of its own ahead of its figures.
 times:
-	@awk '{ printf "%-16s %7.1f min wall %7.1f min CPU\n", $$1, $$2 / 60, ($$3 + $$4) / 60 }' $(STAGE_TIMES)
+	@awk '!/^Command / { printf "%-16s %7.1f min wall %7.1f min CPU\n", $$1, $$2 / 60, ($$3 + $$4) / 60 }' $(STAGE_TIMES)
 
 # One closing line from each target's log; a log without one fails the summary.
 # A bench that counts its failed cases in the closing line names each known one
