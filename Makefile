@@ -68,12 +68,6 @@ ci:
 	$(MAKE) --no-print-directory times summary || status=1; \
 	exit $$status
 
-# Every unit bench binary, as make test builds it
-build-benches: $(SHAPER_DIR)/Vtb_shaper $(NODE_DIR)/Vnode_tb $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class \
-  $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit \
-  $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats) \
-  $(foreach mode,$(RAM_MODES),$(RAM_BUILD)/$(mode)/Vram_tb)
-
 # LINT
 # Every shipped build: the product top, the layout top, the queue manager at its
 # proof size, and the product top with the RAMs tiled onto the ASAP7 macros.
@@ -162,6 +156,13 @@ include dv/unit/stats/stats.mk
 include dv/tb/tb.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
+
+# Every unit bench binary, as make test builds it. The bench variables come from the
+# files included above.
+build-benches: $(SHAPER_DIR)/Vtb_shaper $(NODE_DIR)/Vnode_tb $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class \
+  $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit \
+  $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats) \
+  $(foreach mode,$(RAM_MODES),$(RAM_BUILD)/$(mode)/Vram_tb)
 
 # The longest top-level tests start first, so that they do not set the end of the run.
 TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_rates shape_committed_refill shape_committed \
