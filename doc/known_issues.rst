@@ -327,23 +327,63 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` has not been timed to its end on a clean clone since the
-  mutant rows run one case each and the tests, the formal targets and the
-  mutants run side by side. The last local run shared its 8 cores with a
-  full-size synthesis and up to five other builds and simulations (load 20
-  to 40). Its stages took, in wall and CPU seconds: ``lint`` 53 and 38,
-  ``elab`` 34 and 27, the nine unit targets with coverage 6,880 and 2,319
-  in all (``test-shaper`` alone 2,649 and 571), ``formal-qm`` 1,074 and 78
-  (600 of them in the undecided proof), ``formal-fifo`` 29 and 3,
-  ``formal-batch`` 728 and 50, and ``mutants`` 2,691 and 2,754. Under that
-  load the shared build of the shaper bench for the mutant baselines took
-  over the 1,500 s limit of a mutant run, so the five shaper rows had no
-  baseline and ``mutants`` failed, while each of those rows was killed by
-  its own case. ``make ci`` now runs the sign-off targets after the tests
-  instead of beside them, and that order has not been timed. The shaper
-  bench (571 CPU seconds under load) is the longest unit target, and the
-  30-minute aim on 8 cores and the 100-minute limit on 2 cores are not shown
-  to be met.
+- ``.ci/run`` has not been timed to its end on a clean clone since
+  ``make ci`` builds every bench first and runs the tests, the proofs and
+  the mutants side by side. Its stages were timed one at a time with
+  ``JOBS=2`` on an 8-core machine that was also running a full-size
+  synthesis and other builds (load 7 to 14), so the CPU seconds below are
+  the firmer figures. From them we expect about 22 minutes on 8 cores and
+  about 65 minutes on 2 cores. On 8 cores the end is set by the top-level
+  build, whose longest C++ file takes about 400 s alone, and then by
+  ``formal-qm``, whose undecided proof runs to its 600 s limit.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Stage
+       - Wall (s)
+       - CPU (s)
+     * - top-level bench build with coverage (``make COVERAGE=1 JOBS=2 build-top``)
+       - 576
+       - 698
+     * - nine unit bench builds with coverage
+       - 797
+       - 1,345
+     * - 55 top-level tests, each alone (``test-top``)
+       - 2,532
+       - 1,965
+     * - the longest top-level test, ``shape_idle_wrap``
+       - 637
+       - 514
+     * - nine unit bench runs (``test-shaper`` 654 and 625 of them)
+       - 757
+       - 726
+     * - ``formal-qm``
+       - 758
+       - about 750, of which 600 in the undecided proof
+     * - ``formal-batch`` and ``formal-fifo``
+       - 50
+       - 49
+     * - ``mutants``, the 38 rows run on a unit bench one at a time, with
+         the 9 baselines that built their benches (660 CPU seconds)
+       - 1,505
+       - 1,609
+     * - ``mutants`` row ``m13`` on the top-level bench, with its baseline
+       - 34
+       - 32
+     * - ``mutants`` rows with an eqy proof (``m31`` 271 s of it)
+       - 332
+       - about 330
+
+- Mutant row ``m40`` (``tu_shaper_level``, ``dec_write`` with ``||`` for
+  ``&&``) survives its case ``exact_check`` since the wheel rework, so
+  ``make mutants`` fails. The fault makes every op in the last stage count
+  as a decision write, which drops more refresh and wheel visits of the same
+  node and delays their returns. Before the rework it was killed by a PIR
+  return 27 cycles late against the bound of 26. With the reworked wheel and
+  the fault, ``exact_check`` returns within 17 cycles and every case of the
+  shaper bench passes. It needs a new test, because the two waivers are
+  taken.
 - The queue-manager proof at the 16 descriptors of the requirements
   (``make formal-qm``, task ``descriptors16``) is not decided. Its induction
   step at depth 2 is still open when the target stops it at 600 s (900 s
