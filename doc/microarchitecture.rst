@@ -1353,21 +1353,92 @@ Short-wait list
   entry. A record that finds the list full goes onto the wheel.
 
 Wheel
-  The wheel has 256 slots of 4 steps (32 cycles), a horizon of 1,024 steps
-  (8,192 cycles). Each slot is a linked list of records, with heads in flops
-  and a ``tu_ram_1r1w`` word per record (two per node) that holds the next
-  record and the full 20-bit due step. A record is pushed into the slot of
-  its due step, or 255 slots ahead of the scanner when it is due past the
-  horizon, or into the slot being scanned when its due slot is already
-  behind. The scanner takes slot s once ``now`` has reached the first step
-  of slot s − 1 and walks its list, one record every two cycles. A record
-  due in slot s or earlier moves into the short-wait list with its due step,
-  and the scanner stalls while the list is full. A record due later is pushed
-  again further ahead by the scanner. Neither move needs a state-RAM op, so
-  every record costs exactly one service op, its visit at the due step. Arm
-  pushes take the wheel's write port first, and a re-push waits for a free
-  cycle. A push into the slot being walked starts a new list that the
-  scanner takes again.
+  The wheel has 4,096 slots of 4 steps (32 cycles), so a revolution is
+  16,384 steps (131,072 cycles). The slot count is the parameter
+  ``WheelSlots`` of ``tu_shaper_wheel``, and the figures in this paragraph
+  are for the product value. Each slot is a linked list of records. A
+  ``tu_ram_1r1w`` word per record (two per node) holds the next record, its
+  valid bit and the full 20-bit due step. The slot heads sit in a second
+  ``tu_ram_1r1w`` of 4,096 records (eight register-file macros per level),
+  and a valid bit per slot is kept in flops. The figures below are for the
+  subscriber level with 8,192 records, and the group level has 1,024.
+
+  A slot is named by the upper 18 bits of a step (its number), and its index
+  in the RAM is the low 12 bits of the number. The scanner keeps the 18-bit
+  number of its slot s, and ``now`` gives the slot n. Every compare of two
+  numbers is a signed 18-bit difference, so the wrap of the 20-bit step count
+  needs no special case, because no wait is longer than 65,536 steps (16,384
+  slots).
+
+  A record due in slot d is placed as follows, with the reach slot
+  r = min(n + 4,032, s + 4,095):
+
+  - into slot s when d ≤ s (a late push),
+  - into slot d when s < d ≤ r,
+  - into slot r otherwise (a far record).
+
+  The reach follows ``now`` and not the scanner, so the far records placed in
+  one slot are written during the 32 cycles in which it is the reach slot,
+  at most one per cycle. The term s + 4,095 only applies when the scanner is
+  more than 64 slots behind, where it keeps every slot inside the wheel.
+
+  Pushes go through two stages. Arm pushes are registered on entry, and
+  re-pushes from the scanner wait in a one-record re-push register. The
+  read stage takes one op per cycle, an arm push first, then the re-push
+  register, then a detach. It computes the slot of a push and reads the old
+  head. The write stage writes the record's word (next = old head, next valid
+  = the slot's valid bit), writes the head and sets the valid bit. The valid
+  bit is read in the write stage, so it already reflects every earlier push
+  and detach. A read and a write of one RAM address in one cycle return the
+  old data, so two pushes into one slot in consecutive cycles would link the
+  second to a stale head. The read stage therefore compares its slot with
+  the write stage and, when they are equal, takes the write stage's record
+  as the old head.
+
+  The scanner takes slot s once ``now`` has reached the first step of slot
+  s − 1. When the valid bit of s is set it detaches the list in a cycle in
+  which the read stage is free, reading the head and clearing the valid bit.
+  If the write stage writes slot s in that cycle, the detach takes its record
+  as the head and the clear wins over the set. That record's word already
+  links the rest of the list, so a push into the slot while it is being
+  detached is walked with it. A push into s after the detach starts a new
+  list, and the scanner detaches s again when its walk ends. A slot with its
+  valid bit clear costs one cycle, and a detach costs three: the detach, the
+  head read and the cycle after the walk.
+
+  The walk takes one record per cycle. When a word arrives, its due step is
+  compared with s. A record due in slot s or earlier moves into the
+  short-wait list with its due step, and a record due later goes into the
+  re-push register. In the same cycle the read of the next record is issued
+  from the arriving word's next field. The current word is held instead when
+  the short-wait list has no room (``move_ready`` low) or the re-push register
+  is still full, so records are moved in slot order and none is skipped.
+  Neither a move nor a re-push needs a state-RAM op, so every record costs
+  exactly one service op, its visit at the due step. The scanner advances to
+  s + 1 only when the valid bit of s is clear, the re-push register is empty
+  and no op in the read or write stage targets s, so a late push comes only
+  from the arm.
+
+  A table write expires a linked record by making its due step the write's
+  step. The expiry waits in a register until the word's write port is free,
+  and it is held back while its record sits in the entry register, the re-push
+  register, either push stage, the scanner's current word or the read being
+  issued. Each of those takes the expiry's due step when it holds the record,
+  from the cycle in which the expiry arrives, so no copy of the old due step
+  outlives the write. The scanner moves the record when it reaches its slot,
+  within one revolution.
+
+  The valid bits, the scanner, both push stages, the two registers and the
+  waiting expiry are reset. The RAMs are not, because a word is only reached
+  through a valid bit or a pointer written since reset. The step count is
+  reset with the wheel, so after a reset in mid-traffic the wheel is empty,
+  the scanner starts at slot 0 and the level's sweep clears every linked
+  flag.
+
+  These properties are asserted: a record is walked only from the slot it
+  was placed in, the scanner never passes a slot with records left in it,
+  two walks of a record that end in a re-push are at least 4,031 slots
+  apart, and the lag and lateness bounds below hold.
 
 Service ops
   A level has one service op per slot. On the mixed port of the section on
@@ -1375,22 +1446,90 @@ Service ops
   returns and 1/64 for the refresh, whatever the waits, because horizon
   passes are made by the scanner.
 
+  The scanner and the push stages have their own RAM ports and take no
+  service op. The scanner's load with 8,192 records, averaged over a long
+  run and given per revolution of 131,072 cycles, is bounded as follows.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Scanner work
+       - Cycles per revolution
+       - Reason
+     * - Moves
+       - 65,568
+       - one per service op, plus the 32 entries of the short-wait list
+     * - Far walks
+       - 8,325
+       - a far record is placed 4,032 slots after ``now``, so its next walk
+         is at least 4,031 slots (128,992 cycles) later
+     * - Slot cycles
+       - 12,288
+       - three per slot
+     * - Waits for the read stage
+       - 20,613
+       - one per far walk and three per detach
+     * - Total
+       - 106,794
+       - 81% of the cycles
+
+  A late push costs three more slot cycles, and it only happens while the
+  short-wait list is full. The waits assume that no two arm pushes come in
+  consecutive cycles. Decisions push in one phase and service ops in the
+  other, so two come together when a service op arms a wheel record in one
+  slot and a decision in the next, or both in one slot. A scanner op then
+  waits through every push in the run, and arm pushes in every cycle would
+  take the whole write port, which only a second RAM port would avoid. We
+  therefore count waits apart from the other work in the lag bound below.
+  Without waits the table comes to 86,181 cycles (66%).
+
+  The write port carries the arm pushes (one per move over the long run,
+  plus up to 8,192 while the wheel fills), the re-pushes and the expiries,
+  which is at most 82,085 writes per revolution plus one per table command.
+  With 2,048 slots the same table comes to 95%, and with 1,024 slots to
+  122%, because the far walks and their waits grow as the reach shrinks. We
+  take 4,096 slots to keep a margin for the runs of arm pushes that the table
+  leaves out.
+
 Return lateness
   A short wait is armed four cycles after its E5 and can therefore reach the
   list up to five cycles after its due step has begun. A ready record is
   visited within two cycles when no other entry of its level is ready,
   reaches E5 five cycles later and the head of the event queue two cycles
   after that. From the start of the step in which the bucket turns positive,
-  a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n cycles,
-  where n counts the returns of both levels due at or before that step and
-  not yet offered. Each slot in which the node scheduler takes no shaper
-  event, and each table command or refresh of the level, adds 2 cycles. A
-  node spent with a short wait and nothing else due is therefore offered
-  back within 24 cycles, inside the 32 cycles that the shaped throughput
-  rules need. ``tu_shaper_short`` asserts that a ready entry issues within
-  two cycles per entry ready ahead of it plus the slots lost to table
-  commands, refreshes and a full event queue, and the shaper bench checks
-  the end-to-end bound at every return.
+  a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n + L
+  cycles, where n counts the returns of both levels due at or before that
+  step and not yet offered, and L is the wheel's share below. Each slot in
+  which the node scheduler takes no shaper event, and each table command or
+  refresh of the level, adds 2 cycles. A node spent with a short wait and
+  nothing else due is therefore offered back within 24 cycles, inside the 32
+  cycles that the shaped throughput rules need. ``tu_shaper_short`` asserts
+  that a ready entry issues within two cycles per entry ready ahead of it
+  plus the slots lost to table commands, refreshes and a full event queue,
+  and the shaper bench checks the end-to-end bound at every return.
+
+  The scanner is behind while s ≤ n. We call a cycle of that time excused
+  when the scanner moves a record, is held by ``move_ready``, waits for the
+  read stage, or works on a slot it has already detached once. Every other
+  cycle is a far walk or a slot cycle of a new slot. Over K slots passed
+  while behind there are at most 3 × K slot cycles and at most
+  min(32 × K, 8,192) far walks, against 32 × (K − 1) cycles of ``now``,
+  because the last of the K slots is still the scanner's own. The difference
+  is largest at K = 256, so apart from its excused cycles the scanner is
+  never more than 800 cycles behind the start of its slot, and the check
+  allows one more step (8 cycles) for the resolution of ``now``. A far
+  record placed while the scanner is more than 64 slots behind goes to
+  s + 4,095, one per cycle that the scanner spends in its slot, and its
+  later walk counts as excused too.
+
+  A record due in slot d is moved before slot d begins when the scanner is
+  not behind at the start of slot d − 1 and the work of slot d fits in 32
+  cycles, and then L = 0. Otherwise the record is moved at most 800 + w + 3m
+  cycles after slot d begins, plus moves and held cycles that overlap the
+  service of returns already counted in n. Here w counts the cycles the
+  scanner waited for the read stage since it last caught up, and m the late
+  pushes in that time. The wheel asserts the lag bound every cycle and the
+  lateness of every move against its due step.
 
 Events
   Each op's events go into the level's 32-entry FIFO as one entry, so the
