@@ -25,7 +25,7 @@ QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GL
 CASE ?=
 case_flag = $(if $(CASE),+CASE=$(CASE))
 
-UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper
+UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper test-wheel
 TESTS := $(UNIT_TESTS) test-top
 TEST_PARALLEL ?= 4  # targets of make test at once
 SIGNOFF := formal-qm formal-fifo formal-batch coverage-report mutants
@@ -132,6 +132,7 @@ include dv/unit/node/node.mk
 include dv/unit/cfg/cfg.mk
 include dv/unit/port/port.mk
 include dv/unit/shaper/shaper.mk
+include dv/unit/wheel/wheel.mk
 include dv/unit/admit/admit.mk
 include dv/unit/stats/stats.mk
 include dv/tb/tb.mk

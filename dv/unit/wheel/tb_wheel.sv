@@ -1,0 +1,617 @@
+// Unit testbench of the shaper wheel against a model of due order, due steps and lateness.
+module tb_wheel;
+  import tu_pkg::*;
+
+  localparam int unsigned Entries = 4096;
+  localparam int unsigned NodeWidth = width_of(Entries);
+  localparam int unsigned RecordWidth = NodeWidth + 1;  // {waits for CIR, node}
+  localparam int unsigned Records = 2 * Entries;
+  localparam int unsigned StepCycles = 8;
+  localparam int unsigned SlotSteps = 4;
+  localparam int unsigned ReachSlots = 4032;
+  localparam int unsigned ShortEntries = 32;
+  localparam int unsigned VisitDelay = 10;  // visit to the next push of the same record
+  localparam int unsigned LagLimitCycles = 808;  // lag bound plus one step of resolution
+  localparam int unsigned DefaultSeed = 32'h7768_6c21;
+  localparam longint WatchdogCycles = 64'd8_000_000;
+
+  typedef logic [ShaperTimeWidth-1:0] stamp_t;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  stamp_t now = '0;
+  logic push_valid = 1'b0;
+  logic [RecordWidth-1:0] push_record = '0;
+  stamp_t push_due = '0;
+  logic expire_valid = 1'b0;
+  logic [NodeWidth-1:0] expire_node = '0;
+  logic expire_pir = 1'b0;
+  logic expire_cir = 1'b0;
+  stamp_t expire_due = '0;
+  logic move_valid;
+  logic [RecordWidth-1:0] move_record;
+  stamp_t move_due;
+  logic move_ready = 1'b0;
+
+  always #1.25 clk = ~clk;
+
+  tu_shaper_wheel #(
+      .Entries(Entries)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .now_i         (now),
+      .push_valid_i  (push_valid),
+      .push_record_i (push_record),
+      .push_due_i    (push_due),
+      .expire_valid_i(expire_valid),
+      .expire_node_i (expire_node),
+      .expire_pir_i  (expire_pir),
+      .expire_cir_i  (expire_cir),
+      .expire_due_i  (expire_due),
+      .move_valid_o  (move_valid),
+      .move_record_o (move_record),
+      .move_due_o    (move_due),
+      .move_ready_i  (move_ready)
+  );
+
+  // MODEL
+  // Steps and slots are unwrapped here, and only their low bits reach the wheel.
+  typedef enum logic [1:0] {
+    Free,
+    OnWheel,
+    Listed,
+    Pending
+  } where_e;
+
+  typedef struct {
+    int unsigned record;
+    longint due;
+  } listed_t;
+
+  typedef struct {
+    longint at;
+    int unsigned record;
+    longint due;  // a due step fixed at the visit, or -1 to draw one at the push
+  } pending_t;
+
+  longint cycle_count;
+  longint now_step;
+  where_e where[Records];
+  longint due_of[Records];
+  bit late_push[Records];
+  int unsigned wait_low[Records];
+  int unsigned wait_high[Records];
+  int unsigned slot_count[longint];  // records pushed ahead of the scanner, by due slot
+  listed_t short_list[$];
+  pending_t pending[$];
+  longint last_push;
+  longint last_expiry;
+
+  // STIMULUS KNOBS
+  bit closed_loop;  // a visited record is pushed again
+  int unsigned push_gap;  // cycles from one push to the next, 1 for back to back
+  int unsigned hold_percent;  // cycles with move_ready low while the list has room
+  int unsigned visit_gap;  // cycles from one visit to the next
+  int unsigned expiry_gap;  // 0 for no expiries
+  int unsigned expiry_near_percent;  // expiries aimed at records due in the next two slots
+  int unsigned run_percent;  // pushes that start a run of back-to-back pushes
+  int unsigned run_length;
+
+  // RESULTS
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+  string chosen_case;  // +CASE=<name> runs that case alone
+  bit case_found;
+  int unsigned moves;
+  int unsigned pushes;
+  int unsigned expiries;
+  longint worst_slot_lateness;  // cycles after the start of the due slot, for records pushed ahead
+  longint worst_step_margin;  // steps from the move to the due step, smallest
+  longint lateness_limit;  // checked when not negative
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("[%0d] error: %s", cycle_count, what);
+  endtask
+
+  function automatic longint slot_of(longint step);
+    return step / SlotSteps;
+  endfunction
+
+  function automatic stamp_t wrapped(longint step);
+    return stamp_t'(step);
+  endfunction
+
+  task automatic count_remove(longint slot);
+    if (!slot_count.exists(slot) || slot_count[slot] == 0) begin
+      fail($sformatf("model slot count of slot %0d", slot));
+      return;
+    end
+    slot_count[slot]--;
+    if (slot_count[slot] == 0) slot_count.delete(slot);
+  endtask
+
+  task automatic model_reset();
+    for (int r = 0; r < Records; r++) begin
+      where[r] = Free;
+      late_push[r] = 1'b0;
+    end
+    slot_count.delete();
+    short_list.delete();
+    pending.delete();
+    now_step = 0;
+    last_push = -100;
+    last_expiry = -1000;
+  endtask
+
+  task automatic quiet_knobs();
+    closed_loop = 1'b0;
+    push_gap = 2;
+    hold_percent = 0;
+    visit_gap = 2;
+    expiry_gap = 0;
+    expiry_near_percent = 0;
+    run_percent = 0;
+    run_length = 0;
+    lateness_limit = -1;
+  endtask
+
+  // PUSH, MOVE AND EXPIRY
+  // A push is taken in every cycle, so the model follows it when it is driven.
+  task automatic drive_push(int unsigned record, longint due);
+    if (where[record] == OnWheel || where[record] == Listed) begin
+      fail($sformatf("bench pushed record %0d twice", record));
+    end
+    push_valid = 1'b1;
+    push_record = RecordWidth'(record);
+    push_due = wrapped(due);
+    where[record] = OnWheel;
+    due_of[record] = due;
+    late_push[record] = slot_of(due) <= slot_of(now_step) + 1;
+    if (!late_push[record]) slot_count[slot_of(due)]++;
+    last_push = cycle_count;
+    pushes++;
+  endtask
+
+  task automatic take_move();
+    int unsigned record;
+    longint due;
+    longint slot;
+    longint lateness;
+    longint first;
+
+    record = int'(move_record);
+    if (where[record] != OnWheel) begin
+      fail($sformatf("record %0d moved while not on the wheel", record));
+      return;
+    end
+    due = due_of[record];
+    slot = slot_of(due);
+    if (move_due !== wrapped(due)) begin
+      fail($sformatf("record %0d moved with due %0d, expected %0d", record, move_due, wrapped(due)));
+    end
+    if (slot > slot_of(now_step) + 1) begin
+      fail($sformatf("record %0d due in slot %0d moved in slot %0d", record, slot, slot_of(now_step)));
+    end
+    if (!late_push[record]) begin
+      count_remove(slot);
+      if (slot_count.first(first) && first < slot) begin
+        fail($sformatf("record %0d of slot %0d moved while slot %0d still holds %0d", record, slot,
+                       first, slot_count[first]));
+      end
+      lateness = (now_step - slot * SlotSteps) * StepCycles;
+      if (lateness > worst_slot_lateness) worst_slot_lateness = lateness;
+      if (due - now_step < worst_step_margin) worst_step_margin = due - now_step;
+      if (lateness_limit >= 0 && lateness > lateness_limit) begin
+        fail($sformatf("record %0d moved %0d cycles into its due slot", record, lateness));
+      end
+    end
+    where[record] = Listed;
+    short_list.push_back('{record: record, due: due});
+    moves++;
+  endtask
+
+  // A table write makes the node's linked records due at its step, wherever they are.
+  task automatic drive_expiry(int unsigned node, bit pir, bit cir);
+    expire_valid = 1'b1;
+    expire_node = NodeWidth'(node);
+    expire_pir = pir;
+    expire_cir = cir;
+    expire_due = wrapped(now_step);
+    for (int kind = 0; kind < 2; kind++) begin
+      int unsigned record;
+      if (kind == 0 ? !pir : !cir) continue;
+      record = kind * Entries + node;
+      if (where[record] == OnWheel) begin
+        if (!late_push[record]) count_remove(slot_of(due_of[record]));
+        late_push[record] = 1'b1;
+        due_of[record] = now_step;
+      end
+      foreach (short_list[e]) if (short_list[e].record == record) short_list[e].due = now_step;
+      foreach (pending[e]) if (pending[e].record == record) pending[e].due = now_step;
+    end
+    last_expiry = cycle_count;
+    expiries++;
+  endtask
+
+  function automatic longint draw_due(int unsigned record);
+    return now_step + longint'($urandom_range(wait_high[record], wait_low[record]));
+  endfunction
+
+  // ONE CYCLE
+  // Inputs are set after the falling edge and outputs are sampled just before the
+  // rising edge. The list model takes one visit per visit_gap cycles.
+  task automatic drive_inputs();
+    push_valid = 1'b0;
+    expire_valid = 1'b0;
+    expire_pir = 1'b0;
+    expire_cir = 1'b0;
+    if (!rst_n) return;
+
+    if (pending.size() != 0 && pending[0].at <= cycle_count
+        && cycle_count - last_push >= longint'(push_gap)) begin
+      pending_t item = pending.pop_front();
+      drive_push(item.record, item.due >= 0 ? item.due : draw_due(item.record));
+    end
+
+    // The level expires only records that are linked, on the wheel, in the list or
+    // in the arm.
+    if (expiry_gap != 0 && cycle_count - last_expiry >= longint'(expiry_gap)) begin
+      int unsigned node = $urandom_range(Entries - 1);
+      bit near = $urandom_range(99) < expiry_near_percent;
+      bit pir;
+      bit cir;
+      for (int attempt = 0; near && attempt < 64; attempt++) begin
+        int unsigned record = $urandom_range(Records - 1);
+        if (where[record] == OnWheel && slot_of(due_of[record]) <= slot_of(now_step) + 2) begin
+          node = record % Entries;
+          break;
+        end
+      end
+      pir = where[node] != Free;
+      cir = where[Entries+node] != Free;
+      if (pir && cir && $urandom_range(1) == 0) begin
+        if ($urandom_range(1) == 0) pir = 1'b0;
+        else cir = 1'b0;
+      end
+      if (pir || cir) drive_expiry(node, pir, cir);
+    end
+
+    move_ready = short_list.size() < ShortEntries && $urandom_range(99) >= hold_percent;
+  endtask
+
+  // Pending pushes are kept in order of their cycle.
+  task automatic queue_push(int unsigned record, longint at, longint due);
+    int position = pending.size();
+    while (position > 0 && pending[position-1].at > at) position--;
+    where[record] = Pending;
+    pending.insert(position, '{at: at, record: record, due: due});
+  endtask
+
+  task automatic visit();
+    if (cycle_count % visit_gap != 0) return;
+    foreach (short_list[e]) begin
+      if (short_list[e].due <= now_step) begin
+        int unsigned record = short_list[e].record;
+        short_list.delete(e);
+        where[record] = Free;
+        if (closed_loop) queue_push(record, cycle_count + VisitDelay, -1);
+        break;
+      end
+    end
+  endtask
+
+  task automatic step();
+    drive_inputs();
+    #1;
+    if (rst_n && move_valid && move_ready) take_move();
+    @(posedge clk);
+    cycle_count++;
+    if (cycle_count > WatchdogCycles) begin
+      $display("watchdog: no end after %0d cycles", WatchdogCycles);
+      failed++;
+      $display("wheel: %0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+    @(negedge clk);
+    if (rst_n) begin
+      visit();
+      if (cycle_count % StepCycles == 0) now_step++;
+      now = wrapped(now_step);
+    end
+  endtask
+
+  task automatic run(longint cycles);
+    for (longint c = 0; c < cycles; c++) step();
+  endtask
+
+  // Runs until every record has left the wheel and the list, with no new pushes.
+  task automatic drain(longint limit);
+    bit saved_loop = closed_loop;
+    longint start = cycle_count;
+    closed_loop = 1'b0;
+    while (cycle_count - start < limit) begin
+      bit busy = short_list.size() != 0 || pending.size() != 0;
+      for (int r = 0; r < Records && !busy; r++) busy = where[r] == OnWheel;
+      if (!busy) break;
+      run(256);
+    end
+    closed_loop = saved_loop;
+    for (int r = 0; r < Records; r++) begin
+      if (where[r] == OnWheel) begin
+        fail($sformatf("record %0d due %0d (now %0d) never moved", r, due_of[r], now_step));
+      end
+    end
+    pending.delete();
+    hold_percent = 0;
+    run(64);
+    if (move_valid) fail("a move is offered with the wheel empty");
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    #0.3 rst_n = 1'b0;
+    model_reset();
+    now = '0;
+    push_valid = 1'b0;
+    expire_valid = 1'b0;
+    move_ready = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic start_case();
+    errors = 0;
+    moves = 0;
+    pushes = 0;
+    expiries = 0;
+    worst_slot_lateness = -1_000_000;
+    worst_step_margin = 1_000_000;
+    quiet_knobs();
+    apply_reset(3);
+  endtask
+
+  task automatic finish_case(string name);
+    $display("%s: %0d pushes, %0d moves, %0d expiries, %0d cycles, worst %0d cycles into the due slot, smallest margin %0d steps",
+             name, pushes, moves, expiries, cycle_count, worst_slot_lateness, worst_step_margin);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+  endtask
+
+  task automatic set_waits(int unsigned first, int unsigned count, int unsigned low, int unsigned high);
+    for (int unsigned r = first; r < first + count; r++) begin
+      wait_low[r]  = low;
+      wait_high[r] = high;
+    end
+  endtask
+
+  // CASES
+  // The load of the mixed port: 3,596 nodes at 10 Mb/s wait about 3,360 steps for a
+  // 64 B packet and 500 at 120 Mb/s about 280 steps. Every record must reach the list
+  // before its due step.
+  task automatic test_mixed_port();
+    start_case();
+    closed_loop = 1'b1;
+    set_waits(0, 3596, 3300, 3420);
+    set_waits(3596, 500, 270, 290);
+    for (int unsigned r = 0; r < 4096; r++) begin
+      queue_push(r, 2 * r, now_step + 8 + longint'($urandom_range(wait_high[r])));
+    end
+    run(600_000);
+    if (worst_step_margin < 1) fail($sformatf("a record reached the list %0d steps late", -worst_step_margin + 1));
+    drain(200_000);
+    finish_case("mixed_port");
+  endtask
+
+  // Every record but a few probes due past the reach, pushed back to back, so one
+  // stretch of 250 slots holds 32 far records each. Probes due right behind the
+  // stretch must be moved within the lag bound.
+  task automatic test_far_all();
+    longint stretch_end;
+    start_case();
+    push_gap = 1;
+    for (int unsigned r = 0; r < 8000; r++) begin
+      queue_push(r, r, now_step + 17_000 + longint'($urandom_range(40_000)));
+    end
+    stretch_end = slot_of(now_step) + 8000 / 32 + 2 + ReachSlots;
+    for (int unsigned r = 8000; r < Records; r++) begin
+      queue_push(r, 8000 + 2 * (r - 8000),
+                 (stretch_end + (r - 8000) / 8) * SlotSteps + longint'($urandom_range(3)));
+    end
+    lateness_limit = LagLimitCycles;
+    drain(600_000);
+    finish_case("far_all");
+  endtask
+
+  // Back-to-back pushes into one slot: a burst with one due step, bursts into the
+  // scanner's own slot while it detaches, and arm pushes into a slot while the
+  // scanner re-pushes far records into it.
+  task automatic test_same_slot();
+    longint target;
+    start_case();
+    push_gap = 1;
+    for (int unsigned r = 0; r < 300; r++) queue_push(r, r, now_step + 200);
+    run(2_000);
+    hold_percent = 20;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned base = 300 + 40 * round;
+      run(StepCycles * SlotSteps - (cycle_count % (StepCycles * SlotSteps)) + round);
+      for (int unsigned r = base; r < base + 40; r++) begin
+        queue_push(r, cycle_count + (r - base), now_step + longint'($urandom_range(7)));
+      end
+      run(600);
+    end
+    hold_percent = 0;
+
+    // Far records re-pushed into one slot as the arm pushes into it.
+    target = now_step + 17_200;
+    for (int unsigned r = 1000; r < 1500; r++) queue_push(r, cycle_count + 2 * (r - 1000), target);
+    run(1_000 + (ReachSlots - 2) * SlotSteps * StepCycles);
+    for (int unsigned r = 2000; r < 2400; r++) queue_push(r, cycle_count + (r - 2000), target);
+    drain(400_000);
+    finish_case("same_slot");
+  endtask
+
+  // Table expiries every 64 to 100 cycles, aimed mostly at records being walked, with
+  // the list holding the scanner on a word.
+  task automatic test_expiry_walk();
+    longint dense;
+    start_case();
+    closed_loop = 1'b1;
+    push_gap = 1;
+    hold_percent = 40;
+    visit_gap = 4;
+    expiry_gap = 64;
+    expiry_near_percent = 80;
+    set_waits(0, Records, 8, 3000);
+    dense = now_step + 400;
+    for (int unsigned r = 0; r < 2000; r++) queue_push(r, r, dense + longint'($urandom_range(8)));
+    for (int unsigned r = 2000; r < 2600; r++) queue_push(r, r, now_step + 17_000 + longint'($urandom_range(2000)));
+    for (int unsigned r = 4096; r < 5096; r++) queue_push(r, r, -1);
+    for (int round = 0; round < 200; round++) begin
+      run(1_000);
+      expiry_gap = 64 + $urandom_range(36);
+    end
+    expiry_gap = 0;
+    drain(400_000);
+    finish_case("expiry_walk");
+  endtask
+
+  // The 20-bit step count and the 18-bit slot number wrap under traffic. The wheel is
+  // empty while the step count is run forward two steps per cycle.
+  task automatic test_wrap();
+    longint target;
+    start_case();
+    target = (longint'(1) << ShaperTimeWidth) - 3_000;
+    while (now_step < target) begin
+      @(negedge clk);
+      cycle_count++;
+      now_step += 2;
+      now = wrapped(now_step);
+    end
+    closed_loop = 1'b1;
+    set_waits(0, Records, 8, 20_000);
+    for (int unsigned r = 0; r < 3000; r++) queue_push(r, cycle_count + 2 * r, -1);
+    for (int unsigned r = 4096; r < 4196; r++) queue_push(r, cycle_count + 2 * r, now_step + 20_000);
+    run(300_000);
+    drain(400_000);
+    finish_case("wrap");
+  endtask
+
+  // Resets in mid-traffic, with a push in the first cycle after each. The RAMs keep
+  // their words across a reset, so a stale record would come out as unknown.
+  task automatic test_reset_mid();
+    start_case();
+    for (int round = 0; round < 3; round++) begin
+      closed_loop = 1'b1;
+      push_gap = 1 + round % 2;
+      hold_percent = 10;
+      set_waits(0, Records, 8, 6_000);
+      for (int unsigned r = 0; r < 2000; r++) queue_push(r, cycle_count + r, -1);
+      for (int unsigned r = 4096; r < 4596; r++) queue_push(r, cycle_count + 2 * r, now_step + 17_000);
+      run(30_000 + 7_919 * round);
+      apply_reset(2 + round);
+      closed_loop = 1'b1;
+      queue_push(5000 + round, 0, 500);
+      queue_push(7000 + round, 1, 3);
+    end
+    drain(200_000);
+    finish_case("reset_mid");
+  endtask
+
+  // A full short-wait list: records due at once are pushed late into the scanner's
+  // slot while the list visits one record every 8 cycles.
+  task automatic test_full_list();
+    start_case();
+    closed_loop = 1'b1;
+    push_gap = 1;
+    visit_gap = 8;
+    hold_percent = 10;
+    set_waits(0, 3000, 0, 12);
+    set_waits(3000, 1000, 13, 400);
+    for (int unsigned r = 0; r < 4000; r++) queue_push(r, r, -1);
+    run(200_000);
+    drain(200_000);
+    finish_case("full_list");
+  endtask
+
+  // Runs of back-to-back arm pushes while the scanner walks far records, so its
+  // re-pushes and detaches wait for the read stage.
+  task automatic test_arm_runs();
+    start_case();
+    push_gap = 1;
+    for (int unsigned r = 0; r < 6000; r++) begin
+      queue_push(r, 2 * r, now_step + 17_000 + longint'($urandom_range(30_000)));
+    end
+    run(12_000 + (ReachSlots - 2) * SlotSteps * StepCycles);
+    closed_loop = 1'b1;
+    set_waits(6000, 2192, 8, 900);
+    for (int unsigned r = 6000; r < Records; r++) queue_push(r, cycle_count + (r - 6000), -1);
+    run(150_000);
+    drain(400_000);
+    finish_case("arm_runs");
+  endtask
+
+  // Everything at once on random waits from short to far.
+  task automatic test_random();
+    start_case();
+    closed_loop = 1'b1;
+    push_gap = 1;
+    hold_percent = 15;
+    visit_gap = 2;
+    expiry_gap = 200;
+    expiry_near_percent = 30;
+    set_waits(0, Records, 8, 40_000);
+    for (int unsigned r = 0; r < Records; r++) begin
+      if ($urandom_range(3) != 0) queue_push(r, 3 * r, -1);
+    end
+    run(400_000);
+    expiry_gap = 0;
+    drain(400_000);
+    finish_case("random");
+  endtask
+
+  // MAIN
+  function automatic bit selected(string name);
+    if (chosen_case == name) case_found = 1'b1;
+    return chosen_case == "" || chosen_case == name;
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("CASE=%s", chosen_case)) chosen_case = "";
+    process::self().srandom(seed);
+    $display("wheel: seed %0d", seed);
+    cycle_count = 0;
+    model_reset();
+    quiet_knobs();
+    @(negedge clk);
+
+    if (selected("mixed_port")) test_mixed_port();
+    if (selected("far_all")) test_far_all();
+    if (selected("same_slot")) test_same_slot();
+    if (selected("expiry_walk")) test_expiry_walk();
+    if (selected("wrap")) test_wrap();
+    if (selected("reset_mid")) test_reset_mid();
+    if (selected("full_list")) test_full_list();
+    if (selected("arm_runs")) test_arm_runs();
+    if (selected("random")) test_random();
+
+    if (chosen_case != "" && !case_found) begin
+      $display("FAIL no case named %s", chosen_case);
+      failed++;
+    end
+    $display("wheel: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
