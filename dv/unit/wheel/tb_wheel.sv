@@ -97,7 +97,8 @@ module tb_wheel;
   int unsigned expiry_gap;  // 0 for no expiries
   int unsigned expiry_near_percent;  // expiries aimed at records due in the next two slots
   int unsigned run_percent;  // pushes that start a run of back-to-back pushes
-  int unsigned run_length;
+  int unsigned run_length;  // longest run
+  int unsigned run_left;
 
   // RESULTS
   int unsigned errors;
@@ -156,6 +157,7 @@ module tb_wheel;
     expiry_near_percent = 0;
     run_percent = 0;
     run_length = 0;
+    run_left = 0;
     lateness_limit = -1;
   endtask
 
@@ -252,9 +254,11 @@ module tb_wheel;
     if (!rst_n) return;
 
     if (pending.size() != 0 && pending[0].at <= cycle_count
-        && cycle_count - last_push >= longint'(push_gap)) begin
+        && (cycle_count - last_push >= longint'(push_gap) || run_left != 0)) begin
       pending_t item = pending.pop_front();
       drive_push(item.record, item.due >= 0 ? item.due : draw_due(item.record));
+      if (run_left != 0) run_left--;
+      else if ($urandom_range(99) < run_percent) run_left = $urandom_range(run_length, 1);
     end
 
     // The level expires only records that are linked, on the wheel, in the list or
@@ -465,7 +469,8 @@ module tb_wheel;
     longint dense;
     start_case();
     closed_loop = 1'b1;
-    push_gap = 1;
+    run_percent = 5;
+    run_length = 24;
     hold_percent = 40;
     visit_gap = 4;
     expiry_gap = 64;
