@@ -457,3 +457,88 @@ the RTL, except where the last column says otherwise.
      - The interface and the bench agree. The reference model's own batch
        prediction still differs in the cases listed in the known issues.
      - ``test-cfg`` cases ``batch_commit`` and ``batch_late_refusal``
+
+Wheel scanner change
+--------------------
+
+The wheel of 4,096 slots, with its head RAM, its walk of one record per cycle
+and its reach that follows ``now`` (see Shaper engine in the microarchitecture
+notes), was written up and given to a reviewer who had no part in it, before
+any of its RTL existed. The text was fixed for each case below before the RTL
+was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The interface promised 24 + 2n while the wheel can add lateness. With
+       32 records due at the last step of slot d + 1 filling the short-wait
+       list, a node spent for one step goes onto the wheel as a late push and
+       is offered 30 cycles after its due step with n = 0. The waits of the
+       scanner for arm pushes had no bound.
+     - medium
+     - The interface states when the wheel adds nothing (at most 29 waits
+       ending in any 4-step window, none past the reach) and how much it adds
+       otherwise, and the waits are bounded by one cycle per record armed onto
+       the wheel. The full list that holds an earlier record is a matter of
+       the short-wait list, which would have to give up its latest entry that
+       is not ready, and is not changed here.
+     - ``test-wheel`` cases ``mixed_port`` (every record in the list before
+       its due step) and ``arm_runs``, and the wheel's lag and lateness
+       assertions. The full-list case is not covered
+   * - W2
+     - A rate write expired a far record, which then waited for the scanner
+       to reach its slot, up to 131,072 cycles against the 8,192 of the
+       interface.
+     - high
+     - The expiry reads the record's word while it writes the new due step,
+       and the word now keeps the index of the record's slot, which the
+       scanner walks out of turn.
+     - ``test-wheel`` case ``expiry_walk``, with the move of every expired
+       record checked against the new due step
+   * - W3
+     - Far records placed while the scanner was more than 64 slots behind all
+       went to s + 4,095, so after a return storm about 3,000 landed in one
+       slot and a return due just after it came 2,900 cycles late.
+     - medium
+     - The fallback slot steps back one slot after every 32 far records, so
+       no slot takes more than 32 in any case and its walk needs no excuse.
+     - ``test-wheel`` cases ``full_list`` and ``random`` with the lag
+       assertion, which no longer excuses fallback records
+   * - W4
+     - A node can have both records linked, and one expiry register held
+       while its record was the scanner's current word on a full list met the
+       next table command, which either waited for it at the head of the
+       service ops (a deadlock) or overwrote it.
+     - medium
+     - The expiry holds both records of a node, the level issues no table
+       command while the wheel is busy and still lets refreshes and
+       short-list entries issue, and an expiry found in the wheel's registers
+       is done at once.
+     - ``test-wheel`` case ``expiry_walk`` (expiries of both records, the
+       list held full) and the wheel's assertion that no expiry arrives
+       while one is held
+   * - W5
+     - An expiry that outlived its record's move patched the record's next
+       arm, which came back early and cost a visit and a late push.
+     - low
+     - Only the copies in the wheel at the expiry's arrival and the words read
+       from the RAM while it waits take its due step. Later arm pushes carry
+       their own due step.
+     - ``test-wheel`` case ``expiry_walk``, which fails a move before the slot
+       ahead of its due slot
+   * - W6
+     - ``WheelSlots`` still read 256 with a layout value of 32, at which the
+       reach fell behind the scanner, and the layout estimates left the new
+       valid bits and head RAM out.
+     - low
+     - The parameter needs at least 128 slots, the layout value is 128, and
+       the size table says what 4,096 slots add to each shaper run. The
+       estimates are not yet redone.
+     - lint of the wheel at both sizes. No layout run

@@ -535,9 +535,14 @@ Return lateness
   step and not yet made. The bound holds when the node scheduler accepts a
   shaper event in every slot. Each slot in which it takes an activation or a
   table command instead, each table command of the level and each refresh
-  of the level adds 2 cycles. A return is never before its due step. A node
-  due back within 8 steps of its spend, with nothing else due, is therefore
-  back within 24 cycles of its bucket turning positive.
+  of the level adds 2 cycles. The bound also needs the waits of a level to
+  be spread, with at most 29 of them ending in any 4-step window and none
+  longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at
+  subscriber level and 128 at group level, plus the cycles that the
+  microarchitecture notes list under Shaper engine, Return lateness. A
+  return is never before its due step. A node due back within 8 steps of
+  its spend, with nothing else due, is therefore back within 24 cycles of
+  its bucket turning positive.
 
 Bound
   ``ShaperPirReturn`` and the spend result of a decision carry the PIR
@@ -554,7 +559,8 @@ Rate and burst changes
   it that begins within 8,192 cycles after the write, can return later than
   the bound above, but no later than 8,192 + 24 + 2 × n cycles after the
   write or after the due step, whichever is later, with n counted as
-  above.
+  above, plus one cycle for each record that the level arms onto the wheel
+  in that time.
 
 Rate format
   A rate field holds a 12-bit mantissa M and a 5-bit exponent E. The rate is

@@ -1292,7 +1292,8 @@ Spend result
   The E5 of a ``DecSend`` registers ``spend_o`` at the end of phase 0 of S6,
   so ``spend_valid_o`` is high in phase 1. The bits come from the written
   buckets of the subscriber and group levels, after the RAM-write mux and off
-  the E5 loop.
+  the E5 loop. ``spend_matches_written_bucket`` compares every spend result
+  with the entry that its E5 wrote.
 
   .. list-table::
      :header-rows: 1
@@ -1319,7 +1320,10 @@ Decision writes
   with CIR still not positive. A decision refused by this level writes its
   refill with no charge, and the node waits for PIR with a PIR record, which
   the node scheduler matches by parking the node at the squash. Decisions
-  raise no events.
+  raise no events. Assertions check that a node that starts to wait, or that
+  a visit or table write leaves waiting, has a PIR bucket that is not
+  positive (``wait_starts_spent``, ``visit_keeps_spent``), and that a waiting
+  node has a linked record (``wait_is_armed``).
 
 Returns
   Every return comes from a visit of a record, or from a table command. A
@@ -1350,50 +1354,56 @@ Short-wait list
   service op and offers the first ready entry. Service ops issue in this
   order: a table command, a refresh (one every 64 slots at subscriber and
   group level, kept pending when it cannot issue), then a ready short-list
-  entry. A record that finds the list full goes onto the wheel.
+  entry. A record that finds the list full goes onto the wheel. A refresh
+  raises no event, so it does not wait for room in the event FIFO (below),
+  and the sweep keeps its period while the node scheduler takes no events.
 
 Wheel
   The wheel has 4,096 slots of 4 steps (32 cycles), so a revolution is
   16,384 steps (131,072 cycles). The slot count is the parameter
-  ``WheelSlots`` of ``tu_shaper_wheel``, and the figures in this paragraph
-  are for the product value. Each slot is a linked list of records. A
-  ``tu_ram_1r1w`` word per record (two per node) holds the next record, its
-  valid bit and the full 20-bit due step. The slot heads sit in a second
-  ``tu_ram_1r1w`` of 4,096 records (eight register-file macros per level),
-  and a valid bit per slot is kept in flops. The figures below are for the
-  subscriber level with 8,192 records, and the group level has 1,024.
+  ``WheelSlots`` of ``tu_shaper_wheel``, at least 128, and the figures in
+  this paragraph are for the product value. Each slot is a linked list of
+  records. A ``tu_ram_1r1w`` word per record (two per node) holds the next
+  record, its valid bit, the full 20-bit due step and the index of the slot
+  the record was placed in. The slot heads sit in a second ``tu_ram_1r1w``
+  of 4,096 records (eight register-file macros per level), and a valid bit
+  per slot is kept in flops. The figures below are for the subscriber level
+  with 8,192 records, and the group level has 1,024.
 
   A slot is named by the upper 18 bits of a step (its number), and its index
   in the RAM is the low 12 bits of the number. The scanner keeps the 18-bit
   number of its slot s, and ``now`` gives the slot n. Every compare of two
-  numbers is a signed 18-bit difference, so the wrap of the 20-bit step count
-  needs no special case, because no wait is longer than 65,536 steps (16,384
-  slots).
+  numbers, including the minimum below, is a signed 18-bit difference, so
+  the wrap of the 20-bit step count needs no special case, because no wait
+  is longer than 65,536 steps (16,384 slots).
 
-  A record due in slot d is placed as follows, with the reach slot
-  r = min(n + 4,032, s + 4,095):
+  A record due in slot d is placed as follows, with the reach slot r:
 
   - into slot s when d ≤ s (a late push),
   - into slot d when s < d ≤ r,
   - into slot r otherwise (a far record).
 
-  The reach follows ``now`` and not the scanner, so the far records placed in
-  one slot are written during the 32 cycles in which it is the reach slot,
-  at most one per cycle. The term s + 4,095 only applies when the scanner is
-  more than 64 slots behind, where it keeps every slot inside the wheel.
+  While the scanner is at most 64 slots behind (n + 4,032 ≤ s + 4,095), r is
+  n + 4,032, so the far records placed in one slot are written during the 32
+  cycles in which it is the reach slot, at most one per cycle. Further
+  behind, r is a fallback slot that starts at s + 4,095 when the scanner
+  falls that far behind and steps back one slot after every 32 far records
+  placed in it, so no slot takes more than 32 far records in either case.
+  With at most 8,192 records the fallback never goes below s + 3,839.
 
   Pushes go through two stages. Arm pushes are registered on entry, and
   re-pushes from the scanner wait in a one-record re-push register. The
   read stage takes one op per cycle, an arm push first, then the re-push
-  register, then a detach. It computes the slot of a push and reads the old
-  head. The write stage writes the record's word (next = old head, next valid
-  = the slot's valid bit), writes the head and sets the valid bit. The valid
-  bit is read in the write stage, so it already reflects every earlier push
-  and detach. A read and a write of one RAM address in one cycle return the
-  old data, so two pushes into one slot in consecutive cycles would link the
-  second to a stale head. The read stage therefore compares its slot with
-  the write stage and, when they are equal, takes the write stage's record
-  as the old head.
+  register, then a detach, and takes none while an expiry waits for the
+  write port (below). It computes the slot of a push and reads the old head.
+  The write stage writes the record's word (next = old head, next valid =
+  the slot's valid bit, the due step and the slot index), writes the head
+  and sets the valid bit. The valid bit is read in the write stage, so it
+  already reflects every earlier push and detach. A read and a write of one
+  RAM address in one cycle return the old data, so two pushes into one slot
+  in consecutive cycles would link the second to a stale head. The read
+  stage therefore compares its slot with the write stage and, when they are
+  equal, takes the write stage's record as the old head.
 
   The scanner takes slot s once ``now`` has reached the first step of slot
   s − 1. When the valid bit of s is set it detaches the list in a cycle in
@@ -1409,36 +1419,52 @@ Wheel
   The walk takes one record per cycle. When a word arrives, its due step is
   compared with s. A record due in slot s or earlier moves into the
   short-wait list with its due step, and a record due later goes into the
-  re-push register. In the same cycle the read of the next record is issued
-  from the arriving word's next field. The current word is held instead when
-  the short-wait list has no room (``move_ready`` low) or the re-push register
-  is still full, so records are moved in slot order and none is skipped.
-  Neither a move nor a re-push needs a state-RAM op, so every record costs
-  exactly one service op, its visit at the due step. The scanner advances to
-  s + 1 only when the valid bit of s is clear, the re-push register is empty
-  and no op in the read or write stage targets s, so a late push comes only
-  from the arm.
+  re-push register. Every cycle that holds a word also reads the word that
+  its next field names, so the compare is not on the RAM address path. The
+  read is used when the record is done in that cycle, and repeated
+  otherwise. The current word is held when the short-wait list has no room
+  (``move_ready`` low) or the re-push register is still full, so records are
+  moved in slot order and none is skipped. Neither a move nor a re-push
+  needs a state-RAM op, so every record costs exactly one service op, its
+  visit at the due step. The scanner advances to s + 1 only when the valid
+  bit of s is clear, the re-push register is empty or entering the read
+  stage, and no op in the read or write stage targets s, so a late push
+  comes only from the arm.
 
-  A table write expires a linked record by making its due step the write's
-  step. The expiry waits in a register until the word's write port is free,
-  and it is held back while its record sits in the entry register, the re-push
-  register, either push stage, the scanner's current word or the read being
-  issued. Each of those takes the expiry's due step when it holds the record,
-  from the cycle in which the expiry arrives, so no copy of the old due step
-  outlives the write. The scanner moves the record when it reaches its slot,
-  within one revolution.
-
-  The valid bits, the scanner, both push stages, the two registers and the
-  waiting expiry are reset. The RAMs are not, because a word is only reached
-  through a valid bit or a pointer written since reset. The step count is
-  reset with the wheel, so after a reset in mid-traffic the wheel is empty,
-  the scanner starts at slot 0 and the level's sweep clears every linked
-  flag.
+  The valid bits, the scanner, both push stages, the two registers, the
+  fallback slot and the waiting expiry are reset. The RAMs are not, because
+  a word is only reached through a valid bit or a pointer written since
+  reset. The step count is reset with the wheel, so after a reset in
+  mid-traffic the wheel is empty, the scanner starts at slot 0 and the
+  level's sweep clears every linked flag.
 
   These properties are asserted: a record is walked only from the slot it
   was placed in, the scanner never passes a slot with records left in it,
-  two walks of a record that end in a re-push are at least 4,031 slots
-  apart, and the lag and lateness bounds below hold.
+  two walks of a record that end in a re-push in its reach slot are at
+  least 4,030 slots apart, and the lag and lateness bounds below hold.
+
+Expiry
+  A table command of a waiting node makes each linked record of the node due
+  at the command's step. The arm and the short-wait list apply it to the
+  records they hold. The wheel keeps one expiry (a node and its two record
+  flags), and the level issues no table command while the wheel reports it
+  busy (``busy_o``), which leaves refreshes and short-list entries free to
+  issue. In the cycle the expiry arrives, every copy of its records in the
+  wheel's registers and push stages takes the new due step, and so does the
+  scanner's current word while the expiry waits. A record found that way is
+  done, because its copy is either moved or written back by its own push.
+
+  A record not found waits for the write port. The read stage then takes no
+  op, and in the next cycle without an arm push in the write stage the
+  record's due step is written by a masked write while the same record is
+  read. The old word names the slot the record sits in, and the scanner
+  walks that slot out of turn once its current walk ends, ahead of its own
+  slot. The out-of-turn walk moves the record and places every other record
+  of the slot again by the rules above. The record therefore reaches the
+  short-wait list after at most two list walks, its own slot's and the
+  scanner's current one, instead of a revolution. This follows the expiry
+  of the earlier 512-slot wheel, with the slot index kept in the word
+  because a far record does not sit in the slot of its due step.
 
 Service ops
   A level has one service op per slot. On the mixed port of the section on
@@ -1460,32 +1486,35 @@ Service ops
        - 65,568
        - one per service op, plus the 32 entries of the short-wait list
      * - Far walks
-       - 8,325
+       - 8,327
        - a far record is placed 4,032 slots after ``now``, so its next walk
-         is at least 4,031 slots (128,992 cycles) later
+         is at least 4,030 slots and one cycle later
      * - Slot cycles
        - 12,288
        - three per slot
      * - Waits for the read stage
-       - 20,613
+       - 20,615
        - one per far walk and three per detach
      * - Total
-       - 106,794
+       - 106,798
        - 81% of the cycles
 
   A late push costs three more slot cycles, and it only happens while the
-  short-wait list is full. The waits assume that no two arm pushes come in
-  consecutive cycles. Decisions push in one phase and service ops in the
-  other, so two come together when a service op arms a wheel record in one
-  slot and a decision in the next, or both in one slot. A scanner op then
-  waits through every push in the run, and arm pushes in every cycle would
-  take the whole write port, which only a second RAM port would avoid. We
-  therefore count waits apart from the other work in the lag bound below.
-  Without waits the table comes to 86,181 cycles (66%).
+  short-wait list is full. An out-of-turn walk costs three slot cycles and
+  one per record of the slot, once per table command of the level. The
+  waits assume that no two arm pushes come in consecutive cycles. Decisions
+  push in one phase and service ops in the other, so two come together when
+  a service op arms a wheel record in one slot and a decision in the next,
+  or both in one slot. A scanner op then waits through every push in the
+  run, and arm pushes in every cycle would take the whole write port, which
+  only a second RAM port would avoid. We therefore count waits apart from
+  the other work in the lag bound below, at one cycle for each arm push
+  that takes the read stage from a waiting scanner op. Without waits the
+  table comes to 86,183 cycles (66%).
 
   The write port carries the arm pushes (one per move over the long run,
   plus up to 8,192 while the wheel fills), the re-pushes and the expiries,
-  which is at most 82,085 writes per revolution plus one per table command.
+  which is at most 82,087 writes per revolution plus two per table command.
   With 2,048 slots the same table comes to 95%, and with 1,024 slots to
   122%, because the far walks and their waits grow as the reach shrinks. We
   take 4,096 slots to keep a margin for the runs of arm pushes that the table
@@ -1510,26 +1539,32 @@ Return lateness
 
   The scanner is behind while s ≤ n. We call a cycle of that time excused
   when the scanner moves a record, is held by ``move_ready``, waits for the
-  read stage, or works on a slot it has already detached once. Every other
-  cycle is a far walk or a slot cycle of a new slot. Over K slots passed
-  while behind there are at most 3 × K slot cycles and at most
-  min(32 × K, 8,192) far walks, against 32 × (K − 1) cycles of ``now``,
-  because the last of the K slots is still the scanner's own. The difference
-  is largest at K = 256, so apart from its excused cycles the scanner is
-  never more than 800 cycles behind the start of its slot, and the check
-  allows one more step (8 cycles) for the resolution of ``now``. A far
-  record placed while the scanner is more than 64 slots behind goes to
-  s + 4,095, one per cycle that the scanner spends in its slot, and its
-  later walk counts as excused too.
+  read stage or an expiry, walks a slot out of turn, or works on a slot it
+  has already detached once. Every other cycle is a far walk or a slot cycle
+  of a new slot. Over K slots passed while behind there are at most 3 × K
+  slot cycles and at most min(32 × K, 8,192) far walks, against 32 × (K − 1)
+  cycles of ``now``, because the last of the K slots is still the scanner's
+  own. The difference is largest at K = 256, so apart from its excused
+  cycles the scanner is never more than 800 cycles behind the start of its
+  slot, and the check allows one more step (8 cycles) for the resolution of
+  ``now``. The group level's figure is 128 cycles.
 
-  A record due in slot d is moved before slot d begins when the scanner is
-  not behind at the start of slot d − 1 and the work of slot d fits in 32
-  cycles, and then L = 0. Otherwise the record is moved at most 800 + w + 3m
+  L is zero when the record's slot d holds at most 29 records, counting the
+  far records placed in it, and the scanner is not behind at the start of
+  slot d − 1. A level whose waits are all below 16,128 steps places no far
+  records, so there it is enough that at most 29 of its waits end in any
+  4-step window. Otherwise the record is moved at most 800 + w + 3m + x
   cycles after slot d begins, plus moves and held cycles that overlap the
-  service of returns already counted in n. Here w counts the cycles the
-  scanner waited for the read stage since it last caught up, and m the late
-  pushes in that time. The wheel asserts the lag bound every cycle and the
-  lateness of every move against its due step.
+  service of returns already counted in n. Here w is at most the number of
+  records the level armed onto the wheel since the scanner last caught up,
+  m the late pushes and x the out-of-turn walks in that time. The wheel
+  asserts the lag bound every cycle and the lateness of every move against
+  its due step.
+
+  A record due earlier than every entry of a full short-wait list still
+  waits on the wheel until an entry issues. The list would have to give up
+  its latest entry that is not ready to avoid that, which is not part of
+  this change.
 
 Events
   Each op's events go into the level's 32-entry FIFO as one entry, so the
@@ -1537,13 +1572,27 @@ Events
   whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
-  activations. Service ops issue only while the FIFO has at least eight free
-  entries, which covers the three service ops in flight with two events each
-  and the registered push. Decisions raise no events, so the FIFO never
-  limits a decision and ``event_hold`` in ``shaper_port_t`` is never
-  asserted. A return costs one event, so the mixed port of the section on
-  shaped throughput needs about 0.71 events per slot, and the return level
-  of earlier versions is no longer used.
+  activations and table commands. A return costs one event, so the mixed
+  port of the section on shaped throughput needs about 0.71 events per slot.
+
+Event FIFO occupancy
+  Only visits and table commands push entries, one per op. Decisions and
+  refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
+  or a table command issues only while the FIFO holds at most 24 entries
+  (eight free). Its entry is counted seven cycles after it issues (E5, the
+  registered push, the FIFO write), and service ops issue in phase 0 only,
+  so at most three earlier entries are still uncounted when one issues. The
+  FIFO therefore never holds more than 28 of its 32 entries, whatever the
+  node scheduler takes, and ``event_queue_never_full`` asserts that bound.
+  The bound does not depend on the return rate or on the drain. A slow drain
+  only delays returns and table commands, by the 2 cycles per slot without
+  a shaper event that the lateness bound allows. No decision waits for the
+  FIFO or is refused because of it, so the hold at S1 that the shaped
+  throughput rules give for a full event queue is never needed.
+  ``event_hold`` in ``shaper_port_t`` is tied low. It stays in the struct
+  because ``tu_node_pipe`` reads it. The shaper bench case
+  ``event_queue_full`` fills the FIFO to its limit and checks the decisions
+  that pass meanwhile.
 
 Table commands
   A command waits while the ``TICK`` divider runs, so a rate write always
@@ -1559,12 +1608,10 @@ Table commands
   the command goes in as a service op, which settles both buckets at the old
   rate up to its op time, caps them at the new bursts and writes the new
   configuration. A waiting node whose PIR bucket is then positive returns at
-  once. A linked record cannot leave its slot list, so the write expires it
-  instead: its due step becomes the write's step, in the wheel word (a masked
-  write) or in the short-wait list. The scanner then moves it to the list
-  when it reaches the slot, within one revolution, and its visit returns the
-  node or arms it again with the new rate. The hold ends with the write. A
-  read is the same op with the configuration unchanged.
+  once. A linked record cannot leave its slot list, so the command expires
+  it instead (above), and its visit returns the node or arms it again with
+  the new rate. The hold ends with the write. A read is the same op with the
+  configuration unchanged.
 
 RAMs
 ----
@@ -1898,10 +1945,14 @@ then use the smaller value given.
      - 2
      - the WRED profiles and their EWMA weights of ``tu_admit_check``
    * - ``WheelSlots``
-     - 256
-     - 32
-     - the slot heads and occupancy of ``tu_shaper_wheel`` and the slot
-       arithmetic of ``tu_shaper_arm``
+     - 4,096
+     - 128
+     - the head RAM, valid bits and reach of ``tu_shaper_wheel``, which is
+       already a module parameter. At 4,096 slots each wheel adds about
+       19,000 cells (valid bits, their two read muxes and the indexed set and
+       clear) and eight register files to its shaper run, which puts the
+       subscriber and group runs near 48,000 cells, so the layout value
+       must be wired before those runs
    * - ``NumClasses`` honored below 8
      - 8
      - 4
