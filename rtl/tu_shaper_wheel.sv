@@ -3,6 +3,7 @@ module tu_shaper_wheel
   import tu_pkg::*;
 #(
     parameter int unsigned Entries = 4096,
+    parameter int unsigned WheelSlots = 4096,  // a power of two, at least 128
     localparam int unsigned NodeWidth = width_of(Entries),
     localparam int unsigned RecordWidth = NodeWidth + 1  // {waits for CIR, node}
 ) (
@@ -32,29 +33,52 @@ module tu_shaper_wheel
     output logic busy_o  // an expiry is still being written or looked up
 );
 
-  localparam int unsigned Slots = 512;
-  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned SlotWidth = $clog2(WheelSlots);
   localparam int unsigned StepsLog2 = 2;  // steps per slot
   localparam int unsigned NumberWidth = ShaperTimeWidth - StepsLog2;
   localparam int unsigned Records = 2 * Entries;
+  localparam int unsigned ReachMargin = 64;  // slots the scanner may lag before the fallback
+  localparam int unsigned FarPerSlot = 32;
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
   typedef logic [NumberWidth-1:0] number_t;  // slot number, unwrapped
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [RecordWidth-1:0] record_t;
 
+  localparam number_t Reach = number_t'(WheelSlots - ReachMargin);
+  localparam number_t Last = number_t'(WheelSlots - 1);
+
   typedef struct packed {
     logic    next_valid;
     record_t next;
     stamp_t  due;
+    slot_t   slot;
   } word_t;
 
+  typedef struct packed {
+    logic    valid;
+    record_t record;
+    stamp_t  due;
+  } push_t;
+
+  typedef struct packed {
+    logic    valid;
+    record_t record;
+    stamp_t  due;
+    slot_t   slot;
+    logic    forward;  // the old head is the record written in the cycle before
+    record_t forward_record;
+  } write_t;
+
   typedef enum logic [1:0] {
-    WalkIdle,
-    WalkRead,
-    WalkMove,
-    WalkHold
-  } walk_e;
+    ScanIdle,
+    ScanHead,
+    ScanWalk
+  } scan_e;
+
+  if (WheelSlots < 128 || WheelSlots != (1 << SlotWidth)) begin : gen_slots_check
+    $error("WheelSlots must be a power of two of at least 128");
+  end
 
   // The steps inside a slot play no part in its number.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -63,141 +87,204 @@ module tu_shaper_wheel
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // SLOT HEADS
-  // Head records are data qualified by head_valid_q and need no reset.
-  logic [Slots-1:0] head_valid_q;
-  record_t head_q[Slots];
+  function automatic logic not_after(number_t a, number_t b);
+    return $signed(a - b) <= 0;
+  endfunction
 
-  // SCANNER
+  number_t now_slot;
+  assign now_slot = number_of(now_i);
+
+  // STATE
+  logic [WheelSlots-1:0] valid_q;  // slot holds a list
   number_t scan_q;
-  logic fresh_q;  // slot not yet detached since the scanner arrived or a push landed in it
-  walk_e walk_q;
-  record_t drain_q;
+  scan_e scan_state_q;
+  logic detached_q;  // own slot detached once since the scanner reached it
+  logic first_detach_q;  // the walk follows the first detach of the scanner's slot
+  logic extra_walk_q;  // the walk is of a slot out of turn
+  record_t current_q;
+  logic fresh_q;  // the word RAM output is the current record's word
+  logic have_q;  // hold_q is the current record's word
   word_t hold_q;
-  logic patch_q;
-  stamp_t patch_due_q;
+  logic head_forward_q;
+  record_t head_forward_record_q;
+  push_t entry_q;
+  push_t repush_q;
+  write_t write_q;
+  number_t fallback_slot_q;
+  logic [$clog2(FarPerSlot)-1:0] fallback_count_q;
 
-  word_t read_word;
-  word_t word;
-  stamp_t word_due;
-  logic detach;
-  logic advance;
-  logic walking;
-  logic to_list;
-  logic repush;
-  logic record_done;
-  logic chain;
-  record_t read_address;
-  logic detach_extra;
-  logic detaching;
-  slot_t detach_slot;
-  number_t push_number;
-  logic push_current;
-  slot_t push_slot;
-  slot_t repush_slot;
-
-  // expiry waiting for the word RAM, then the look-up of its slot
+  // expiry held for the write port, its look-up and the slots to walk out of turn
   logic expire_pir_q;
   logic expire_cir_q;
   logic [NodeWidth-1:0] expire_node_q;
   stamp_t expire_due_q;
-  logic expire_write;
-  record_t expire_record;
   logic lookup_q;
-  number_t lookup_number;
-  logic lookup_walk;
   logic [1:0] extra_valid_q;
   slot_t extra_slot_q[2];
 
-  assign walking = walk_q == WalkMove || walk_q == WalkHold;
-  assign word = (walk_q == WalkMove) ? read_word : hold_q;
+  // EXPIRY MATCHES
+  function automatic logic arriving(record_t record);
+    return expire_valid_i && ((expire_pir_i && record == {1'b0, expire_node_i}) ||
+                              (expire_cir_i && record == {1'b1, expire_node_i}));
+  endfunction
 
-  // An expiry that has not reached the RAM yet, or that reached it during the read,
-  // still applies to the record being walked.
+  function automatic logic waiting(record_t record);
+    return (expire_pir_q && record == {1'b0, expire_node_q}) ||
+        (expire_cir_q && record == {1'b1, expire_node_q});
+  endfunction
+
+  // WORD RAM OUTPUTS
+  word_t read_word;
+  record_t head_read;
+
+  // CURRENT WORD
+  // A word read from the RAM takes a waiting expiry, and any copy takes one arriving now.
+  logic walking;
+  logic available;
+  word_t word;
+  stamp_t word_due;
+  logic to_list;
+  logic record_done;
+  logic repush_free;
+  logic repush_enter;
+
+  assign walking = scan_state_q == ScanWalk;
+  assign available = walking && (fresh_q || have_q);
+  assign word = fresh_q ? read_word : hold_q;
+
   always_comb begin
     word_due = word.due;
-    if (patch_q) word_due = patch_due_q;
-    if ((expire_pir_q && drain_q == {1'b0, expire_node_q}) ||
-        (expire_cir_q && drain_q == {1'b1, expire_node_q})) begin
-      word_due = expire_due_q;
-    end
-    if (expire_valid_i && ((expire_pir_i && drain_q == {1'b0, expire_node_i}) ||
-                           (expire_cir_i && drain_q == {1'b1, expire_node_i}))) begin
-      word_due = expire_due_i;
+    if ((fresh_q && waiting(current_q)) || arriving(current_q)) begin
+      word_due = arriving(current_q) ? expire_due_i : expire_due_q;
     end
   end
 
-  // An expiry writes the new due and reads the old one in the same cycle. It takes both
-  // RAM ports ahead of the walk and after the arm, so it waits at most for a walk read.
-  assign expire_write = (expire_pir_q || expire_cir_q) && !push_valid_i && walk_q != WalkRead;
-
-  // A record due by the scanned slot goes to the list, and a later one is pushed again
-  // into the slot of its due step.
-  assign to_list = walking && $signed(number_of(word_due) - scan_q) <= 0;
-  assign repush = walking && !to_list && !push_valid_i && !expire_write;
-  assign record_done = (to_list && move_ready_i) || repush;
-
-  // The read of the next record is issued in the cycle its predecessor is done, so the
-  // walk takes one record per cycle. This puts the word RAM's read data on its read
-  // address within one cycle, a path that has not been timed.
-  assign chain = walking && record_done && word.next_valid && !expire_write;
-  assign read_address = expire_write ? expire_record : chain ? word.next : drain_q;
+  assign to_list = available && not_after(number_of(word_due), scan_q);
+  assign repush_free = !repush_q.valid || repush_enter;
+  assign record_done = available && (to_list ? move_ready_i : repush_free);
 
   assign move_valid_o = to_list;
-  assign move_record_o = drain_q;
+  assign move_record_o = current_q;
   assign move_due_o = word_due;
 
-  // A record goes into the slot of its due step, modulo the wheel, so a record due past
-  // one revolution is walked once per revolution. Pushes behind the scanner go into the
-  // slot being scanned, which is then taken again.
-  always_comb begin
-    push_number  = number_of(push_due_i);
-    push_current = $signed(push_number - scan_q) <= 0;
-    if (push_current) push_number = scan_q;
-    push_slot   = slot_t'(push_number);
+  // READ STAGE
+  // An arm push always goes in, as the arm cannot wait. A re-push or a detach goes in
+  // only while no expiry waits, so that the write port comes free for it.
+  logic expiry_waiting;
+  logic entry_enter;
+  logic detach;
+  logic detach_extra;
+  slot_t detach_slot;
+  record_t op_record;
+  stamp_t op_due;
+  number_t op_number;
+  logic op_late;
+  logic fallback;
+  number_t reach;
+  logic op_far;
+  number_t op_target;
+  slot_t op_slot;
+  logic own_wants;
+  logic extra_wants;
+  logic read_free;
 
-    repush_slot = slot_t'(number_of(word_due));
+  assign expiry_waiting = expire_pir_q || expire_cir_q;
+  assign entry_enter = entry_q.valid;
+  assign repush_enter = !entry_q.valid && repush_q.valid && !expiry_waiting;
+  assign read_free = !entry_q.valid && !repush_q.valid && !expiry_waiting;
+
+  assign own_wants = valid_q[slot_t'(scan_q)] || (write_q.valid && write_q.slot == slot_t'(scan_q));
+  assign extra_wants = extra_valid_q[0];
+  assign detach_extra = scan_state_q == ScanIdle && extra_wants && read_free;
+  assign detach = scan_state_q == ScanIdle && !extra_wants && own_wants && read_free;
+  assign detach_slot = detach_extra ? extra_slot_q[0] : slot_t'(scan_q);
+
+  always_comb begin
+    op_record = entry_enter ? entry_q.record : repush_q.record;
+    op_due = entry_enter ? entry_q.due : repush_q.due;
+    if (arriving(op_record)) op_due = expire_due_i;
+    op_number = number_of(op_due);
+    op_late = not_after(op_number, scan_q);
+    fallback = $signed((now_slot + Reach) - (scan_q + Last)) > 0;
+    reach = fallback ? fallback_slot_q : now_slot + Reach;
+    op_far = $signed(op_number - reach) > 0;
+    if (op_late) op_target = scan_q;
+    else if (op_far) op_target = reach;
+    else op_target = op_number;
+    op_slot = slot_t'(op_target);
   end
 
-  // The slot of an expired record is walked out of turn when the walk is idle, so the
-  // record does not wait for the scanner to come round.
-  assign detach = walk_q == WalkIdle && fresh_q;
-  assign detach_extra = walk_q == WalkIdle && !fresh_q && extra_valid_q[0];
-  assign detaching = detach || detach_extra;
-  assign detach_slot = detach ? slot_t'(scan_q) : extra_slot_q[0];
-  assign advance = walk_q == WalkIdle && !fresh_q && !extra_valid_q[0] && $signed(
-      scan_q - number_of(now_i)
-  ) <= 0 && !(push_valid_i && push_current);
+  logic op_enter;
+  assign op_enter = entry_enter || repush_enter;
 
-  // The old due of the expired record gives its slot, unless the scanner has reached it.
-  assign lookup_number = number_of(read_word.due);
-  assign lookup_walk = lookup_q && $signed(lookup_number - scan_q) > 0;
+  // HEAD RAM
+  // A detach reads the head of its slot, and a push the old head of its target.
+  record_t head_next;
+  logic head_write;
+
+  assign head_write = write_q.valid;
+  assign head_next  = write_q.forward ? write_q.forward_record : head_read;
+
+  tu_ram_1r1w #(
+      .Depth(WheelSlots),
+      .Width(RecordWidth)
+  ) u_heads (
+      .clk_i  (clk_i),
+      .re_i   (op_enter || detach || detach_extra),
+      .raddr_i(op_enter ? op_slot : detach_slot),
+      .rdata_o(head_read),
+      .we_i   (head_write),
+      .waddr_i(write_q.slot),
+      .wdata_i(write_q.record),
+      .wmask_i('1)
+  );
 
   // WORD RAM
-  logic ram_write;
-  record_t ram_address;
-  word_t ram_data;
-  word_t ram_mask;
-  slot_t write_slot;
+  // An expiry writes the new due while it reads the old word, whose slot index names the
+  // list that holds the record. It goes in a cycle without a write stage op and takes
+  // the read port from the walk.
+  logic expire_write;
+  record_t expire_record;
+  logic walk_read;
+  record_t walk_address;
+  word_t write_word;
+  stamp_t write_due;
 
+  assign expire_write  = expiry_waiting && !write_q.valid;
   assign expire_record = expire_pir_q ? {1'b0, expire_node_q} : {1'b1, expire_node_q};
-  assign write_slot = push_valid_i ? push_slot : repush_slot;
 
-  // A record pushed into the slot being detached starts the slot's new list.
+  // The next word is read in every cycle that holds a word, whether or not the current
+  // record is done, so the compare stays off the address path.
   always_comb begin
-    ram_write = push_valid_i || repush || expire_write;
-    ram_address = push_valid_i ? push_record_i : repush ? drain_q : expire_record;
-    ram_data = '0;
-    ram_mask = '1;
-    if (push_valid_i || repush) begin
-      ram_data.next_valid = head_valid_q[write_slot] && !(detaching && write_slot == detach_slot);
-      ram_data.next = head_q[write_slot];
-      ram_data.due = push_valid_i ? push_due_i : word_due;
-    end else begin
-      ram_data.due = expire_due_q;
-      ram_mask = '0;
-      ram_mask.due = '1;
+    walk_read = 1'b0;
+    walk_address = current_q;
+    if (scan_state_q == ScanHead) begin
+      walk_read = 1'b1;
+      walk_address = head_forward_q ? head_forward_record_q : head_read;
+    end else if (available) begin
+      walk_read = word.next_valid;
+      walk_address = word.next;
+    end else if (walking) begin
+      walk_read = 1'b1;
     end
+  end
+
+  always_comb begin
+    write_due = arriving(write_q.record) ? expire_due_i : write_q.due;
+    write_word.next_valid = valid_q[write_q.slot];
+    write_word.next = head_next;
+    write_word.due = write_due;
+    write_word.slot = write_q.slot;
+  end
+
+  word_t expire_word;
+  word_t expire_mask;
+
+  always_comb begin
+    expire_word = '0;
+    expire_word.due = expire_due_q;
+    expire_mask = '0;
+    expire_mask.due = '1;
   end
 
   tu_ram_1r1w #(
@@ -205,29 +292,65 @@ module tu_shaper_wheel
       .Width($bits(word_t))
   ) u_words (
       .clk_i  (clk_i),
-      .re_i   (walk_q == WalkRead || chain || expire_write),
-      .raddr_i(read_address),
+      .re_i   (expire_write || walk_read),
+      .raddr_i(expire_write ? expire_record : walk_address),
       .rdata_o(read_word),
-      .we_i   (ram_write),
-      .waddr_i(ram_address),
-      .wdata_i(ram_data),
-      .wmask_i(ram_mask)
+      .we_i   (write_q.valid || expire_write),
+      .waddr_i(expire_write ? expire_record : write_q.record),
+      .wdata_i(expire_write ? expire_word : write_word),
+      .wmask_i(expire_write ? expire_mask : '1)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (push_valid_i || repush) head_q[write_slot] <= ram_address;
-  end
+  // A record is found when a copy of it is in the wheel's registers or is the word that
+  // the walk holds or reads now.
+  function automatic logic found(record_t record);
+    return (entry_q.valid && entry_q.record == record) ||
+        (repush_q.valid && repush_q.record == record) ||
+        (write_q.valid && write_q.record == record) ||
+        (walking && current_q == record && (fresh_q || have_q));
+  endfunction
+
+  // SCANNER
+  logic advance;
+  logic op_targets_scan;
+  logic write_targets_scan;
+  logic walk_issued;
+
+  assign op_targets_scan = op_enter && op_slot == slot_t'(scan_q);
+  assign write_targets_scan = write_q.valid && write_q.slot == slot_t'(scan_q);
+  assign advance = scan_state_q == ScanIdle && !extra_wants && !own_wants && !op_targets_scan
+      && !write_targets_scan && (!repush_q.valid || repush_enter)
+      && not_after(
+      scan_q, now_slot
+  );
+  assign walk_issued = walk_read && !expire_write;
+
+  // The look-up of an expired record's slot, from the word read with its write.
+  logic  lookup_walk;
+  slot_t lookup_slot;
+
+  assign lookup_slot = read_word.slot;
+  assign lookup_walk = lookup_q && lookup_slot != slot_t'(scan_q) && valid_q[lookup_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= '0;
+      valid_q <= '0;
       scan_q <= '0;
-      fresh_q <= 1'b1;
-      walk_q <= WalkIdle;
-      drain_q <= '0;
+      scan_state_q <= ScanIdle;
+      detached_q <= 1'b0;
+      first_detach_q <= 1'b0;
+      extra_walk_q <= 1'b0;
+      current_q <= '0;
+      fresh_q <= 1'b0;
+      have_q <= 1'b0;
       hold_q <= '0;
-      patch_q <= 1'b0;
-      patch_due_q <= '0;
+      head_forward_q <= 1'b0;
+      head_forward_record_q <= '0;
+      entry_q <= '0;
+      repush_q <= '0;
+      write_q <= '0;
+      fallback_slot_q <= '0;
+      fallback_count_q <= '0;
       expire_pir_q <= 1'b0;
       expire_cir_q <= 1'b0;
       expire_node_q <= '0;
@@ -236,83 +359,168 @@ module tu_shaper_wheel
       extra_valid_q <= '0;
       extra_slot_q <= '{default: '0};
     end else begin
-      if (detach) fresh_q <= 1'b0;
-      if (detaching && head_valid_q[detach_slot]) begin
-        walk_q <= WalkRead;
-        drain_q <= head_q[detach_slot];
-        head_valid_q[detach_slot] <= 1'b0;
+      // ENTRY AND RE-PUSH REGISTERS
+      entry_q.valid <= push_valid_i;
+      entry_q.record <= push_record_i;
+      entry_q.due <= push_due_i;
+
+      if (repush_enter) repush_q.valid <= 1'b0;
+      else if (arriving(repush_q.record)) repush_q.due <= expire_due_i;
+      if (available && !to_list && record_done) begin
+        repush_q.valid  <= 1'b1;
+        repush_q.record <= current_q;
+        repush_q.due    <= word_due;
       end
 
-      // EXTRA WALKS
+      // WRITE STAGE
+      write_q.valid <= op_enter;
+      if (op_enter) begin
+        write_q.record <= op_record;
+        write_q.due <= op_due;
+        write_q.slot <= op_slot;
+        write_q.forward <= write_q.valid && write_q.slot == op_slot;
+        write_q.forward_record <= write_q.record;
+      end
+      if (write_q.valid) valid_q[write_q.slot] <= 1'b1;
+
+      // FALLBACK SLOT
+      // It follows the last slot of the wheel until the scanner falls 64 slots behind,
+      // then steps back one slot after every 32 far records placed in it.
+      if (!fallback) begin
+        fallback_slot_q  <= scan_q + Last;
+        fallback_count_q <= '0;
+      end else if (op_enter && !op_late && op_far) begin
+        fallback_count_q <= fallback_count_q + 1'b1;
+        if (fallback_count_q == '1) fallback_slot_q <= fallback_slot_q - 1'b1;
+      end
+
+      // DETACH AND WALK
+      if (detach || detach_extra) begin
+        valid_q[detach_slot] <= 1'b0;
+        head_forward_q <= write_q.valid && write_q.slot == detach_slot;
+        head_forward_record_q <= write_q.record;
+      end
+
+      case (scan_state_q)
+        ScanIdle: begin
+          if (detach_extra) begin
+            extra_valid_q   <= {1'b0, extra_valid_q[1]};
+            extra_slot_q[0] <= extra_slot_q[1];
+            if (valid_q[detach_slot] || (write_q.valid && write_q.slot == detach_slot)) begin
+              scan_state_q   <= ScanHead;
+              extra_walk_q   <= 1'b1;
+              first_detach_q <= 1'b0;
+            end
+          end else if (detach) begin
+            scan_state_q   <= ScanHead;
+            extra_walk_q   <= 1'b0;
+            detached_q     <= 1'b1;
+            first_detach_q <= !detached_q;
+          end else if (advance) begin
+            scan_q <= scan_q + 1'b1;
+            detached_q <= 1'b0;
+          end
+        end
+        ScanHead: begin
+          scan_state_q <= ScanWalk;
+          current_q <= walk_address;
+          fresh_q <= walk_issued;
+          have_q <= 1'b0;
+        end
+        default: begin
+          if (record_done) begin
+            if (word.next_valid) begin
+              current_q <= word.next;
+              fresh_q   <= walk_issued;
+              have_q    <= 1'b0;
+            end else begin
+              scan_state_q <= ScanIdle;
+              fresh_q <= 1'b0;
+              have_q <= 1'b0;
+            end
+          end else if (available) begin
+            hold_q     <= word;
+            hold_q.due <= word_due;
+            have_q     <= 1'b1;
+            fresh_q    <= 1'b0;
+          end else begin
+            fresh_q <= walk_issued;
+          end
+        end
+      endcase
+
+      // EXPIRY
+      // A copy found in the wheel's registers takes the due step at once, and a waiting
+      // record is done when the walk reads it or the arm pushes it again.
       lookup_q <= expire_write;
-      if (detach_extra) begin
-        extra_valid_q   <= {1'b0, extra_valid_q[1]};
-        extra_slot_q[0] <= extra_slot_q[1];
-      end
-      if (lookup_walk) begin
-        if (!extra_valid_q[0] || (detach_extra && !extra_valid_q[1])) begin
-          extra_valid_q[0] <= 1'b1;
-          extra_slot_q[0]  <= slot_t'(lookup_number);
-        end else begin
-          extra_valid_q[1] <= 1'b1;
-          extra_slot_q[1]  <= slot_t'(lookup_number);
-        end
-      end
-
-      if (advance) begin
-        scan_q  <= scan_q + 1'b1;
-        fresh_q <= 1'b1;
-      end
-
-      // An expiry written while a record is walked reaches it through the patch.
-      if (walk_q == WalkRead) begin
-        walk_q  <= WalkMove;
-        patch_q <= 1'b0;
-      end else if (walking && record_done) begin
-        walk_q  <= !word.next_valid ? WalkIdle : chain ? WalkMove : WalkRead;
-        drain_q <= word.next;
-        patch_q <= 1'b0;
-      end else begin
-        if (walk_q == WalkMove) begin
-          walk_q <= WalkHold;
-          hold_q <= read_word;
-        end
-        if (walking && expire_write && expire_record == drain_q) begin
-          patch_q <= 1'b1;
-          patch_due_q <= expire_due_q;
-        end
-      end
-
-      if (push_valid_i || repush) head_valid_q[write_slot] <= 1'b1;
-      if (push_valid_i && push_current) fresh_q <= 1'b1;
-
       if (expire_write) begin
         if (expire_pir_q) expire_pir_q <= 1'b0;
         else expire_cir_q <= 1'b0;
       end
+      if (available && waiting(current_q)) begin
+        if (current_q[RecordWidth-1]) expire_cir_q <= 1'b0;
+        else expire_pir_q <= 1'b0;
+      end
+      if (entry_q.valid && waiting(entry_q.record)) begin
+        if (entry_q.record[RecordWidth-1]) expire_cir_q <= 1'b0;
+        else expire_pir_q <= 1'b0;
+      end
       if (expire_valid_i) begin
-        expire_pir_q  <= expire_pir_i;
-        expire_cir_q  <= expire_cir_i;
+        expire_pir_q  <= expire_pir_i && !found({1'b0, expire_node_i});
+        expire_cir_q  <= expire_cir_i && !found({1'b1, expire_node_i});
         expire_node_q <= expire_node_i;
         expire_due_q  <= expire_due_i;
+      end
+
+      if (lookup_walk) begin
+        if (!extra_valid_q[0] || (detach_extra && !extra_valid_q[1])) begin
+          extra_valid_q[0] <= 1'b1;
+          extra_slot_q[0]  <= lookup_slot;
+        end else begin
+          extra_valid_q[1] <= 1'b1;
+          extra_slot_q[1]  <= lookup_slot;
+        end
       end
     end
   end
 
-  assign busy_o = expire_pir_q || expire_cir_q || lookup_q || extra_valid_q != '0;
+  assign busy_o = expiry_waiting || lookup_q || extra_valid_q != '0;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
-  // Records on the wheel, as a model for the checks below.
+  // Records on the wheel and their slots, as a model for the checks below.
+  localparam int unsigned LagLimitCycles = 32 + 3 * Records / 32 + 8;
+
   logic [Records-1:0] linked_q;
+  logic [Records-1:0] fallback_placed_q;
+  slot_t placed_q[Records];
+  int unsigned slot_records_q[WheelSlots];
+  slot_t walk_slot_q;
+  logic walk_left;
+  slot_t left_slot;
+
+  assign walk_left = record_done;
+  assign left_slot = placed_q[current_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       linked_q <= '0;
+      fallback_placed_q <= '0;
+      slot_records_q <= '{default: 0};
+      walk_slot_q <= '0;
     end else begin
-      if (walking && to_list && move_ready_i) linked_q[drain_q] <= 1'b0;
+      if (to_list && move_ready_i) linked_q[current_q] <= 1'b0;
       if (push_valid_i) linked_q[push_record_i] <= 1'b1;
+      if (write_q.valid) placed_q[write_q.record] <= write_q.slot;
+      if (op_enter) fallback_placed_q[op_record] <= fallback && !op_late && op_far;
+      if (detach || detach_extra) walk_slot_q <= detach_slot;
+      if (write_q.valid && walk_left && left_slot == write_q.slot) begin
+        slot_records_q[left_slot] <= slot_records_q[left_slot];
+      end else begin
+        if (write_q.valid) slot_records_q[write_q.slot] <= slot_records_q[write_q.slot] + 1;
+        if (walk_left) slot_records_q[left_slot] <= slot_records_q[left_slot] - 1;
+      end
     end
   end
 
@@ -321,27 +529,77 @@ module tu_shaper_wheel
       push_valid_i |-> !linked_q[push_record_i]);
 
   walked_record_was_pushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walking |-> linked_q[drain_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) available |-> linked_q[current_q]);
 
-  expiry_not_overlapping :
+  walked_from_own_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      expire_valid_i |-> !expire_pir_q && !expire_cir_q);
+      available |-> placed_q[current_q] == walk_slot_q);
 
-  // A table command issues only while the wheel is not busy, so one command's two
-  // expiries are all that can be looked up at once.
+  no_record_left_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance |-> slot_records_q[slot_t'(scan_q)] == 0);
+
+  no_expiry_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      expire_valid_i |-> !expiry_waiting && !lookup_q);
+
   extra_walks_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookup_walk |-> !extra_valid_q[1] || detach_extra);
 
-  walk_reads_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_q == WalkMove |-> $past(
-      walk_q == WalkRead || chain
-  ));
+  // A far record placed by the reach is walked again no sooner than 4,031 slots on.
+  far_record_placed_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_enter && !op_late && op_far && !fallback |-> op_target - scan_q >= Reach - 1);
+
+  placement_not_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_enter |-> $signed(
+      op_target - scan_q
+  ) >= 0 && op_target - scan_q <= Last);
 
   // The scanner stays within one slot of the step count while the short-wait list has
   // room, so a record is moved before its due step.
   scanner_not_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(scan_q - number_of(now_i)) <= 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(scan_q - now_slot) <= 1);
+
+  // LAG BOUND
+  // While behind, the cycles that are not excused are far walks and the three cycles of
+  // each new slot, so the lag is at most LagLimitCycles beyond the excused ones.
+  logic behind;
+  logic counted;
+  logic far_walk;
+  int unsigned excused_q;
+  longint lag_cycles;
+
+  assign behind = not_after(scan_q, now_slot);
+  assign far_walk = available && !to_list && record_done && !extra_walk_q
+      && !fallback_placed_q[current_q];
+
+  always_comb begin
+    counted = 1'b0;
+    case (scan_state_q)
+      ScanIdle: counted = (detach && !detached_q) || advance;
+      ScanHead: counted = first_detach_q;
+      default:  counted = far_walk;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) excused_q <= 0;
+    else if (!behind) excused_q <= 0;
+    else if (!counted) excused_q <= excused_q + 1;
+  end
+
+  assign lag_cycles = longint'($signed(now_i - {scan_q, 2'b00})) * 8;
+
+  lag_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      behind |-> lag_cycles <= longint'(LagLimitCycles) + longint'(excused_q));
+
+  move_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_list && move_ready_i && number_of(
+      word_due
+  ) == scan_q |-> lag_cycles <= longint'(LagLimitCycles) + longint'(excused_q));
 `endif
 
 endmodule
