@@ -1389,7 +1389,9 @@ Wheel
   behind, r is a fallback slot that starts at s + 4,095 when the scanner
   falls that far behind and steps back one slot after every 32 far records
   placed in it, so no slot takes more than 32 far records in either case.
-  With at most 8,192 records the fallback never goes below s + 3,839.
+  With at most 8,192 records it steps back at most 256 slots, and once the
+  scanner has advanced so far that it would be below s + 3,839 it starts
+  again from s + 4,095, a slot that no far record has used yet.
 
   Pushes go through two stages. Arm pushes are registered on entry, and
   re-pushes from the scanner wait in a one-record re-push register. The

@@ -39,6 +39,7 @@ module tu_shaper_wheel
   localparam int unsigned Records = 2 * Entries;
   localparam int unsigned ReachMargin = 64;  // slots the scanner may lag before the fallback
   localparam int unsigned FarPerSlot = 32;
+  localparam int unsigned FallbackSpan = Records / FarPerSlot;  // slots the fallback steps back
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
   typedef logic [NumberWidth-1:0] number_t;  // slot number, unwrapped
@@ -47,6 +48,7 @@ module tu_shaper_wheel
 
   localparam number_t Reach = number_t'(WheelSlots - ReachMargin);
   localparam number_t Last = number_t'(WheelSlots - 1);
+  localparam number_t FallbackLow = number_t'(WheelSlots - 1 - FallbackSpan);
 
   typedef struct packed {
     logic    next_valid;
@@ -180,6 +182,7 @@ module tu_shaper_wheel
   number_t op_number;
   logic op_late;
   logic fallback;
+  logic fallback_stale;
   number_t reach;
   logic op_far;
   number_t op_target;
@@ -206,6 +209,7 @@ module tu_shaper_wheel
     op_number = number_of(op_due);
     op_late = not_after(op_number, scan_q);
     fallback = $signed((now_slot + Reach) - (scan_q + Last)) > 0;
+    fallback_stale = $signed(fallback_slot_q - (scan_q + FallbackLow)) < 0;
     reach = fallback ? fallback_slot_q : now_slot + Reach;
     op_far = $signed(op_number - reach) > 0;
     if (op_late) op_target = scan_q;
@@ -385,8 +389,9 @@ module tu_shaper_wheel
 
       // FALLBACK SLOT
       // It follows the last slot of the wheel until the scanner falls 64 slots behind,
-      // then steps back one slot after every 32 far records placed in it.
-      if (!fallback) begin
+      // then steps back one slot after every 32 far records placed in it. It starts
+      // again from the last slot once the scanner has come within FallbackLow of it.
+      if (!fallback || fallback_stale) begin
         fallback_slot_q  <= scan_q + Last;
         fallback_count_q <= '0;
       end else if (op_enter && !op_late && op_far) begin
