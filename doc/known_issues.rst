@@ -134,7 +134,8 @@ with the state seed of ``make test-top``.
     ``queue_profile_t``. A profile count in ``tu_cfg_t`` would be needed.
   - classes: the class scheduler's S4 multipliers and compares are built for
     ``ClassSlots`` (8) whatever ``NumClasses`` is
-  - shaper wheel: 512 slots (``Slots`` in ``tu_shaper_wheel``)
+  - shaper wheel: 4,096 slots, a parameter (``WheelSlots``) of
+    ``tu_shaper_wheel`` that no configuration field sets yet
   - drop-reason counters: 16, which the interface fixes, because every
     reason number from 0 to 15 can be read and cleared through table 13
   - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
@@ -326,8 +327,19 @@ Shaper engine
   to the committed tier only after that debt is refilled.
 - ``tu_node_list`` is past the 600-line split, with 638 non-blank,
   non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
-- The wheel heads (two levels × 512 slots × 13 bits), the short-wait lists
-  (two levels × 32 records and due steps) and the port buckets are in flops.
+- The wheel's valid bits (two levels × 4,096), the short-wait lists (two
+  levels × 32 records and due steps) and the port buckets are in flops. The
+  wheel heads are in a register-file RAM of 4,096 entries per level.
+- A record due earlier than every entry of a full short-wait list waits on
+  the wheel until an entry issues, so its return can be late with n = 0
+  (32 records due at the last step of a slot, then a spend of one step).
+  The list would have to give up its latest entry that is not ready. No
+  test covers the case.
+- The wheel's scanner waits for the read stage while arm pushes come in
+  consecutive cycles, which a decision and a service op that both arm a
+  wheel record can keep up for many slots. The lag bound counts those
+  cycles apart, at one per armed record, and the interface's return bound
+  adds them.
 
 RAMs and timing
 
