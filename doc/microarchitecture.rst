@@ -1958,8 +1958,8 @@ keeps these RAMs in flops:
 
 - every RAM of the node scheduler (30 arrays, 10,058 bits, of which the two
   16 × 114 group-list RAMs are the largest),
-- the subscriber wheel's words (64 × 27 bits), and the group shaper state
-  (2 × 286 bits) and wheel words (4 × 23 bits).
+- the subscriber wheel's words (64 × 39 bits), and the group shaper state
+  (2 × 286 bits) and wheel words (4 × 35 bits).
 
 The port shaper state (16 × 286 bits) is above the limit at every size and
 goes on a register-file macro.
@@ -2016,8 +2016,10 @@ become a field of ``tu_cfg_t`` with the product value as its default, and
        above its reserve of 8
 
 We set the last three by hand in a copy of the tree, without checking that
-the shaper still works at those sizes. The estimate then gives 39,000 cells
-for the subscriber level and 34,200 for the group level. The same copy with
+the shaper still works at those sizes. The estimate then gives 44,000 cells
+for the subscriber level and 36,900 for the group level, so the subscriber
+level is still past the limit. Of its cells, the wheel words (64 × 39 bits)
+take about 6,700 and the slot heads (128 × 6 bits) about 2,100. A copy with
 every node scheduler RAM over 128 bits on register files gives 54,300 cells
 and 21 macros for the node scheduler (59,800 and 9 macros at 512 bits). Its
 logic alone is past the limit, so it needs two runs, for example its
