@@ -1068,6 +1068,80 @@ window of a few packets is enough at low rates. What it measures is the rate
 quantization and any refill lost at the burst cap, which is where a late
 return would show.
 
+Wheel bench
+-----------
+
+``make test-wheel`` runs ``dv/unit/wheel/tb_wheel.sv`` against
+``tu_shaper_wheel`` at the subscriber size (8,192 records, 4,096 slots) with a
+fixed seed. ``CASE=<name>`` runs one case. The bench plays the arm, the
+short-wait list and the table commands of the level. Its list holds 32
+records and visits the first due record once per visit gap. In the
+closed-loop cases a visited record is pushed again 10 cycles later with a new
+wait. Expiries are sent only while ``busy_o`` is low and only for records
+that are linked.
+
+The model keeps the place and the unwrapped due step of every record. At
+every move it checks that:
+
+- the record is on the wheel and ``move_due_o`` is its due step, the step of
+  an expiry included,
+- the record is moved no earlier than the slot before its due slot,
+- no record pushed ahead of the scanner is moved while an earlier slot still
+  holds one.
+
+After each case the wheel is drained, and every record must have been moved
+with no move offered on the empty wheel. The wheel's own assertions (one
+record per wait, walks only from the record's own slot, no slot passed with
+records left, the lag and lateness bounds) run in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Passes when
+   * - ``mixed_port``
+     - 3,596 records waiting 3,300 to 3,420 steps and 500 waiting 270 to
+       290, pushed every 2 cycles and again after each visit, a visit in
+       every cycle
+     - every record reaches the list before its due step
+   * - ``far_all``
+     - 8,000 records due 17,000 to 57,000 steps ahead pushed back to back,
+       then 192 records due just after the 250 slots that hold the far
+       records
+     - every record moved within 808 cycles of the start of its due slot
+       (the lag bound plus one step)
+   * - ``same_slot``
+     - 300 back-to-back pushes with one due step, eight runs of 40 pushes
+       into the scanner's own slot while it detaches, and 400 arm pushes
+       into a slot while the scanner re-pushes 500 far records into it
+     - the model checks
+   * - ``expiry_walk``
+     - an expiry every 64 to 100 cycles, 80% of them for records due in the
+       next two slots, runs of up to 24 back-to-back pushes, 40% of the
+       cycles without room in the list
+     - every expired record moved with its new due step
+   * - ``wrap``
+     - the 20-bit step count wraps under 3,000 closed-loop records and 100
+       far records
+     - the model checks
+   * - ``reset_mid``
+     - three resets of 2 to 4 cycles in mid-traffic, each followed by a push
+       in the first cycle after it
+     - no record pushed before a reset is moved after it
+   * - ``full_list``
+     - 3,000 records waiting 0 to 12 steps and 1,000 waiting 13 to 400,
+       pushed back to back, a visit every 8 cycles
+     - the model checks
+   * - ``arm_runs``
+     - 6,000 far records, then 2,192 closed-loop records pushed back to back
+       while the scanner walks the far ones
+     - the model checks
+   * - ``random``
+     - three quarters of the records with waits of 8 to 40,000 steps, an
+       expiry every 200 cycles, a visit every 2 cycles
+     - the model checks
+
 Formal proofs
 -------------
 
