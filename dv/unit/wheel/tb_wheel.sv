@@ -420,7 +420,6 @@ module tb_wheel;
     end
     run(600_000);
     if (worst_step_margin < 1) fail($sformatf("a record reached the list %0d steps late", -worst_step_margin + 1));
-    if (worst_step_margin < -20) errors += 0;
     drain(200_000);
     finish_case("mixed_port");
   endtask
