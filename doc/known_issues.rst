@@ -94,8 +94,10 @@ with the state seed of ``make test-top``.
   lays out the units one at a time at the layout sizes (see the layout notes
   of the microarchitecture). By the same estimate three runs are over the
   40,000 cells that route in about an hour: the node scheduler (about
-  83,600), the subscriber shaper level (about 54,300) and the group shaper
-  level (about 46,200). The shaper's logic outside its three levels (about
+  83,600), the subscriber shaper level (about 82,000) and the group shaper
+  level (about 74,800). Most of the shaper levels' excess is the 4,096 valid
+  bits of each wheel and their muxes, because ``WheelSlots`` keeps its
+  product value in the layout build. The shaper's logic outside its three levels (about
   7,000 cells) is in no run. ``netlist-smoke`` and ``netlist-reset`` have not
   been run, because no netlist of a layout top exists yet.
 - The sizes of the node scheduler and the shaper levels are fixed by

@@ -1999,11 +1999,10 @@ become a field of ``tu_cfg_t`` with the product value as its default, and
      - 4,096
      - 128
      - the head RAM, valid bits and reach of ``tu_shaper_wheel``, which is
-       already a module parameter. At 4,096 slots each wheel adds about
-       19,000 cells (valid bits, their two read muxes and the indexed set and
-       clear) and eight register files to its shaper run, which puts the
-       subscriber and group runs near 48,000 cells, so the layout value
-       must be wired before those runs
+       already a module parameter. At 4,096 slots the valid bits, their read
+       muxes and their indexed set and clear put the subscriber and group
+       runs at about 82,000 and 74,800 cells, so the layout value must be
+       wired before those runs
    * - ``ShortEntries``
      - 32
      - 8
