@@ -539,6 +539,6 @@ was written.
        valid bits and head RAM out.
      - low
      - The parameter needs at least 128 slots, the layout value is 128, and
-       the size table says what 4,096 slots add to each shaper run. The
-       estimates are not yet redone.
-     - lint of the wheel at both sizes. No layout run
+       the size table gives the estimate of each shaper run at both sizes.
+     - lint of the wheel at both sizes, and ``make layout-stat`` of the
+       shaper runs at 4,096 slots and on a copy at 128. No layout run

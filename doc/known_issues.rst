@@ -52,9 +52,9 @@ with the state seed of ``make test-top``.
 - ``shape_range_fast`` (all 72 cases at the reset ``TICK``, 0.9976 to
   1.0053) and ``shape_range_slow`` (20 cases, 0.9998 to 1.0003) pass, as do
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
-  which failed before the rework. ``shape_mixed_port`` passes since the wheel
-  walks one record per cycle over 512 slots (the microarchitecture's scanner
-  budget), with 1.0011 of the offered load carried.
+  which failed before the rework. ``shape_mixed_port`` passes with the
+  4,096-slot wheel, with 1.0011 of the offered load carried and every
+  subscriber within 0.07% of its rate.
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on

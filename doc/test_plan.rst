@@ -1661,8 +1661,9 @@ Shaping results
 ---------------
 
 The shaping tests were run after the node scheduler and the shaper engine
-were reworked for shaped throughput, on the ``make build-top`` binary, each
-test alone with the state seed of ``make test-top``. Rates are given as
+were reworked for shaped throughput, on the ``make build-top`` binary with
+the 4,096-slot wheel, each test alone with the state seed of ``make
+test-top``. Rates are given as
 measured over configured. The rows that say so were measured before the
 rework and have not been repeated.
 
@@ -1712,7 +1713,7 @@ rework and have not been repeated.
    * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
        burst
      - 1 enqueue and 1 dequeue per 2 cycles
-     - 1.000 and 1.000, with 16 departures that left a bucket spent in the
+     - 1.000 and 1.000, with 21 departures that left a bucket spent in the
        window
      - ``make test-top``
    * - ``shape_open_writeback``, reset entries written back
@@ -1745,21 +1746,20 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.0000 to 1.0001, and 1.0003 to 1.0007
+     - 1.0000 to 1.0002, and 1.0000 to 1.0007
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 1.0011, at 0.7148 dequeues per slot
+     - 1.0011, at 0.7147 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0149, with 0.2692 of the slots idle
+     - 0.0000 and 0.0148, with 0.2694 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%
-     - before the rework: 62 within 1%, the 100 Gb/s cases with a 1,500 B
-       burst at 0.70 to 0.99 and a subscriber at 1 Gb/s with 64 B at 0.9525
+     - 72 within 1%, 0.9976 to 1.0053
      - ``make test-shaping``
    * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
      - 1.00 within 1%
