@@ -5,7 +5,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 limit=${MUTANT_SECONDS:-1500}
 # Builds skip optimization, because a single case runs for less time than the C++
-# compile takes. The shaper bench runs long cases and keeps an optimized build.
+# compile takes. The shaper and wheel benches run long cases and keep an optimized build.
 fast_build=(BUILD=build JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 optimized_build=(BUILD=build JOBS=1)
 
@@ -84,12 +84,13 @@ case $bench in
   test-stats) binaries=(build/stats/8/Vtb_stats build/stats/1024/Vtb_stats) ;;
   test-admit) binaries=(build/admit/Vtb_admit) ;;
   test-shaper) binaries=(build/shaper/Vtb_shaper) ;;
+  test-wheel) binaries=(build/wheel/Vtb_wheel) ;;
   *) report not-run "unknown test $test" ;;
 esac
 [ "$bench" = top ] && [ -z "$case_name" ] && report not-run "top needs a test name"
 build=("${fast_build[@]}")
 case $bench in
-  test-shaper) build=("${optimized_build[@]}") ;;
+  test-shaper | test-wheel) build=("${optimized_build[@]}") ;;
 esac
 
 # Plusargs a bench is run with, from its make file
