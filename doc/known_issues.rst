@@ -15,15 +15,16 @@ These shaping tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
-  a subscriber coming back from its PIR wait leave later than one maximum
-  packet at the port rate plus 48 cycles after its return, worst by 145
-  cycles (509 cycles against 387). In each case the port was held for the
-  credit of a 9,216 B packet of a sibling. The strict packet arrived while
-  its subscriber was spent, so its arrival could not end the hold, and the
-  return did not end it either. The port was never quiet for more than 524
-  cycles while a strict packet waited (limit 624), so the stall of finding T2
-  is not seen.
+- ``shape_strict_bulk`` (design-review finding T2): 3 of 194 strict packets
+  of a subscriber coming back from its PIR wait leave later than one maximum
+  packet at the port rate plus 48 cycles after its return, worst by 108
+  cycles (5,263 cycles against 5,155). The misses traced on an earlier tree
+  (5 of 98) each had the port held for the credit of a 9,216 B packet of a
+  sibling. The strict packet arrived while its subscriber was spent, so its
+  arrival could not end the hold, and the return did not end it either. The
+  misses of this run have not been traced. The port was never quiet for more
+  than 524 cycles while a strict packet waited (limit 624), so the stall of
+  finding T2 is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -446,10 +447,10 @@ Verification gaps
   more, and the pins do not show n, so a strict test on a heavily shaped port
   could report a false strict error.
 - ``shape_strict_bulk`` relies on the timing of the design to place strict
-  packets between the pick and the apply of a spending bulk packet. After
-  the rework only 4 of its 98 strict packets did, exactly its minimum, so a
-  change of pipeline timing can leave the case of finding T2 untested and
-  fail the test on that count alone.
+  packets between the pick and the apply of a spending bulk packet. On this
+  tree 8 of its 194 strict packets did, against a minimum of 4. A change of
+  pipeline timing can leave the case of finding T2 untested and fail the
+  test on that count alone.
 - Empty class decisions and squashes are not visible at the pins.
   ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
   measurement hook read by hierarchical reference, so its slot breakdown

@@ -1704,7 +1704,7 @@ rework and have not been repeated.
    * - ``shape_strict_bulk`` strict waits against the bound from the return
      - 0 cycles over or less, four or more packets meeting a spending bulk
        packet, port quiet 624 cycles or less
-     - 145 cycles over at worst (5 of 98 over, fails), 4 packets, 524 cycles
+     - 108 cycles over at worst (3 of 194 over, fails), 8 packets, 524 cycles
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
@@ -1763,12 +1763,12 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
      - 1.00 within 1%
-     - before the rework: 71 within 1%, a subscriber at 100 Gb/s with 64 B
-       and a 1,500 B burst at 0.9784
+     - 71 within 1%, a subscriber at 1 Gb/s with 64 B and a 1,500 B burst
+       at 0.9726 (fails), the others 0.9969 to 1.0062
      - ``make test-shaping``
    * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
      - 1.00 within 1%
-     - before the rework: 0.9998 to 1.0006
+     - 0.9998 to 1.0003
      - ``make test-shaping``
    * - ``shape_idle_wrap_full``, four wraps (33.6 million idle cycles)
      - 18 and 18
@@ -1776,5 +1776,6 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_sibling_change_full`` over 1,000,000 packets
      - 1.00 within 1%, then 3.00 within 1%
-     - 0.9600 (999,717 packets, fails), then 2.9906
+     - with the 512-slot wheel: 0.9600 (999,717 packets, fails), then
+       2.9906
      - ``make test-shaping``

@@ -132,8 +132,8 @@ shaping measurements that are too long for CI on the top-level build, and
 | Shaper wheel return, every subscriber due in one tick, 64 subscribers | 24 + 2 × n cycles after the due step, n returns due ahead | 13 cycles at most | `make test-shaper` (`full_wheel`) |
 | Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 11 of 11 within 1% (0.9998 to 1.0001), 100 Gb/s with 64 B packets and a 1,500 B burst at 1.0000 | `make test-top` (`shape_rates`) |
 | Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 72 of 72 (0.9976 to 1.0053) | `make test-shaping` (`shape_range_fast`) |
-| The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 100 Gb/s subscriber with 64 B and a 1,500 B burst at 0.978 | `make test-shaping` (`shape_range_fast_short_tick`) |
-| Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0006) | `make test-shaping` (`shape_range_slow`) |
+| The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 1 Gb/s subscriber with 64 B and a 1,500 B burst at 0.9726 | `make test-shaping` (`shape_range_fast_short_tick`) |
+| Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0003) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum, 9,216 B packets and a 1,500 B burst | within 1% | 1.0000, 1.0000, 1.0000 | `make test-top` (`shape_empty_rounds`) |
 | One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 1.0011 of the offered load carried, 10 Mb/s ones at 1.0000 to 1.0002, 120 Mb/s ones at 1.0000 to 1.0007. Per slot: 0.7147 sent, 0.2694 idle, 0.0148 stale heads, 0.0010 empty, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
@@ -153,12 +153,9 @@ shaping measurements that are too long for CI on the top-level build, and
 
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
-test run alone with the state seed of `make test-top`. Of the `make
-test-shaping` runs, `shape_mixed_port` and `shape_committed_refill_full`
-were measured on this tree, and `shape_range_fast`,
-`shape_range_fast_short_tick`, `shape_range_slow` and
-`shape_sibling_change_full` before the rework (their rows give those older
-figures).
+test run alone with the state seed of `make test-top`. The shaping rows
+were measured with the 4,096-slot wheel, except `shape_sibling_change_full`,
+which was run before the wheel had 4,096 slots.
 
 Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
