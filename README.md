@@ -154,8 +154,9 @@ shaping measurements that are too long for CI on the top-level build, and
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
 test run alone with the state seed of `make test-top`. The shaping rows
-were measured with the 4,096-slot wheel, except `shape_sibling_change_full`,
-which was run before the wheel had 4,096 slots.
+were measured with the 4,096-slot wheel, except `shape_sibling_change_full`
+and `shape_committed_refill_full`, which were run before the wheel had 4,096
+slots.
 
 Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
