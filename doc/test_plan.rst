@@ -1742,8 +1742,7 @@ rework and have not been repeated.
      - ``make test-top``
    * - ``shape_committed_refill_full``
      - 10 Mb/s within 1%
-     - with the 512-slot wheel: 1.0024 (42 packets over 20.4 million
-       cycles)
+     - 1.0000 (42 packets over 20.4 million cycles)
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
