@@ -34,10 +34,6 @@ export VERILOG_DEFINES = -D TU_ASAP7_MACROS -D SYNTHESIS
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# The shaper wheel keeps its 512 slot heads in a flop array (6,656 bits at subscriber
-# level), because the scanner's detach, the push's next pointer and the push itself
-# use it in one cycle. The flow's guard against flop memories stops at 4,096 bits.
-export SYNTH_MEMORY_MAX_BITS = 8192
 # Reset loops over the 4,096 subscribers run past the frontend's default limit.
 export SYNTH_SLANG_ARGS = --unroll-limit=16384
 export ADDER_MAP_FILE :=
