@@ -35,7 +35,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 CASE ?=
 case_flag = $(if $(CASE),+CASE=$(CASE))
 
-UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper
+UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper test-wheel
 TESTS := $(UNIT_TESTS) test-top
 TEST_PARALLEL ?= 4  # targets of make test at once
 SIGNOFF := formal-qm formal-fifo formal-batch coverage-report mutants
@@ -151,6 +151,7 @@ include dv/unit/node/node.mk
 include dv/unit/cfg/cfg.mk
 include dv/unit/port/port.mk
 include dv/unit/shaper/shaper.mk
+include dv/unit/wheel/wheel.mk
 include dv/unit/admit/admit.mk
 include dv/unit/stats/stats.mk
 include dv/tb/tb.mk
@@ -159,7 +160,7 @@ include dv/mutants/mutants.mk
 
 # Every unit bench binary, as make test builds it. The bench variables come from the
 # files included above.
-build-benches: $(SHAPER_DIR)/Vtb_shaper $(NODE_DIR)/Vnode_tb $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class \
+build-benches: $(SHAPER_DIR)/Vtb_shaper $(WHEEL_DIR)/Vtb_wheel $(NODE_DIR)/Vnode_tb $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class \
   $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit \
   $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats) \
   $(foreach mode,$(RAM_MODES),$(RAM_BUILD)/$(mode)/Vram_tb)

@@ -15,15 +15,16 @@ These shaping tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
-  a subscriber coming back from its PIR wait leave later than one maximum
-  packet at the port rate plus 48 cycles after its return, worst by 145
-  cycles (509 cycles against 387). In each case the port was held for the
-  credit of a 9,216 B packet of a sibling. The strict packet arrived while
-  its subscriber was spent, so its arrival could not end the hold, and the
-  return did not end it either. The port was never quiet for more than 524
-  cycles while a strict packet waited (limit 624), so the stall of finding T2
-  is not seen.
+- ``shape_strict_bulk`` (design-review finding T2): 3 of 194 strict packets
+  of a subscriber coming back from its PIR wait leave later than one maximum
+  packet at the port rate plus 48 cycles after its return, worst by 108
+  cycles (5,263 cycles against 5,155). The misses traced on an earlier tree
+  (5 of 98) each had the port held for the credit of a 9,216 B packet of a
+  sibling. The strict packet arrived while its subscriber was spent, so its
+  arrival could not end the hold, and the return did not end it either. The
+  misses of this run have not been traced. The port was never quiet for more
+  than 524 cycles while a strict packet waited (limit 624), so the stall of
+  finding T2 is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -52,9 +53,9 @@ with the state seed of ``make test-top``.
 - ``shape_range_fast`` (all 72 cases at the reset ``TICK``, 0.9976 to
   1.0053) and ``shape_range_slow`` (20 cases, 0.9998 to 1.0003) pass, as do
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
-  which failed before the rework. ``shape_mixed_port`` passes since the wheel
-  walks one record per cycle over 512 slots (the microarchitecture's scanner
-  budget), with 1.0011 of the offered load carried.
+  which failed before the rework. ``shape_mixed_port`` passes with the
+  4,096-slot wheel, with 1.0011 of the offered load carried and every
+  subscriber within 0.07% of its rate.
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
@@ -94,8 +95,10 @@ with the state seed of ``make test-top``.
   lays out the units one at a time at the layout sizes (see the layout notes
   of the microarchitecture). By the same estimate three runs are over the
   40,000 cells that route in about an hour: the node scheduler (about
-  83,600), the subscriber shaper level (about 54,300) and the group shaper
-  level (about 46,200). The shaper's logic outside its three levels (about
+  83,600), the subscriber shaper level (about 82,000) and the group shaper
+  level (about 74,800). Most of the shaper levels' excess is the 4,096 valid
+  bits of each wheel and their muxes, because ``WheelSlots`` keeps its
+  product value in the layout build. The shaper's logic outside its three levels (about
   7,000 cells) is in no run. ``netlist-smoke`` and ``netlist-reset`` have not
   been run, because no netlist of a layout top exists yet.
 - The sizes of the node scheduler and the shaper levels are fixed by
@@ -110,7 +113,8 @@ with the state seed of ``make test-top``.
   - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
     arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
     ``tu_cfg`` size per-port state by ``MaxPorts``
-  - shaper wheel: 512 slots (``Slots`` in ``tu_shaper_wheel``)
+  - shaper wheel: 4,096 slots, a parameter (``WheelSlots``) of
+    ``tu_shaper_wheel`` that no configuration field sets yet
   - drop-reason counters: 16, which the interface fixes, because every
     reason number from 0 to 15 can be read and cleared through table 13
   - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
@@ -301,8 +305,19 @@ Shaper engine
   to the committed tier only after that debt is refilled.
 - ``tu_node_list`` is past the 600-line split, with 638 non-blank,
   non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
-- The wheel heads (two levels × 512 slots × 13 bits), the short-wait lists
-  (two levels × 32 records and due steps) and the port buckets are in flops.
+- The wheel's valid bits (two levels × 4,096), the short-wait lists (two
+  levels × 32 records and due steps) and the port buckets are in flops. The
+  wheel heads are in a register-file RAM of 4,096 entries per level.
+- A record due earlier than every entry of a full short-wait list waits on
+  the wheel until an entry issues, so its return can be late with n = 0
+  (32 records due at the last step of a slot, then a spend of one step).
+  The list would have to give up its latest entry that is not ready. No
+  test covers the case.
+- The wheel's scanner waits for the read stage while arm pushes come in
+  consecutive cycles, which a decision and a service op that both arm a
+  wheel record can keep up for many slots. The lag bound counts those
+  cycles apart, at one per armed record, and the interface's return bound
+  adds them.
 
 RAMs and timing
 
@@ -472,10 +487,10 @@ Verification gaps
   more, and the pins do not show n, so a strict test on a heavily shaped port
   could report a false strict error.
 - ``shape_strict_bulk`` relies on the timing of the design to place strict
-  packets between the pick and the apply of a spending bulk packet. After
-  the rework only 4 of its 98 strict packets did, exactly its minimum, so a
-  change of pipeline timing can leave the case of finding T2 untested and
-  fail the test on that count alone.
+  packets between the pick and the apply of a spending bulk packet. On this
+  tree 8 of its 194 strict packets did, against a minimum of 4. A change of
+  pipeline timing can leave the case of finding T2 untested and fail the
+  test on that count alone.
 - Empty class decisions and squashes are not visible at the pins.
   ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
   measurement hook read by hierarchical reference, so its slot breakdown

@@ -1363,51 +1363,168 @@ Short-wait list
   and the sweep keeps its period while the node scheduler takes no events.
 
 Wheel
-  The wheel has 512 slots of 4 steps (32 cycles), so one revolution is 2,048
-  steps (16,384 cycles). Each slot is a linked list of records, with heads in
-  flops and a ``tu_ram_1r1w`` word per record (two per node) that holds the
-  next record and the full 20-bit due step. A record is pushed into the slot
-  of its due step modulo the wheel, or into the slot being scanned when its
-  due slot is already behind. The scanner takes slot s once ``now`` has
-  reached the first step of slot s − 1, detaches its list and walks it, one
-  record per cycle. The read of each record is issued from the word of the
-  record before it, a RAM-output to RAM-address path in one cycle. A record
-  due in slot s or earlier moves into the short-wait list with its due step,
-  and the scanner stalls while the list is full. A record due in a later
-  revolution is pushed again into the same slot, where it starts a new list
-  that waits for the next revolution. Neither move needs a state-RAM op, so
-  every record costs exactly one service op, its visit at the due step. Arm
-  pushes take the wheel's write port first, and a re-push waits for a free
-  cycle. An arm push into the slot being walked starts a new list that the
-  scanner takes again.
+  The wheel has 4,096 slots of 4 steps (32 cycles), so a revolution is
+  16,384 steps (131,072 cycles). The slot count is the parameter
+  ``WheelSlots`` of ``tu_shaper_wheel``, at least 128, and the figures in
+  this paragraph are for the product value. Each slot is a linked list of
+  records. A ``tu_ram_1r1w`` word per record (two per node) holds the next
+  record, its valid bit, the full 20-bit due step and the index of the slot
+  the record was placed in. The slot heads sit in a second ``tu_ram_1r1w``
+  of 4,096 records (eight register-file macros per level), and a valid bit
+  per slot is kept in flops. The figures below are for the subscriber level
+  with 8,192 records, and the group level has 1,024.
 
-Scanner budget
-  A record costs the walk one cycle for each revolution it spends on the
-  wheel, and one more for each cycle in which the arm or an expiry takes the
-  write port from its re-push. On the mixed port of the section on shaped
-  throughput the subscriber level arms about 0.36 records per cycle. The 10
-  Mb/s subscribers wait about 3,360 steps and are walked twice, the 120 Mb/s
-  ones once, so the walk takes about 0.5 records per cycle. A wheel of 256
-  slots walked at two cycles per record would need 1.6 cycles per cycle
-  there, and its scanner would fall further behind at every revolution.
-  Records that wait many revolutions cost one cycle per revolution each, so
-  the 8,192 records of the subscriber level would take half of the walk.
+  A slot is named by the upper 18 bits of a step (its number), and its index
+  in the RAM is the low 12 bits of the number. The scanner keeps the 18-bit
+  number of its slot s, and ``now`` gives the slot n. Every compare of two
+  numbers, including the minimum below, is a signed 18-bit difference, so
+  the wrap of the 20-bit step count needs no special case, because no wait
+  is longer than 65,536 steps (16,384 slots).
+
+  A record due in slot d is placed as follows, with the reach slot r:
+
+  - into slot s when d ≤ s (a late push),
+  - into slot d when s < d ≤ r,
+  - into slot r otherwise (a far record).
+
+  While the scanner is at most 64 slots behind (n + 4,032 ≤ s + 4,095), r is
+  n + 4,032, so the far records placed in one slot are written during the 32
+  cycles in which it is the reach slot, at most one per cycle. Further
+  behind, r is a fallback slot that starts at s + 4,095 when the scanner
+  falls that far behind and steps back one slot after every 32 far records
+  placed in it, so no slot takes more than 32 far records in either case.
+  With at most 8,192 records it steps back at most 256 slots, and once the
+  scanner has advanced so far that it would be below s + 3,839 it starts
+  again from s + 4,095, a slot that no far record has used yet.
+
+  Pushes go through two stages. Arm pushes are registered on entry, and
+  re-pushes from the scanner wait in a one-record re-push register. The
+  read stage takes one op per cycle, an arm push first, then the re-push
+  register, then a detach, and takes none while an expiry waits for the
+  write port (below). It computes the slot of a push and reads the old head.
+  The write stage writes the record's word (next = old head, next valid =
+  the slot's valid bit, the due step and the slot index), writes the head
+  and sets the valid bit. The valid bit is read in the write stage, so it
+  already reflects every earlier push and detach. A read and a write of one
+  RAM address in one cycle return the old data, so two pushes into one slot
+  in consecutive cycles would link the second to a stale head. The read
+  stage therefore compares its slot with the write stage and, when they are
+  equal, takes the write stage's record as the old head.
+
+  The scanner takes slot s once ``now`` has reached the first step of slot
+  s − 1. When the valid bit of s is set it detaches the list in a cycle in
+  which the read stage is free, reading the head and clearing the valid bit.
+  If the write stage writes slot s in that cycle, the detach takes its record
+  as the head and the clear wins over the set. That record's word already
+  links the rest of the list, so a push into the slot while it is being
+  detached is walked with it. A push into s after the detach starts a new
+  list, and the scanner detaches s again when its walk ends. A slot with its
+  valid bit clear costs one cycle, and a detach costs three: the detach, the
+  head read and the cycle after the walk.
+
+  The walk takes one record per cycle. When a word arrives, its due step is
+  compared with s. A record due in slot s or earlier moves into the
+  short-wait list with its due step, and a record due later goes into the
+  re-push register. Every cycle that holds a word also reads the word that
+  its next field names, so the compare is not on the RAM address path. The
+  read is used when the record is done in that cycle, and repeated
+  otherwise. The current word is held when the short-wait list has no room
+  (``move_ready`` low) or the re-push register is still full, so records are
+  moved in slot order and none is skipped. Neither a move nor a re-push
+  needs a state-RAM op, so every record costs exactly one service op, its
+  visit at the due step. The scanner advances to s + 1 only when the valid
+  bit of s is clear, the re-push register is empty or entering the read
+  stage, and no op in the read or write stage targets s, so a late push
+  comes only from the arm.
+
+  The valid bits, the scanner, both push stages, the two registers, the
+  fallback slot and the waiting expiry are reset. The RAMs are not, because
+  a word is only reached through a valid bit or a pointer written since
+  reset. The step count is reset with the wheel, so after a reset in
+  mid-traffic the wheel is empty, the scanner starts at slot 0 and the
+  level's sweep clears every linked flag.
+
+  These properties are asserted: a record is walked only from the slot it
+  was placed in, the scanner never passes a slot with records left in it,
+  two walks of a record that end in a re-push in its reach slot are at
+  least 4,030 slots apart, and the lag and lateness bounds below hold.
 
 Expiry
   A table command of a waiting node makes each linked record of the node due
-  at the command's step, in the arm, in the short-wait list, or in its wheel
-  word by a masked write. The masked write reads the word's old due in the
-  same cycle, which names the record's slot, and the walk takes that slot
-  out of turn when it is next idle. The record therefore reaches the
-  short-wait list after at most one list walk instead of a revolution. A
-  table command of the level issues only while no expiry is being handled,
-  so at most two slots wait for such a walk.
+  at the command's step. The arm and the short-wait list apply it to the
+  records they hold. The wheel keeps one expiry (a node and its two record
+  flags), and the level issues no table command while the wheel reports it
+  busy (``busy_o``), which leaves refreshes and short-list entries free to
+  issue. In the cycle the expiry arrives, every copy of its records in the
+  wheel's registers and push stages takes the new due step, and so does the
+  scanner's current word while the expiry waits. A record found that way is
+  done, because its copy is either moved or written back by its own push.
+
+  A record not found waits for the write port. The read stage then takes no
+  op, and in the next cycle without an arm push in the write stage the
+  record's due step is written by a masked write while the same record is
+  read. The old word names the slot the record sits in, and the scanner
+  walks that slot out of turn once its current walk ends, ahead of its own
+  slot. The out-of-turn walk moves the record and places every other record
+  of the slot again by the rules above. The record therefore reaches the
+  short-wait list after at most two list walks, its own slot's and the
+  scanner's current one, instead of a revolution. This follows the expiry
+  of the earlier 512-slot wheel, with the slot index kept in the word
+  because a far record does not sit in the slot of its due step.
 
 Service ops
   A level has one service op per slot. On the mixed port of the section on
   shaped throughput the subscriber level uses about 0.71 per slot for
-  returns and 1/64 for the refresh, whatever the waits, because the scanner
-  walks the records of later revolutions.
+  returns and 1/64 for the refresh, whatever the waits, because horizon
+  passes are made by the scanner.
+
+  The scanner and the push stages have their own RAM ports and take no
+  service op. The scanner's load with 8,192 records, averaged over a long
+  run and given per revolution of 131,072 cycles, is bounded as follows.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Scanner work
+       - Cycles per revolution
+       - Reason
+     * - Moves
+       - 65,568
+       - one per service op, plus the 32 entries of the short-wait list
+     * - Far walks
+       - 8,327
+       - a far record is placed 4,032 slots after ``now``, so its next walk
+         is at least 4,030 slots and one cycle later
+     * - Slot cycles
+       - 12,288
+       - three per slot
+     * - Waits for the read stage
+       - 20,615
+       - one per far walk and three per detach
+     * - Total
+       - 106,798
+       - 81% of the cycles
+
+  A late push costs three more slot cycles, and it only happens while the
+  short-wait list is full. An out-of-turn walk costs three slot cycles and
+  one per record of the slot, once per table command of the level. The
+  waits assume that no two arm pushes come in consecutive cycles. Decisions
+  push in one phase and service ops in the other, so two come together when
+  a service op arms a wheel record in one slot and a decision in the next,
+  or both in one slot. A scanner op then waits through every push in the
+  run, and arm pushes in every cycle would take the whole write port, which
+  only a second RAM port would avoid. We therefore count waits apart from
+  the other work in the lag bound below, at one cycle for each arm push
+  that takes the read stage from a waiting scanner op. Without waits the
+  table comes to 86,183 cycles (66%).
+
+  The write port carries the arm pushes (one per move over the long run,
+  plus up to 8,192 while the wheel fills), the re-pushes and the expiries,
+  which is at most 82,087 writes per revolution plus two per table command.
+  With 2,048 slots the same table comes to 95%, and with 1,024 slots to
+  122%, because the far walks and their waits grow as the reach shrinks. We
+  take 4,096 slots to keep a margin for the runs of arm pushes that the table
+  leaves out.
 
 Return lateness
   A short wait is armed four cycles after its E5 and can therefore reach the
@@ -1415,17 +1532,45 @@ Return lateness
   visited within two cycles when no other entry of its level is ready,
   reaches E5 five cycles later and the head of the event queue two cycles
   after that. From the start of the step in which the bucket turns positive,
-  a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n cycles,
-  where n counts the returns of both levels due at or before that step and
-  not yet offered. Each slot in which the node scheduler takes no shaper
-  event, and each table command or refresh of the level, adds 2 cycles, and
-  each expiry walk adds one cycle per record in the expired record's slot. A
-  node spent with a short wait and nothing else due is therefore offered
-  back within 24 cycles, inside the 32 cycles that the shaped throughput
-  rules need. ``tu_shaper_short`` asserts that a ready entry issues within
-  two cycles per entry ready ahead of it plus the slots lost to table
-  commands, refreshes and a full event queue, and the shaper bench checks
-  the end-to-end bound at every return.
+  a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n + L
+  cycles, where n counts the returns of both levels due at or before that
+  step and not yet offered, and L is the wheel's share below. Each slot in
+  which the node scheduler takes no shaper event, and each table command or
+  refresh of the level, adds 2 cycles. A node spent with a short wait and
+  nothing else due is therefore offered back within 24 cycles, inside the 32
+  cycles that the shaped throughput rules need. ``tu_shaper_short`` asserts
+  that a ready entry issues within two cycles per entry ready ahead of it
+  plus the slots lost to table commands, refreshes and a full event queue,
+  and the shaper bench checks the end-to-end bound at every return.
+
+  The scanner is behind while s ≤ n. We call a cycle of that time excused
+  when the scanner moves a record, is held by ``move_ready``, waits for the
+  read stage or an expiry, walks a slot out of turn, or works on a slot it
+  has already detached once. Every other cycle is a far walk or a slot cycle
+  of a new slot. Over K slots passed while behind there are at most 3 × K
+  slot cycles and at most min(32 × K, 8,192) far walks, against 32 × (K − 1)
+  cycles of ``now``, because the last of the K slots is still the scanner's
+  own. The difference is largest at K = 256, so apart from its excused
+  cycles the scanner is never more than 800 cycles behind the start of its
+  slot, and the check allows one more step (8 cycles) for the resolution of
+  ``now``. The group level's figure is 128 cycles.
+
+  L is zero when the record's slot d holds at most 29 records, counting the
+  far records placed in it, and the scanner is not behind at the start of
+  slot d − 1. A level whose waits are all below 16,128 steps places no far
+  records, so there it is enough that at most 29 of its waits end in any
+  4-step window. Otherwise the record is moved at most 800 + w + 3m + x
+  cycles after slot d begins, plus moves and held cycles that overlap the
+  service of returns already counted in n. Here w is at most the number of
+  records the level armed onto the wheel since the scanner last caught up,
+  m the late pushes and x the out-of-turn walks in that time. The wheel
+  asserts the lag bound every cycle and the lateness of every move against
+  its due step.
+
+  A record due earlier than every entry of a full short-wait list still
+  waits on the wheel until an entry issues. The list would have to give up
+  its latest entry that is not ready to avoid that, which is not part of
+  this change.
 
 Events
   Each op's events go into the level's 32-entry FIFO as one entry, so the
@@ -1813,8 +1958,8 @@ keeps these RAMs in flops:
 
 - every RAM of the node scheduler (30 arrays, 10,058 bits, of which the two
   16 × 114 group-list RAMs are the largest),
-- the subscriber wheel's words (64 × 27 bits), and the group shaper state
-  (2 × 286 bits) and wheel words (4 × 23 bits).
+- the subscriber wheel's words (64 × 39 bits), and the group shaper state
+  (2 × 286 bits) and wheel words (4 × 35 bits).
 
 The port shaper state (16 × 286 bits) is above the limit at every size and
 goes on a register-file macro.
@@ -1851,10 +1996,13 @@ become a field of ``tu_cfg_t`` with the product value as its default, and
        that its subscriber flag, configuration and deficit RAMs go on
        register files
    * - ``WheelSlots``
-     - 256
-     - 32
-     - the slot heads (256 × 6 bits) and words of ``tu_shaper_wheel`` and
-       the slot arithmetic of ``tu_shaper_arm``
+     - 4,096
+     - 128
+     - the head RAM, valid bits and reach of ``tu_shaper_wheel``, which is
+       already a module parameter. At 4,096 slots the valid bits, their read
+       muxes and their indexed set and clear put the subscriber and group
+       runs at about 82,000 and 74,800 cells, so the layout value must be
+       wired before those runs
    * - ``ShortEntries``
      - 32
      - 8
@@ -1867,8 +2015,10 @@ become a field of ``tu_cfg_t`` with the product value as its default, and
        above its reserve of 8
 
 We set the last three by hand in a copy of the tree, without checking that
-the shaper still works at those sizes. The estimate then gives 39,000 cells
-for the subscriber level and 34,200 for the group level. The same copy with
+the shaper still works at those sizes. The estimate then gives 44,000 cells
+for the subscriber level and 36,900 for the group level, so the subscriber
+level is still past the limit. Of its cells, the wheel words (64 × 39 bits)
+take about 6,700 and the slot heads (128 × 6 bits) about 2,100. A copy with
 every node scheduler RAM over 128 bits on register files gives 54,300 cells
 and 21 macros for the node scheduler (59,800 and 9 macros at 512 bits). Its
 logic alone is past the limit, so it needs two runs, for example its

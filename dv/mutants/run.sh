@@ -84,6 +84,7 @@ case $bench in
   test-stats) binaries=(stats/8/Vtb_stats stats/256/Vtb_stats) ;;
   test-admit) binaries=(admit/Vtb_admit) ;;
   test-shaper) binaries=(shaper/Vtb_shaper) ;;
+  test-wheel) binaries=(wheel/Vtb_wheel) ;;
   *) report not-run "unknown test $test" ;;
 esac
 binaries=("${binaries[@]/#/$build_dir/}")
