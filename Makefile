@@ -28,7 +28,7 @@ case_flag = $(if $(CASE),+CASE=$(CASE))
 UNIT_TESTS := test-ram test-qm test-class test-node test-cfg test-port test-admit test-stats test-shaper
 TESTS := $(UNIT_TESTS) test-top
 TEST_PARALLEL ?= 4  # targets of make test at once
-SIGNOFF := formal-qm formal-fifo formal-batch coverage-report mutants
+SIGNOFF := formal-qm formal-node formal-fifo formal-batch coverage-report mutants
 
 .PHONY: all ci lint lint-verilator lint-slang elab test signoff stages summary times clean
 
@@ -125,6 +125,7 @@ include syn/syn.mk
 include dv/unit/ram/ram.mk
 include dv/unit/qm/qm.mk
 include dv/formal/qm/formal.mk
+include dv/formal/node/formal.mk
 include dv/formal/fifo/formal.mk
 include dv/formal/batch/formal.mk
 include dv/unit/class/class.mk

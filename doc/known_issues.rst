@@ -386,7 +386,9 @@ Verification gaps
 - The queue-manager proof at the 16 descriptors of the requirements
   (``make formal-qm``, task ``descriptors16``) is not decided. Its induction
   step at depth 2 is still open when the target stops it at 600 s (900 s
-  and other engines did not decide it either). It stays in the target as a
+  and other engines did not decide it either). ABC's PDR on the same
+  properties ran 1,200 s without a result, and k-induction with Yices at
+  depth 2 did not finish either. It stays in the target as a
   known failure, listed as ``formal-qm-descriptors16`` in
   ``dv/tests/known_failing.txt``, so it does not fail CI. The same
   properties are proved at 4 descriptors by the same target (158 s), and at
@@ -395,6 +397,33 @@ Verification gaps
   cycles with the lighter harness of earlier releases. With the proof's
   invariants its twelfth step alone took over two minutes, so it stops at
   10, which does not reach a full free list.
+- The list engine of the node scheduler can leave a subscriber serving in
+  its excess list with no entry there (``make formal-node``, harness run
+  ``cir_return``, listed as ``formal-node-cir_return``). A decision takes X
+  from the excess list, a CIR return moves X to the committed list before
+  that decision's list apply, X's excess entry is popped as stale or
+  unlinked by an older apply, and the decision then spends CIR again. The
+  apply sets ``excess``, but ``tu_node_apply`` links a child only into a
+  bulk list other than the one it was served from, so no pick reaches X
+  until an insertion relinks it, at the latest its next CIR return. The run
+  with CIR returns left free fails ``live_child_listed`` at cycle 95,076
+  (seed 1618, with ``+stress``). The proof holds a CIR return back while a
+  decision of that child from the excess list is in flight. In that state
+  the induction also showed a list apply of X from its strict list linking
+  X into the excess list in the slot where the pick pops the head of that
+  list, which ``pick_pop_allowed_o`` does not foresee, so the pop record
+  loses its node. That second case was not reproduced from reset.
+- The proof of the node list engine (``make formal-node``, task ``prove``,
+  listed as ``formal-node-prove``) is not decided within its 600 s limit.
+  Its properties pass the three harness runs, and the run with CIR returns
+  left free fails as the item above says. ``flag_queue_room`` is left out
+  of the proof, because no bound on the queue that the induction could
+  carry was found. The queue holds at most two bits per slot from three
+  sources (a stale pop at three free entries, and squashes that drain only
+  at their own list apply two slots later), so three PIR squashes in a row
+  right after a stale pop, with an insertion in every phase 0, look able to
+  fill it. No run has shown that, and ``a_queue_room`` in ``tu_node_flags``
+  checks it in every simulation.
 - Before this release the bounded check read the sources with
   ``SYNTHESIS`` defined, so it checked only the harness assertions and none
   of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.

@@ -1063,7 +1063,8 @@ return would show.
 Formal proofs
 -------------
 
-``make formal-qm`` and ``make formal-fifo`` run SymbiYosys. Each property is
+``make formal-qm``, ``make formal-node`` and ``make formal-fifo`` run
+SymbiYosys. Each property is
 written twice in the assertion section of its module or harness: as an
 immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
@@ -1141,6 +1142,74 @@ choices (``dv/formal/qm/qm_formal_sim.sv``, 400,000 cycles, alternating fill
 and drain periods of 400 cycles), which must see the lists full and a send
 whose successor came from the link record.
 
+The list-engine harness (``dv/formal/node/node_formal_tb.sv``) drives
+``tu_node_list`` as the subscriber level uses it (shared committed and
+excess listings, four slots from the pick to the list apply) with 2 parents,
+4 children and a child-to-parent map chosen freely at reset. It plays the
+rest of the node scheduler within the contract of the node-scheduler section
+of the microarchitecture:
+
+- one pick per slot by the pick rules, with the bound compares left free,
+  and a held or stale pop only where ``pick_pop_allowed_o`` and
+  ``pick_clear_room_o`` allow it;
+- a squash at S5 of a send for its child's PIR (with the wheel set), for its
+  parent or for its port, which kills the younger decisions through that
+  node, and a list apply of every other decision with free class and shaper
+  results;
+- one insertion per slot: an activation or drain, a PIR return, a CIR return
+  alone or paired with a PIR return, or a node table write. A PIR return
+  comes only for a child that the harness put on the wheel and never while a
+  send of that child is in flight.
+
+The proof also holds a CIR return back while a decision of that child from
+the excess list is in flight, because of the known failure of that case
+(Known issues). The engine's own assertions are concurrent SVA, which
+``read_slang`` does not take, so the proof reads the sources with
+``SYNTHESIS`` defined and the harness carries the properties. Lists are
+checked in phase 1, between the deferred link of phase 0 and the list
+apply's write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``lists_distinct_and_linked``
+     - every list, in the RAM word and as a reader sees it with the pops in
+       flight merged, runs from head to tail through the next pointers with
+       every child once, each a child of that parent with its entry flag set
+   * - ``entries_in_lists``
+     - the children of a parent with an entry flag in a tier are exactly
+       that list, the link decided and not yet written, and the held pops in
+       flight, so no listed child is lost or held twice
+   * - ``live_child_listed``
+     - a child that serves in a tier and is not on the wheel has an entry
+       there
+   * - ``records_find_their_node``, ``records_follow_decisions``
+     - every pop that no list write has merged finds its node at the head,
+       oldest first, with the right entry behind it, and a stale pop's entry
+       stays clear until a write merges it
+   * - ``pick_view_matches``, ``apply_view_matches``, ``pick_flags_match``,
+       ``list_reads_match``, ``flag_reads_match``, ``next_reads_match``
+     - the views and read registers of the pick, the insertion and the list
+       apply hold the current lists and flags when they are used
+   * - ``flag_queue_room``, ``queued_bits_well_formed``
+     - the flag queue never drops a late bit, and holds only wheel sets and
+       entry clears
+   * - ``ram_copies_equal``, ``listings_follow_excess``,
+       ``insertion_follows_read``, ``quiet_until_swept``
+     - RAM copies agree, committed and excess listings follow ``excess``,
+       and nothing moves before the initialization sweep ends
+
+The harness also runs under Verilator in ``make formal-node``
+(``dv/formal/node/node_formal_sim.sv``, 400,000 cycles, fill and drain
+periods of 600 cycles, one map drawn at reset), once with random
+choices, once with ``+stress`` (an insertion and a pick in every slot and
+bursts of squashes, which starve the drain of the flag queue), and once
+with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
+Each run must see full and empty lists, held and stale pops, a pop beside a
+deferred link and wheel returns.
+
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
 It checks pop order, the count, both flags, a held ``pop_valid_o`` with
@@ -1173,6 +1242,16 @@ and depth 4 by overflow.
      - undecided: the induction step is still open when the target stops
        it at 600 s. It is listed as known failing
        (``formal-qm-descriptors16``), so it does not fail CI
+   * - ``make formal-node``, harness runs
+     - Verilator, seed 1618
+     - ``random`` passes (45,196 full lists, 12,653 held and 808 stale
+       pops, 7,998 wheel returns), ``stress`` passes (53,659 full lists,
+       15,137 held and 1,661 stale pops), ``cir_return`` fails
+       ``live_child_listed`` at cycle 95,076 and is listed as known failing
+       (``formal-node-cir_return``)
+   * - ``make formal-node``, proof at 2 parents and 4 children
+     - k-induction, smtbmc with Yices, depth 4, without ``flag_queue_room``
+     - undecided at 600 s, listed as known failing (``formal-node-prove``)
 
 Coverage of the requirements
 ----------------------------
