@@ -737,6 +737,16 @@ module node_formal_tb
       records_aligned = 1'b0;
     end
 
+    // With CIR returns held back, a send taken from the excess list finds its child still
+    // in excess at the list apply.
+    for (int i = 0; i < PopStages; i++) begin
+      if ((CirReturnWaits || hold_cir_returns) && decision_q[i].valid &&
+          decision_q[i].action == DoServe &&
+          decision_q[i].tier == TierExcess && !flags[decision_q[i].child].excess) begin
+        records_aligned = 1'b0;
+      end
+    end
+
     // A stale pop clears the entry at once, and no write of that list has linked it since.
     for (int i = 0; i < PopStages; i++) begin
       if (u_list.record_q[i].pop && !u_list.record_q[i].held && !u_list.record_q[i].included &&
