@@ -11,7 +11,10 @@ module tb_shaper;
       NumDescriptors: 1024,
       NumMeters: 64,
       MaxPacketBytes: 9216,
-      InFifoDepth: 4
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8
   };
 
   localparam int Subscribers = ShaperCfg.NumSubscribers;
@@ -30,7 +33,7 @@ module tb_shaper;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
-  localparam int RevolutionCycles = 8192;  // one turn of the wheel
+  localparam int RewriteCycles = 8192;  // return allowance after a table command of a waiting node
   localparam int LogSteps = 8192;
 
   // SEEDS
@@ -39,6 +42,7 @@ module tb_shaper;
   localparam int unsigned SeedRateChange = 32'h5a9e_0003;
   localparam int unsigned SeedExactCheck = 32'h5a9e_0004;
   localparam int unsigned SeedFineRefill = 32'h5a9e_0005;
+  localparam int unsigned SeedEventQueue = 32'h5a9e_0006;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -272,7 +276,7 @@ module tb_shaper;
       pir_due[n] = 0;
       slack_cycles[n] = 0;
       stale_until[n] = 0;
-      last_table_cycle[n] = -RevolutionCycles;
+      last_table_cycle[n] = -RewriteCycles;
       cir_due[n] = 0;
       sent_bytes[n] = 0;
       first_spend_step[n] = -1;
@@ -302,7 +306,7 @@ module tb_shaper;
     if (waiting[node]) return;
     waiting[node] = 1'b1;
     pir_due[node] = due_of(pir[node], stamp[node]);
-    slack_cycles[node] = cycle < stale_until[node] ? RevolutionCycles : 0;
+    slack_cycles[node] = cycle < stale_until[node] ? RewriteCycles : 0;
     if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
     waits_now++;
     if (waits_now > waits_most) waits_most = waits_now;
@@ -450,7 +454,7 @@ module tb_shaper;
         end else begin
           lateness = cycle - cir_due[node] * StepCycles;
           bound = return_bound(cir_due[node], node) +
-              (last_table_cycle[node] + RevolutionCycles > cycle ? RevolutionCycles : 0);
+              (last_table_cycle[node] + RewriteCycles > cycle ? RewriteCycles : 0);
           if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
           if (!waiting[node] && lateness > bound) begin
             error($sformatf(
@@ -838,14 +842,14 @@ module tb_shaper;
     // A waiting node is examined at once. One that stays waiting, and any wait that
     // begins within one revolution, may come back as late as one revolution after
     // the write.
-    if (node < Waiters) stale_until[node] = answer_cycle + RevolutionCycles;
+    if (node < Waiters) stale_until[node] = answer_cycle + RewriteCycles;
     last_table_cycle[node] = answer_cycle;
     if (node < Waiters && waiting[node]) begin
       if (pir_at(node, at_step) > 0) begin
         pir_due[node] = at_step;
       end else begin
         pir_due[node] = due_of(pir[node], at_step);
-        slack_cycles[node] = RevolutionCycles;
+        slack_cycles[node] = RewriteCycles;
       end
     end
     if (node < Waiters && excess[node]) cir_due[node] = due_of(cir[node], at_step);
@@ -1236,8 +1240,10 @@ module tb_shaper;
     repeat (2 * Subscribers + 20) @(negedge clk);
     traffic_on = 1'b0;
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
-    settle(20_000);
+    settle(200_000);
     if (waits_most != Subscribers) error($sformatf("only %0d nodes waited at once", waits_most));
+    if (event_count[ShaperPirReturn] != Subscribers)
+      error($sformatf("%0d of %0d nodes returned", event_count[ShaperPirReturn], Subscribers));
     finish("full_wheel", $sformatf("%0d nodes, latest return %0d cycles", Subscribers, max_lateness
            ));
   endtask
@@ -1303,6 +1309,53 @@ module tb_shaper;
     settle(200_000);
     finish("refresh_meets_wheel", $sformatf(
            "%0d nodes waited at once, latest return %0d cycles", waits_most, max_lateness));
+  endtask
+
+  // The node scheduler takes no event while 48 subscribers spend and come due, so
+  // their returns fill the subscriber event queue to its issue limit. Decisions go on
+  // through the 16 open subscribers and are checked against the model, and the
+  // refresh sweep keeps its period. The queue then drains and every return is checked.
+  task automatic case_event_queue_full();
+    localparam int Shaped = 48;
+    localparam longint StallCycles = 20_000;
+    localparam int Limit = 32 - 8;  // FifoDepth - FifoReserve of tu_shaper_level
+    longint stall_end;
+    longint checks_start;
+    longint refreshes;
+    int most;
+    start(64, SeedEventQueue);
+    for (int s = 0; s < Shaped; s++) configure(s, '0, rate_field(10.0e9), 1 << 20, 1500, TableOk);
+    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
+    length_choice = '{9216};
+    ready_percent = 0;
+    traffic_on = 1'b1;
+    checks_start = checks_compared;
+    refreshes = 0;
+    most = 0;
+    stall_end = cycle + StallCycles;
+    while (cycle < stall_end) begin
+      @(negedge clk);
+      if (int'(dut.u_subscriber.fifo_count) > most) most = int'(dut.u_subscriber.fifo_count);
+      if (dut.u_subscriber.refresh_issue) refreshes++;
+    end
+    ready_percent = 100;
+    repeat (4000) @(negedge clk);
+    traffic_on = 1'b0;
+    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
+    settle(200_000);
+    if (most <= Limit) error($sformatf("the event queue reached only %0d entries", most));
+    if (checks_compared - checks_start < StallCycles / 4)
+      error($sformatf("only %0d checks while the queue was full", checks_compared - checks_start));
+    if (refreshes < StallCycles / 128 - 1)
+      error($sformatf("%0d refreshes in %0d cycles without events", refreshes, StallCycles));
+    finish("event_queue_full", $sformatf(
+           "queue at %0d of 32 entries, %0d checks and %0d refreshes in %0d cycles, latest return %0d cycles",
+           most,
+           checks_compared - checks_start,
+           refreshes,
+           StallCycles,
+           max_lateness
+           ));
   endtask
 
   // A node in the excess tier meets one decision squashed for credit next to its
@@ -1440,7 +1493,7 @@ module tb_shaper;
     end
     if (!waiting[1]) error("the 64 kb/s node is not waiting");
     configure(1, rate_field(100.0e9), rate_field(10.0e9), 1500, 1500, TableOk);
-    returned_by = cycle + RevolutionCycles + 200;
+    returned_by = cycle + RewriteCycles + 200;
     while (waiting[1] && cycle < returned_by) @(negedge clk);
     if (waiting[1]) error("a node on the wheel did not come back after its rate was raised");
     drain();
@@ -1496,6 +1549,7 @@ module tb_shaper;
       if (selected("wheel_reads")) case_wheel_reads();
       if (selected("refresh_meets_wheel")) case_refresh_meets_wheel();
       if (selected("cir_return_squash")) case_cir_return_squash();
+      if (selected("event_queue_full")) case_event_queue_full();
       if (selected("rate_decades")) case_rate_decades(1'b0);
       if (selected("rate_change")) case_rate_change();
       if (selected("timestamp_wrap")) case_timestamp_wrap();
