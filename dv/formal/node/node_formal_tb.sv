@@ -365,7 +365,7 @@ module node_formal_tb
   ) || (pick_decision.valid && pick_decision.child == ins_child_choice &&
         pick_decision.action == DoServe && pick_decision.tier == TierExcess));
 
-  assign ins_read = live && phase_q && ins_go &&
+  assign ins_read = live && phase_q && ins_go && 32'(ins_child_choice) < NumChildren &&
       (!(ins_kind == 2'd1 || (ins_kind == 2'd2 && ins_bits[0])) || return_allowed) &&
       (ins_kind != 2'd2 || cir_return_allowed);
   assign ins_commit = live && !phase_q && ins_pending_q;
@@ -703,6 +703,7 @@ module node_formal_tb
   // register holds what its RAM holds when the data is used.
   logic records_aligned;
   logic insertion_aligned;
+  logic indices_in_range;
   logic queue_well_formed;
   logic list_reads_current;
   logic flag_reads_current;
@@ -758,6 +759,23 @@ module node_formal_tb
     end
 
     insertion_aligned = phase_q || !ins_pending_q || u_list.ins_child_q == ins_child_q;
+
+    // Child and parent numbers held in registers name children and parents of the level.
+    indices_in_range = 32'(pick_parent_q) < NumParents &&
+        32'(u_list.deferred_parent_q) < NumParents &&
+        (!ins_pending_q || 32'(ins_child_q) < NumChildren) &&
+        (!u_list.deferred_q || 32'(u_list.deferred_child_q) < NumChildren);
+    for (int c = 0; c < NumChildren; c++) begin
+      if (32'(parent_of[c]) >= NumParents) begin
+        indices_in_range = 1'b0;
+      end
+    end
+    for (int i = 0; i < PopStages; i++) begin
+      if (decision_q[i].valid && (32'(decision_q[i].child) >= NumChildren ||
+          32'(decision_q[i].parent) >= NumParents)) begin
+        indices_in_range = 1'b0;
+      end
+    end
 
     // Queued bits are wheel sets and entry clears.
     queue_well_formed = 1'b1;
@@ -869,8 +887,13 @@ module node_formal_tb
   // apply's write.
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      sweep_in_range : assert (32'(init_count_q) <= InitCount);
+      registers_in_range : assert (indices_in_range);
+    end
     if (rst_n && !init_done) begin
       quiet_until_swept : assert (init_quiet);
+      sweep_in_phase : assert (phase_q == init_count_q[0]);
     end
     if (live) begin
       ram_copies_equal : assert (copies_equal);
@@ -898,8 +921,14 @@ module node_formal_tb
     end
   end
 `else
+  sweep_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(init_count_q) <= InitCount);
+
   quiet_until_swept :
   assert property (@(posedge clk_i) disable iff (!rst_n) !init_done |-> init_quiet);
+
+  sweep_in_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !init_done |-> phase_q == init_count_q[0]);
 
   ram_copies_equal :
   assert property (@(posedge clk_i) disable iff (!live) copies_equal);
@@ -913,6 +942,9 @@ module node_formal_tb
 
   insertion_follows_read :
   assert property (@(posedge clk_i) disable iff (!live) insertion_aligned);
+
+  registers_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n) indices_in_range);
 
   queued_bits_well_formed :
   assert property (@(posedge clk_i) disable iff (!live) queue_well_formed);
