@@ -374,17 +374,15 @@ Verification gaps
   X into the excess list in the slot where the pick pops the head of that
   list, which ``pick_pop_allowed_o`` does not foresee, so the pop record
   loses its node. That second case was not reproduced from reset.
-- The proof of the node list engine (``make formal-node``, task ``prove``,
-  listed as ``formal-node-prove``) is not decided within its 600 s limit.
-  Its properties pass the three harness runs, and the run with CIR returns
-  left free fails as the item above says. ``flag_queue_room`` is left out
-  of the proof, because no bound on the queue that the induction could
-  carry was found. The queue holds at most two bits per slot from three
-  sources (a stale pop at three free entries, and squashes that drain only
-  at their own list apply two slots later), so three PIR squashes in a row
-  right after a stale pop, with an insertion in every phase 0, look able to
-  fill it. No run has shown that, and ``a_queue_room`` in ``tu_node_flags``
-  checks it in every simulation.
+- The proof of the node list engine (``make formal-node``, task ``prove``)
+  leaves ``flag_queue_room`` out, because no bound on the flag queue that
+  the induction could carry was found. With it, the step at depth 3 starts
+  from a queue with all eight entries taken. The queue holds at most two
+  bits per slot from three sources (a stale pop at three free entries, and
+  squashes that drain only at their own list apply two slots later), so
+  three PIR squashes in a row right after a stale pop, with an insertion in
+  every phase 0, look able to fill it. No run has shown that, and
+  ``a_queue_room`` in ``tu_node_flags`` checks it in every simulation.
 - Before this release the bounded check read the sources with
   ``SYNTHESIS`` defined, so it checked only the harness assertions and none
   of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.

@@ -1175,7 +1175,12 @@ the excess list is in flight, because of the known failure of that case
 ``read_slang`` does not take, so the proof reads the sources with
 ``SYNTHESIS`` defined and the harness carries the properties. Lists are
 checked in phase 1, between the deferred link of phase 0 and the list
-apply's write.
+apply's write. The induction runs at depth 3, so the two states it assumes
+before the one it checks always include a phase 1 state with the lists
+checked. Yices left the step open at depths 3 and 4. The range properties
+hold trivially at 4 children. They let the harness run at smaller sizes,
+where the counterexamples of the induction were searched, and at 1 x 4 and
+2 x 2 the induction closes in under three minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1208,6 +1213,10 @@ apply's write.
        ``insertion_follows_read``, ``quiet_until_swept``
      - RAM copies agree, committed and excess listings follow ``excess``,
        and nothing moves before the initialization sweep ends
+   * - ``sweep_in_range``, ``sweep_in_phase``, ``registers_in_range``
+     - the sweep count stops at its end and keeps step with the slot phase,
+       and every child and parent number held in a register names a child or
+       parent of the level
 
 The harness also runs under Verilator in ``make formal-node``
 (``dv/formal/node/node_formal_sim.sv``, 400,000 cycles, fill and drain
@@ -1258,8 +1267,9 @@ and depth 4 by overflow.
        ``live_child_listed`` at cycle 95,076 and is listed as known failing
        (``formal-node-cir_return``)
    * - ``make formal-node``, proof at 2 parents and 4 children
-     - k-induction, smtbmc with Yices, depth 4, without ``flag_queue_room``
-     - undecided at 600 s, listed as known failing (``formal-node-prove``)
+     - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
+     - proved, 571 s wall and 308 s CPU on a machine at load 15 (limit
+       1,500 s)
 
 Coverage of the requirements
 ----------------------------
