@@ -1071,8 +1071,8 @@ return would show.
 Formal proofs
 -------------
 
-``make formal-qm``, ``make formal-node`` and ``make formal-fifo`` run
-SymbiYosys. Each property is
+``make formal-qm``, ``make formal-node``, ``make formal-fifo`` and
+``make formal-batch`` run SymbiYosys. Each property is
 written twice in the assertion section of its module or harness: as an
 immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
@@ -1232,7 +1232,9 @@ queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
 It checks pop order, the count, both flags, a held ``pop_valid_o`` with
 stable data, a held ``push_ready_o``, and every stored entry against the
 reference. Depth 1 has a single slot, depth 3 wraps its pointers by compare
-and depth 4 by overflow.
+and depth 4 by overflow. The harness does not run in simulation, because
+``tu_fifo`` carries the same checks against its own reference queue as
+concurrent SVA, which run in every bench that uses the cell.
 
 .. list-table::
    :header-rows: 1
@@ -1244,6 +1246,14 @@ and depth 4 by overflow.
      - k-induction, smtbmc with Yices, depth 4
      - proved at depths 1, 3 and 4, induction closes at 2 steps, about 1 s
        each
+   * - ``make formal-batch``, harness run
+     - Verilator, seed 3141, 200,000 cycles
+     - passes, 1,937 commits of three entries applied, 2,181 refused at a
+       check, 787 at a write and 666 partial, 2,774 stages that replaced an
+       entry
+   * - ``make formal-batch``, proofs at three entries
+     - PDR per property, and a cover run of 40 cycles with Bitwuzla
+     - 15 properties proved, every result reached, about two minutes in all
    * - ``make formal-qm``, harness run
      - Verilator, seed 2718
      - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496

@@ -223,22 +223,39 @@ module batch_formal_tb
   end
 
   // PROPERTIES
+  logic check_request;
+  logic write_request;
+  logic finished;
+  logic check_in_order;
+  logic write_in_order;
+  logic unwritten_expected;
+
+  assign check_request = rst_n && table_req_valid && table_req.check;
+  assign write_request = rst_n && table_req_valid && !table_req.check;
+  assign finished = rst_n && done && !done_seen_q;
+  assign check_in_order = 32'(checks_sent_q) < Entries &&
+      table_req.table_id == expected_check.table_id && table_req.index == expected_check.index &&
+      table_req.data == expected_check.data;
+  assign write_in_order = writes_sent_q < count_q &&
+      table_req.table_id == expected_write.table_id && table_req.index == expected_write.index &&
+      table_req.data == expected_write.data;
+  assign unwritten_expected = result == 2'd0 ? unwritten == '0 : writes_sent_q == '0 ?
+      unwritten == Entries'((1 << count_q) - 1) :
+      unwritten == Entries'(((1 << count_q) - 1) & ~((1 << failed_entry) - 1));
+
+`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
-      if (table_req_valid && table_req.check) begin
-        checks_in_staging_order :
-        assert (32'(checks_sent_q) < Entries && table_req.table_id == expected_check.table_id
-            && table_req.index == expected_check.index && table_req.data == expected_check.data);
+      if (check_request) begin
+        checks_in_staging_order : assert (check_in_order);
       end
-      if (table_req_valid && !table_req.check) begin
-        writes_in_commit_order :
-        assert (writes_sent_q < count_q && table_req.table_id == expected_write.table_id
-            && table_req.index == expected_write.index && table_req.data == expected_write.data);
+      if (write_request) begin
+        writes_in_commit_order : assert (write_in_order);
       end
-      if (done && !done_seen_q && result == 2'd0) begin
+      if (finished && result == 2'd0) begin
         applied_without_refusal : assert (!bad_seen_q && writes_sent_q == count_q);
       end
-      if (done && !done_seen_q && result != 2'd0) begin
+      if (finished && result != 2'd0) begin
         refusal_names_entry_and_code :
         assert (bad_seen_q && failed_entry == bad_position_q && failed_code == bad_status_q);
       end
@@ -246,14 +263,37 @@ module batch_formal_tb
       if (!busy) begin
         staged_count_matches : assert (staged == copy_count_q);
       end
-      if (done && !done_seen_q) begin
-        unwritten_from_refusal :
-        assert (result == 2'd0 ? unwritten == '0 : writes_sent_q == '0 ?
-            unwritten == Entries'((1 << count_q) - 1) :
-            unwritten == Entries'(((1 << count_q) - 1) & ~((1 << failed_entry) - 1)));
+      if (finished) begin
+        unwritten_from_refusal : assert (unwritten_expected);
       end
     end
   end
+`else
+  checks_in_staging_order :
+  assert property (@(posedge clk_i) disable iff (!rst_n) check_request |-> check_in_order);
+
+  writes_in_commit_order :
+  assert property (@(posedge clk_i) disable iff (!rst_n) write_request |-> write_in_order);
+
+  applied_without_refusal :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      finished && result == 2'd0 |-> !bad_seen_q && writes_sent_q == count_q);
+
+  refusal_names_entry_and_code :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      finished && result != 2'd0 |->
+      bad_seen_q && failed_entry == bad_position_q && failed_code == bad_status_q);
+
+  requests_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      table_req_valid |-> hold && init_done_q);
+
+  staged_count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !busy |-> staged == copy_count_q);
+
+  unwritten_from_refusal :
+  assert property (@(posedge clk_i) disable iff (!rst_n) finished |-> unwritten_expected);
+`endif
 
   // REACHED OUTCOMES
   logic replaced_q;
@@ -263,6 +303,7 @@ module batch_formal_tb
     else if (stage_valid && copy_replace) replaced_q <= 1'b1;
   end
 
+`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_n && done && !done_seen_q) begin
       reach_applied_full : cover (result == 2'd0 && 32'(count_q) == Entries);
@@ -272,5 +313,6 @@ module batch_formal_tb
       reach_replaced_full : cover (result == 2'd0 && 32'(count_q) == Entries && replaced_q);
     end
   end
+`endif
 
 endmodule
