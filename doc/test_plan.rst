@@ -1278,7 +1278,7 @@ concurrent SVA, which run in every bench that uses the cell.
        (``formal-node-cir_return``)
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
-     - proved, 571 s wall and 308 s CPU on a machine at load 15 (limit
+     - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
        1,500 s)
 
 Coverage of the requirements
