@@ -1145,7 +1145,8 @@ records left, the lag and lateness bounds) run in every case.
 Formal proofs
 -------------
 
-``make formal-qm`` and ``make formal-fifo`` run SymbiYosys. Each property is
+``make formal-qm``, ``make formal-node``, ``make formal-fifo`` and
+``make formal-batch`` run SymbiYosys. Each property is
 written twice in the assertion section of its module or harness: as an
 immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
@@ -1223,12 +1224,91 @@ choices (``dv/formal/qm/qm_formal_sim.sv``, 400,000 cycles, alternating fill
 and drain periods of 400 cycles), which must see the lists full and a send
 whose successor came from the link record.
 
+The list-engine harness (``dv/formal/node/node_formal_tb.sv``) drives
+``tu_node_list`` as the subscriber level uses it (shared committed and
+excess listings, four slots from the pick to the list apply) with 2 parents,
+4 children and a child-to-parent map chosen freely at reset. It plays the
+rest of the node scheduler within the contract of the node-scheduler section
+of the microarchitecture:
+
+- one pick per slot by the pick rules, with the bound compares left free,
+  and a held or stale pop only where ``pick_pop_allowed_o`` and
+  ``pick_clear_room_o`` allow it;
+- a squash at S5 of a send for its child's PIR (with the wheel set), for its
+  parent or for its port, which kills the younger decisions through that
+  node, and a list apply of every other decision with free class and shaper
+  results;
+- one insertion per slot: an activation or drain, a PIR return, a CIR return
+  alone or paired with a PIR return, or a node table write. A PIR return
+  comes only for a child that the harness put on the wheel and never while a
+  send of that child is in flight.
+
+The proof also holds a CIR return back while a decision of that child from
+the excess list is in flight, because of the known failure of that case
+(Known issues). The engine's own assertions are concurrent SVA, which
+``read_slang`` does not take, so the proof reads the sources with
+``SYNTHESIS`` defined and the harness carries the properties. Lists are
+checked in phase 1, between the deferred link of phase 0 and the list
+apply's write. The induction runs at depth 3, so the two states it assumes
+before the one it checks always include a phase 1 state with the lists
+checked. Yices left the step open at depths 3 and 4. The range properties
+hold trivially at 4 children. They let the harness run at smaller sizes,
+where the counterexamples of the induction were searched, and at 1 x 4 and
+2 x 2 the induction closes in under three minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``lists_distinct_and_linked``
+     - every list, in the RAM word and as a reader sees it with the pops in
+       flight merged, runs from head to tail through the next pointers with
+       every child once, each a child of that parent with its entry flag set
+   * - ``entries_in_lists``
+     - the children of a parent with an entry flag in a tier are exactly
+       that list, the link decided and not yet written, and the held pops in
+       flight, so no listed child is lost or held twice
+   * - ``live_child_listed``
+     - a child that serves in a tier and is not on the wheel has an entry
+       there
+   * - ``records_find_their_node``, ``records_follow_decisions``
+     - every pop that no list write has merged finds its node at the head,
+       oldest first, with the right entry behind it, and a stale pop's entry
+       stays clear until a write merges it
+   * - ``pick_view_matches``, ``apply_view_matches``, ``pick_flags_match``,
+       ``list_reads_match``, ``flag_reads_match``, ``next_reads_match``
+     - the views and read registers of the pick, the insertion and the list
+       apply hold the current lists and flags when they are used
+   * - ``flag_queue_room``, ``queued_bits_well_formed``
+     - the flag queue never drops a late bit, and holds only wheel sets and
+       entry clears
+   * - ``ram_copies_equal``, ``listings_follow_excess``,
+       ``insertion_follows_read``, ``quiet_until_swept``
+     - RAM copies agree, committed and excess listings follow ``excess``,
+       and nothing moves before the initialization sweep ends
+   * - ``sweep_in_range``, ``sweep_in_phase``, ``registers_in_range``
+     - the sweep count stops at its end and keeps step with the slot phase,
+       and every child and parent number held in a register names a child or
+       parent of the level
+
+The harness also runs under Verilator in ``make formal-node``
+(``dv/formal/node/node_formal_sim.sv``, 400,000 cycles, fill and drain
+periods of 600 cycles, one map drawn at reset), once with random
+choices, once with ``+stress`` (an insertion and a pick in every slot and
+bursts of squashes, which starve the drain of the flag queue), and once
+with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
+Each run must see full and empty lists, held and stale pops, a pop beside a
+deferred link and wheel returns.
+
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
 It checks pop order, the count, both flags, a held ``pop_valid_o`` with
 stable data, a held ``push_ready_o``, and every stored entry against the
 reference. Depth 1 has a single slot, depth 3 wraps its pointers by compare
-and depth 4 by overflow.
+and depth 4 by overflow. The harness does not run in simulation, because
+``tu_fifo`` carries the same checks against its own reference queue as
+concurrent SVA, which run in every bench that uses the cell.
 
 .. list-table::
    :header-rows: 1
@@ -1240,6 +1320,14 @@ and depth 4 by overflow.
      - k-induction, smtbmc with Yices, depth 4
      - proved at depths 1, 3 and 4, induction closes at 2 steps, about 1 s
        each
+   * - ``make formal-batch``, harness run
+     - Verilator, seed 3141, 200,000 cycles
+     - passes, 1,937 commits of three entries applied, 2,181 refused at a
+       check, 787 at a write and 666 partial, 2,774 stages that replaced an
+       entry
+   * - ``make formal-batch``, proofs at three entries
+     - PDR per property, and a cover run of 40 cycles with Bitwuzla
+     - 15 properties proved, every result reached, about two minutes in all
    * - ``make formal-qm``, harness run
      - Verilator, seed 2718
      - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496
@@ -1255,6 +1343,17 @@ and depth 4 by overflow.
      - undecided: the induction step is still open when the target stops
        it at 600 s. It is listed as known failing
        (``formal-qm-descriptors16``), so it does not fail CI
+   * - ``make formal-node``, harness runs
+     - Verilator, seed 1618
+     - ``random`` passes (45,196 full lists, 12,653 held and 808 stale
+       pops, 7,998 wheel returns), ``stress`` passes (53,659 full lists,
+       15,137 held and 1,661 stale pops), ``cir_return`` fails
+       ``live_child_listed`` at cycle 95,076 and is listed as known failing
+       (``formal-node-cir_return``)
+   * - ``make formal-node``, proof at 2 parents and 4 children
+     - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
+     - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
+       1,500 s)
 
 Coverage of the requirements
 ----------------------------
