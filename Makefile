@@ -47,13 +47,13 @@ all: lint elab test
 # CI
 # Every bench is built first, with coverage counters, beside lint and elab. The tests,
 # the proofs and the mutants then run side by side on those builds, and the coverage
-# report reads the data the tests wrote. Half the cores go to the top-level tests and
-# a quarter to the mutants, and at most half as many targets as cores run at once,
-# so that every run keeps a core to itself and meets its time limit on two cores.
+# report reads the data the tests wrote. Three eighths of the cores go to the
+# top-level tests, a quarter to the mutants and one each to the other targets, so
+# that every run keeps a core to itself and meets its time limit on two cores too.
 CI_BUILDS := build-top build-benches lint elab
-CI_STAGES := test-top mutants formal-qm test-shaper formal-batch $(filter-out test-shaper,$(UNIT_TESTS)) formal-fifo
-CI_PARALLEL = $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
-CI_TOP_PARALLEL = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+CI_STAGES := test-top $(UNIT_TESTS) $(filter-out coverage-report,$(SIGNOFF))
+CI_PARALLEL = $(shell echo $$(( $(JOBS) / 2 + 1 > 2 ? $(JOBS) / 2 + 1 : 2 )))
+CI_TOP_PARALLEL = $(shell echo $$(( $(JOBS) * 3 / 8 > 1 ? $(JOBS) * 3 / 8 : 1 )))
 CI_MUTANT_JOBS = $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
 
 ci:
@@ -97,7 +97,7 @@ elab:
 STAGE_PARALLEL ?= 1
 STAGE_LOGS ?= $(RESULTS)
 STAGE_TIMES = $(RESULTS)/times.log
-LONG_TESTS := build-top test-top mutants formal-qm test-shaper  # started first, as they take longest
+LONG_TESTS := build-top test-top mutants formal-qm test-shaper formal-node  # started first, as they take longest
 timed = /usr/bin/time -a -o $(STAGE_TIMES) -f "$(1) %e %U %S"
 
 test:

@@ -107,8 +107,9 @@ which runs these targets:
 `.ci/run` runs `make ci` and ends with one line that sums every target.
 `make ci` first builds every bench once, with coverage counters under
 `build/coverage`, beside `lint` and `elab`. The tests, the formal targets and
-the mutants then run side by side on those builds, with half of the cores for
-the top-level tests and a quarter for the mutants, and `coverage` reports over
+the mutants then run side by side on those builds, with three eighths of the
+cores for the top-level tests, a quarter for the mutants and one for each other
+target, and `coverage` reports over
 the data files the tests wrote (`make coverage` does both on its own). A
 mutant is built in its own copy of the tree exactly as its bench was, and
 every build goes through ccache, so a mutant compiles only the C++ files its
