@@ -395,10 +395,12 @@ Verification gaps
   ``make mutants`` fails. The fault makes every op in the last stage count
   as a decision write, which drops more refresh and wheel visits of the same
   node and delays their returns. Before the rework it was killed by a PIR
-  return 27 cycles late against the bound of 26. With the reworked wheel and
-  the fault, ``exact_check`` returns within 17 cycles and every case of the
-  shaper bench passes. It needs a new test, because the two waivers are
-  taken.
+  return 27 cycles late against the bound of 26. With the 4,096-slot wheel
+  and the fault, ``exact_check`` returns within 17 cycles, every case of the
+  shaper bench passes, and so do the top-level tests ``shape_strict_wait``,
+  ``shape_rate_change``, ``throughput_shaped``, ``shape_sibling_control``,
+  ``shape_committed`` and ``shape_rates``. It needs a new test, because the
+  two waivers are taken.
 - The queue-manager proof at the 16 descriptors of the requirements
   (``make formal-qm``, task ``descriptors16``) is not decided. Its induction
   step at depth 2 is still open when the target stops it at 600 s (900 s
