@@ -347,10 +347,12 @@ Verification gaps
   the mutants side by side. Its stages were timed one at a time with
   ``JOBS=2`` on an 8-core machine that was also running a full-size
   synthesis and other builds (load 7 to 14), so the CPU seconds below are
-  the firmer figures. From them we expect about 22 minutes on 8 cores and
-  about 65 minutes on 2 cores. On 8 cores the end is set by the top-level
-  build, whose longest C++ file takes about 400 s alone, and then by
-  ``formal-qm``, whose undecided proof runs to its 600 s limit.
+  the firmer figures. ``formal-node`` was not timed here. From them we
+  expect about 25 minutes on 8 cores and about 70 minutes on 2 cores. On 8
+  cores the end is set by the top-level build, whose longest C++ file (the
+  test program, one coroutine of about 86,000 lines) takes about 400 s
+  alone, and then by ``formal-qm``, whose undecided proof runs to its 600 s
+  limit.
 
   .. list-table::
      :header-rows: 1
@@ -373,6 +375,9 @@ Verification gaps
      * - nine unit bench runs (``test-shaper`` 654 and 625 of them)
        - 757
        - 726
+     * - wheel bench build and run (``test-wheel``)
+       - 93
+       - 113
      * - ``formal-qm``
        - 758
        - about 750, of which 600 in the undecided proof
