@@ -342,17 +342,20 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` has not been timed to its end on a clean clone since
-  ``make ci`` builds every bench first and runs the tests, the proofs and
-  the mutants side by side. Its stages were timed one at a time with
-  ``JOBS=2`` on an 8-core machine that was also running a full-size
-  synthesis and other builds (load 7 to 14), so the CPU seconds below are
-  the firmer figures. ``formal-node`` was not timed here. From them we
-  expect about 25 minutes on 8 cores and about 70 minutes on 2 cores. On 8
+- ``.ci/run`` on a clean clone took 2,824 s (47 minutes) and 9,149 CPU
+  seconds on an 8-core, 24 GiB machine that was also running layouts, proofs
+  and other builds (load 9 to 25). Every target passed except ``mutants``
+  (``m40``, below). The same 8 cores alone should take about 25 minutes,
+  but that has not been shown, and no run was made on 2 cores. From the CPU
+  seconds, with the time the undecided proof of ``formal-qm`` spends in a
+  solver that ``time`` does not count, we expect about 85 minutes there.
+  In that run ``build-top`` took 1,042 s, ``test-top`` 1,662 s, ``mutants``
+  1,777 s and ``formal-qm`` 1,124 s of wall time (``make times``). On 8
   cores the end is set by the top-level build, whose longest C++ file (the
   test program, one coroutine of about 86,000 lines) takes about 400 s
-  alone, and then by ``formal-qm``, whose undecided proof runs to its 600 s
-  limit.
+  alone, and then by the mutants and ``formal-qm``, whose undecided proof
+  runs to its 600 s limit. The stages were also timed one at a time with
+  ``JOBS=2`` on the same loaded machine:
 
   .. list-table::
      :header-rows: 1

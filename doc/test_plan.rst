@@ -1572,14 +1572,15 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - a commit of eight entries ending with result 0
      - ``test-cfg``
 
-One ``make coverage`` over the data of the unit benches and the top-level
-tests that pass, and one ``make mutants``, gave these figures on the tree
-with the node scheduler and shaper rework. Every RTL file with logic has
-data, and the report gives the figures of each file. Two files are under
-90%, each by one branch. ``tu_tick`` has 4 of 5, because no test writes a
-``TICK`` of 0, and ``tu_shaper_check`` has 7 of 8, because no PIR bucket
-falls below the floor of the check. The coverage figures were not measured
-again after the later queue-manager, FIFO and batch changes.
+One ``.ci/run`` on a clean clone of the tree with the 4,096-slot wheel, the
+node list proof and the rows drawn for the node pipe and shaper level gave
+these figures through ``make coverage`` and ``make mutants``. Every RTL file
+with logic has data, and the report gives the figures of each file and each
+unit. Four files are under 90%. ``tu_qm`` has 88.3% of its lines and
+``tu_qm_free`` 89.3%, which leaves the queue-manager unit at 88.5% of its
+lines. ``tu_tick`` has 4 of 5 branches, because no test writes a ``TICK``
+of 0, and ``tu_shaper_check`` 7 of 8, because no PIR bucket falls below the
+floor of the check.
 
 .. list-table::
    :header-rows: 1
@@ -1589,16 +1590,17 @@ again after the later queue-manager, FIFO and batch changes.
      - Measured
    * - Lines of the RTL covered (``make coverage``)
      - 90%
-     - 99.2% (3,308 of 3,333)
+     - 98.1% (3,624 of 3,693)
    * - Branches of the RTL covered (``make coverage``)
      - 90%
-     - 98.3% (1,387 of 1,411)
+     - 97.3% (1,514 of 1,556)
    * - Cover points hit (``make coverage``)
-     - all 16 of this plan
-     - 16, and the 17th point of the RTL
+     - all of this plan
+     - 18 of 18, and 19 of 19 in the RTL
    * - Mutant rows (``make mutants``)
      - each killed by its case or proved equivalent, at most two waived
-     - 37 killed, 4 proved equivalent by eqy, 2 waived (m04, m08), of 43
+     - 38 killed, 5 proved equivalent by eqy, 2 waived (m04, m08) and 1
+       survived (m40, see the known issues), of 46
 
 Results
 -------
