@@ -1,18 +1,21 @@
 # Queue-manager checks with 4 queues: a random run of the harness, a bounded check of 10
-# cycles and the unbounded proof at 16 descriptors, and the unbounded proof at 4.
+# cycles and the unbounded proof at 16 descriptors, the unbounded proof at 4, a cover run at
+# 16 that fills every descriptor and reuses a returned pointer, and the unbounded proof of the
+# free list alone at 16.
 QM_FORMAL_BUILD := $(BUILD)/formal-qm
 QM_HARNESS_SEED ?= 2718
-QM_FORMAL_TASKS := bounded16 descriptors4 descriptors16
+QM_FORMAL_TASKS := bounded16 descriptors4 descriptors16 reach16 free16
 QM_HARNESS_SOURCES := rtl/tu_pkg.sv rtl/tu_macro_pkg.sv rtl/tu_init_sweep.sv rtl/tu_ram_1rw.sv \
   rtl/tu_ram_1r1w.sv $(shell cat rtl/qm.f) dv/formal/qm/qm_formal_tb.sv dv/formal/qm/qm_formal_sim.sv
 
 .PHONY: formal-qm
 
 # The harness runs first under Verilator with the shared RAM cells, so every property of the
-# proof is also checked as concurrent SVA. The proofs then run with the RAM models. With the
-# invariants of the proof each step of the bounded check costs far more than with the old
-# harness, and 12 steps already take minutes, so it stops at 10. A task listed in
-# dv/tests/known_failing.txt as formal-qm-<task> is reported as known failing.
+# proof is also checked as concurrent SVA. The proofs then run with the RAM models. The
+# bounded check stops at 10 cycles because its steps take close to two minutes each by
+# cycle 19, while every descriptor is first held at cycle 37, so full lists are left to the
+# proofs and the cover run. A task listed in dv/tests/known_failing.txt as formal-qm-<task>
+# is reported as known failing.
 formal-qm:
 	rm -rf $(QM_FORMAL_BUILD)
 	mkdir -p $(QM_FORMAL_BUILD)

@@ -468,4 +468,29 @@ module qm_formal_tb
   assert property (@(posedge clk_i) disable iff (!rst_n) pipeline_held);
 `endif
 
+  // REACHED STATES
+  // A pointer is reused once the counter has handed out every pointer and a send has
+  // returned one through the free RAM.
+  logic reused_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      reused_q <= 1'b0;
+    end else if (enq_valid && 32'(u_qm.u_free.fresh_q) == NumDescriptors) begin
+      reused_q <= 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      reach_all_held : cover (32'(in_use_q) == NumDescriptors);
+      reach_reused_pointer : cover (reused_q);
+      reach_all_held_after_reuse : cover (32'(in_use_q) == NumDescriptors && reused_q);
+      reach_append_behind_send :
+      cover (u_qm.apply_send && !u_qm.commit_i.link_valid && u_qm.record_hit);
+    end
+  end
+`endif
+
 endmodule
