@@ -1068,6 +1068,80 @@ window of a few packets is enough at low rates. What it measures is the rate
 quantization and any refill lost at the burst cap, which is where a late
 return would show.
 
+Wheel bench
+-----------
+
+``make test-wheel`` runs ``dv/unit/wheel/tb_wheel.sv`` against
+``tu_shaper_wheel`` at the subscriber size (8,192 records, 4,096 slots) with a
+fixed seed. ``CASE=<name>`` runs one case. The bench plays the arm, the
+short-wait list and the table commands of the level. Its list holds 32
+records and visits the first due record once per visit gap. In the
+closed-loop cases a visited record is pushed again 10 cycles later with a new
+wait. Expiries are sent only while ``busy_o`` is low and only for records
+that are linked.
+
+The model keeps the place and the unwrapped due step of every record. At
+every move it checks that:
+
+- the record is on the wheel and ``move_due_o`` is its due step, the step of
+  an expiry included,
+- the record is moved no earlier than the slot before its due slot,
+- no record pushed ahead of the scanner is moved while an earlier slot still
+  holds one.
+
+After each case the wheel is drained, and every record must have been moved
+with no move offered on the empty wheel. The wheel's own assertions (one
+record per wait, walks only from the record's own slot, no slot passed with
+records left, the lag and lateness bounds) run in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Passes when
+   * - ``mixed_port``
+     - 3,596 records waiting 3,300 to 3,420 steps and 500 waiting 270 to
+       290, pushed every 2 cycles and again after each visit, a visit in
+       every cycle
+     - every record reaches the list before its due step
+   * - ``far_all``
+     - 8,000 records due 17,000 to 57,000 steps ahead pushed back to back,
+       then 192 records due just after the 250 slots that hold the far
+       records
+     - every record moved within 808 cycles of the start of its due slot
+       (the lag bound plus one step)
+   * - ``same_slot``
+     - 300 back-to-back pushes with one due step, eight runs of 40 pushes
+       into the scanner's own slot while it detaches, and 400 arm pushes
+       into a slot while the scanner re-pushes 500 far records into it
+     - the model checks
+   * - ``expiry_walk``
+     - an expiry every 64 to 100 cycles, 80% of them for records due in the
+       next two slots, runs of up to 24 back-to-back pushes, 40% of the
+       cycles without room in the list
+     - every expired record moved with its new due step
+   * - ``wrap``
+     - the 20-bit step count wraps under 3,000 closed-loop records and 100
+       far records
+     - the model checks
+   * - ``reset_mid``
+     - three resets of 2 to 4 cycles in mid-traffic, each followed by a push
+       in the first cycle after it
+     - no record pushed before a reset is moved after it
+   * - ``full_list``
+     - 3,000 records waiting 0 to 12 steps and 1,000 waiting 13 to 400,
+       pushed back to back, a visit every 8 cycles
+     - the model checks
+   * - ``arm_runs``
+     - 6,000 far records, then 2,192 closed-loop records pushed back to back
+       while the scanner walks the far ones
+     - the model checks
+   * - ``random``
+     - three quarters of the records with waits of 8 to 40,000 steps, an
+       expiry every 200 cycles, a visit every 2 cycles
+     - the model checks
+
 Formal proofs
 -------------
 
@@ -1361,6 +1435,7 @@ Coverage of the requirements
        every cover point below hit
      - ``make coverage`` over the data of every unit bench and every
        top-level test in CI, with a line and branch figure for each RTL file
+       and for each unit file list of ``rtl/tu_tm.f``
    * - One-line faults drawn across the units, each killed by its test
      - ``make mutants``, each row of ``dv/mutants/mutants.tsv`` run against
        the one bench case or top-level test named in the row
@@ -1686,8 +1761,9 @@ Shaping results
 ---------------
 
 The shaping tests were run after the node scheduler and the shaper engine
-were reworked for shaped throughput, on the ``make build-top`` binary, each
-test alone with the state seed of ``make test-top``. Rates are given as
+were reworked for shaped throughput, on the ``make build-top`` binary with
+the 4,096-slot wheel, each test alone with the state seed of ``make
+test-top``. Rates are given as
 measured over configured. The rows that say so were measured before the
 rework and have not been repeated.
 
@@ -1728,7 +1804,7 @@ rework and have not been repeated.
    * - ``shape_strict_bulk`` strict waits against the bound from the return
      - 0 cycles over or less, four or more packets meeting a spending bulk
        packet, port quiet 624 cycles or less
-     - 145 cycles over at worst (5 of 98 over, fails), 4 packets, 524 cycles
+     - 108 cycles over at worst (3 of 194 over, fails), 8 packets, 524 cycles
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
@@ -1737,7 +1813,7 @@ rework and have not been repeated.
    * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
        burst
      - 1 enqueue and 1 dequeue per 2 cycles
-     - 1.000 and 1.000, with 16 departures that left a bucket spent in the
+     - 1.000 and 1.000, with 21 departures that left a bucket spent in the
        window
      - ``make test-top``
    * - ``shape_open_writeback``, reset entries written back
@@ -1766,34 +1842,33 @@ rework and have not been repeated.
      - ``make test-top``
    * - ``shape_committed_refill_full``
      - 10 Mb/s within 1%
-     - 1.0024 (42 packets over 20.4 million cycles)
+     - 1.0000 (42 packets over 20.4 million cycles)
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.0000 to 1.0001, and 1.0003 to 1.0007
+     - 1.0000 to 1.0002, and 1.0000 to 1.0007
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 1.0011, at 0.7148 dequeues per slot
+     - 1.0011, at 0.7147 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0149, with 0.2692 of the slots idle
+     - 0.0000 and 0.0148, with 0.2694 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%
-     - before the rework: 62 within 1%, the 100 Gb/s cases with a 1,500 B
-       burst at 0.70 to 0.99 and a subscriber at 1 Gb/s with 64 B at 0.9525
+     - 72 within 1%, 0.9976 to 1.0053
      - ``make test-shaping``
    * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
      - 1.00 within 1%
-     - before the rework: 71 within 1%, a subscriber at 100 Gb/s with 64 B
-       and a 1,500 B burst at 0.9784
+     - 71 within 1%, a subscriber at 1 Gb/s with 64 B and a 1,500 B burst
+       at 0.9726 (fails), the others 0.9969 to 1.0062
      - ``make test-shaping``
    * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
      - 1.00 within 1%
-     - before the rework: 0.9998 to 1.0006
+     - 0.9998 to 1.0003
      - ``make test-shaping``
    * - ``shape_idle_wrap_full``, four wraps (33.6 million idle cycles)
      - 18 and 18
@@ -1801,5 +1876,6 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_sibling_change_full`` over 1,000,000 packets
      - 1.00 within 1%, then 3.00 within 1%
-     - 0.9600 (999,717 packets, fails), then 2.9906
+     - with the 512-slot wheel: 0.9600 (999,717 packets, fails), then
+       2.9906
      - ``make test-shaping``
