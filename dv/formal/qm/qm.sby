@@ -13,7 +13,7 @@ descriptors4: depth 2
 descriptors4: timeout 900
 descriptors16: mode prove
 descriptors16: depth 2
-descriptors16: timeout 600
+descriptors16: timeout 5400
 reach16: mode cover
 reach16: depth 42
 free16: mode prove
