@@ -399,20 +399,13 @@ Verification gaps
   the fault, ``exact_check`` returns within 17 cycles and every case of the
   shaper bench passes. It needs a new test, because the two waivers are
   taken.
-- The queue-manager proof at the 16 descriptors of the requirements
-  (``make formal-qm``, task ``descriptors16``) is not decided. Its induction
-  step at depth 2 is still open when the target stops it at 600 s (900 s
-  and other engines did not decide it either). ABC's PDR on the same
-  properties ran 1,200 s without a result, and k-induction with Yices at
-  depth 2 did not finish either. It stays in the target as a
-  known failure, listed as ``formal-qm-descriptors16`` in
-  ``dv/tests/known_failing.txt``, so it does not fail CI. The same
-  properties are proved at 4 descriptors by the same target (158 s), and at
-  16 they pass a bounded check of 10 cycles from reset, the harness run and
-  the proof and unit builds of ``make test-qm``. The bounded check was 20
-  cycles with the lighter harness of earlier releases. With the proof's
-  invariants its twelfth step alone took over two minutes, so it stops at
-  10, which does not reach a full free list.
+- The queue-manager proof at the 16 descriptors of the requirements takes
+  1,852 s (1,807 s CPU), so it runs outside CI in ``make formal-qm-long``.
+  CI proves the same properties at 4 descriptors and the free list alone at
+  16 (``make formal-qm``). The bounded check at 16 stops at 10 cycles, short
+  of a full list at cycle 37, because its steps take close to two minutes
+  each by cycle 19. The cover run of ``make formal-qm`` shows that the
+  harness reaches full lists and reused pointers from reset.
 - The list engine of the node scheduler can leave a subscriber serving in
   its excess list with no entry there (``make formal-node``, harness run
   ``cir_return``, listed as ``formal-node-cir_return``). A decision takes X

@@ -1146,7 +1146,9 @@ Formal proofs
 -------------
 
 ``make formal-qm``, ``make formal-node``, ``make formal-fifo`` and
-``make formal-batch`` run SymbiYosys. Each property is
+``make formal-batch`` run SymbiYosys in CI, and ``make formal-qm-long`` runs
+the queue-manager proof at 16 descriptors outside it, because that proof
+takes about half an hour. Each property is
 written twice in the assertion section of its module or harness: as an
 immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
@@ -1216,6 +1218,16 @@ sequence number less the sends of its queue. These properties are checked:
      - harness
      - the two pops in flight name positions 0 and 1 of their queues with
        the right links, and the harness counts agree with the design
+
+The free list is also proved alone at 16 descriptors
+(``dv/formal/qm/free_formal_tb.sv``). That harness drives ``tu_qm_free``
+with a free set of owners: a pop hands its pointer to an owner in phase 1, as
+an enqueue does, and an owner gives back any pointer it holds in phase 0, as a
+send does. ``pop_pointer_unowned`` and ``pointers_held_once`` check what
+``enq_pointer_unowned``, ``free_or_owned`` and ``free_and_owned_total`` check
+in ``tu_qm``, together with the list's own assertions. The proofs map the RAM
+models to registers (``memory_map``), which took the proof at 4 descriptors
+from 156 s to about 50 s.
 
 The checks in ``tu_qm`` and ``tu_qm_free`` are built at 64 descriptors or
 fewer, so they run in the proof and unit builds of ``make test-qm``. The
@@ -1334,15 +1346,23 @@ concurrent SVA, which run in every bench that uses the cell.
        sends whose successor came from the link record
    * - ``make formal-qm``, bounded check at 16 descriptors
      - BMC, smtbmc with Bitwuzla, depth 10 from reset
-     - passes in 34 s on an idle machine (244 s under CI load)
+     - passes in 32 s. Ten cycles do not reach an append behind a send
+       (cycle 12 in the cover run) or a full list (cycle 37), so those
+       states rest on the proofs
+   * - ``make formal-qm``, cover run at 16 descriptors
+     - smtbmc with Bitwuzla, depth 42 from reset
+     - every cover reached in 168 s: an append behind a send at cycle 12,
+       all 16 descriptors held at 37, a pointer reused through the free
+       RAM at 39, and all held again after that reuse at 39
+   * - ``make formal-qm``, proof of the free list alone at 16 descriptors
+     - k-induction, smtbmc with Bitwuzla, depth 2
+     - proved, 34 s
    * - ``make formal-qm``, proof at 4 descriptors
      - k-induction, smtbmc with Bitwuzla, depth 2
-     - proved, 158 s
-   * - ``make formal-qm``, proof at 16 descriptors
+     - proved, 51 s
+   * - ``make formal-qm-long``, proof at 16 descriptors, outside CI
      - k-induction, smtbmc with Bitwuzla, depth 2
-     - undecided: the induction step is still open when the target stops
-       it at 600 s. It is listed as known failing
-       (``formal-qm-descriptors16``), so it does not fail CI
+     - proved, 1,852 s wall and 1,807 s CPU (limit 5,400 s)
    * - ``make formal-node``, harness runs
      - Verilator, seed 1618
      - ``random`` passes (45,196 full lists, 12,653 held and 808 stale
@@ -1381,8 +1401,9 @@ Coverage of the requirements
    * - No shaper sends beyond its bucket
      - model in every test
    * - Free list and queue lists proved at 16 descriptors and 4 queues
-     - ``make formal-qm``, proved at 4 descriptors and undecided at 16 (see
-       Formal proofs)
+     - ``make formal-qm-long`` outside CI. In CI, ``make formal-qm`` proves
+       the same properties at 4 descriptors and the free list alone at 16
+       (see Formal proofs)
    * - A queue empties exactly at its visit
      - ``empty_at_visit``
    * - A 9,216 B packet behind a 64 B quantum
