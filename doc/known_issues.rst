@@ -10,7 +10,7 @@ subscribers) is not.
 Failing tests and missed targets
 --------------------------------
 
-These shaping tests fail and stay in the suite, listed in
+These tests fail and stay in the suite, listed in
 ``dv/tests/known_failing.txt``. The figures come from ``make build-top`` on
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
@@ -50,15 +50,18 @@ with the state seed of ``make test-top``.
   per-child membership check of the list engine, which would show a child
   or group lost from its parent's list, is not built.
 
-- ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
-  a subscriber coming back from its PIR wait leave later than one maximum
-  packet at the port rate plus 48 cycles after its return, worst by 145
-  cycles (509 cycles against 387). In each case the port was held for the
-  credit of a 9,216 B packet of a sibling. The strict packet arrived while
-  its subscriber was spent, so its arrival could not end the hold, and the
-  return did not end it either. The port was never quiet for more than 524
-  cycles while a strict packet waited (limit 624), so the stall of finding T2
-  is not seen.
+- ``shape_strict_bulk`` (design-review finding T2): in the first sweep, 3 of
+  194 strict packets of a subscriber coming back from its PIR wait leave later
+  than one maximum packet at the port rate plus 48 cycles after its return,
+  worst by 108 cycles (5,263 cycles against 5,155). When this case was
+  first traced, the port was held for the credit of a 9,216 B packet of a
+  sibling each time, and the strict packet arrived while its subscriber was
+  spent, so neither its arrival nor the return ended the hold. The three
+  misses of this tree have not been traced. The second sweep, which places
+  17 strict packets in the 8 cycles before they would overtake the spending
+  bulk packet, meets the bound for every packet, and the port was never
+  quiet for more than 524 cycles while a strict packet waited (limit 624), so
+  the stall of finding T2 is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -84,20 +87,23 @@ with the state seed of ``make test-top``.
   stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
   return followed by a PIR return. Taking the pair in one insertion op raised
   the figure from 0.751. The rest of the loss has not been traced.
-- ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
-  but with every subscriber's PIR at 1.25 times its share of the random
-  load and a 1,500 B burst only 16 departures of the window left a bucket
-  spent. The run therefore shows that shapers in the path cost no slots,
-  not that spends and returns all through the run do.
-- A shadow batch can still end with result 2 in one case. A group-map entry
-  is checked while the group's subscribers are on the wheel or parked, and
-  one of them is linked into the group by a wheel return, a pause drain or a
-  queued activation before the entry is written. The configuration unit
-  then stops at that entry with result 2, and an assertion
-  (``write_answered_as_checked``) marks the case. The fix is for the node
-  scheduler to hold those insertions while ``batch_hold`` is high, as the
-  shadow batch notes state. That hold is not built, and no top-level test
-  makes a wheel return fall inside a commit.
+- ``batch_group_returns`` (design-review finding B1): 5 of 200 commits of a
+  group-map entry end with result 2, and 2 more end with result 1 where the
+  model found every backlogged subscriber of the group on the wheel, with
+  returns due after the ``BATCH_CMD`` write. The check passes, a wheel
+  return links a subscriber into the group during the commit, and the write
+  of the group map is refused (``write_answered_as_checked`` fires), or the
+  return comes before the check. The fix is for the node scheduler to hold
+  those insertions while ``batch_hold`` is high, as the shadow batch notes
+  state. That hold is not built yet.
+- ``group_move_waiting``: the group map of a group whose backlogged
+  subscribers all wait on the wheel is written, as the interface allows,
+  but the block then releases the moved descriptors from the wrong port's
+  byte count. After group 20 moves from port 4 to port 5 with 20 descriptors
+  of 64 B, port 4 refuses the last 1,568 B of its 20,000 B limit, port 5
+  drops every later packet with reason 6, and the admission assertion
+  ``release_within_held_bytes`` fires. The interface has a dequeue subtract
+  its bytes from the port that admitted it.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
@@ -206,16 +212,15 @@ Configuration and statistics
   lists during the commit. The commit then stops with result 1 if no write
   was taken and result 2 otherwise, ``BATCH_STATUS`` bits 23:16 name the
   entries not written, and ``write_answered_as_checked`` fires. The
-  configuration bench covers both outcomes (``batch_late_refusal``). No
-  top-level test yet makes a wheel return or pause release fall inside a
-  commit.
-- The reference model still predicts result 2 for a node quantum under the
-  floor and does not predict the other value checks of a commit. It also
-  keeps a repeated stage as an entry of its own, where the block replaces
-  the earlier slot, so its positions differ after a repeated stage. The
-  tests that commit a refused value compare the result with the one the
-  interface specification gives (``batch_commit_expect``), so the model's
-  prediction is used only for tree-map refusals and applied batches.
+  configuration bench covers both outcomes (``batch_late_refusal``), and
+  the top-level test ``batch_group_returns`` makes wheel returns and
+  activations fall inside commits. No top-level test makes a pause release
+  fall inside one.
+- The reference model decides a tree-map check of a commit only where the
+  pins show it: a subscriber backlogged since before the commit, and nodes
+  surely on the wheel or surely back in their lists. Otherwise it allows
+  both outcomes, which it did for 60 of the 200 commits of
+  ``batch_group_returns``.
 - The batch drain wait is fixed at 32 cycles, derived from the pipeline
   depths. Activations still queued in the node scheduler's insertion channel
   after it are not seen by a tree-map check, as for a single write.
@@ -438,9 +443,11 @@ Verification gaps
   runs, because the admission model cannot tell which side of
   ``batch_hold`` such a beat was metered on. The cut of a held beat between
   the old and the new meter entry is therefore not tested.
-- The model cannot see a stale list entry of an idle node, so it predicts a
-  tree-map entry's check from the backlog alone. The batch tests move only
-  nodes that are backlogged or idle since reset.
+- The model cannot see a stale list entry of a node that has drained, nor
+  tell a subscriber parked by a pause, so it allows either outcome for a
+  tree-map check of such a node. The batch tests that need an exact result
+  move only nodes that are backlogged, idle since reset or surely on the
+  wheel.
 - After a batch commit the model moves its latest admission slot of every
   beat still waiting by the length of the commit, so admission timing is
   checked loosely for beats that met a commit. The admission model does not
@@ -470,11 +477,20 @@ Verification gaps
   window starts. Under many returns due at once the specification allows
   more, and the pins do not show n, so a strict test on a heavily shaped port
   could report a false strict error.
-- ``shape_strict_bulk`` relies on the timing of the design to place strict
-  packets between the pick and the apply of a spending bulk packet. After
-  the rework only 4 of its 98 strict packets did, exactly its minimum, so a
-  change of pipeline timing can leave the case of finding T2 untested and
-  fail the test on that count alone.
+- The second sweep of ``shape_strict_bulk`` finds the window of finding T2
+  from the pins only, as the last 8 cycles (a pick to its list apply) before
+  a strict packet overtakes the spending bulk packet. It relies on the
+  subscriber's group being the only committed one of its port, so that the
+  bulk packet is picked at the return. Every one of its eight calibrations
+  measured 20 cycles from the refill to the bulk departure.
+- ``throughput_shaped`` sends its beats in trains to one subscriber (a
+  chance of 60% that a beat follows the one before it) and first queues
+  4,000 beats with dequeue disabled. An even spread at 1.25 times the share
+  almost never empties a 1,500 B bucket, so the trains are what make
+  buckets spend (0.0436 spends per departure, rising from 0.013 in the first
+  quarter of the window to 0.077 in the last). The subscriber with the
+  deepest backlog held 42 descriptors at the end, which at its PIR take
+  about 280,000 cycles to leave.
 - Empty class decisions and squashes are not visible at the pins.
   ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
   measurement hook read by hierarchical reference, so its slot breakdown

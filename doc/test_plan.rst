@@ -79,7 +79,10 @@ Every descriptor on the dequeue bus is checked as follows:
   discarded exactly once. With ``expect_drain`` set, ``final_check`` reports
   every descriptor still inside.
 - A dequeue is the oldest admitted descriptor of its queue.
-- Length, queue, handle, color, port and drop reason match the prediction.
+- Length, queue, handle, color, port and drop reason match the prediction. A
+  dequeue may also leave on the port of the current tree map, because a group
+  whose backlogged subscribers all wait on the wheel can move with its
+  descriptors, and its credit and port shaper are then those of that port.
 - The credit returned to the port, less every length dequeued on it, covers
   the length. The model adds returns when they are taken and deducts lengths
   when they leave, so its count is never below the block's.
@@ -114,16 +117,42 @@ starts a new period from the written value. When an event may fall on either
 side of the last write, the exact sum is not checked, because the events it
 overwrote are unknown.
 
-The model stages an entry when the stage command ends with result 0 and
-writes the batch to its configuration mirror at the first ``BATCH_STATUS``
-read that shows the commit ended. It predicts result 1 for a tree-map entry
-whose node holds descriptors, and result 2 for a node quantum under 9,216 B
-plus the overhead. It cannot see a stale list entry, so tests commit tree-map
-entries only for nodes that are backlogged or have been idle since reset. A
-commit whose batch holds a value out of range is checked against the result
-that the interface specification gives it (``batch_commit_expect`` in
-``test_batch_errors.svh``), and the model takes that result, because its
-prediction does not cover the value checks of a commit.
+The model stages an entry when the stage command ends with result 0. A
+stage for a table and index that the batch already holds replaces that entry
+in its place. The model writes the batch to its configuration mirror at the
+first ``BATCH_STATUS`` read that shows the commit ended, and only then judges
+the outcome, because a tree-map check depends on the decisions that finish
+inside the commit. It checks the entries in staging order with the rules of a
+single write (class quantum, node quantum against 9,216 B plus the overhead,
+meter and shaper rates and bursts at the ``TICK`` in force, the meter number
+of a queue profile, and the tree maps), and the first refusal gives result 1
+with its position and code. Result 2 is always an error, and ``BATCH_STATUS``
+bits 23:16 must name every entry not written.
+
+The pins do not show list membership, so the model decides a tree-map check
+only where it can and otherwise allows both outcomes:
+
+- A subscriber-map entry is refused when the subscriber holds a descriptor
+  taken 24 cycles or more before the ``BATCH_CMD`` write that had not left by
+  the end of the commit, since no decision starts during a commit. It passes
+  when the subscriber has held no descriptor since reset.
+- A group-map entry is refused when the group's PIR is surely positive and one
+  of its subscribers is backlogged as above in an unpaused class with its own
+  PIR surely positive. It passes when the group surely waits on the wheel, or
+  when every subscriber of the group either surely waits on the wheel or has
+  held no descriptor since reset.
+- A node surely waits when its last charge left the model's bucket below
+  minus one step of refill and the bucket turns positive more than 24 cycles
+  after the ``BATCH_CMD`` write (one step and the 16 cycles in which the hold
+  reaches the insertion channel). It is surely positive when it came back at
+  least 36 cycles (the return lateness with two returns due and one step)
+  before the write and no charge since left it within 40 cycles of refill of
+  zero, and its shaper entry was not written in the 8,228 cycles before.
+
+Tests that need an exact prediction commit tree-map entries only for nodes
+that are backlogged or have been idle since reset. A commit whose batch holds
+a value out of range is also checked against the result that the interface
+specification gives it (``batch_commit_expect`` in ``test_batch_errors.svh``).
 
 The pins place the write of each entry only between the ``BATCH_CMD`` write
 and that read, so rate entries are applied with that span:
@@ -404,6 +433,31 @@ Tests
      - ``BATCH_STATUS.busy`` low within 40 + 48 × n + 104 × s cycles of the
        ``BATCH_CMD`` write, bits 23:16 zero, one entry staged after the
        repeated stage and a PIR bucket above 1,000,000 B after its commit
+   * - ``batch_group_returns``
+     - subscribers 160 to 165 of group 20 backlogged with 64 B packets under
+       PIRs of 400 to 600 Mb/s in steps of 40 Mb/s with a 1,500 B burst, so
+       they spend and come back from the wheel out of step every few hundred
+       cycles, with random traffic on every port. 160 batches of a class
+       entry, the group map of group 20 rewritten with its own port, and a
+       node entry, each committed after a random wait of up to 400 cycles,
+       then 40 more with a first packet of idle subscriber 166 taken up to 40
+       cycles before the ``BATCH_CMD`` write
+     - never result 2, every commit as the model allows, the class and node
+       entries read back new after result 0 and old after result 1, at least
+       40 commits with a return due between the ``BATCH_CMD`` write and the
+       end of the commit, and at least 20 that the model decides as written
+       because every backlogged subscriber waits on the wheel
+   * - ``group_move_waiting``
+     - ports 4 and 5 limited to 20,000 B, subscribers 160 to 163 of group 20
+       under a 50 Mb/s PIR with a 1,500 B burst sent 24 packets of 64 B each,
+       so each waits on the wheel with packets queued. The group is moved to
+       port 5 by a single write, drained, and both ports are filled to their
+       limit with dequeue disabled. Then 8 more packets each, and a batch of
+       the group map back to port 4 and a class entry
+     - result 0 for both moves, every held packet on the new port, and on
+       each port after each drain two 9,216 B packets and one of 1,568 B
+       admitted and one of 1 B dropped with reason 6, which holds only if
+       each dequeue was released from the port that admitted it
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -502,9 +556,13 @@ Tests
    * - ``throughput_shaped``
      - the ``throughput`` run with every subscriber's PIR at 1.25 times its
        share of the offered charges (41.0 Mb/s for 84 B per slot over 4,096
-       subscribers) and a 1,500 B burst
+       subscribers) and a 1,500 B burst. Each beat goes to the subscriber of
+       the beat before it with a chance of 60% (a random class of it) and to
+       a random queue otherwise, and the first 4,000 beats wait with dequeue
+       disabled
      - one enqueue and one dequeue every 2 cycles (0.999 or more over the
-       window), no discard, no shaper overdrawn
+       window), no discard, no shaper overdrawn, and at least 0.01 PIR
+       spends per departure over the window and 0.0025 in each quarter of it
    * - ``shape_sibling_group``
      - ``shape_sibling_change`` one level up: groups 6 and 22 on port 6 with
        group quanta 1:3 and one backlogged subscriber each (48 and 176), group
@@ -518,22 +576,39 @@ Tests
      - subscriber 24 on port 3 (MAC at 32 B per cycle, 32 KB pool) under a
        1 Gb/s PIR with a 1,500 B burst and 1,500 B bulk packets, so every
        bulk packet spends its bucket for about 4,900 cycles, and a strict
-       class 7. A 64 B strict packet is
-       posted at 97 offsets from −48 to +144 cycles of the cycle at which
-       the bucket turns positive again, twice. Subscribers 25 (9,216 B) and
-       26 (1,500 B) of the same group stay backlogged, and no other group is
-       loaded
+       class 7. First, a 64 B strict packet is posted at 97 offsets from −48
+       to +144 cycles of the cycle at which the bucket turns positive again,
+       twice, while subscribers 25 (9,216 B) and 26 (1,500 B) of the same
+       group stay backlogged. Then the subscriber's CIR is opened, so its
+       group is the port's only committed one, and group 19 (subscribers 152
+       and 153, 64 B) loads the port in the excess tier under a 40 Gb/s PIR.
+       The cycles from the refill to the bulk departure are measured over
+       eight refills, and a strict packet is posted at every cycle from 64
+       before to 8 after the predicted departure, twice
      - every strict wait within one maximum packet at the port rate plus 48
        cycles, counted from the later of the post and the model's refill of
        the bucket plus the return lateness; the port never quiet for more
        than two maximum packets at its rate plus 48 cycles (624 cycles) while
-       a strict packet waits; at least four strict packets met a spending
-       bulk packet in flight
+       a strict packet waits; at least eight strict packets of the second
+       sweep that left behind the spending bulk packet were taken within the
+       8 cycles (a pick to its list apply, four decisions) before the latest
+       such take, which is where the strict packet reaches its subscriber
+       between the pick and the list apply of the bulk decision
 
 The throughput target with shapers in the path at their open setting is the
 ``throughput`` test itself, since every shaper is open after reset.
 ``throughput_shaped`` puts a shaper that spends and refills on every
-subscriber in the path.
+subscriber in the path. With beats spread evenly, a subscriber at 1.25 times
+its share almost never runs its 1,500 B bucket dry, whatever the number of
+subscribers, because its fluctuation grows with the square root of its count
+and its headroom with the count itself. On this tree an even spread gives 21
+spends in the 160,000 departures of the window. The trains of the test keep every share even but empty
+buckets all through the window. The offered load equals the decision rate,
+so a slot lost before the window is never made up, and the backlog of 4,000
+beats lets a scheduler that loses no slot to its shapers carry the load. A
+slot-level calculation of an ideal scheduler on the same traffic, kept
+outside the tree, lost no slot over 200,000 slots and gave 0.044 to 0.051
+spends per departure, against the floor of 0.01.
 
 ``make test-shaping`` runs the measurements that do not fit the CI budget on
 the same build.

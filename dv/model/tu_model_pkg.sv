@@ -15,6 +15,13 @@ package tu_model_pkg;
   localparam int MaxSiblings = 64;  // children compared per parent
   localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
 
+  // A beat taken this many cycles before a BATCH_CMD write has left the intake
+  // FIFO before the commit holds it (four beats ahead and the first slot),
+  // and a wheel return or activation due this long after the write is held.
+  localparam longint IntakeCycles = 24;
+  localparam longint HoldCycles = 16;
+  localparam longint PauseSettleCycles = 64;  // a pause change reaches every list
+
   // DESCRIPTOR RECORDS
   typedef struct {
     longint    seq;
@@ -195,6 +202,7 @@ package tu_model_pkg;
     longint control_since;
     bit     control_settle;
     longint overhead;
+    longint tick_register;
     bit     queue_enable    [];
     int     profile_version [];
     int     class_quantum   [];
@@ -205,6 +213,8 @@ package tu_model_pkg;
     bit     group_strict      [];
     int     subscriber_group  [];
     int     group_port        [];
+    bit     subscriber_used   [];  // had a descriptor since reset
+    bit     group_used        [];
     bit     [7:0] pause_enable[];
     bit     port_enable       [];
     int     strict_configs;  // subscribers and groups with any strict setting
@@ -295,6 +305,8 @@ package tu_model_pkg;
       group_strict = new[num_groups];
       subscriber_group = new[num_subscribers];
       group_port = new[num_groups];
+      subscriber_used = new[num_subscribers];
+      group_used = new[num_groups];
       pause_enable = new[num_ports];
       port_enable = new[num_ports];
       credit = new[num_ports];
@@ -446,6 +458,7 @@ package tu_model_pkg;
       control_since = cycle;
       control_settle = 1'b0;
       overhead = 20;
+      tick_register = ShaperTickReset;
       for (int q = 0; q < num_queues; q++) begin
         queue_enable[q] = 1'b1;
         profile_version[q]++;
@@ -458,12 +471,14 @@ package tu_model_pkg;
         subscriber_quantum[s] = 16384;
         subscriber_strict[s] = 1'b0;
         subscriber_group[s] = s / 8;
+        subscriber_used[s] = 1'b0;
       end
       shaper.reset(cycle);
       for (int g = 0; g < num_groups; g++) begin
         group_quantum[g] = 16384;
         group_strict[g] = 1'b0;
         group_port[g] = g % 16;
+        group_used[g] = 1'b0;
       end
       for (int p = 0; p < num_ports; p++) begin
         pause_enable[p] = 8'hff;
@@ -511,6 +526,7 @@ package tu_model_pkg;
         overhead = longint'($signed(data[7:0]));
         policy_changed();
       end else if (addr == reg_tick) begin
+        tick_register = longint'(data[15:0]);
         shaper.set_tick(longint'(data[15:0]));
         admit.settle_before_write(now_cycle);
         admit.set_tick(now_cycle, int'(data[15:0]));
@@ -715,6 +731,8 @@ package tu_model_pkg;
       end
 
       fifo[queue_id].push_back(record);
+      subscriber_used[subscriber_of_queue(queue_id)] = 1'b1;
+      group_used[record.group] = 1'b1;
       queue_bytes[queue_id] += record.length;
       group_backlog[record.group*ClassSlots+class_of_queue(queue_id)]++;
       held_seq[record.seq] = 1'b1;
@@ -822,6 +840,11 @@ package tu_model_pkg;
         release_record(record);
         admit.decide_through(cycle, record.seq);
       end
+
+      // A group whose subscribers all wait on the wheel can move to another
+      // port while it holds descriptors, which then leave on the new port.
+      if (!discard && was_queued && port != record.port && port == port_of_queue(queue_id))
+        record.port = port;
 
       // Fields as received
       checks += 3;
@@ -1112,7 +1135,67 @@ package tu_model_pkg;
       end
     endfunction
 
+    // TREE-MAP CHECKS
+    // A descriptor taken IntakeCycles before the commit is queued when the
+    // checks run unless it has left the bus by the time the commit ends, since
+    // no decision starts during a commit.
+    function bit surely_backlogged(int subscriber, longint first, bit unpaused_only);
+      int port = group_port[subscriber_group[subscriber]];
+      for (int c = 0; c < num_classes; c++) begin
+        int queue_id = subscriber * num_classes + c;
+        int index = port * ClassSlots + c;
+        if (fifo[queue_id].size() == 0 || fifo[queue_id][0].accepted + IntakeCycles > first)
+          continue;
+        if (!unpaused_only) return 1'b1;
+        if (paused_since[index] == Never && free_since[index] + PauseSettleCycles <= first)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit maybe_backlogged(int subscriber);
+      for (int c = 0; c < num_classes; c++)
+        if (fifo[subscriber*num_classes+c].size() > 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The node scheduler holds every insertion from shortly after the
+    // BATCH_CMD write, so the lists that the checks see are those left by the
+    // decisions already in flight. A subscriber is in a list of its group
+    // while it has an unpaused backlog and does not wait on the wheel. A
+    // subscriber that drained or was spent may keep a stale entry until it
+    // is passed over, which the pins do not show.
+    function tree_map_verdict_e tree_map_verdict(int table_id, int index, longint first);
+      longint hold = first + HoldCycles;
+      if (table_id == int'(TableSubscriberMap)) begin
+        if (surely_backlogged(index, first, 1'b0)) return TreeMapBusy;
+        if (!maybe_backlogged(index) && !subscriber_used[index]) return TreeMapFree;
+        return TreeMapEither;
+      end
+
+      // A group is in a list of its port while it has a listed subscriber and
+      // does not wait on the wheel itself.
+      if (shaper.surely_waiting(shaper.group_node(index), hold)) return TreeMapFree;
+      if (shaper.surely_positive(shaper.group_node(index), first))
+        for (int s = 0; s < num_subscribers; s++)
+          if (subscriber_group[s] == index && surely_backlogged(s, first, 1'b1) &&
+              shaper.surely_positive(shaper.subscriber_node(s), first))
+            return TreeMapBusy;
+      if (!group_used[index]) return TreeMapFree;
+      for (int s = 0; s < num_subscribers; s++) begin
+        if (subscriber_group[s] != index) continue;
+        if (shaper.surely_waiting(shaper.subscriber_node(s), hold)) continue;
+        if (!maybe_backlogged(s) && !subscriber_used[s]) continue;
+        return TreeMapEither;
+      end
+      return TreeMapFree;
+    endfunction
+
     // QUERIES
+    function longint tick_value();
+      return tick_register;
+    endfunction
+
     function int queued();
       return int'(held) + expected_drops.size();
     endfunction

@@ -58,6 +58,8 @@ class tu_model_shaper;
   longint stamp      [];  // cycle of the last settle
   longint written    [];  // cycle of the last table write
   longint pir_positive[];  // cycle from which the PIR bucket stays positive
+  longint charged_at [];  // cycle of the last charge
+  real    charged_to [];  // PIR level that the last charge left
   longint charges;
   longint spends;  // charges that left a PIR bucket not positive
   longint overdrawn;
@@ -99,6 +101,8 @@ class tu_model_shaper;
     stamp = new[num_nodes];
     written = new[num_nodes];
     pir_positive = new[num_nodes];
+    charged_at = new[num_nodes];
+    charged_to = new[num_nodes];
     armed = new[num_nodes];
     arm_cycle = new[num_nodes];
     skip_left = new[num_nodes];
@@ -152,6 +156,8 @@ class tu_model_shaper;
       stamp[n] = cycle;
       written[n] = cycle - RewriteCycles;
       pir_positive[n] = cycle;
+      charged_at[n] = cycle - RewriteCycles;
+      charged_to[n] = pir_level[n];
     end
     measure_start(cycle, 0);
   endfunction
@@ -218,6 +224,8 @@ class tu_model_shaper;
     if (!cir_open[node]) cir_level[node] -= real'(bytes);
     if (!pir_open[node]) pir_level[node] -= real'(bytes);
     if (pir_level[node] <= 0.0) spends++;
+    charged_at[node] = cycle;
+    charged_to[node] = pir_level[node];
     update_positive(node, cycle);
     record(node, cycle, bytes);
     return message;
@@ -304,6 +312,29 @@ class tu_model_shaper;
     if (pir_positive[group_node(group)] > since) since = pir_positive[group_node(group)];
     if (pir_positive[port_node(port)] > since) since = pir_positive[port_node(port)];
     return since + window <= cycle;
+  endfunction
+
+  // LIST MEMBERSHIP
+  // The block's bucket differs from the model's by at most one step of refill,
+  // and a spent node is back in its lists within ReturnCycles of the cycle at
+  // which the model's bucket turns positive. A node is surely listed at a
+  // cycle when it has returned from its last spend by then and its last
+  // charge left it positive in the block too.
+  function bit surely_positive(int node, longint cycle);
+    if (pir_open[node]) return 1'b1;
+    if (written[node] + RewriteCycles > cycle || pir_positive[node] + ReturnCycles > cycle)
+      return 1'b0;
+    return charged_to[node] > allowance(node) ||
+        charged_at[node] + StepCycles + SettleCycles + ReturnCycles <= cycle;
+  endfunction
+
+  // A node surely waits on the wheel from its last charge up to the given
+  // cycle when that charge spent its bucket in the block as well, no write has
+  // touched it since, and its due step starts after that cycle.
+  function bit surely_waiting(int node, longint cycle);
+    if (pir_open[node] || written[node] >= charged_at[node]) return 1'b0;
+    return charged_to[node] <= -pir_rate[node] * real'(StepCycles) &&
+        pir_positive[node] - StepCycles > cycle;
   endfunction
 
   // MEASUREMENT

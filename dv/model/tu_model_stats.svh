@@ -41,6 +41,19 @@ typedef enum int {
   BatchPartial = 2   // an entry refused while writing, the others written
 } batch_result_e;
 
+typedef struct {
+  int result;
+  int position;
+  int code;
+} batch_outcome_t;
+
+// What the model knows of a tree-map entry's check.
+typedef enum int {
+  TreeMapFree,
+  TreeMapBusy,
+  TreeMapEither
+} tree_map_verdict_e;
+
 typedef count_event_t count_event_q_t[$];
 typedef count_read_t count_read_q_t[$];
 
@@ -58,6 +71,7 @@ class tu_model_stats;
 
   // Shadow batch
   staged_entry_t staged[$];
+  batch_outcome_t last_allowed[$];  // outcomes allowed for the last commit checked
   cycle_span_t commits[$];
   bit commit_timed;  // note_commit gave the cycles of the commit being applied
   cycle_span_t commit_span;
@@ -300,7 +314,14 @@ class tu_model_stats;
   endfunction
 
   // SHADOW BATCH
+  // A stage for a table entry that the batch already holds replaces it in its
+  // place, so the positions of the other entries stay.
   function void stage(int table_id, int index, bit [127:0] data);
+    foreach (staged[i]) begin
+      if (staged[i].table_id != table_id || staged[i].index != index) continue;
+      staged[i].data = data;
+      return;
+    end
     staged.push_back('{table_id: table_id, index: index, data: data});
   endfunction
 
@@ -308,48 +329,100 @@ class tu_model_stats;
     staged.delete();
   endfunction
 
-  // Outcome of a commit from what the model knows. A tree-map entry for a
-  // node with work fails the check, and a node quantum under one maximum
-  // packet plus overhead is refused while writing. Stale list entries of an
-  // idle node are not visible here, so tests commit tree-map entries only
-  // for nodes that are backlogged or long idle.
-  function void predict_commit(output int result, output int position, output int code);
-    result = int'(BatchApplied);
-    position = 0;
-    code = 0;
+  // Outcomes of a commit that the specification allows. Entries are checked
+  // in staging order and the first refusal ends the commit with result 1, so
+  // every tree-map entry that the model cannot decide adds the outcome of its
+  // refusal and lets the checks go on behind it. Result 2 is never allowed.
+  function void predict_commit(longint first, ref batch_outcome_t allowed[$]);
+    allowed.delete();
     foreach (staged[i]) begin
-      if (!tree_map_busy(staged[i].table_id, staged[i].index)) continue;
-      result = int'(BatchRefused);
-      position = i;
-      code = int'(TableBusy);
-      return;
+      bit either;
+      int code = entry_check(staged[i], first, either);
+      if (code == int'(TableOk)) continue;
+      allowed.push_back('{result: int'(BatchRefused), position: i, code: code});
+      if (!either) return;
     end
-    foreach (staged[i]) begin
-      if (!node_quantum_bad(staged[i].table_id, staged[i].data[NodeQuantumWidth-1:0])) continue;
-      result = int'(BatchPartial);
-      position = i;
-      code = int'(TableBadValue);
-      return;
-    end
+    allowed.push_back('{result: int'(BatchApplied), position: 0, code: 0});
   endfunction
 
-  function bit tree_map_busy(int table_id, int index);
-    int depth = 0;
-    if (table_id == int'(TableSubscriberMap)) begin
-      for (int c = 0; c < model.num_classes; c++)
-      depth += model.fifo[index*model.num_classes+c].size();
-      return depth > 0;
+  // Compares a commit's outcome with the allowed ones and returns a message
+  // when it is not among them.
+  function string check_commit(int result, int position, int code);
+    batch_outcome_t allowed[$];
+    string expected = "";
+    longint first = commit_timed ? commit_span.first : model.now_cycle;
+    predict_commit(first, allowed);
+    last_allowed = allowed;
+    foreach (allowed[i]) begin
+      if (allowed[i].result == result && allowed[i].position == position &&
+          allowed[i].code == code)
+        return "";
+      expected = {expected, i == 0 ? "" : " or ", $sformatf(
+                  "%0d, %0d, %0d", allowed[i].result, allowed[i].position, allowed[i].code)};
     end
-    if (table_id == int'(TableGroupMap)) begin
-      for (int c = 0; c < ClassSlots; c++) depth += model.group_backlog[index*ClassSlots+c];
-      return depth > 0;
-    end
-    return 1'b0;
+    return $sformatf("commit ended with result %0d entry %0d code %0d, model expects %s", result,
+                     position, code, expected);
   endfunction
 
-  function bit node_quantum_bad(int table_id, bit [NodeQuantumWidth-1:0] quantum);
-    if (table_id != int'(TableSubscriberNode) && table_id != int'(TableGroupNode)) return 1'b0;
-    return longint'(quantum) < model.max_length + model.overhead;
+  // Result code that a single write of the entry would get at the check. A
+  // tree-map entry that depends on timing the pins do not show sets either,
+  // and its code is then the one of a refusal.
+  function int entry_check(staged_entry_t entry, longint first, output bit either);
+    bit [127:0] data = entry.data;
+    either = 1'b0;
+    case (entry.table_id)
+      int'(TableClass):
+      if (data[16:0] < 17'd64 || data[16:0] > 17'd65536) return int'(TableBadValue);
+      int'(TableSubscriberNode), int'(TableGroupNode):
+      if (longint'(data[19:0]) < model.max_length + model.overhead) return int'(TableBadValue);
+      int'(TableQueueProfile): if (int'(data[19:8]) >= NumMeters) return int'(TableBadValue);
+      TableMeterId: if (meter_bad(data)) return int'(TableBadValue);
+      int'(TableShaper): if (shaper_bad(data)) return int'(TableBadValue);
+      int'(TableSubscriberMap), int'(TableGroupMap): begin
+        int verdict = model.tree_map_verdict(entry.table_id, entry.index, first);
+        either = verdict == TreeMapEither;
+        return verdict == TreeMapFree ? int'(TableOk) : int'(TableBusy);
+      end
+      default: ;
+    endcase
+    return int'(TableOk);
+  endfunction
+
+  // Meter limits at the TICK of the check, with 0 taken as 1.
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits outside the meter fields are ignored by a write.
+  function bit meter_bad(bit [127:0] data);
+    // verilator lint_on UNUSEDSIGNAL
+    longint tick = model.tick_value() == 0 ? 1 : model.tick_value();
+    longint cir = longint'(data[31:0]);
+    longint pir = longint'(data[63:32]);
+    longint cbs = longint'(data[84:64]);
+    longint pbs = longint'(data[116:96]);
+    return cir * 50_000 < tick * (longint'(1) << 20) || pir > tick * 32_768_000 || pir < cir ||
+        cbs < 1500 || cbs > 1_048_576 || pbs < 1500 || pbs > 1_048_576;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The buckets and flags of a shaper entry are read only.
+  function bit shaper_bad(bit [127:0] data);
+    // verilator lint_on UNUSEDSIGNAL
+    longint cbs = longint'(data[ShaperCbsBit+:ShaperBurstBits]);
+    longint pbs = longint'(data[ShaperPbsBit+:ShaperBurstBits]);
+    return shaper_rate_bad(data[ShaperCirMantissaBit+:17]) ||
+        shaper_rate_bad(data[ShaperPirMantissaBit+:17]) || cbs < 1500 || cbs > 1_048_576 ||
+        pbs < 1500 || pbs > 1_048_576;
+  endfunction
+
+  // A rate field is open at all zeros. Otherwise bit 11 of the mantissa must
+  // be set and M x 2^(E + 8) must lie within the range at the TICK in force.
+  function bit shaper_rate_bad(bit [16:0] field);
+    longint mantissa = longint'(field[11:0]);
+    longint exponent = longint'(field[16:12]);
+    longint tick = model.tick_value() < ShaperTickMin ? ShaperTickMin : model.tick_value();
+    real scaled = real'(mantissa) * (2.0 ** real'(exponent + 8));
+    if (field == '0) return 1'b0;
+    return !field[11] || scaled < real'(longint'(85_856) * tick) ||
+        scaled > real'(64'd134_284_836_864 * tick);
   endfunction
 
   // Called when BATCH_STATUS shows the commit ended. Entries are written in
@@ -361,7 +434,7 @@ class tu_model_stats;
     if (last > model.now_cycle) model.settle(last);
     if (result != int'(BatchRefused))
       foreach (staged[i]) begin
-        if (result == int'(BatchPartial) && i == position) continue;
+        if (result == int'(BatchPartial) && i >= position) break;
         case (staged[i].table_id)
           int'(TableShaper): apply_shaper(staged[i].index, first, last, staged[i].data);
           TableMeterId: apply_meter(staged[i].index, first, last, staged[i].data);

@@ -5,7 +5,7 @@ TOP_BUILD := $(BUILD)/top
 TOP_TESTS := smoke random throughput drops one_queue_line_rate credit pause_burst reset_mid_traffic first_cycle \
   drr_class drr_node strict_wait jumbo_small_quantum empty_at_visit config_regs config_midtraffic tree_map \
   stats_counters stats_wrap stats_back_to_back stats_full batch_weights batch_errors batch_reset \
-  batch_quantum_down batch_rates batch_atomic batch_atomic_shaper batch_length \
+  batch_quantum_down batch_rates batch_atomic batch_atomic_shaper batch_length batch_group_returns group_move_waiting \
   admit_boundary admit_random meter_idle_wrap meter_accuracy wred_fraction wred_trickle admit_dynamic_limit admit_reset admit_throughput admit_release_race meter_tick meter_fraction \
   shape_table shape_rates shape_rate_change shape_idle_wrap shape_committed shape_committed_refill shape_empty_rounds \
   shape_sibling_change shape_sibling_control shape_strict_wait \

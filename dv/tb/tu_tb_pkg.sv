@@ -216,6 +216,7 @@ package tu_tb_pkg;
     bit [31:0] batch_status_code_mask;
     longint batch_busy_last;  // last BATCH_STATUS read of a commit that showed busy
     longint batch_free_first;  // the read after it, which showed the commit ended
+    bit [31:0] batch_status_last;  // BATCH_STATUS read at the end of the last commit
     bit [31:0] table_status_busy;
     bit [31:0] table_status_done;
     int table_status_result_shift;
@@ -242,6 +243,8 @@ package tu_tb_pkg;
     int traffic_lo;
     int traffic_hi;
     int traffic_len_kind;
+    int traffic_stay_percent;  // chance that a beat goes to the subscriber of the beat before
+    int traffic_last_queue;
     longint traffic_credit;
     bit [31:0] next_handle;
     bit [31:0] last_handle;
@@ -646,8 +649,7 @@ package tu_tb_pkg;
           beat_valid = 1'b1;
         end else if (traffic_on && traffic_credit >= longint'(traffic_den)) begin
           traffic_credit -= longint'(traffic_den);
-          beat_data = make_beat(rand_range(traffic_lo, traffic_hi), packet_length(traffic_len_kind),
-                                0);
+          beat_data = make_beat(traffic_queue(), packet_length(traffic_len_kind), 0);
           beat_directed = 1'b0;
           beat_valid = 1'b1;
         end
@@ -686,6 +688,23 @@ package tu_tb_pkg;
         end
       end
       vif.pause_i = pause_value;
+    endfunction
+
+    // Queue of the next random beat. With a stay chance set, a beat follows
+    // the one before it to a random class of the same subscriber, so each
+    // subscriber sees short trains while its long-run share stays even.
+    function int traffic_queue();
+      int first_queue;
+      if (traffic_stay_percent > 0 && traffic_last_queue >= 0 &&
+          rand_range(0, 99) < traffic_stay_percent) begin
+        first_queue = traffic_last_queue - traffic_last_queue % ClassSlots;
+        if (first_queue >= traffic_lo && first_queue + ClassSlots - 1 <= traffic_hi) begin
+          traffic_last_queue = first_queue + rand_range(0, ClassSlots - 1);
+          return traffic_last_queue;
+        end
+      end
+      traffic_last_queue = rand_range(traffic_lo, traffic_hi);
+      return traffic_last_queue;
     endfunction
 
     // Descriptor beat with random reserved bits.
@@ -857,6 +876,11 @@ package tu_tb_pkg;
       traffic_hi = queue_hi;
       traffic_len_kind = len_kind;
       traffic_credit = 0;
+      traffic_last_queue = -1;
+    endfunction
+
+    function void traffic_trains(int stay_percent);
+      traffic_stay_percent = stay_percent;
     endfunction
 
     function void traffic_stop();
@@ -1099,16 +1123,14 @@ package tu_tb_pkg;
 
     // Commits the staged entries and reads BATCH_STATUS back to back until the
     // commit ends. The model takes the batch at the first read that shows the
-    // end, which is where the specification puts the change.
+    // end, which is where the specification puts the change, and judges the
+    // outcome once the commit has ended, because a tree-map check depends on
+    // the decisions that finished inside it.
     task batch_commit(output int result, output int position, output int code, output bit slverr);
       bit [31:0] status;
       bit read_error;
       longint begin_cycle;
       longint commit_cycle;
-      int predicted_result;
-      int predicted_position;
-      int predicted_code;
-      model.stats.predict_commit(predicted_result, predicted_position, predicted_code);
       result = TableCmdRefused;
       position = 0;
       code = 0;
@@ -1131,16 +1153,30 @@ package tu_tb_pkg;
         end
       end
       batch_free_first = apb_done_cycle;
+      batch_status_last = status;
       model.stats.note_commit(commit_cycle, batch_free_first);
       result = batch_field(status, batch_status_result_mask, batch_status_result_shift);
       position = batch_field(status, batch_status_entry_mask, batch_status_entry_shift);
       code = batch_field(status, batch_status_code_mask, batch_status_code_shift);
-      if (result != predicted_result || position != predicted_position || code != predicted_code)
-        error($sformatf("commit ended with result %0d entry %0d code %0d, model expects %0d, %0d, %0d",
-                        result, position, code, predicted_result, predicted_position,
-                        predicted_code));
+      batch_commit_judge(status, result, position, code);
       model.stats.commit(result, position);
     endtask
+
+    // Checks a finished commit against the model and the result rules.
+    function void batch_commit_judge(bit [31:0] status, int result, int position, int code);
+      string message = model.stats.check_commit(result, position, code);
+      bit [7:0] unwritten = status[23:16];
+      bit [7:0] expected_unwritten = '0;
+      if (message != "") error(message);
+      if (result == int'(BatchPartial)) error("commit ended with result 2, which the block never gives");
+      for (int i = 0; i < 8; i++)
+        if (result == int'(BatchRefused) && i < model.stats.staged.size() ||
+            result == int'(BatchPartial) && i >= position && i < model.stats.staged.size())
+          expected_unwritten[i] = 1'b1;
+      if (unwritten != expected_unwritten)
+        error($sformatf("BATCH_STATUS 0x%0h names entries 0x%0h not written, expected 0x%0h", status,
+                        unwritten, expected_unwritten));
+    endfunction
 
     // Table write that must succeed.
     task set_table(int table_id, int index, bit [127:0] data);

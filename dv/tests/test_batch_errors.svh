@@ -245,7 +245,8 @@ task automatic test_batch_errors(tu_env env);
 endtask
 
 // Commits the staged entries and compares the result with the one the test
-// expects from the specification, then hands the outcome to the model.
+// expects from the specification and with the model's, then hands the
+// outcome to the model.
 task automatic batch_commit_expect(tu_env env, int expected_result, int expected_position,
                                    int expected_code, string what, output int result,
                                    output int position, output int code);
@@ -289,6 +290,7 @@ task automatic batch_commit_expect(tu_env env, int expected_result, int expected
               expected_position,
               expected_code
               ));
+  env.batch_commit_judge(status, result, position, code);
   env.model.stats.commit(result, position);
 endtask
 

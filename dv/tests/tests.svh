@@ -39,6 +39,8 @@
 `include "test_shape_strict_bulk.svh"
 `include "test_shape_open_writeback.svh"
 `include "test_shape_range.svh"
+`include "test_batch_group_returns.svh"
+`include "test_group_move_waiting.svh"
 `include "test_admit_boundary.svh"
 `include "test_admit_random.svh"
 `include "test_meter_idle_wrap.svh"
@@ -84,6 +86,8 @@ task automatic run_test(string name, tu_env env);
     "batch_atomic": test_batch_atomic(env);
     "batch_atomic_shaper": test_batch_atomic_shaper(env);
     "batch_length": test_batch_length(env);
+    "batch_group_returns": test_batch_group_returns(env);
+    "group_move_waiting": test_group_move_waiting(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
     "shape_rate_change": test_shape_rate_change(env);
