@@ -148,6 +148,17 @@ task automatic group_returns_commit(tu_env env, int number, int activation_delay
   end
   if (due_inside) count.returns_inside++;
 
+  // Dues of the subscribers from the BATCH_CMD write, for a commit that the
+  // model had decided otherwise.
+  if (allowed == 1 && result != env.model.stats.last_allowed[0].result) begin
+    string dues = "";
+    for (int i = 0; i < GroupReturnsShaped; i++)
+      dues = {dues, $sformatf(" %0d", env.model.shaper.pir_positive[GroupReturnsFirstSubscriber+i] -
+                              env.model.stats.commit_span.first)};
+    $display("commit %0d ended with result %0d, %0d cycles long, subscriber dues at%s", number,
+             result, env.model.stats.commit_span.last - env.model.stats.commit_span.first, dues);
+  end
+
   // ALL OR NOTHING
   for (int i = 0; i < 3; i++)
     if (result == int'(tu_model_pkg::BatchApplied) ||
