@@ -15,41 +15,6 @@ These tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``shape_mixed_port`` (``make test-shaping``, design-review findings 10 and
-  T1): 0.6175 of the offered load is carried, at 0.441 dequeues per slot
-  against about 0.71 offered. The 500 subscribers at 120 Mb/s get 0.428 to
-  0.452 of their rate and the 3,596 at 10 Mb/s measure 0.9998 to 1.0168,
-  because they are served late and then send what their buckets saved (425
-  of them ran dry in the window). The target is every subscriber within 1%
-  and 99% of the offered load. The slot outcomes, counted from the top's
-  ``slot_outcome`` net over the 1,000,000 slots of the window, meet their own
-  targets and show where the loss is:
-
-  ==========================================  =========
-  Outcome of the slot                         Per slot
-  ==========================================  =========
-  Idle (nothing started or nothing ready)     0.5560
-  Sent                                        0.4402
-  Empty class decision                        0.0001
-  Squashed for PIR (target under 0.02)        0.0000
-  Squashed for another reason                 0.0000
-  Killed behind a squash                      0.0000
-  Stale head popped (target under 0.02)       0.0038
-  ==========================================  =========
-
-  Counters added to a local copy of the node scheduler (not in the tree)
-  showed where the idle slots come from. Over 200,000 slots of the window,
-  S1 started no decision in 0.588 of them, while S2 found no group in 0.003
-  and S3 no subscriber in 0.019. The insertion channel took shaper events in
-  only 0.05 of the slots, so most decisions leave their subscriber's bucket
-  positive, and the channel is not the limit. S1 starts a decision when the
-  port has a listed tier, ``port_ready`` (credit, enable, no hold) and the
-  port's PIR, and which of these is low has not been traced. The same run
-  with every subscriber's CIR open, so that no return comes as a CIR and
-  PIR pair, carried 0.6176, so the pairs are not the cause either. A
-  per-child membership check of the list engine, which would show a child
-  or group lost from its parent's list, is not built.
-
 - ``shape_strict_bulk`` (design-review finding T2): in the first sweep, 3 of
   194 strict packets of a subscriber coming back from its PIR wait leave later
   than one maximum packet at the port rate plus 48 cycles after its return,
@@ -74,13 +39,25 @@ with the state seed of ``make test-top``.
   (1.0000 of the rate, then 2.9984), although the sibling group's turn is
   also longer than PBS / PIR. Why the group meets the rate where the
   subscriber does not has not been traced.
-- ``shape_range_fast``, ``shape_range_fast_short_tick`` and
-  ``shape_sibling_change_full`` (``make test-shaping``) have not yet been run
-  on this tree. Before the rework every 100 Gb/s case with a 1,500 B burst
-  missed 1% (0.67 to 0.99), and the long sibling run gave 0.9600.
+- ``shape_sibling_change_full`` (``make test-shaping``) gives the shaped
+  subscriber 0.9600 of its rate over 999,717 packets, the same miss as
+  ``shape_sibling_change`` over a long run, and then 2.9906 for the share.
+- ``shape_range_fast_short_tick`` (``make test-shaping``) has 71 of its 72
+  cases within 1%. A subscriber at 1 Gb/s with 64 B packets and a 1,500 B
+  burst gets 0.9726. The case shares port 0 with the other cases below
+  10 Gb/s, and while the 1 MB bursts of some of them hold the port at its MAC
+  rate the port's DRR round lasts 1,500 to 4,500 cycles. The test keeps 8
+  packets queued for this subscriber (1,024 cycles at its rate), so it sends
+  those 8 in its turn and then waits for the next one, and its bucket
+  reaches the cap in between. The stimulus does not keep the case
+  backlogged, and neither the shaper nor the node scheduler holds it back.
+  The same case gets 1.0023 at the reset ``TICK``.
+- ``shape_range_fast`` (all 72 cases at the reset ``TICK``, 0.9976 to
+  1.0053) and ``shape_range_slow`` (20 cases, 0.9998 to 1.0003) pass, as do
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
-  which failed before, now pass (1.0000 at 100 Gb/s with a 1,500 B burst, and
-  1.0024 for the fully committed group).
+  which failed before the rework. ``shape_mixed_port`` passes since the wheel
+  walks one record per cycle over 512 slots (the microarchitecture's scanner
+  budget), with 1.0011 of the offered load carried.
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
@@ -117,37 +94,35 @@ with the state seed of ``make test-top``.
   node scheduler and shaper, the all-or-nothing batch and the other changes
   of this release have not been synthesized. The ten worst paths by start
   and end point are not yet named in the microarchitecture notes.
-- No layout has been run. The whole layout top comes to about 310,000 cells
-  by a word-level estimate, because most of its logic does not shrink with
-  ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a time at the
-  layout sizes, through thin tops in ``syn/`` (see the layout notes of the
-  microarchitecture). By the same estimate the admission run (about 47,000
-  cells) is over the 40,000 cells that route in about an hour and the class
-  scheduler (about 41,000) is at it, and the shaper's logic outside its
-  three levels (about 7,000 cells) is in no run. ``netlist-smoke`` and
-  ``netlist-reset`` have not been run, because no netlist of a layout top
-  exists yet.
-- These sizes are fixed by constants rather than configuration fields, so
-  the layout runs cannot shrink them. The fields they need are named in the
-  layout notes of the microarchitecture (``NumPorts`` honored below 16,
-  threshold and WRED profile counts, wheel slots, ``NumClasses`` honored
-  below 8, batch entries):
+- No layout has been run. The whole layout top comes to about 357,000 cells
+  by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
+  most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
+  lays out the units one at a time at the layout sizes (see the layout notes
+  of the microarchitecture). By the same estimate three runs are over the
+  40,000 cells that route in about an hour: the node scheduler (about
+  83,600), the subscriber shaper level (about 54,300) and the group shaper
+  level (about 46,200). The shaper's logic outside its three levels (about
+  7,000 cells) is in no run. ``netlist-smoke`` and ``netlist-reset`` have not
+  been run, because no netlist of a layout top exists yet.
+- The sizes of the node scheduler and the shaper levels are fixed by
+  constants rather than configuration fields, so the layout runs cannot
+  shrink them. The fields they need are named in the layout notes of the
+  microarchitecture (``NumPorts`` honored below 16, a lower flop limit for
+  the node scheduler's RAMs, wheel slots, short-wait entries and the event
+  FIFO depth). With every node scheduler RAM on register files its logic
+  alone is still about 54,000 cells, so it also needs two runs. The fixed
+  sizes are these:
 
   - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
     arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
     ``tu_cfg`` size per-port state by ``MaxPorts``
-  - threshold and WRED profiles: 16 each, set by the 4-bit profile fields of
-    ``queue_profile_t``. A profile count in ``tu_cfg_t`` would be needed.
-  - classes: the class scheduler's S4 multipliers and compares are built for
-    ``ClassSlots`` (8) whatever ``NumClasses`` is
-  - shaper wheel: 256 slots (``Slots`` in ``tu_shaper_wheel``)
+  - shaper wheel: 512 slots (``Slots`` in ``tu_shaper_wheel``)
   - drop-reason counters: 16, which the interface fixes, because every
     reason number from 0 to 15 can be read and cleared through table 13
-  - shadow batch: 8 entries (``BatchEntries`` in ``tu_cfg``)
   - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
-    ``tu_macro_pkg``), so the WRED table (4,096 bits) is flops at every
-    size. The 16 port shapers grew to 286 bits each (4,576 bits) with the
-    step rates, so they now go on a register-file macro
+    ``tu_macro_pkg``), which puts all 30 RAMs of the node scheduler in flops
+    at the layout size. The 16 port shapers grew to 286 bits each (4,576
+    bits) with the step rates, so they now go on a register-file macro
 
 Design weaknesses
 -----------------
@@ -184,21 +159,6 @@ Enqueue path
 - Descriptors in use, like the byte counts, see a release two cycles late, so
   reason 4 can fire for a descriptor that the queue manager could just have
   taken.
-
-- The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
-  16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
-  with the squash of the decision ahead selecting the answer) have not been
-  timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
-  multiply and a compare in one cycle) and the 32-entry compare of
-  ``tu_shaper_short``.
-- A table write cannot take a linked wheel record out of its slot list. It
-  makes the record due at once, and the scanner reaches it within one
-  revolution (8,192 cycles), so a node left waiting by a rate write, or one
-  that starts a wait within a revolution after it, can return up to that
-  much later than its due step (shaper bench ``rate_change`` and
-  ``random_traffic``).
-- Decisions raise no shaper events, so ``event_hold`` in ``shaper_port_t`` is
-  never asserted and the hold at S1 that reads it never acts.
 
 Configuration and statistics
 
@@ -309,44 +269,45 @@ Decision pipeline
 
 Shaper engine
 
-- The shaper check rounds the ticks elapsed since the node's last write down
-  to their three leading bits, which can leave out up to a fifth of the
-  refill past seven ticks, and it ignores refresh and wheel writes made while
-  the decision is in flight. A decision can therefore still be squashed for a
-  bucket that is positive. Such a refusal costs the node scheduler a park and
-  a return. While the event FIFO is more than half full every check is low,
-  so every decision through that level is squashed until the node scheduler
-  takes events again.
+- The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
+  16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
+  with the squash of the decision ahead selecting the answer) have not been
+  timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
+  multiply and a compare in one cycle), the 32-entry compare of
+  ``tu_shaper_short`` and the wheel walk, which drives the word RAM's read
+  address from its own read data in one cycle.
 - A shaper table command holds its node for about 14 cycles. Decisions
   through it are refused at port level in that time, which squashes the
   younger decisions of the whole port.
-- A node has one wheel record per bucket, and staleness is kept in the entry's
-  flags rather than a generation tag. When a table command returns a waiting
-  node early, or raises its rate, the node's next PIR return can wait for the
-  older record and be late by up to 256 ticks. For the same reason a refresh
-  no longer returns a waiting node, so a node whose record estimate was far
-  early waits for that record.
-- A node spent while its level's event FIFO holds four or more entries
-  returns at min(PBS / 2, 128 ticks of PIR) and then sends that much in one
-  run. Measured over a short window its rate can be off by up to that level
-  over the window's bytes. The unit bench checks the rate with the bucket's
-  change credited (``return_level``), which leaves that error out.
-- A refresh or wheel visit is dropped while a decision touches the node. A
-  CIR record of a node that is sent in every few slots is then visited again
-  every tick until the node's own charge returns it to the committed tier.
-- The shaper treats ``TICK`` below 8 as 8, and the forwarding relies on it.
-  Rates are per tick, so every rate must be rewritten after ``TICK`` changes.
+- A node has one wheel record per bucket, and staleness is kept in the
+  entry's flags rather than a generation tag. A table command cannot take a
+  linked record out of its slot list. It makes the record due at once, and
+  the walk takes the record's slot out of turn, which delays the other
+  returns of the level by one cycle for each record in that slot.
+- A refresh or wheel visit is dropped while a decision touches the node, and
+  a dropped visit is armed again at once in the short-wait list. The CIR
+  record of a node in excess that is sent in every two or three slots is
+  then retried in every free service slot of its level, and its CIR return
+  waits until a visit falls between two of its decisions.
+- ``event_hold`` in ``shaper_port_t`` is tied low. The event FIFO never holds
+  more than 28 of its 32 entries (microarchitecture, Shaper engine), so no
+  decision is held or refused for it, and the field stays only because
+  ``tu_node_pipe`` reads it.
+- Shaper events take the insertion channel only in slots without an
+  activation or a table command, and nothing bounds how long that can last.
+  While the channel takes no events, returns and shaper table commands wait
+  (the refresh sweep does not), and every such slot adds 2 cycles to the
+  return lateness.
+- The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
+  leaves every stored step rate as it is, so software rewrites every rate
+  after it.
 - The CIR bucket is charged in the excess tier too, and is held at −1 MB
   (less one packet) at worst. A node that has sent far above its CIR returns
   to the committed tier only after that debt is refilled.
-- The reset rate of every shaper is the top of the rate format (about 25 Tb/s
-  at ``TICK`` 64), which software cannot write back. The open setting is
-  therefore not 100 Gb/s with 1 MB bursts as first planned.
-- Two modules are past the 600-line split, counting the non-blank,
-  non-comment lines ahead of their assertions: ``tu_node_list`` (609) and
-  ``tu_shaper_level`` (626).
-- The wheel heads (two levels × 256 slots × 13 bits) and the port buckets are
-  in flops.
+- ``tu_node_list`` is past the 600-line split, with 638 non-blank,
+  non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
+- The wheel heads (two levels × 512 slots × 13 bits), the short-wait lists
+  (two levels × 32 records and due steps) and the port buckets are in flops.
 
 RAMs and timing
 

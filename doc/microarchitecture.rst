@@ -280,7 +280,11 @@ Descriptor read
   from ``s4_rsp_o`` of the class scheduler, which is held through S5. The read
   mux of the descriptor RAM is registered, so the descriptor is ready in phase
   1 of S6 for ``dequeue_valid_o``. A read for a decision that is then squashed
-  is not used. This is the RAM's only read, once per slot.
+  is not used. This is the RAM's only read, once per slot. The descriptor
+  keeps the port that admitted the packet, and the release to admission
+  carries that port, while ``dequeue_o`` carries the port of the decision. A
+  group moved to another port while its packets wait therefore returns their
+  bytes to the port that counted them.
 
 Credit
   The port unit compares ``credit_check_o.length`` with the port's credit in
@@ -1292,7 +1296,8 @@ Spend result
   The E5 of a ``DecSend`` registers ``spend_o`` at the end of phase 0 of S6,
   so ``spend_valid_o`` is high in phase 1. The bits come from the written
   buckets of the subscriber and group levels, after the RAM-write mux and off
-  the E5 loop.
+  the E5 loop. ``spend_matches_written_bucket`` compares every spend result
+  with the entry that its E5 wrote.
 
   .. list-table::
      :header-rows: 1
@@ -1319,7 +1324,10 @@ Decision writes
   with CIR still not positive. A decision refused by this level writes its
   refill with no charge, and the node waits for PIR with a PIR record, which
   the node scheduler matches by parking the node at the squash. Decisions
-  raise no events.
+  raise no events. Assertions check that a node that starts to wait, or that
+  a visit or table write leaves waiting, has a PIR bucket that is not
+  positive (``wait_starts_spent``, ``visit_keeps_spent``), and that a waiting
+  node has a linked record (``wait_is_armed``).
 
 Returns
   Every return comes from a visit of a record, or from a table command. A
@@ -1350,30 +1358,56 @@ Short-wait list
   service op and offers the first ready entry. Service ops issue in this
   order: a table command, a refresh (one every 64 slots at subscriber and
   group level, kept pending when it cannot issue), then a ready short-list
-  entry. A record that finds the list full goes onto the wheel.
+  entry. A record that finds the list full goes onto the wheel. A refresh
+  raises no event, so it does not wait for room in the event FIFO (below),
+  and the sweep keeps its period while the node scheduler takes no events.
 
 Wheel
-  The wheel has 256 slots of 4 steps (32 cycles), a horizon of 1,024 steps
-  (8,192 cycles). Each slot is a linked list of records, with heads in flops
-  and a ``tu_ram_1r1w`` word per record (two per node) that holds the next
-  record and the full 20-bit due step. A record is pushed into the slot of
-  its due step, or 255 slots ahead of the scanner when it is due past the
-  horizon, or into the slot being scanned when its due slot is already
-  behind. The scanner takes slot s once ``now`` has reached the first step
-  of slot s − 1 and walks its list, one record every two cycles. A record
+  The wheel has 512 slots of 4 steps (32 cycles), so one revolution is 2,048
+  steps (16,384 cycles). Each slot is a linked list of records, with heads in
+  flops and a ``tu_ram_1r1w`` word per record (two per node) that holds the
+  next record and the full 20-bit due step. A record is pushed into the slot
+  of its due step modulo the wheel, or into the slot being scanned when its
+  due slot is already behind. The scanner takes slot s once ``now`` has
+  reached the first step of slot s − 1, detaches its list and walks it, one
+  record per cycle. The read of each record is issued from the word of the
+  record before it, a RAM-output to RAM-address path in one cycle. A record
   due in slot s or earlier moves into the short-wait list with its due step,
-  and the scanner stalls while the list is full. A record due later is pushed
-  again further ahead by the scanner. Neither move needs a state-RAM op, so
+  and the scanner stalls while the list is full. A record due in a later
+  revolution is pushed again into the same slot, where it starts a new list
+  that waits for the next revolution. Neither move needs a state-RAM op, so
   every record costs exactly one service op, its visit at the due step. Arm
   pushes take the wheel's write port first, and a re-push waits for a free
-  cycle. A push into the slot being walked starts a new list that the
+  cycle. An arm push into the slot being walked starts a new list that the
   scanner takes again.
+
+Scanner budget
+  A record costs the walk one cycle for each revolution it spends on the
+  wheel, and one more for each cycle in which the arm or an expiry takes the
+  write port from its re-push. On the mixed port of the section on shaped
+  throughput the subscriber level arms about 0.36 records per cycle. The 10
+  Mb/s subscribers wait about 3,360 steps and are walked twice, the 120 Mb/s
+  ones once, so the walk takes about 0.5 records per cycle. A wheel of 256
+  slots walked at two cycles per record would need 1.6 cycles per cycle
+  there, and its scanner would fall further behind at every revolution.
+  Records that wait many revolutions cost one cycle per revolution each, so
+  the 8,192 records of the subscriber level would take half of the walk.
+
+Expiry
+  A table command of a waiting node makes each linked record of the node due
+  at the command's step, in the arm, in the short-wait list, or in its wheel
+  word by a masked write. The masked write reads the word's old due in the
+  same cycle, which names the record's slot, and the walk takes that slot
+  out of turn when it is next idle. The record therefore reaches the
+  short-wait list after at most one list walk instead of a revolution. A
+  table command of the level issues only while no expiry is being handled,
+  so at most two slots wait for such a walk.
 
 Service ops
   A level has one service op per slot. On the mixed port of the section on
   shaped throughput the subscriber level uses about 0.71 per slot for
-  returns and 1/64 for the refresh, whatever the waits, because horizon
-  passes are made by the scanner.
+  returns and 1/64 for the refresh, whatever the waits, because the scanner
+  walks the records of later revolutions.
 
 Return lateness
   A short wait is armed four cycles after its E5 and can therefore reach the
@@ -1384,7 +1418,8 @@ Return lateness
   a ``ShaperPirReturn`` is offered on ``event_o`` within 24 + 2 × n cycles,
   where n counts the returns of both levels due at or before that step and
   not yet offered. Each slot in which the node scheduler takes no shaper
-  event, and each table command or refresh of the level, adds 2 cycles. A
+  event, and each table command or refresh of the level, adds 2 cycles, and
+  each expiry walk adds one cycle per record in the expired record's slot. A
   node spent with a short wait and nothing else due is therefore offered
   back within 24 cycles, inside the 32 cycles that the shaped throughput
   rules need. ``tu_shaper_short`` asserts that a ready entry issues within
@@ -1398,13 +1433,27 @@ Events
   whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
-  activations. Service ops issue only while the FIFO has at least eight free
-  entries, which covers the three service ops in flight with two events each
-  and the registered push. Decisions raise no events, so the FIFO never
-  limits a decision and ``event_hold`` in ``shaper_port_t`` is never
-  asserted. A return costs one event, so the mixed port of the section on
-  shaped throughput needs about 0.71 events per slot, and the return level
-  of earlier versions is no longer used.
+  activations and table commands. A return costs one event, so the mixed
+  port of the section on shaped throughput needs about 0.71 events per slot.
+
+Event FIFO occupancy
+  Only visits and table commands push entries, one per op. Decisions and
+  refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
+  or a table command issues only while the FIFO holds at most 24 entries
+  (eight free). Its entry is counted seven cycles after it issues (E5, the
+  registered push, the FIFO write), and service ops issue in phase 0 only,
+  so at most three earlier entries are still uncounted when one issues. The
+  FIFO therefore never holds more than 28 of its 32 entries, whatever the
+  node scheduler takes, and ``event_queue_never_full`` asserts that bound.
+  The bound does not depend on the return rate or on the drain. A slow drain
+  only delays returns and table commands, by the 2 cycles per slot without
+  a shaper event that the lateness bound allows. No decision waits for the
+  FIFO or is refused because of it, so the hold at S1 that the shaped
+  throughput rules give for a full event queue is never needed.
+  ``event_hold`` in ``shaper_port_t`` is tied low. It stays in the struct
+  because ``tu_node_pipe`` reads it. The shaper bench case
+  ``event_queue_full`` fills the FIFO to its limit and checks the decisions
+  that pass meanwhile.
 
 Table commands
   A command waits while the ``TICK`` divider runs, so a rate write always
@@ -1420,12 +1469,10 @@ Table commands
   the command goes in as a service op, which settles both buckets at the old
   rate up to its op time, caps them at the new bursts and writes the new
   configuration. A waiting node whose PIR bucket is then positive returns at
-  once. A linked record cannot leave its slot list, so the write expires it
-  instead: its due step becomes the write's step, in the wheel word (a masked
-  write) or in the short-wait list. The scanner then moves it to the list
-  when it reaches the slot, within one revolution, and its visit returns the
-  node or arms it again with the new rate. The hold ends with the write. A
-  read is the same op with the configuration unchanged.
+  once. A linked record cannot leave its slot list, so the command expires
+  it instead (above), and its visit returns the node or arms it again with
+  the new rate. The hold ends with the write. A read is the same op with the
+  configuration unchanged.
 
 RAMs
 ----
@@ -1464,7 +1511,7 @@ The arrays of the queue manager and the class scheduler at product size:
      - Mux rows
      - Read latency
    * - Descriptor
-     - 65,536 x 48
+     - 65,536 x 52
      - 2,048 x 39 SRAM
      - 64
      - 32
@@ -1588,24 +1635,35 @@ Layout size
 -----------
 
 The design is laid out unit by unit at the package configuration
-``TuLayoutCfg``, which sets 32 subscribers (256 queues), 2 groups, 16 ports,
-512 descriptors and 32 meters. The whole layout top ``tu_tm_layout`` comes to
-about 310,000 cells by the estimate below, and most of that logic does not
-scale with the configuration, so no choice of the fields brings it near the
-40,000 cells that the stock flow routes in about an hour on our machines.
-Its one synthesis (``make synth UNIT=tu_tm_layout``, 109,573 cells with 8
-groups) came before the shaper engine, the statistics, the meter bank and the
-admission thresholds were added.
+``TuLayoutCfg``, which sets 32 subscribers (256 queue numbers), 4 classes, 2
+groups, 16 ports, 512 descriptors, 32 meters and 2 threshold and 2 WRED
+profiles. The whole layout top ``tu_tm_layout`` comes to about 357,000 cells by
+the estimate below, and most of that logic does not scale with the
+configuration, so no choice of the fields brings it near the 40,000 cells
+that the stock flow routes in about an hour on our machines. Its one
+synthesis (``make synth UNIT=tu_tm_layout``, 109,573 cells with 8 groups) came
+before the shaper engine, the statistics, the meter bank and the admission
+thresholds were added.
 
 Each unit has a thin top in ``syn/`` (``tu_<unit>_layout``) that builds it
 with ``TuLayoutCfg`` and brings its neighbors' signals out as ports. ``make
-pnr`` lays out the runs below one after the other and then prints the flow
-report, and ``make pnr UNIT=<top>`` lays out one of them. A failed run does
-not stop the next one. The shaper engine is about 103,000 cells as one run,
-so its three levels (``tu_shaper_level``) are laid out apart. The shaper's own
-logic around them (the two reciprocal units, the tick and the table decode,
-about 7,000 cells) is in no run until the engine fits in one, and
-``tu_shaper_layout`` is kept for that run.
+pnr`` lays out the runs listed in ``syn/layout_runs.mk`` one after the other
+and then prints the flow report, and ``make pnr UNIT=<run>`` lays out one of
+them. A failed run does not stop the next one.
+
+The shaper engine is about 103,000 cells as one run, so its three levels
+(``tu_shaper_level``) are laid out apart. They share one top,
+``tu_shaper_level_layout``, whose parameter ``LevelNumber`` (a ``level_e``
+value) picks the level. The runs keep their own names
+(``tu_shaper_subscriber_layout``, ``tu_shaper_group_layout`` and
+``tu_shaper_port_layout``). The flow is given the run name as
+``DESIGN_NICKNAME``, and ``syn/config.mk`` then builds the shared top at that
+level and files the reports and results under the run name. The name must
+come on the command line, because the flow passes only command-line
+variables to its steps. The shaper's own logic around the levels (the two
+reciprocal units, the tick and the table decode, about 7,000 cells) is in no
+run until the engine fits in one, and ``tu_shaper_layout`` is kept for that
+run.
 
 .. list-table::
    :header-rows: 1
@@ -1613,60 +1671,64 @@ about 7,000 cells) is in no run until the engine fits in one, and
    * - Run
      - Estimated cells
      - Macros
-   * - ``tu_qm_layout``
-     - 16,800
-     - 4 SRAM, 8 register files
-   * - ``tu_class_sched_layout``
-     - 40,600
-     - 8 register files
-   * - ``tu_node_sched_layout``
-     - 33,100
+   * - ``tu_cfg_layout``
+     - 9,800
      - none
-   * - ``tu_admit_layout``
-     - 47,200
-     - 4 register files
-   * - ``tu_meter_layout``
-     - 17,700
-     - 4 register files
    * - ``tu_port_layout``
      - 11,500
      - none
-   * - ``tu_cfg_layout``
-     - 9,000
-     - none
+   * - ``tu_qm_layout``
+     - 17,100
+     - 4 SRAM, 4 register files
+   * - ``tu_meter_layout``
+     - 18,100
+     - 4 register files
+   * - ``tu_shaper_port_layout``
+     - 21,300
+     - 5 register files
    * - ``tu_stats_layout``
      - 27,500
      - 12 register files
-   * - ``tu_shaper_subscriber_layout``
-     - 35,200
+   * - ``tu_class_sched_layout``
+     - 27,900
+     - 8 register files
+   * - ``tu_admit_layout``
+     - 31,400
      - 4 register files
    * - ``tu_shaper_group_layout``
-     - 31,600
+     - 46,200
      - none
-   * - ``tu_shaper_port_layout``
-     - 29,700
+   * - ``tu_shaper_subscriber_layout``
+     - 54,300
+     - 5 register files
+   * - ``tu_node_sched_layout``
+     - 83,600
      - none
 
-The admission run is past the limit because of its 16 threshold and 16 WRED
-profiles, and the class scheduler run is at it. The parameters that would
-shrink them are listed below.
+The node scheduler and the subscriber and group shaper levels are over the
+limit. Their sizes are fixed by constants in their own RTL, and the fields
+that would shrink them are listed below.
 
 Estimate
 ~~~~~~~~
 
 The counts come from ``make layout-stat``, which reads each top in Yosys with
 the macros as black boxes, flattens it, and runs ``opt`` and ``memory -nomap``
-without technology mapping. We weigh each word-level cell by its width: one
-cell per flop bit (1.8 with an enable or a synchronous reset), one per
-multiplexer bit, 0.3 per AND or OR bit, 5 per adder bit, 2 per comparator bit,
-one per partial-product bit of a multiplier, and 1.8 per bit of a RAM left in
-flops plus 0.6 per bit for each of its read ports. Multiplexer chains wider
-than 1,024 bits, which
-``proc`` builds for an indexed write into a flop array, count 0.4 per bit. On
-the current tree the same weights give 11,452 cells for ``tu_port``, 30,045 for
-``tu_qm`` and 50,949 for ``tu_class_sched`` at product size, against 11,412,
-29,809 and 51,397 from their syntheses. Those syntheses ran on older trees, so
-the agreement within 1% is partly luck, and we allow about 10% either way.
+without technology mapping. ``syn/layout_estimate.py`` then weighs each
+word-level cell by its width: one cell per flop bit (1.8 with an enable or a
+synchronous reset), one per multiplexer bit, 0.3 per AND or OR bit, 5 per
+adder bit, 2 per comparator bit and one per partial-product bit of a
+multiplier. A RAM left in flops costs 1.8 per bit, plus 0.6 per bit for each
+read port and two per entry for each write port whose address is a signal.
+A port at a constant address, which a loop over a flop array builds, costs
+nothing to read and one multiplexer bit per data bit to write. Multiplexer
+chains wider than 1,024 bits, which ``proc`` builds for an indexed write into
+a flop array, count 0.4 per bit.
+
+On the current tree the same weights give 11,500 cells for ``tu_port``,
+30,900 for ``tu_qm`` and 51,200 for ``tu_class_sched`` at product size,
+against 11,412, 29,809 and 51,397 from their syntheses. Those syntheses ran on
+older trees, so we allow about 10% either way.
 
 Sizes
 ~~~~~
@@ -1678,38 +1740,70 @@ Sizes
      - Product
      - Layout
      - Reason
-   * - Subscribers (queues and statistics rows)
+   * - ``NumSubscribers`` (queue numbers)
      - 4,096 (32,768)
      - 32 (256)
      - queue-row, class, profile, occupancy, shaper and counter RAMs still go
        on register files
-   * - Classes
+   * - ``NumClasses``
      - 8
-     - 8
-     - the class scheduler's S4 logic is built for eight classes whatever the
-       count
-   * - Groups
+     - 4
+     - the class scheduler builds its rounds and gain multipliers only for the
+       classes that exist, which takes its run from 40,900 to 27,900 cells
+   * - ``NumGroups``
      - 512
      - 2
      - two is the fewest that the shaper wheel accepts
-   * - Ports
+   * - ``NumPorts``
      - 16
      - 16
      - the node scheduler's pause lists index their per-port arrays with the
        full port number, which does not lint below 16 ports
-   * - Descriptors
+   * - ``NumDescriptors``
      - 65,536
      - 512
      - the smallest count at which the descriptor, link and free-pointer RAMs
        are all over 4,096 bits and go on SRAM macros
-   * - Meters
+   * - ``NumMeters``
      - 4,096
      - 32
      - one per subscriber, as at product size
-   * - Intake FIFO
+   * - ``InFifoDepth``
      - 4
      - 4
      - as at product size
+   * - ``NumThresholdProfiles``
+     - 16
+     - 2
+     - with the WRED profiles, takes the admission run from 47,300 to 31,400
+       cells
+   * - ``NumWredProfiles``
+     - 16
+     - 2
+     - see above. Each WRED profile holds three colors of 84 bits in flops
+   * - ``BatchEntries``
+     - 8
+     - 8
+     - the configuration run fits at 9,800 cells, so the batch keeps its
+       product size
+
+Queue numbers keep three class bits at every size. With 4 classes a
+descriptor for class 4 to 7 is dropped as a bad format, and a class write
+for one is refused as a bad index, as for any queue number past the
+configuration. The class scheduler treats a class that is not built as never
+backlogged, so the classes that are built see the same decisions as in an
+eight-class build whose upper classes are empty. The class bench checks this
+with a four-class copy that runs in lockstep with the eight-class one (case
+``four_classes``).
+
+A build with fewer profiles has holes in the threshold and WRED tables. A
+command on threshold index ``NumThresholdProfiles`` to 15, or on a WRED index
+whose profile (index / 4) is ``NumWredProfiles`` or more, completes with
+``pslverr_o`` like any bad index. The port limits and the buffer size keep
+their indices (16 + p and 32). A queue-profile write that names a missing
+threshold or WRED profile ends with result 3 and changes nothing, as one that
+names a missing meter does. The configuration bench checks the holes on a
+second ``tu_cfg`` at ``TuLayoutCfg`` (case ``reduced_profiles``).
 
 A RAM of up to ``MaxFlopBits`` (4,096 bits, in ``tu_macro_pkg``) is built in
 flops, matching the flow's limit on memories. A smaller count therefore does
@@ -1717,13 +1811,13 @@ not always remove cells, because below these counts the subscriber, meter and
 free-pointer RAMs move from macros into flops. At the layout size the rule
 keeps these RAMs in flops:
 
-- every RAM of the node scheduler (4,826 bits, of which the 32 × 29
-  subscriber configuration is the largest),
-- the group shaper state (2 × 286 bits).
+- every RAM of the node scheduler (30 arrays, 10,058 bits, of which the two
+  16 × 114 group-list RAMs are the largest),
+- the subscriber wheel's words (64 × 27 bits), and the group shaper state
+  (2 × 286 bits) and wheel words (4 × 23 bits).
 
 The port shaper state (16 × 286 bits) is above the limit at every size and
-goes on a register-file macro. At the layout size the two wheels' words
-(64 × 34 and 4 × 29 bits) also stay in flops.
+goes on a register-file macro.
 
 The 16 drop-reason counters of ``tu_stats`` (2,048 flop bits) are not a size.
 Every reason value from 0 to 15 is a counter that table 13 can write and read,
@@ -1732,9 +1826,9 @@ so the count is fixed by the interface and does not follow the configuration.
 Parameters for a smaller layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These sizes are fixed in the unit RTL today. Each would become a field of
-``tu_cfg_t`` with the product value as its default, and ``TuLayoutCfg`` would
-then use the smaller value given.
+These sizes are fixed in the node scheduler and shaper RTL today. Each would
+become a field of ``tu_cfg_t`` with the product value as its default, and
+``TuLayoutCfg`` would then use the smaller value given.
 
 .. list-table::
    :header-rows: 1
@@ -1746,39 +1840,43 @@ then use the smaller value given.
    * - ``NumPorts`` honored below 16
      - 16
      - 2
-     - the node scheduler's port-level and pause lists, the credit counters
-       and holds of ``tu_port`` and the port limits and port byte counts of
-       ``tu_admit_check``, which are sized by ``MaxPorts`` today. The port
-       shaper count already follows ``NumPorts``
-   * - ``NumThresholdProfiles``
-     - 16
-     - 2
-     - the threshold profiles of ``tu_admit_check``
-   * - ``NumWredProfiles``
-     - 16
-     - 2
-     - the WRED profiles and their EWMA weights of ``tu_admit_check``
+     - the node scheduler's group lists (two 16 × 114 flop RAMs, about 11,000
+       cells), its pause lists and port choice, and the credit counters of
+       ``tu_port`` and port limits of ``tu_admit_check``, which follow
+       ``MaxPorts`` today
+   * - ``NodeFlopBits``
+     - 4,096
+     - 128
+     - a lower limit for the node scheduler's RAMs in the layout build, so
+       that its subscriber flag, configuration and deficit RAMs go on
+       register files
    * - ``WheelSlots``
      - 256
      - 32
-     - the slot heads and occupancy of ``tu_shaper_wheel`` and the slot
-       arithmetic of ``tu_shaper_arm``
-   * - ``NumClasses`` honored below 8
+     - the slot heads (256 × 6 bits) and words of ``tu_shaper_wheel`` and
+       the slot arithmetic of ``tu_shaper_arm``
+   * - ``ShortEntries``
+     - 32
      - 8
-     - 4
-     - the rounds and quantum multipliers and the pick at S4 of
-       ``tu_class_sched``, which are sized by ``ClassSlots`` today
-   * - ``BatchEntries``
-     - 8
-     - 2
-     - the staged writes of ``tu_cfg_batch``
+     - the short-wait list of ``tu_shaper_returns`` and ``tu_shaper_short``
+       (due times, records and their compares)
+   * - ``ShaperEventDepth``
+     - 32
+     - 16
+     - the event FIFO of each shaper level (32 × 46 bits), which must stay
+       above its reserve of 8
 
-The profile fields would remove most of the 4,656 profile bits of the
-admission run and the multiplexers around them. The shaper levels keep their
-bucket pipelines, checks and event FIFOs at any size, so they stay three runs.
+We set the last three by hand in a copy of the tree, without checking that
+the shaper still works at those sizes. The estimate then gives 39,000 cells
+for the subscriber level and 34,200 for the group level. The same copy with
+every node scheduler RAM over 128 bits on register files gives 54,300 cells
+and 21 macros for the node scheduler (59,800 and 9 macros at 512 bits). Its
+logic alone is past the limit, so it needs two runs, for example its
+subscriber and its group list halves, in addition to ``NumPorts`` honored
+below 16.
 
-No layout or synthesis of these tops has been run yet. ``make lint-layout``
-checks them with Verilator and slang.
+``make lint-layout`` checks every layout top with Verilator and slang, the
+shared shaper top at each of its three levels.
 
 Netlist checks
 ~~~~~~~~~~~~~~
@@ -1795,12 +1893,13 @@ tables.
   ``deq_valid_o``, ``pready_o``, ``pslverr_o`` and ``credit_ready_o`` must be
   0 or 1 on every falling edge.
 - The smoke run then returns 32,768 B of credit to every port, waits for
-  ``STATUS[0]``, and sends four descriptors to each of queues 5, 6, 70, 129
-  and 255. Each must leave exactly once, in order within its queue, on the
+  ``STATUS[0]``, and sends four descriptors to each of queues 3, 2, 66, 129
+  and 251, which are of classes 1 to 3 because the layout build has four.
+  Each must leave exactly once, in order within its queue, on the
   port of the reset tree map, with its length, queue and the color of its
   precedence.
 
 No netlist of this tree exists, so neither target has been run. ``make
 netlist-rtl`` runs the same bench on the RTL of the layout top under
 Verilator, built with the flow's defines and the macro models, and passes
-both runs (20 of 20 descriptors out by cycle 477).
+both runs (20 of 20 descriptors out by cycle 479).
