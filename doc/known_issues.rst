@@ -64,23 +64,23 @@ with the state seed of ``make test-top``.
   stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
   return followed by a PIR return. Taking the pair in one insertion op raised
   the figure from 0.751. The rest of the loss has not been traced.
-- ``batch_group_returns`` (design-review finding B1): 5 of 200 commits of a
-  group-map entry end with result 2, and 2 more end with result 1 where the
+- ``batch_group_returns`` (design-review finding B1): 19 of 200 commits of a
+  group-map entry end with result 2, and 18 more end with result 1 where the
   model found every backlogged subscriber of the group on the wheel, with
-  returns due after the ``BATCH_CMD`` write. The check passes, a wheel
-  return links a subscriber into the group during the commit, and the write
-  of the group map is refused (``write_answered_as_checked`` fires), or the
-  return comes before the check. The fix is for the node scheduler to hold
-  those insertions while ``batch_hold`` is high, as the shadow batch notes
-  state. That hold is not built yet.
-- ``group_move_waiting``: the group map of a group whose backlogged
-  subscribers all wait on the wheel is written, as the interface allows,
-  but the block then releases the moved descriptors from the wrong port's
-  byte count. After group 20 moves from port 4 to port 5 with 20 descriptors
-  of 64 B, port 4 refuses the last 1,568 B of its 20,000 B limit, port 5
-  drops every later packet with reason 6, and the admission assertion
-  ``release_within_held_bytes`` fires. The interface has a dequeue subtract
-  its bytes from the port that admitted it.
+  returns due after the ``BATCH_CMD`` write (5 and 2 before the wheel walked
+  512 slots). Each result 1 of that kind had a return due 25 to 38 cycles
+  after the write, inside a commit of 45 to 48 cycles, and each of the 14
+  commits with result 2 that the model had decided as written had one due 37
+  to 52 cycles after the write, inside a commit of 60 cycles. The check
+  passes, a wheel return links a subscriber into the group during the commit,
+  and the write of the group map is refused (``write_answered_as_checked``
+  fires), or the return comes before the check. The fix is for the node
+  scheduler to hold those insertions while ``batch_hold`` is high, as the
+  shadow batch notes state. That hold is not built yet.
+- ``group_move_waiting`` passes since a descriptor carries the port that
+  admitted it. Both moves of group 20 end with result 0, every held packet
+  leaves on the new port, and each port then admits exactly its 20,000 B
+  limit.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
@@ -226,25 +226,9 @@ Decision pipeline
   cycles after the spend, which the shaper's step of eight cycles gives. An
   assertion checks it, and the node bench's shaper model holds each return
   for eight cycles.
-- ``shape_mixed_port`` is not changed by the late group pop. With it, a
-  local build of the top (``make JOBS=2 build-top``, then the test alone
-  with ``+verilator+rand+reset+2 +verilator+seed+4099``) carried 0.6156 of
-  the offered load at 0.4395 dequeues per slot, with the 120 Mb/s
-  subscribers at 0.418 to 0.445 of their rate and the 10 Mb/s ones at 0.987
-  to 1.021. Per slot, 0.5601 were idle, 0.4395 sent and 0.0044 stale, with
-  no squashes or kills. ``drr_node``, ``throughput``, ``strict_wait``,
-  ``drr_class``, ``shape_strict_wait`` and ``throughput_shaped`` passed on
-  the same build. A second local build with counters in the node scheduler
-  showed where the slots go. Over 200,000 slots inside the window, S1 started
-  no decision in 0.588 of them, S2 found no group in 0.003 and S3 found no
-  subscriber in 0.019. The insertion channel took 0.051 shaper events per
-  slot (every one a CIR and PIR pair) and no activation. Most sends therefore
-  leave the bucket positive, and the loss is at S1, where the port is not
-  eligible (``port_ready_i`` low, its PIR, or no listed work). Which of these
-  holds S1 is not traced yet.
 - ``spend_small_groups`` (``make test-node``) passes with and without the
-  late group pop (0.9998 carried), so it does not reproduce the loss of
-  ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
+  late group pop (0.9998 carried), so it did not reproduce the loss that
+  ``shape_mixed_port`` showed before the wheel rework. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
 - Passing over a thin head group at S2 raises the stale-head slots of the
   node bench, from 0.85% to 1.73% in ``spend_every_decision`` and from 1.4%

@@ -132,16 +132,16 @@ shaping measurements that are too long for CI on the top-level build, and
 | Shaper events, 64 subscribers at 1.5 Gb/s with 64 B packets, shaper alone | fewer than 1 PIR event per packet | 0.598 | `make test-shaper` (`return_level`) |
 | Shaper wheel return, every subscriber due in one tick, 64 subscribers | 4 × 128 + 200 = 712 cycles | 137 cycles | `make test-shaper` (`full_wheel`) |
 | Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 11 of 11 within 1% (0.9998 to 1.0001), 100 Gb/s with 64 B packets and a 1,500 B burst at 1.0000 | `make test-top` (`shape_rates`) |
-| Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 62 of 72; every 100 Gb/s case with a 1,500 B burst is out (0.67 to 0.99), and 1 Gb/s with 64 B at 0.95 | `make test-shaping` (`shape_range_fast`) |
-| The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 100 Gb/s subscriber with 64 B and a 1,500 B burst at 0.978 | `make test-shaping` (`shape_range_fast_short_tick`) |
-| Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0006) | `make test-shaping` (`shape_range_slow`) |
+| Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 72 of 72 (0.9976 to 1.0053) | `make test-shaping` (`shape_range_fast`) |
+| The same 72 cases at `TICK` 8 | within 1% | 71 of 72; a subscriber at 1 Gb/s with 64 B and a 1,500 B burst at 0.9726 | `make test-shaping` (`shape_range_fast_short_tick`) |
+| Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0003) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum, 9,216 B packets and a 1,500 B burst | within 1% | 1.0000, 1.0000, 1.0000 | `make test-top` (`shape_empty_rounds`) |
-| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 0.6175 of the offered load carried, 120 Mb/s ones at 0.43 to 0.45, 10 Mb/s ones at 0.9998 to 1.0168. Per slot: 0.441 sent, 0.557 idle, 0.004 stale heads, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
+| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 1.0011 of the offered load carried, 120 Mb/s ones at 1.0003 to 1.0007, 10 Mb/s ones at 1.0000 to 1.0001. Per slot: 0.715 sent, 0.269 idle, 0.015 stale heads, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0000, and 1.0024 over the long run | `make test-top` (`shape_committed_refill`), `make test-shaping` (`shape_committed_refill_full`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
 | Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
-| Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles (16 departures left a bucket spent) | `make test-top` (`throughput_shaped`) |
+| Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
 | Meter green and yellow bytes against RFC 2698, same run, PIR 100 Gb/s | within 1% | 0.9988 | `make test-admit` (`meter_blind_mark`) |
@@ -154,12 +154,7 @@ shaping measurements that are too long for CI on the top-level build, and
 
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
-test run alone with the state seed of `make test-top`. Of the `make
-test-shaping` runs, `shape_mixed_port` and `shape_committed_refill_full`
-were measured on this tree, and `shape_range_fast`,
-`shape_range_fast_short_tick`, `shape_range_slow` and
-`shape_sibling_change_full` before the rework (their rows give those older
-figures).
+test run alone with the state seed of `make test-top`.
 
 Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
