@@ -458,6 +458,34 @@ Tests
        each port after each drain two 9,216 B packets and one of 1,568 B
        admitted and one of 1 B dropped with reason 6, which holds only if
        each dequeue was released from the port that admitted it
+   * - ``shape_spent_writes``
+     - Subscriber 40 and group 7 are each shaped to a 1 Gb/s PIR with a
+       1,500 B burst and spent by one 9,216 B packet, which leaves them
+       waiting for about 24,800 cycles. The idle subscriber is moved to group
+       6 and then gets four 64 B packets. The group, spent with two more
+       9,216 B packets of subscriber 56 queued, is moved to port 8, and after
+       its return and second spend its PIR is raised to 10 Gb/s. The
+       subscriber is then spent with a 64 B packet queued, a move back to
+       group 5 is tried, and its PIR is lowered to 500 Mb/s
+     - Both moves of waiting nodes end with result 0 and the move of the
+       backlogged subscriber with result 2. The packets leave on the new
+       ports. Each departure that ends a wait leaves no earlier than the
+       model's bucket allows and within the return lateness of four entries
+       due plus 48 cycles of the refill, with 8,192 cycles more after a rate
+       write. After a refusal the move is retried every 1,000 cycles while
+       the node waits, and the count is printed
+   * - ``reset_on_wheel``
+     - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
+       behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
+       to subscribers 0 to 39 at one beat per four cycles. After 20,000
+       cycles the block is reset under that traffic. After initialization the
+       traffic runs for 20,000 cycles more, and subscriber 32 is then set to
+       100 Mb/s with a 1,500 B burst
+     - At least 8 of the 32 surely waiting and subscriber 32 read as waiting
+       before the reset. After it every table 11 entry of subscribers 0 to 32
+       reads its reset value, each of them sends again, and subscriber 32
+       sends exactly 18 packets of 64 B in its first burst and then its rate
+       within 1%
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -503,10 +531,14 @@ Tests
        for a node written while it waits
    * - ``shape_idle_wrap``
      - ``TICK`` 8, a subscriber at 10 Mb/s with a 1,500 B burst sends one
-       burst, is idle for one timestamp wrap (2^20 steps of 8 cycles) plus up to 65,536
-       cycles, then gets 22 packets of 64 B
+       burst, is idle for one timestamp wrap (2^20 steps of 8 cycles) plus up
+       to 65,536 cycles, then gets 22 packets of 64 B. Over the same time
+       subscriber 40 waits on the wheel behind a 9,216 B packet with a 64 B
+       packet queued, at a PIR that makes its wait 131,072 cycles longer than
+       the wraps
      - exactly 18 packets in each burst (1,500 B over 84 B charges), then the
-       rate within 1%
+       rate within 1%, and the 64 B packet of subscriber 40 within the return
+       lateness of two entries due plus 48 cycles of its refill
    * - ``shape_committed``
      - group 4 at 40 Gb/s; subscriber 32 at CIR and PIR 16 Gb/s; subscribers
        33 and 34 at the minimum CIR, open PIR and node quanta 1:3; 1,500 B
@@ -1290,12 +1322,14 @@ Coverage of the requirements
    * - A 9,216 B packet behind a 64 B quantum
      - ``jumbo_small_quantum``
    * - A rate change while a node is backlogged
-     - ``shape_rate_change``
+     - ``shape_rate_change``, and ``shape_spent_writes`` for a group raised
+       and a subscriber lowered while they wait on the wheel
    * - Pause asserted in the middle of a burst
      - ``pause_burst`` and the model's pause check
    * - A subscriber idle long enough to wrap the timestamps
      - ``shape_idle_wrap`` (one wrap) and ``shape_idle_wrap_full`` (four)
-       for a shaper, ``meter_idle_wrap`` for a meter
+       for a shaper, idle and waiting on the wheel, ``meter_idle_wrap`` for a
+       meter
    * - Drop reasons, color and port of discards
      - model in every test, ``drops``, ``config_regs``, ``admit_random``,
        ``admit_boundary``
@@ -1320,10 +1354,12 @@ Coverage of the requirements
    * - Hitless writes in mid-traffic
      - ``config_midtraffic``
    * - Tree-map writes refused while a node is in use
-     - ``tree_map``
+     - ``tree_map``, and ``group_move_waiting`` and ``shape_spent_writes``
+       for nodes that wait on the wheel
    * - Reset alone, in mid-traffic, access in the first cycle after it
      - ``reset_mid_traffic``, ``first_cycle``, ``batch_reset``,
-       ``admit_reset``
+       ``admit_reset``, and ``reset_on_wheel`` with subscribers waiting on
+       the wheel
    * - 64-bit counters per queue and per drop reason, read with clear,
        forwarding of events on one row
      - ``stats_counters``, ``stats_wrap``, ``stats_back_to_back``,
@@ -1421,7 +1457,7 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - Hit by
    * - ``c_no_descriptor`` (``tu_admit``)
      - a discard for no free descriptor
-     - ``drops``
+     - ``test-admit``, ``drops``
    * - ``c_average_above_max_on_empty`` (``tu_admit_check``)
      - a descriptor finds its queue empty with a green WRED average at or
        above the maximum
@@ -1437,7 +1473,8 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - ``test-admit``
    * - ``c_intake_full`` (``tu_admit``)
      - a beat waiting on a full intake FIFO
-     - ``drops``, ``drr_node``, ``drr_class`` and most other top-level tests
+     - ``test-admit``, ``drops``, ``drr_node``, ``drr_class`` and most other
+       top-level tests
    * - ``c_credit_saturated`` (``tu_port``)
      - a credit return past the counter's range
      - ``credit``, ``test-port``
@@ -1506,9 +1543,8 @@ Results
 
 Every test above passes on the product-size top, built and run by
 ``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``, except the
-shaping tests, which the known issues list. The
-policy tests measured the
-following figures.
+tests that the known issues list. The policy tests measured the following
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -1697,14 +1733,21 @@ rework and have not been repeated.
      - 18 and 18
      - 18 and 18, then 1.0000 of 10 Mb/s
      - ``make test-top``
+   * - ``shape_idle_wrap`` return of the subscriber that waited 8,520,782
+       cycles across the wrap, after its refill
+     - 84 cycles (the return lateness of two entries and 48)
+     - 14 cycles
+     - ``make test-top``
    * - ``shape_strict_wait`` longest wait
      - 336 cycles with an empty strict queue, plus any wait for its own PIR
      - 34 cycles, 302 cycles inside the bound at worst
      - ``make test-top``
    * - ``shape_strict_bulk`` strict waits against the bound from the return
-     - 0 cycles over or less, four or more packets meeting a spending bulk
-       packet, port quiet 624 cycles or less
-     - 145 cycles over at worst (5 of 98 over, fails), 4 packets, 524 cycles
+     - 0 cycles over or less, four or more packets of the first sweep
+       meeting a spending bulk packet, eight or more placed in the 8 cycles
+       before the flip, port quiet 624 cycles or less
+     - 108 cycles over at worst (3 of 194 of the first sweep over, fails), 8
+       packets, 17 placed, 524 cycles
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
@@ -1713,8 +1756,29 @@ rework and have not been repeated.
    * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
        burst
      - 1 enqueue and 1 dequeue per 2 cycles
-     - 1.000 and 1.000, with 16 departures that left a bucket spent in the
-       window
+     - 1.000 and 1.000, with 6,983 departures that left a bucket spent in
+       the window (0.0436 per departure, 0.0130 to 0.0773 by quarter)
+     - ``make test-top``
+   * - ``shape_spent_writes`` moves of a subscriber and of a group that
+       wait on the wheel
+     - result 0 for both
+     - result 2 for both, through 22 retries over the whole wait (fails)
+     - ``make test-top``
+   * - ``shape_spent_writes`` departures that end a wait after a map write,
+       after a rate raise and after a rate cut, from the refill (for a rate
+       write, the latest refill that the write allows)
+     - 88, 88, 8,280 and 8,280 cycles
+     - 16, 14, 16 and −68 cycles
+     - ``make test-top``
+   * - ``reset_on_wheel`` shaper entries at their reset value after a reset
+       with 32 subscribers on the wheel, and subscribers silent after it
+     - 33 of 33, and none
+     - 33 of 33, and none
+     - ``make test-top``
+   * - ``reset_on_wheel`` first burst and rate of the parked subscriber set
+       to 100 Mb/s after the reset
+     - 18 packets, then 1.00 within 1%
+     - 18, then 1.0000
      - ``make test-top``
    * - ``shape_open_writeback``, reset entries written back
      - result 0, then 1 dequeue per 2 cycles
@@ -1759,17 +1823,16 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%
-     - before the rework: 62 within 1%, the 100 Gb/s cases with a 1,500 B
-       burst at 0.70 to 0.99 and a subscriber at 1 Gb/s with 64 B at 0.9525
+     - 72 of 72, 0.9976 to 1.0053
      - ``make test-shaping``
    * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
      - 1.00 within 1%
-     - before the rework: 71 within 1%, a subscriber at 100 Gb/s with 64 B
-       and a 1,500 B burst at 0.9784
+     - 71 of 72, a subscriber at 1 Gb/s with 64 B and a 1,500 B burst at
+       0.9726 (fails)
      - ``make test-shaping``
    * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
      - 1.00 within 1%
-     - before the rework: 0.9998 to 1.0006
+     - 0.9998 to 1.0003
      - ``make test-shaping``
    * - ``shape_idle_wrap_full``, four wraps (33.6 million idle cycles)
      - 18 and 18

@@ -41,6 +41,8 @@
 `include "test_shape_range.svh"
 `include "test_batch_group_returns.svh"
 `include "test_group_move_waiting.svh"
+`include "test_shape_spent_writes.svh"
+`include "test_reset_on_wheel.svh"
 `include "test_admit_boundary.svh"
 `include "test_admit_random.svh"
 `include "test_meter_idle_wrap.svh"
@@ -88,6 +90,8 @@ task automatic run_test(string name, tu_env env);
     "batch_length": test_batch_length(env);
     "batch_group_returns": test_batch_group_returns(env);
     "group_move_waiting": test_group_move_waiting(env);
+    "shape_spent_writes": test_shape_spent_writes(env);
+    "reset_on_wheel": test_reset_on_wheel(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
     "shape_rate_change": test_shape_rate_change(env);
