@@ -77,20 +77,21 @@ with the state seed of ``make test-top``.
   fires), or the return comes before the check. The fix is for the node
   scheduler to hold those insertions while ``batch_hold`` is high, as the
   shadow batch notes state. That hold is not built yet.
-- ``shape_spent_writes``: a map write of a node that waits on the wheel
-  after a PIR spend ends with result 2. Subscriber 40, idle after one
-  9,216 B packet spent its 1 Gb/s bucket, cannot be moved to group 6, and
-  group 7, spent the same way with two packets of subscriber 56 still
-  queued, cannot be moved to port 8. Each write was refused again at every
-  retry, 1,000 cycles apart, until 1,958 cycles before the refill. The
-  interface has a node leave every list in the decision that spends its
-  PIR, and refuses a map write only for a backlogged subscriber or a node
-  with a list entry, so both writes should pass. The microarchitecture keeps
-  stale entries of a spent node until its return, which may be what the
-  check sees. The returns themselves were within the bound (16 and 14
-  cycles after the refill), as were the returns after the rate raise and
-  the rate cut while waiting, and the move of the subscriber while it
-  waited with a packet queued was refused as specified.
+- ``shape_spent_writes``: a map write of a node that waits on the wheel after
+  a PIR spend ends with result 2. Subscriber 40, idle after one 9,216 B packet
+  spent its 1 Gb/s bucket, cannot be moved to group 6, and group 7, spent the
+  same way with two packets of subscriber 56 still queued, cannot be moved to
+  port 8. Just before each write, table 11 read the node as waiting for PIR
+  (in no list) with its PIR bucket at −7,666 B. Each write was refused again
+  at every retry, 1,000 cycles apart, until about 1,920 cycles before the
+  refill. The interface has a node leave every list in the decision that
+  spends its PIR, and refuses a map write only for a backlogged subscriber or
+  a node with a list entry, so both writes should pass. The microarchitecture
+  keeps stale entries of a spent node until its return, which may be what the
+  check sees. The returns themselves were within the bound (16 and 14 cycles
+  after the refill), as were the returns after the rate raise and the rate cut
+  while waiting, and the move of the subscriber while it waited with a packet
+  queued was refused as specified.
 - ``group_move_waiting`` passes since a descriptor carries the port that
   admitted it. Both moves of group 20 end with result 0, every held packet
   leaves on the new port, and each port then admits exactly its 20,000 B

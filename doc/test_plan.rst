@@ -472,8 +472,9 @@ Tests
        ports. Each departure that ends a wait leaves no earlier than the
        model's bucket allows and within the return lateness of four entries
        due plus 48 cycles of the refill, with 8,192 cycles more after a rate
-       write. After a refusal the move is retried every 1,000 cycles while
-       the node waits, and the count is printed
+       write. The wait flag and PIR bucket of table 11 are printed before
+       each move, and after a refusal the move is retried every 1,000 cycles
+       while the node waits
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent

@@ -52,6 +52,14 @@ task automatic spent_move(tu_env env, string name, int table_id, int index, int 
                           int node, output int result);
   localparam int RetryCycles = 1000;
   int refusals = 0;
+  // verilator lint_off UNUSEDSIGNAL
+  bit [127:0] entry;  // only the PIR bucket and the wait flag are printed
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [21:0] pir_bucket;
+  env.table_read(int'(TableShaper), node, entry, result);
+  pir_bucket = entry[119:98];
+  $display("RESULT shape_spent_writes_%s_shaper reads waiting %0d, PIR bucket %0d B", name,
+           entry[120], pir_bucket);
   env.table_write(table_id, index, 128'(target), result);
   $display("RESULT shape_spent_writes_%s result %0d (target 0)", name, result);
   if (result == 0) return;
