@@ -487,6 +487,21 @@ Tests
        reads its reset value, each of them sends again, and subscriber 32
        sends exactly 18 packets of 64 B in its first burst and then its rate
        within 1%
+   * - ``pause_parked``
+     - Port 3 has a MAC at 32 B per cycle and class 7 of subscriber 24 is
+       strict. Class 2 is paused and subscribers 24 and 26 get twenty
+       1,500 B packets each in class 2 only, so both park. Then one 64 B
+       packet each goes to classes 0 and 7 of subscriber 24, and class 2 is
+       released 20,000 cycles later. Next, class 7 is paused with ten 64 B
+       packets queued in it, while classes 0 of subscribers 24 and 25 stay
+       backlogged with 1,500 B packets at equal node quanta for 300,000
+       cycles, and class 7 is then released
+     - Both new packets leave during the pause, the strict one within one
+       maximum packet at the port rate plus 48 cycles, and both parked
+       subscribers drain after the release. During the strict pause the two
+       subscribers share 1:1 within 1% with neither queue emptied, and after
+       the release the last strict packet leaves within one maximum packet
+       and the strict backlog at the port rate plus 48 cycles
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -1326,7 +1341,7 @@ Coverage of the requirements
      - ``shape_rate_change``, and ``shape_spent_writes`` for a group raised
        and a subscriber lowered while they wait on the wheel
    * - Pause asserted in the middle of a burst
-     - ``pause_burst`` and the model's pause check
+     - ``pause_burst``, ``pause_parked`` and the model's pause check
    * - A subscriber idle long enough to wrap the timestamps
      - ``shape_idle_wrap`` (one wrap) and ``shape_idle_wrap_full`` (four)
        for a shaper, idle and waiting on the wheel, ``meter_idle_wrap`` for a
@@ -1394,13 +1409,15 @@ Design-review findings
      - ``shape_sibling_change`` (20,000 shaped packets),
        ``shape_sibling_change_full`` (1,000,000)
    * - 4, CIR return from the middle of EX
-     - not covered at the top level, the shaper engine is not built
+     - ``test-node`` case ``cir_return``; at the top level a committed
+       subscriber among excess siblings in ``shape_committed`` and
+       ``shape_committed_refill``
    * - 5, parked subscriber blocking an unpaused class
-     - not covered by a directed test; the model's pause and strict checks
-       apply under ``pause_burst`` and ``random``
+     - ``pause_parked``, first part, and the model's pause and strict checks
+       under ``pause_burst`` and ``random``
    * - 6, paused strict class starving the port
-     - not covered by a directed test; the model treats a paused strict class
-       as no strict work
+     - ``pause_parked``, second part (the bulk share during the pause and the
+       strict wait after the release)
    * - 7, credit hold against strict work
      - ``strict_wait`` (9,216 B bulk holding credit on two ports with
        simultaneous strict arrivals); the pause variant is not covered
@@ -1580,6 +1597,18 @@ figures.
    * - ``config_midtraffic`` bytes to the DRR class under strict
      - 0
      - 0
+   * - ``pause_parked`` waits of a class 0 and a strict packet posted to a
+       parked subscriber
+     - before the release, and 336 cycles for the strict one
+     - 43 and 29 cycles
+   * - ``pause_parked`` bulk share of two subscribers while the strict class
+       of one is paused
+     - 1.00 within 1%
+     - 1.0006
+   * - ``pause_parked`` last of ten strict packets after their class is
+       released
+     - 356 cycles
+     - 36 cycles
    * - ``admit_throughput`` enqueue and dequeue rate
      - 1 per 2 cycles
      - 1.000 and 1.000

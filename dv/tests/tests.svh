@@ -43,6 +43,7 @@
 `include "test_group_move_waiting.svh"
 `include "test_shape_spent_writes.svh"
 `include "test_reset_on_wheel.svh"
+`include "test_pause_parked.svh"
 `include "test_admit_boundary.svh"
 `include "test_admit_random.svh"
 `include "test_meter_idle_wrap.svh"
@@ -92,6 +93,7 @@ task automatic run_test(string name, tu_env env);
     "group_move_waiting": test_group_move_waiting(env);
     "shape_spent_writes": test_shape_spent_writes(env);
     "reset_on_wheel": test_reset_on_wheel(env);
+    "pause_parked": test_pause_parked(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
     "shape_rate_change": test_shape_rate_change(env);
