@@ -143,7 +143,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0000, and 1.0000 over the long run | `make test-top` (`shape_committed_refill`), `make test-shaping` (`shape_committed_refill_full`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
 | Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
-| Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles (21 departures left a bucket spent) | `make test-top` (`throughput_shaped`) |
+| Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
 | Meter green and yellow bytes against RFC 2698, same run, PIR 100 Gb/s | within 1% | 0.9988 | `make test-admit` (`meter_blind_mark`) |
