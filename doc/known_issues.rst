@@ -99,16 +99,17 @@ with the state seed of ``make test-top``.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
-- Timing at 400 MHz is known only before placement, where wires have no
-  delay. The full product top (``make synth``) was synthesized again from
-  the tree as it stood before the rework of the node scheduler and the
-  shaper (the first commit of this release's changes), which gave 530,913
-  cells, 1,317,730 um2, 128 SRAM macros and 2,978 register-file macros, in
-  2 hours 46 minutes of Yosys, 89% of it in ABC. The worst slack after the pre-placement
-  buffering was +134.9 ps to flops and +81.2 ps to macro pins. The reworked
-  node scheduler and shaper, the all-or-nothing batch and the other changes
-  of this release have not been synthesized. The ten worst paths by start
-  and end point are not yet named in the microarchitecture notes.
+- Timing at 400 MHz fails before placement. The full product top (``make
+  synth``), synthesized from the tree with the reworked node scheduler and
+  the 512-slot hashed shaper wheel, gave 622,638 cells, 1,369,145 um2, 128
+  SRAM and 3,123 register-file macros, and a worst slack of −2,035 ps to
+  flops and −1,249 ps to macro pins. The flop paths run from the group
+  list's apply record into the in-flight charge sums of the node pick, and
+  the macro paths from the subscriber flag RAM into the hashed wheel's word
+  write, each in one cycle (see the timing notes of the microarchitecture).
+  Neither is fixed. The S4 loop at product size misses by 67 ps. The
+  4,096-slot wheel that replaced the hashed one and the node scheduler
+  changes merged after that run have not been synthesized at full size.
 - No layout has been run. The whole layout top comes to about 357,000 cells
   by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
   most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``

@@ -1776,6 +1776,43 @@ the queue-row RAM to ``row_o``, 1,347 ps from ``row_i`` to ``link_req_o``
 pin, which sum to 2,253 ps against the 2,450 ps the macro allows, or +197 ps
 before placement.
 
+The whole top synthesized with the reworked node scheduler and the 512-slot
+hashed wheel (``make synth``) fails before placement. These are its ten worst
+endpoints in each group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Start point
+     - End points
+     - Slack (ps)
+   * - flops
+     - ``u_node_sched.u_group_list.record_apply[23]``
+     - ``u_node_sched.u_pipe.u_choose.group_second_charge_q`` bits 11 to 17
+       (seven endpoints)
+     - −1,789 to −2,035
+   * - flops
+     - the same
+     - ``u_node_sched.u_pipe.u_choose.group_head_charge_q`` bits 15 to 17
+     - −1,817 to −1,831
+   * - macros
+     - ``u_node_sched.u_subscriber_list.u_flags`` flag RAM, tile row 12,
+       ``rdata_out[27]``
+     - ``wdata_in[20]`` of ten tiles (rows 0 and 10 to 18) of the word RAM
+       ``u_shaper.u_subscriber.gen_returns.u_returns.u_wheel.u_words``
+     - −1,249
+
+The first path runs from the group list's apply record through the list's
+forwarding of the apply into the pick and the sum of the lengths in flight
+of the head and second group, about 4,500 ps of logic in one cycle. The
+second runs from the subscriber flags through the decision into the shaper's
+arm and the wheel's word write in the same cycle. Both must be cut by a
+register stage. The S4 loop, timed at product size as one path from the
+class-state RAM through the class pick to the link RAM's enable
+(``1_synth_s4_loop.rpt``), misses by 67 ps, against +197 ps from the sum of
+the unit segments. Recovery and removal are not in these figures.
+
 Layout size
 -----------
 
