@@ -10,21 +10,23 @@ subscribers) is not.
 Failing tests and missed targets
 --------------------------------
 
-These shaping tests fail and stay in the suite, listed in
+These tests fail and stay in the suite, listed in
 ``dv/tests/known_failing.txt``. The figures come from ``make build-top`` on
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``shape_strict_bulk`` (design-review finding T2): 3 of 194 strict packets
-  of a subscriber coming back from its PIR wait leave later than one maximum
-  packet at the port rate plus 48 cycles after its return, worst by 108
-  cycles (5,263 cycles against 5,155). The misses traced on an earlier tree
-  (5 of 98) each had the port held for the credit of a 9,216 B packet of a
-  sibling. The strict packet arrived while its subscriber was spent, so its
-  arrival could not end the hold, and the return did not end it either. The
-  misses of this run have not been traced. The port was never quiet for more
-  than 524 cycles while a strict packet waited (limit 624), so the stall of
-  finding T2 is not seen.
+- ``shape_strict_bulk`` (design-review finding T2): in the first sweep, 3 of
+  194 strict packets of a subscriber coming back from its PIR wait leave later
+  than one maximum packet at the port rate plus 48 cycles after its return,
+  worst by 108 cycles (5,263 cycles against 5,155). When this case was
+  first traced, the port was held for the credit of a 9,216 B packet of a
+  sibling each time, and the strict packet arrived while its subscriber was
+  spent, so neither its arrival nor the return ended the hold. The three
+  misses of this tree have not been traced. The second sweep, which places
+  17 strict packets in the 8 cycles before they would overtake the spending
+  bulk packet, meets the bound for every packet, and the port was never
+  quiet for more than 524 cycles while a strict packet waited (limit 624), so
+  the stall of finding T2 is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -62,33 +64,52 @@ with the state seed of ``make test-top``.
   stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
   return followed by a PIR return. Taking the pair in one insertion op raised
   the figure from 0.751. The rest of the loss has not been traced.
-- ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
-  but with every subscriber's PIR at 1.25 times its share of the random
-  load and a 1,500 B burst only 16 departures of the window left a bucket
-  spent. The run therefore shows that shapers in the path cost no slots,
-  not that spends and returns all through the run do.
-- A shadow batch can still end with result 2 in one case. A group-map entry
-  is checked while the group's subscribers are on the wheel or parked, and
-  one of them is linked into the group by a wheel return, a pause drain or a
-  queued activation before the entry is written. The configuration unit
-  then stops at that entry with result 2, and an assertion
-  (``write_answered_as_checked``) marks the case. The fix is for the node
+- ``batch_group_returns`` (design-review finding B1): 19 of 200 commits of a
+  group-map entry end with result 2, and 18 more end with result 1 where the
+  model found every backlogged subscriber of the group on the wheel, with
+  returns due after the ``BATCH_CMD`` write (5 and 2 before the wheel walked
+  512 slots). Each result 1 of that kind had a return due 25 to 38 cycles
+  after the write, inside a commit of 45 to 48 cycles, and each of the 14
+  commits with result 2 that the model had decided as written had one due 37
+  to 52 cycles after the write, inside a commit of 60 cycles. The check
+  passes, a wheel return links a subscriber into the group during the commit,
+  and the write of the group map is refused (``write_answered_as_checked``
+  fires), or the return comes before the check. The fix is for the node
   scheduler to hold those insertions while ``batch_hold`` is high, as the
-  shadow batch notes state. That hold is not built, and no top-level test
-  makes a wheel return fall inside a commit.
+  shadow batch notes state. That hold is not built yet.
+- ``shape_spent_writes``: a map write of a node that waits on the wheel after
+  a PIR spend ends with result 2. Subscriber 40, idle after one 9,216 B packet
+  spent its 1 Gb/s bucket, cannot be moved to group 6, and group 7, spent the
+  same way with two packets of subscriber 56 still queued, cannot be moved to
+  port 8. Just before each write, table 11 read the node as waiting for PIR
+  (in no list) with its PIR bucket at −7,666 B. Each write was refused again
+  at every retry, 1,000 cycles apart, until about 1,920 cycles before the
+  refill. The interface has a node leave every list in the decision that
+  spends its PIR, and refuses a map write only for a backlogged subscriber or
+  a node with a list entry, so both writes should pass. The microarchitecture
+  keeps stale entries of a spent node until its return, which may be what the
+  check sees. The returns themselves were within the bound (16 and 14 cycles
+  after the refill), as were the returns after the rate raise and the rate cut
+  while waiting, and the move of the subscriber while it waited with a packet
+  queued was refused as specified.
+- ``group_move_waiting`` passes since a descriptor carries the port that
+  admitted it. Both moves of group 20 end with result 0, every held packet
+  leaves on the new port, and each port then admits exactly its 20,000 B
+  limit.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
-- Timing at 400 MHz is known only before placement, where wires have no
-  delay. The full product top (``make synth``) was synthesized again from
-  the tree as it stood before the rework of the node scheduler and the
-  shaper (the first commit of this release's changes), which gave 530,913
-  cells, 1,317,730 um2, 128 SRAM macros and 2,978 register-file macros, in
-  2 hours 46 minutes of Yosys, 89% of it in ABC. The worst slack after the pre-placement
-  buffering was +134.9 ps to flops and +81.2 ps to macro pins. The reworked
-  node scheduler and shaper, the all-or-nothing batch and the other changes
-  of this release have not been synthesized. The ten worst paths by start
-  and end point are not yet named in the microarchitecture notes.
+- Timing at 400 MHz fails before placement. The full product top (``make
+  synth``), synthesized from the tree with the reworked node scheduler and
+  the 512-slot hashed shaper wheel, gave 622,638 cells, 1,369,145 um2, 128
+  SRAM and 3,123 register-file macros, and a worst slack of −2,035 ps to
+  flops and −1,249 ps to macro pins. The flop paths run from the group
+  list's apply record into the in-flight charge sums of the node pick, and
+  the macro paths from the subscriber flag RAM into the hashed wheel's word
+  write, each in one cycle (see the timing notes of the microarchitecture).
+  Neither is fixed. The S4 loop at product size misses by 67 ps. The
+  4,096-slot wheel that replaced the hashed one and the node scheduler
+  changes merged after that run have not been synthesized at full size.
 - No layout has been run. The whole layout top comes to about 357,000 cells
   by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
   most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
@@ -170,16 +191,15 @@ Configuration and statistics
   lists during the commit. The commit then stops with result 1 if no write
   was taken and result 2 otherwise, ``BATCH_STATUS`` bits 23:16 name the
   entries not written, and ``write_answered_as_checked`` fires. The
-  configuration bench covers both outcomes (``batch_late_refusal``). No
-  top-level test yet makes a wheel return or pause release fall inside a
-  commit.
-- The reference model still predicts result 2 for a node quantum under the
-  floor and does not predict the other value checks of a commit. It also
-  keeps a repeated stage as an entry of its own, where the block replaces
-  the earlier slot, so its positions differ after a repeated stage. The
-  tests that commit a refused value compare the result with the one the
-  interface specification gives (``batch_commit_expect``), so the model's
-  prediction is used only for tree-map refusals and applied batches.
+  configuration bench covers both outcomes (``batch_late_refusal``), and
+  the top-level test ``batch_group_returns`` makes wheel returns and
+  activations fall inside commits. No top-level test makes a pause release
+  fall inside one.
+- The reference model decides a tree-map check of a commit only where the
+  pins show it: a subscriber backlogged since before the commit, and nodes
+  surely on the wheel or surely back in their lists. Otherwise it allows
+  both outcomes, which it did for 60 of the 200 commits of
+  ``batch_group_returns``.
 - The batch drain wait is fixed at 32 cycles, derived from the pipeline
   depths. Activations still queued in the node scheduler's insertion channel
   after it are not seen by a tree-map check, as for a single write.
@@ -225,25 +245,9 @@ Decision pipeline
   cycles after the spend, which the shaper's step of eight cycles gives. An
   assertion checks it, and the node bench's shaper model holds each return
   for eight cycles.
-- ``shape_mixed_port`` is not changed by the late group pop. With it, a
-  local build of the top (``make JOBS=2 build-top``, then the test alone
-  with ``+verilator+rand+reset+2 +verilator+seed+4099``) carried 0.6156 of
-  the offered load at 0.4395 dequeues per slot, with the 120 Mb/s
-  subscribers at 0.418 to 0.445 of their rate and the 10 Mb/s ones at 0.987
-  to 1.021. Per slot, 0.5601 were idle, 0.4395 sent and 0.0044 stale, with
-  no squashes or kills. ``drr_node``, ``throughput``, ``strict_wait``,
-  ``drr_class``, ``shape_strict_wait`` and ``throughput_shaped`` passed on
-  the same build. A second local build with counters in the node scheduler
-  showed where the slots go. Over 200,000 slots inside the window, S1 started
-  no decision in 0.588 of them, S2 found no group in 0.003 and S3 found no
-  subscriber in 0.019. The insertion channel took 0.051 shaper events per
-  slot (every one a CIR and PIR pair) and no activation. Most sends therefore
-  leave the bucket positive, and the loss is at S1, where the port is not
-  eligible (``port_ready_i`` low, its PIR, or no listed work). Which of these
-  holds S1 is not traced yet.
 - ``spend_small_groups`` (``make test-node``) passes with and without the
-  late group pop (0.9998 carried), so it does not reproduce the loss of
-  ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
+  late group pop (0.9998 carried), so it did not reproduce the loss that
+  ``shape_mixed_port`` showed before the wheel rework. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
 - Passing over a thin head group at S2 raises the stale-head slots of the
   node bench, from 0.85% to 1.73% in ``spend_every_decision`` and from 1.4%
@@ -474,9 +478,11 @@ Verification gaps
   runs, because the admission model cannot tell which side of
   ``batch_hold`` such a beat was metered on. The cut of a held beat between
   the old and the new meter entry is therefore not tested.
-- The model cannot see a stale list entry of an idle node, so it predicts a
-  tree-map entry's check from the backlog alone. The batch tests move only
-  nodes that are backlogged or idle since reset.
+- The model cannot see a stale list entry of a node that has drained, nor
+  tell a subscriber parked by a pause, so it allows either outcome for a
+  tree-map check of such a node. The batch tests that need an exact result
+  move only nodes that are backlogged, idle since reset or surely on the
+  wheel.
 - After a batch commit the model moves its latest admission slot of every
   beat still waiting by the length of the commit, so admission timing is
   checked loosely for beats that met a commit. The admission model does not
@@ -506,11 +512,20 @@ Verification gaps
   window starts. Under many returns due at once the specification allows
   more, and the pins do not show n, so a strict test on a heavily shaped port
   could report a false strict error.
-- ``shape_strict_bulk`` relies on the timing of the design to place strict
-  packets between the pick and the apply of a spending bulk packet. On this
-  tree 8 of its 194 strict packets did, against a minimum of 4. A change of
-  pipeline timing can leave the case of finding T2 untested and fail the
-  test on that count alone.
+- The second sweep of ``shape_strict_bulk`` finds the window of finding T2
+  from the pins only, as the last 8 cycles (a pick to its list apply) before
+  a strict packet overtakes the spending bulk packet. It relies on the
+  subscriber's group being the only committed one of its port, so that the
+  bulk packet is picked at the return. Every one of its eight calibrations
+  measured 20 cycles from the refill to the bulk departure.
+- ``throughput_shaped`` sends its beats in trains to one subscriber (a
+  chance of 60% that a beat follows the one before it) and first queues
+  4,000 beats with dequeue disabled. An even spread at 1.25 times the share
+  almost never empties a 1,500 B bucket, so the trains are what make
+  buckets spend (0.0436 spends per departure, rising from 0.013 in the first
+  quarter of the window to 0.077 in the last). The subscriber with the
+  deepest backlog held 42 descriptors at the end, which at its PIR take
+  about 280,000 cycles to leave.
 - Empty class decisions and squashes are not visible at the pins.
   ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
   measurement hook read by hierarchical reference, so its slot breakdown
@@ -520,9 +535,10 @@ Verification gaps
   share checks. A test that opens a shaper writes the open setting, which
   takes the node back into them.
 - ``shape_idle_wrap`` idles for one timestamp wrap (2^20 steps, about 8.4
-  million cycles). After the shaper rework it took 816 s alone, on a machine
-  that was also running a synthesis, far over the two-minute budget of a CI
-  test. Four wraps run only in ``make test-shaping``.
+  million cycles), with a second subscriber waiting on the wheel across it.
+  On this tree it took 427 s, beside a synthesis and five other simulations,
+  far over the two-minute budget of a CI test. Four wraps run only in
+  ``make test-shaping``.
 - The node scheduler's RAM change and its split into ``tu_node_sched`` and
   ``tu_node_insert`` were checked by the node bench, its assertions that
   compare every merged view with a copy of the RAM contents, the top-level
