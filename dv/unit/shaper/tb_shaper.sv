@@ -34,7 +34,9 @@ module tb_shaper;
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
   localparam int RewriteCycles = 8192;  // return allowance after a table command of a waiting node
-  localparam int LogSteps = 8192;
+  // Steps of stall and table counts kept for the allowance, 8,388,608 cycles. A return
+  // due longer ago than that gets no allowance.
+  localparam int LogSteps = 1 << 20;
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h5a9e_0001;
@@ -361,11 +363,13 @@ module tb_shaper;
   function automatic longint allowance_since(longint due_step);
     longint elapsed;
     longint counted;
+    longint from_step;
     elapsed = cycle - due_step * StepCycles;
     if (elapsed < 0) return 0;
-    if (due_step < 0 || step_of(cycle) - due_step >= LogSteps) return 4 * elapsed;
-    counted = 2 * (stall_slots - stalls_at[due_step%LogSteps]) +
-        2 * (table_commands - tables_at[due_step%LogSteps]);
+    if (step_of(cycle) - due_step >= LogSteps) return 0;
+    from_step = due_step < 0 ? 0 : due_step;
+    counted = 2 * (stall_slots - stalls_at[from_step%LogSteps]) +
+        2 * (table_commands - tables_at[from_step%LogSteps]);
     // one refresh of each level per 128 cycles
     return counted + 2 * (elapsed / 128 + 1);
   endfunction
