@@ -20,6 +20,9 @@ package tu_pkg;
     int unsigned NumThresholdProfiles;
     int unsigned NumWredProfiles;
     int unsigned BatchEntries;
+    int unsigned ShaperWheelSlots;  // per wheel, a power of two of at least 128
+    int unsigned ShaperShortEntries;  // short-wait list entries per level
+    int unsigned ShaperEventDepth;  // event FIFO entries per level, at least 16
   } tu_cfg_t;
 
   // Each build selects one configuration and uses a subset of the widths, so the
@@ -37,7 +40,10 @@ package tu_pkg;
       InFifoDepth: 4,
       NumThresholdProfiles: 16,
       NumWredProfiles: 16,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 4096,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
   };
 
   // queue-manager proof size
@@ -53,7 +59,10 @@ package tu_pkg;
       InFifoDepth: 2,
       NumThresholdProfiles: 16,
       NumWredProfiles: 16,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 128,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
   };
 
   // layout size
@@ -61,7 +70,8 @@ package tu_pkg;
   // go on macros, because a smaller RAM falls back to flops and adds cells. Sixteen
   // ports are the fewest that the node scheduler's pause lists accept. Four classes
   // and two profiles of each kind bring the class scheduler and admission runs under
-  // the size that routes in an hour.
+  // the size that routes in an hour. The shaper wheel takes its smallest slot count,
+  // and the short-wait list and event FIFO are cut to 8 and 16 entries.
   localparam tu_cfg_t TuLayoutCfg = '{
       NumQueues: 256,
       NumClasses: 4,
@@ -74,7 +84,10 @@ package tu_pkg;
       InFifoDepth: 4,
       NumThresholdProfiles: 2,
       NumWredProfiles: 2,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 128,
+      ShaperShortEntries: 8,
+      ShaperEventDepth: 16
   };
 
 

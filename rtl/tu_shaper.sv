@@ -376,6 +376,9 @@ module tu_shaper
       .Entries(Cfg.NumSubscribers),
       .HasWheel(1'b1),
       .Level(LevelSubscriber),
+      .WheelSlots(Cfg.ShaperWheelSlots),
+      .ShortEntries(Cfg.ShaperShortEntries),
+      .EventDepth(Cfg.ShaperEventDepth),
       .shaper_event_t(shaper_event_t)
   ) u_subscriber (
       .clk_i         (clk_i),
@@ -414,6 +417,9 @@ module tu_shaper
       .Entries(Cfg.NumGroups),
       .HasWheel(1'b1),
       .Level(LevelGroup),
+      .WheelSlots(Cfg.ShaperWheelSlots),
+      .ShortEntries(Cfg.ShaperShortEntries),
+      .EventDepth(Cfg.ShaperEventDepth),
       .shaper_event_t(shaper_event_t)
   ) u_group (
       .clk_i         (clk_i),
@@ -452,6 +458,9 @@ module tu_shaper
       .Entries(Cfg.NumPorts),
       .HasWheel(1'b0),
       .Level(LevelPort),
+      .WheelSlots(Cfg.ShaperWheelSlots),
+      .ShortEntries(Cfg.ShaperShortEntries),
+      .EventDepth(Cfg.ShaperEventDepth),
       .shaper_event_t(shaper_event_t)
   ) u_port (
       .clk_i         (clk_i),

@@ -5,6 +5,9 @@ module tu_shaper_level
     parameter int unsigned Entries = 4096,
     parameter bit HasWheel = 1'b1,
     parameter level_e Level = LevelSubscriber,
+    parameter int unsigned WheelSlots = 4096,
+    parameter int unsigned ShortEntries = 32,
+    parameter int unsigned EventDepth = 32,
     parameter type shaper_event_t = tu_pkg::shaper_event_t,
     localparam int unsigned NodeWidth = width_of(Entries),
     localparam int unsigned FlagEntries = HasWheel ? 1 : Entries
@@ -52,13 +55,17 @@ module tu_shaper_level
   localparam int unsigned FractionBits = 32;
   localparam int unsigned ByteWidth = 24;
   localparam int unsigned HistoryDepth = 4;
-  localparam int unsigned FifoDepth = 32;
+  localparam int unsigned FifoDepth = EventDepth;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned FifoReserve = 8;  // covers the four entries of service ops in flight
   localparam int unsigned RefreshPeriodWidth = 6;  // one refresh every 64 slots
   localparam int unsigned TableWaitCycles = 8;
   localparam int unsigned PartialWidth = 25;
   localparam int unsigned Stages = 5;
+
+  if (EventDepth < 16) begin : gen_event_depth_check
+    $error("EventDepth must be at least 16, twice the FIFO reserve");
+  end
 
   typedef logic signed [BucketWidth-1:0] bucket_t;
   typedef logic signed [ByteWidth-1:0] bytes_t;
@@ -664,7 +671,9 @@ module tu_shaper_level
   // RETURNS
   if (HasWheel) begin : gen_returns
     tu_shaper_returns #(
-        .Entries(Entries)
+        .Entries(Entries),
+        .WheelSlots(WheelSlots),
+        .ShortEntries(ShortEntries)
     ) u_returns (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

@@ -3,6 +3,8 @@ module tu_shaper_returns
   import tu_pkg::*;
 #(
     parameter int unsigned Entries = 4096,
+    parameter int unsigned WheelSlots = 4096,
+    parameter int unsigned ShortEntries = 32,
     localparam int unsigned NodeWidth = width_of(Entries),
     localparam int unsigned RecordWidth = NodeWidth + 1,  // {waits for CIR, node}
     localparam int unsigned BucketWidth = 55
@@ -37,7 +39,6 @@ module tu_shaper_returns
 );
 
   localparam int unsigned ShortSteps = 8;  // a record due sooner goes to the short-wait list
-  localparam int unsigned ShortEntries = 32;
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
   typedef logic [RecordWidth-1:0] record_t;
@@ -100,7 +101,8 @@ module tu_shaper_returns
   );
 
   tu_shaper_wheel #(
-      .Entries(Entries)
+      .Entries(Entries),
+      .WheelSlots(WheelSlots)
   ) u_wheel (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -54,7 +54,10 @@ module tu_shaper_level_layout
   tu_shaper_level #(
       .Entries(Entries),
       .HasWheel(HasWheel),
-      .Level(Level)
+      .Level(Level),
+      .WheelSlots(TuLayoutCfg.ShaperWheelSlots),
+      .ShortEntries(TuLayoutCfg.ShaperShortEntries),
+      .EventDepth(TuLayoutCfg.ShaperEventDepth)
   ) u_level (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -15,7 +15,10 @@ module tb_admit;
       InFifoDepth: 4,
       NumThresholdProfiles: 16,
       NumWredProfiles: 16,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 4096,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
   };
   localparam int unsigned QueueCount = Cfg.NumSubscribers * ClassSlots;
   localparam int unsigned FractionBits = 20;

@@ -14,7 +14,10 @@ module tb_class;
       InFifoDepth: 4,
       NumThresholdProfiles: 16,
       NumWredProfiles: 16,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 4096,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
   };
 
   localparam int Subscribers = 16;

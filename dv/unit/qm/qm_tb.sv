@@ -14,7 +14,10 @@ package qm_tb_pkg;
       InFifoDepth: 4,
       NumThresholdProfiles: 16,
       NumWredProfiles: 16,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 4096,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
   };
 
 `ifdef QM_PRODUCT

@@ -16,7 +16,10 @@ module tb_stats #(
       InFifoDepth: 4,
       NumThresholdProfiles: 16,
       NumWredProfiles: 16,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 4096,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
   };
   localparam int unsigned DefaultSeed = 32'h7374_6174;  // "stat"
   localparam int unsigned WatchdogCycles = 400_000;
