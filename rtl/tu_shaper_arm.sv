@@ -17,9 +17,11 @@ module tu_shaper_arm
     input logic signed  [         BucketWidth-1:0] arm_shortfall_i, // bucket below zero
 
     // a table write makes the node's records in flight due at once
-    input logic                   expire_pir_i,
-    input logic                   expire_cir_i,
-    input logic [RecordWidth-2:0] expire_node_i,
+    input  logic                   expire_pir_i,
+    input  logic                   expire_cir_i,
+    input  logic [RecordWidth-2:0] expire_node_i,
+    output logic                   holds_pir_o,    // the expired PIR record is in flight here
+    output logic                   holds_cir_o,
 
     output logic                       push_valid_o,
     output logic [    RecordWidth-1:0] push_record_o,
@@ -70,9 +72,15 @@ module tu_shaper_arm
       (WaitWidth + 1)'(next_multiple <= (WaitWidth + ShaperStepMantissaWidth)'(scaled_q[3]));
 
   always_comb begin
+    holds_pir_o = 1'b0;
+    holds_cir_o = 1'b0;
     for (int k = 1; k <= Stages; k++) begin
       expired[k] = valid_q[k] && ((expire_pir_i && record_q[k] == {1'b0, expire_node_i})
           || (expire_cir_i && record_q[k] == {1'b1, expire_node_i}));
+      if (expired[k]) begin
+        if (record_q[k][RecordWidth-1]) holds_cir_o = 1'b1;
+        else holds_pir_o = 1'b1;
+      end
     end
   end
 

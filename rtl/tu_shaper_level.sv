@@ -669,6 +669,24 @@ module tu_shaper_level
   );
 
   // RETURNS
+  // Only a table write expires records, as a read leaves the rates as they are. A
+  // record taken from the short-wait list after the table op issued is in a younger
+  // visit, which reads the table op's write and returns or arms the node by the new
+  // rate. Its expiry is dropped, because no part of the returns holds the record.
+  logic pir_visit_behind;
+  logic cir_visit_behind;
+
+  always_comb begin
+    pir_visit_behind = 1'b0;
+    cir_visit_behind = 1'b0;
+    for (int k = 1; k < Stages; k++) begin
+      if (op_q[k].valid && op_q[k].node == op5.node) begin
+        if (op_q[k].kind == OpExamPir) pir_visit_behind = 1'b1;
+        if (op_q[k].kind == OpExamCir) cir_visit_behind = 1'b1;
+      end
+    end
+  end
+
   if (HasWheel) begin : gen_returns
     tu_shaper_returns #(
         .Entries(Entries),
@@ -685,8 +703,8 @@ module tu_shaper_level
         .arm_step_i     (arm_cir ? config_q.cir_step : config_q.pir_step),
         .arm_recip_i    (arm_cir ? config_q.cir_recip : config_q.pir_recip),
         .arm_shortfall_i(arm_cir ? -cir_next : -pir_next),
-        .expire_pir_i   (expire_pir),
-        .expire_cir_i   (expire_cir),
+        .expire_pir_i   (expire_pir && table_write_q && !pir_visit_behind),
+        .expire_cir_i   (expire_cir && table_write_q && !cir_visit_behind),
         .expire_node_i  (op5.node),
         .expire_due_i   (op5.now),
         .pop_valid_o    (short_valid),
@@ -705,7 +723,7 @@ module tu_shaper_level
   // level without returns arms nothing.
   logic unused;
   assign unused = ^{commit_node_i, arm, arm_cir, arm_now, expire_pir, expire_cir, cir_low, cir_high,
-                    op5};
+                    op5, pir_visit_behind, cir_visit_behind};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -51,6 +51,12 @@ module tu_shaper_returns
   logic move_valid;
   record_t move_record;
   stamp_t move_due;
+  logic arm_holds_pir;
+  logic arm_holds_cir;
+  logic short_holds_pir;
+  logic short_holds_cir;
+  logic wheel_expire_pir;
+  logic wheel_expire_cir;
 
   tu_shaper_arm #(
       .RecordWidth(RecordWidth)
@@ -67,6 +73,8 @@ module tu_shaper_returns
       .expire_pir_i   (expire_pir_i),
       .expire_cir_i   (expire_cir_i),
       .expire_node_i  (expire_node_i),
+      .holds_pir_o    (arm_holds_pir),
+      .holds_cir_o    (arm_holds_cir),
       .push_valid_o   (push_valid),
       .push_record_o  (push_record),
       .push_due_o     (push_due)
@@ -94,11 +102,19 @@ module tu_shaper_returns
       .expire_cir_i (expire_cir_i),
       .expire_node_i(expire_node_i),
       .expire_due_i (expire_due_i),
+      .holds_pir_o  (short_holds_pir),
+      .holds_cir_o  (short_holds_cir),
       .pop_valid_o  (pop_valid_o),
       .pop_record_o (pop_record_o),
       .pop_i        (pop_i),
       .stall_i      (stall_i)
   );
+
+  // A linked record that the arm or the list holds is not on the wheel, whose word of
+  // it is then stale or was never written since reset, so the wheel gets no expiry
+  // for it.
+  assign wheel_expire_pir = expire_pir_i && !arm_holds_pir && !short_holds_pir;
+  assign wheel_expire_cir = expire_cir_i && !arm_holds_cir && !short_holds_cir;
 
   tu_shaper_wheel #(
       .Entries(Entries),
@@ -110,10 +126,10 @@ module tu_shaper_returns
       .push_valid_i  (push_valid && !push_short),
       .push_record_i (push_record),
       .push_due_i    (push_due),
-      .expire_valid_i(expire_pir_i || expire_cir_i),
+      .expire_valid_i(wheel_expire_pir || wheel_expire_cir),
       .expire_node_i (expire_node_i),
-      .expire_pir_i  (expire_pir_i),
-      .expire_cir_i  (expire_cir_i),
+      .expire_pir_i  (wheel_expire_pir),
+      .expire_cir_i  (wheel_expire_cir),
       .expire_due_i  (expire_due_i),
       .move_valid_o  (move_valid),
       .move_record_o (move_record),

@@ -18,17 +18,23 @@ module tu_shaper_short
     output logic                       room_o,
 
     // a table write makes a record due at once
-    input logic                       expire_pir_i,
-    input logic                       expire_cir_i,
-    input logic [    RecordWidth-2:0] expire_node_i,
-    input logic [ShaperTimeWidth-1:0] expire_due_i,
+    input  logic                       expire_pir_i,
+    input  logic                       expire_cir_i,
+    input  logic [    RecordWidth-2:0] expire_node_i,
+    input  logic [ShaperTimeWidth-1:0] expire_due_i,
+    output logic                       holds_pir_o,    // the expired PIR record is listed here
+    output logic                       holds_cir_o,
 
-    // the first ready record, taken by a service op
+    // the oldest ready record, taken by a service op
     output logic                   pop_valid_o,
     output logic [RecordWidth-1:0] pop_record_o,
     input  logic                   pop_i,
     input  logic                   stall_i        // no service op can issue this cycle
 );
+
+  if (Entries < 2 || Entries != (1 << IndexWidth)) begin : gen_entries_check
+    $error("Entries must be a power of two of at least 2");
+  end
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
 
@@ -36,20 +42,21 @@ module tu_shaper_short
   logic [RecordWidth-1:0] record_q[Entries];
   stamp_t due_q[Entries];
   logic [Entries-1:0] ready;
+  logic [Entries-1:0] ready_q;  // ready in the cycle before and not taken then
+  logic [Entries-1:0] older_q[Entries];  // [e][j]: e became ready before j
+  logic [Entries-1:0] newly;
   logic [IndexWidth-1:0] pop_index;
   logic [IndexWidth-1:0] free_index;
   logic free_found;
-  logic [IndexWidth-1:0] pointer_q;
-  logic found_after;
 
-  // The op time runs three cycles ahead, so a record is taken in the cycle whose op
-  // reads the first step of its due. Ready records are taken round robin from the
-  // entry after the last one taken.
+  // The op time runs three cycles ahead, so a record is ready in the cycle whose op
+  // reads the first step of its due. Ready records are taken in the order in which they
+  // became ready, and those that became ready in one cycle by index. A record that
+  // became ready earlier is due no later, apart from late pushes, so the order follows
+  // the due steps without a compare of them.
   always_comb begin
-    pop_index   = '0;
-    free_index  = '0;
-    free_found  = 1'b0;
-    found_after = 1'b0;
+    free_index = '0;
+    free_found = 1'b0;
     for (int e = Entries - 1; e >= 0; e--) begin
       ready[e] = valid_q[e] && $signed(now_i - due_q[e]) >= 0;
       if (!valid_q[e]) begin
@@ -57,13 +64,23 @@ module tu_shaper_short
         free_found = 1'b1;
       end
     end
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (ready[e] && IndexWidth'(e) >= pointer_q) begin
-        pop_index   = IndexWidth'(e);
-        found_after = 1'b1;
-      end
+    newly = ready & ~ready_q;
+  end
+
+  // The oldest entry that was ready in the cycle before is found from flops alone.
+  // Only when there is none does the pick wait for this cycle's compares.
+  logic [Entries-1:0] oldest;
+
+  always_comb begin
+    pop_index = '0;
+    for (int e = 0; e < Entries; e++) begin
+      oldest[e] = ready_q[e] && (ready_q & ~older_q[e] & ~(Entries'(1) << e)) == '0;
     end
-    if (!found_after) begin
+    if (ready_q != '0) begin
+      for (int e = Entries - 1; e >= 0; e--) begin
+        if (oldest[e]) pop_index = IndexWidth'(e);
+      end
+    end else begin
       for (int e = Entries - 1; e >= 0; e--) begin
         if (ready[e]) pop_index = IndexWidth'(e);
       end
@@ -76,24 +93,56 @@ module tu_shaper_short
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      pointer_q <= '0;
+      valid_q <= '0;
+      ready_q <= '0;
     end else begin
+      ready_q <= ready;
       if (pop_i) begin
         valid_q[pop_index] <= 1'b0;
-        pointer_q <= pop_index + 1'b1;
+        ready_q[pop_index] <= 1'b0;
       end
       if (push_valid_i) valid_q[free_index] <= 1'b1;
+    end
+  end
+
+  // AGE ORDER
+  // A newly ready entry is younger than every entry ready before, and older than every
+  // entry not yet ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '{default: '0};
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (newly[e]) begin
+          for (int j = 0; j < Entries; j++) begin
+            older_q[e][j] <= !ready_q[j] && !(newly[j] && j < e);
+            if (j != e) older_q[j][e] <= ready_q[j] || (newly[j] && j < e);
+          end
+        end
+      end
+    end
+  end
+
+  // EXPIRY
+  logic [Entries-1:0] expired;
+
+  always_comb begin
+    holds_pir_o = 1'b0;
+    holds_cir_o = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      expired[e] = valid_q[e] && ((expire_pir_i && record_q[e] == {1'b0, expire_node_i})
+          || (expire_cir_i && record_q[e] == {1'b1, expire_node_i}));
+      if (expired[e]) begin
+        if (record_q[e][RecordWidth-1]) holds_cir_o = 1'b1;
+        else holds_pir_o = 1'b1;
+      end
     end
   end
 
   // Records and due steps are qualified by valid_q and need no reset.
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < Entries; e++) begin
-      if (valid_q[e] && ((expire_pir_i && record_q[e] == {1'b0, expire_node_i})
-          || (expire_cir_i && record_q[e] == {1'b1, expire_node_i}))) begin
-        due_q[e] <= expire_due_i;
-      end
+      if (expired[e]) due_q[e] <= expire_due_i;
     end
     if (push_valid_i) begin
       record_q[free_index] <= push_record_i;
@@ -106,6 +155,9 @@ module tu_shaper_short
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
   push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> free_found);
+
+  one_oldest_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q != '0 |-> $onehot(oldest));
 
   pop_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> pop_valid_o);

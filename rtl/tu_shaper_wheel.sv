@@ -544,6 +544,11 @@ module tu_shaper_wheel
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance |-> slot_records_q[slot_t'(scan_q)] == 0);
 
+  expiry_of_record_on_wheel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      expire_valid_i |-> (!expire_pir_i || linked_q[{1'b0, expire_node_i}])
+      && (!expire_cir_i || linked_q[{1'b1, expire_node_i}]));
+
   no_expiry_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       expire_valid_i |-> !expiry_waiting && !lookup_q);

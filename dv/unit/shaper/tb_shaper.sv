@@ -1536,6 +1536,47 @@ module tb_shaper;
            ));
   endtask
 
+  // A node waiting on the wheel is rewritten with its own rate at times swept across
+  // the last 60 cycles before its due step, so that the write finds its record on the
+  // wheel, being moved or in the short-wait list. The wheel asserts that it is sent an
+  // expiry only for a record that it holds.
+  task automatic case_rewrite_short_wait();
+    localparam int Node = 7;
+    shaper_rate_t rate;
+    longint write_cycles;
+    longint started;
+    longint due;
+    longint target;
+    longint latest = 0;
+    start(64, SeedRateChange);
+    rate = rate_field(1.0e9);
+    configure(Node, rate, rate, 1500, 1500, TableOk);
+    started = cycle;
+    configure(Node, rate, rate, 1500, 1500, TableOk);
+    write_cycles = cycle - started;
+    length_choice = '{9216};
+    for (int round = 0; round < 24; round++) begin
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!waiting[Node] && cycle < 40_000_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      due = pir_due[Node];
+      target = due * StepCycles - write_cycles - 60 + 3 * round;
+      while (cycle < target) @(negedge clk);
+      configure(Node, rate, rate, 1500, 1500, TableOk);
+      while (waiting[Node] && cycle < due * StepCycles + 20_000) @(negedge clk);
+      if (waiting[Node]) error($sformatf("round %0d: node %0d still waiting", round, Node));
+      if (last_return_cycle[Node] - due * StepCycles > latest) begin
+        latest = last_return_cycle[Node] - due * StepCycles;
+      end
+      repeat (20) @(negedge clk);
+    end
+    finish("rewrite_short_wait", $sformatf(
+           "24 rewrites from %0d cycles before the due step on, %0d cycles per write, latest return %0d cycles",
+           60, write_cycles, latest));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("CASE=%s", only_case)) only_case = "";
@@ -1560,6 +1601,7 @@ module tb_shaper;
       if (selected("rate_decades")) case_rate_decades(1'b0);
       if (selected("rate_change")) case_rate_change();
       if (selected("timestamp_wrap")) case_timestamp_wrap();
+      if (selected("rewrite_short_wait")) case_rewrite_short_wait();
       if (passed + failed == 0) begin
         $display("shaper: no case named %s", only_case);
         failed++;

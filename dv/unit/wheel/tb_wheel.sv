@@ -58,6 +58,40 @@ module tb_wheel;
       .busy_o        (busy)
   );
 
+  // The short-wait list, driven on its own by short_list_order
+  stamp_t short_now = '0;
+  logic short_push = 1'b0;
+  logic [RecordWidth-1:0] short_push_record = '0;
+  stamp_t short_push_due = '0;
+  logic short_room;
+  logic short_pop_valid;
+  logic [RecordWidth-1:0] short_pop_record;
+  logic short_pop = 1'b0;
+  logic short_stall = 1'b0;
+
+  tu_shaper_short #(
+      .RecordWidth(RecordWidth),
+      .Entries(ShortEntries)
+  ) u_short (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .now_i        (short_now),
+      .push_valid_i (short_push),
+      .push_record_i(short_push_record),
+      .push_due_i   (short_push_due),
+      .room_o       (short_room),
+      .expire_pir_i (1'b0),
+      .expire_cir_i (1'b0),
+      .expire_node_i('0),
+      .expire_due_i ('0),
+      .holds_pir_o  (),
+      .holds_cir_o  (),
+      .pop_valid_o  (short_pop_valid),
+      .pop_record_o (short_pop_record),
+      .pop_i        (short_pop),
+      .stall_i      (short_stall)
+  );
+
   // MODEL
   // Steps and slots are unwrapped here, and only their low bits reach the wheel.
   typedef enum logic [1:0] {
@@ -267,8 +301,8 @@ module tb_wheel;
       else if ($urandom_range(99) < run_percent) run_left = $urandom_range(run_length, 1);
     end
 
-    // The level expires only records that are linked, on the wheel, in the list or
-    // in the arm, and sends no table command while the wheel is busy.
+    // The level expires at the wheel only the linked records that are on it, as the arm
+    // and the list hold the others, and sends no table command while the wheel is busy.
     if (expiry_gap != 0 && cycle_count - last_expiry >= longint'(expiry_gap) && !busy) begin
       int unsigned node = $urandom_range(Entries - 1);
       bit near = $urandom_range(99) < expiry_near_percent;
@@ -281,8 +315,10 @@ module tb_wheel;
           break;
         end
       end
-      pir = where[node] != Free;
-      cir = where[Entries+node] != Free;
+      // A record pushed in this cycle is still in the arm.
+      pir = where[node] == OnWheel && !(push_valid && push_record == RecordWidth'(node));
+      cir = where[Entries+node] == OnWheel
+          && !(push_valid && push_record == RecordWidth'(Entries + node));
       if (pir && cir && $urandom_range(1) == 0) begin
         if ($urandom_range(1) == 0) pir = 1'b0;
         else cir = 1'b0;
@@ -599,6 +635,68 @@ module tb_wheel;
     return chosen_case == "" || chosen_case == name;
   endfunction
 
+  // Entries 0 to 9 and 20 to 29 of the short-wait list hold records due at step D and
+  // entries 10 to 19 records due at D + 1. One record is taken every other cycle, so the
+  // records due at D + 1 are ready while ten due at D still wait. Every record taken
+  // must be due no later than any other record in the list that is ready.
+  task automatic test_short_list_order();
+    localparam longint FirstDue = 40;
+    listed_t held_entries[$];
+    longint short_step;
+    int unsigned taken;
+    start_case();
+    short_step = 0;
+    short_now = '0;
+    for (int unsigned e = 0; e < 30; e++) begin
+      longint due = (e >= 10 && e < 20) ? FirstDue + 1 : FirstDue;
+      short_push = 1'b1;
+      short_push_record = RecordWidth'(e);
+      short_push_due = wrapped(due);
+      held_entries.push_back('{record: e, due: due});
+      @(negedge clk);
+      if (!short_room && e < ShortEntries - 1) fail("short-wait list full early");
+    end
+    short_push = 1'b0;
+    taken = 0;
+    for (int c = 0; c < 8 * 60 && held_entries.size() != 0; c++) begin
+      if (c % StepCycles == 0) begin
+        short_step++;
+        short_now = wrapped(short_step);
+      end
+      short_pop = 1'b0;
+      short_stall = c % 2 != 0;
+      #0.1;
+      if (c % 2 == 0 && short_pop_valid) begin
+        int index = -1;
+        foreach (held_entries[k]) if (held_entries[k].record == short_pop_record) index = k;
+        if (index < 0) begin
+          fail($sformatf("record %0d taken that is not in the list", short_pop_record));
+        end else begin
+          if (held_entries[index].due > short_step) begin
+            fail($sformatf("record %0d taken before its due step", short_pop_record));
+          end
+          foreach (held_entries[k]) begin
+            if (held_entries[k].due <= short_step && held_entries[k].due < held_entries[index].due) begin
+              fail($sformatf("record %0d due %0d taken ahead of record %0d due %0d", short_pop_record,
+                             held_entries[index].due, held_entries[k].record, held_entries[k].due));
+              break;
+            end
+          end
+          held_entries.delete(index);
+        end
+        short_pop = 1'b1;
+        taken++;
+      end
+      @(negedge clk);
+      cycle_count++;
+    end
+    short_pop = 1'b0;
+    short_stall = 1'b0;
+    if (held_entries.size() != 0) fail($sformatf("%0d records never taken", held_entries.size()));
+    moves = taken;
+    finish_case("short_list_order");
+  endtask
+
   initial begin
     int unsigned seed;
     seed = DefaultSeed;
@@ -620,6 +718,7 @@ module tb_wheel;
     if (selected("full_list")) test_full_list();
     if (selected("arm_runs")) test_arm_runs();
     if (selected("random")) test_random();
+    if (selected("short_list_order")) test_short_list_order();
 
     if (chosen_case != "" && !case_found) begin
       $display("FAIL no case named %s", chosen_case);
