@@ -542,3 +542,137 @@ was written.
        the size table gives the estimate of each shaper run at both sizes.
      - lint of the wheel at both sizes, and ``make layout-stat`` of the
        shaper runs at 4,096 slots and on a copy at 128. No layout run
+
+Review of the hashed wheel
+--------------------------
+
+The 512-slot hashed wheel that came before the present wheel was built before
+its text was reviewed. A reviewer who had no part in it read the built wheel
+afterwards and found H1 to H10, and the wheel was then replaced by the one
+above. We checked each finding again against the present wheel and the parts
+that the two wheels share (the arm, the short-wait list, the event FIFO, the
+table path and the shaper bench). The rows below are the findings that still
+apply, each with the case as it stands now, and one row for the findings of
+the hashed wheel alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Records of later revolutions hashed into the slot of a due record X
+       were walked ahead of it, up to 8,191 at product size. In the present
+       wheel a record within the reach (4,032 slots) sits in the slot of its
+       due step, and a slot takes at most 32 far records, so X waits behind
+       at most 32 re-pushes.
+     - medium
+     - The reach and the fallback slot of W3. The wait is part of the
+       wheel's share L of the return bound, at most 800 cycles at subscriber
+       level.
+     - ``test-wheel`` case ``far_all``, which checks every move against 808
+       cycles after its due slot begins, and the wheel's
+       ``move_within_bound`` assertion
+   * - H2
+     - X due at step D and Y1 to Y32 due at D + 1 to D + 3 sit in one slot.
+       The walk compares slots, so it moves every Y and fills the short-wait
+       list, and X waits until the first Y is ready. Within the spread that
+       the interface asks for, ready entries were also taken round robin, so
+       with records due at D and D + 1 in the list a record due at D could
+       leave after several due at D + 1, which n does not count.
+     - high
+     - Ready entries now leave in the order in which they became ready (an
+       age matrix in ``tu_shaper_short``), which is due order for every
+       record that entered the list before its due step. The full list that
+       holds X and arm pushes that take the list ahead of moves remain. Both
+       need more than 29 waits ending in one 4-step window or a run of arm
+       pushes, which the interface's L covers, and they are in the known
+       issues.
+     - ``test-wheel`` case ``short_list_order``, which failed on the
+       round-robin list with records due at D + 1 taken ahead of one due at
+       D. No test fills the list ahead of X
+   * - H3
+     - A visit that finds its bucket not positive (a CIR record of a node
+       charged again after it was armed, a capped wait, a visit dropped for a
+       decision) takes a service slot and returns nothing. n counts only
+       returns, so in the reviewer's case 24 such visits at D make a return
+       due at D + 1 come about 65 cycles after that step begins, against a
+       bound of 24.
+     - high
+     - None yet. The microarchitecture no longer claims one service op per
+       record, and the known issues carry the case.
+     - none
+   * - H4
+     - A shadow batch whose first shaper entry rewrites a node on the wheel
+       holds its next shaper entry until the scanner's current walk ends and
+       the event FIFO has 8 entries free. A slot can hold most of the 8,192
+       records at product size, so the batch bound of 40 + 48 × n + 104 × s
+       cycles fails. The planned hold of wheel returns during a commit would
+       also stop the FIFO from draining, so a shaper entry would never issue.
+     - high
+     - None yet. The hold is not built (B1), and the known issues carry both
+       cases.
+     - none
+   * - H6
+     - The node scheduler takes no shaper event for 2^19 steps (4,194,304
+       cycles). The scanner's signed 18-bit slot compares and the short-wait
+       list's 20-bit step compares then wrap, ``scanner_not_ahead`` fires
+       and returns come about 4.2 million cycles late.
+     - medium
+     - None yet. The interface needs a limit on the stall, or the entries
+       and the scanner a saturating overdue bit (known issues).
+     - none
+   * - H7
+     - A rate write of a node whose record was in the short-wait list or the
+       arm sent the expiry to the wheel too. The wheel wrote and read the
+       record's word, which is stale or was never written since reset, and
+       its slot index could start an out-of-turn walk of an unrelated slot
+       that held table commands for its length.
+     - medium
+     - The arm and the list report the records they hold, an expiry of a
+       record that a younger visit has taken from the list is dropped, and
+       the wheel is sent an expiry only for a record in none of these.
+       ``expiry_of_record_on_wheel`` asserts that the wheel holds every
+       record it is sent.
+     - ``test-shaper`` case ``rewrite_short_wait`` (24 rewrites swept over
+       the last 60 cycles before the due step), which fires the assertion on
+       the RTL before the change
+   * - H8
+     - The out-of-turn walk after a rate write starts only when the current
+       walk ends and takes a cycle per record of the slot. A record that
+       shares its slot with more than about 8,100 others comes back later
+       than 8,192 + 24 + 2 × n cycles after the write. Table reads also
+       expired records, although the interface relaxes the bound only
+       after writes.
+     - medium
+     - Only a table write expires records now. The walk is not changed
+       (known issues), because it needs nearly every record of the level in
+       one slot.
+     - ``test-shaper`` cases ``wheel_reads`` (reads of a waiting node) and
+       ``rewrite_short_wait``. The crowded slot has no test
+   * - H9
+     - The shaper bench gave a return due more than 8,192 steps before it was
+       made an allowance of four times its lateness, so a return 65,536
+       cycles late or more always passed.
+     - medium
+     - The bench keeps its stall and table counts for 2^20 steps (8,388,608
+       cycles), and a return due longer ago gets no allowance and fails.
+     - the return check of every ``test-shaper`` case. No case makes a
+       return that late
+   * - H5, H10
+     - The hashed wheel's scanner budget left out slot overheads, CIR
+       records and repeated walks of later revolutions, its text named a
+       lag limit with no assertion, and the slot rule was given modulo 2,048
+       steps.
+     - medium
+     - Of the hashed wheel alone. The present wheel has its own budget
+       (Shaper engine, Service ops), walks a far record once per reach and
+       asserts its lag (``lag_within_bound``) and the lateness of every move.
+       The short-wait list text now gives its order, and the known issues no
+       longer claim the old lag assertion.
+     - ``test-wheel`` cases ``mixed_port`` and ``arm_runs`` with the lag
+       assertions

@@ -93,28 +93,25 @@ with the state seed of ``make test-top``.
   by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
   most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
   lays out the units one at a time at the layout sizes (see the layout notes
-  of the microarchitecture). By the same estimate three runs are over the
+  of the microarchitecture). By the same estimate two runs are over the
   40,000 cells that route in about an hour: the node scheduler (about
-  83,600), the subscriber shaper level (about 82,000) and the group shaper
-  level (about 74,800). Most of the shaper levels' excess is the 4,096 valid
-  bits of each wheel and their muxes, because ``WheelSlots`` keeps its
-  product value in the layout build. The shaper's logic outside its three levels (about
+  83,600) and, by about 10%, the subscriber shaper level (about 44,400 with
+  the wheel at 128 slots, ``make layout-stat
+  UNIT=tu_shaper_subscriber_layout``). Most of that level is its bucket
+  datapath, and its wheel words (64 × 39 bits, about 6,700 cells) stay in
+  flops under the 4,096-bit flop limit. The shaper's logic outside its three levels (about
   7,000 cells) is in no run. ``netlist-smoke`` and ``netlist-reset`` have not
   been run, because no netlist of a layout top exists yet.
-- The sizes of the node scheduler and the shaper levels are fixed by
-  constants rather than configuration fields, so the layout runs cannot
-  shrink them. The fields they need are named in the layout notes of the
-  microarchitecture (``NumPorts`` honored below 16, a lower flop limit for
-  the node scheduler's RAMs, wheel slots, short-wait entries and the event
-  FIFO depth). With every node scheduler RAM on register files its logic
-  alone is still about 54,000 cells, so it also needs two runs. The fixed
-  sizes are these:
+- The sizes of the node scheduler are fixed by constants rather than
+  configuration fields, so the layout runs cannot shrink them. The fields it
+  needs are named in the layout notes of the microarchitecture (``NumPorts``
+  honored below 16 and a lower flop limit for its RAMs). With every node
+  scheduler RAM on register files its logic alone is still about 54,000
+  cells, so it also needs two runs. The fixed sizes are these:
 
   - ports: 16, because ``tu_node_pause`` and ``tu_node_sched`` index per-port
     arrays with the full port number, and ``tu_port``, ``tu_admit_check`` and
     ``tu_cfg`` size per-port state by ``MaxPorts``
-  - shaper wheel: 4,096 slots, a parameter (``WheelSlots``) of
-    ``tu_shaper_wheel`` that no configuration field sets yet
   - drop-reason counters: 16, which the interface fixes, because every
     reason number from 0 to 15 can be read and cleared through table 13
   - RAMs of 4,096 bits or less stay in flops (``MaxFlopBits`` in
@@ -272,7 +269,7 @@ Shaper engine
   16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
   with the squash of the decision ahead selecting the answer) have not been
   timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
-  multiply and a compare in one cycle), the 32-entry compare of
+  multiply and a compare in one cycle), the 32-entry compare and age pick of
   ``tu_shaper_short`` and the wheel walk, which drives the word RAM's read
   address from its own read data in one cycle.
 - A shaper table command holds its node for about 14 cycles. Decisions
@@ -311,8 +308,32 @@ Shaper engine
 - A record due earlier than every entry of a full short-wait list waits on
   the wheel until an entry issues, so its return can be late with n = 0
   (32 records due at the last step of a slot, then a spend of one step).
-  The list would have to give up its latest entry that is not ready. No
-  test covers the case.
+  The walk compares slots, so records due later in the same slot fill the
+  list ahead of it (design review H2: X due at D behind 32 records due at
+  D + 1 to D + 3, about 80 cycles). Arm pushes also take the list ahead of
+  moves. The list would have to give up its latest entry that is not
+  ready. No test covers these cases.
+- A visit that finds its bucket not positive takes a service slot and
+  returns nothing, and the return bound's n does not count it (design
+  review H3). A CIR record of a node charged again after it was armed, a
+  capped wait and a visit dropped for a decision all do this, so the bound
+  needs n to count ready records rather than returns. No test covers it.
+- A shaper entry of a shadow batch waits for the wheel's current walk and
+  for 8 free event FIFO entries, and neither is in the batch bound of
+  40 + 48 × n + 104 × s cycles (design review H4). A walk can take most of
+  the level's 8,192 records at product size. The planned hold of wheel
+  returns during a commit, which is not built, would also keep the FIFO
+  from draining, so a shaper entry behind it would never issue. No test
+  covers either case.
+- A stall of the node scheduler's event intake for 2^19 steps (4,194,304
+  cycles) wraps the wheel's slot compares and the short-wait list's step
+  compares, so ``scanner_not_ahead`` fires and the returns come about 4.2
+  million cycles late (design review H6). The interface states no limit on
+  the stall. No test covers it.
+- The out-of-turn walk after a rate write takes one cycle per record of the
+  slot and starts when the current walk ends, so a record sharing its slot
+  with more than about 8,100 others misses the rewrite bound of the
+  interface (design review H8). No test covers it.
 - The wheel's scanner waits for the read stage while arm pushes come in
   consecutive cycles, which a decision and a service op that both arm a
   wheel record can keep up for many slots. The lag bound counts those
@@ -381,8 +402,10 @@ Verification gaps
   are run by the top-level tests.
 - The shaper unit bench runs at 64 subscribers, 8 groups and 4 ports. The
   full wheel at the product size (n = 4,608) is covered by the bound's
-  formula only, and the RTL asserts only that the scanner's lag stays under
-  one tick per record.
+  formula only. The wheel bench runs the wheel alone at 4,096 nodes, where
+  ``lag_within_bound`` and ``move_within_bound`` check the scanner's lag and
+  every move against 808 cycles beyond the excused ones. No top-level test
+  checks return lateness.
 - The statistics bench runs at 8 and 1,024 queues. The counter index decode
   at the product size and the side of a counter command at the pins are
   checked by the top-level tests.

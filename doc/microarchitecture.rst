@@ -1353,9 +1353,18 @@ Wait
 
 Short-wait list
   A record due less than 8 steps after the current step goes into the
-  ``tu_shaper_short`` list of its level, 32 entries of record and due step.
-  Every cycle the list compares each due step with the op time of the next
-  service op and offers the first ready entry. Service ops issue in this
+  ``tu_shaper_short`` list of its level, 32 entries of record and due step
+  (``ShaperShortEntries``). Every cycle the list compares each due step with
+  the op time of the next service op. Ready entries are offered in the order
+  in which they became ready, and entries that became ready in the same
+  cycle by index. An age matrix of one bit per pair of entries keeps that
+  order. When an entry turns ready, its row and column are written so that
+  it is younger than every entry already ready. The pick among entries that
+  were ready in the cycle before reads only flops, and the compares of the
+  cycle decide only when no entry was ready before. A record that entered
+  the list before its due step therefore leaves in due order. A late push
+  that is already ready on entry goes behind the entries ready before it.
+  Service ops issue in this
   order: a table command, a refresh (one every 64 slots at subscriber and
   group level, kept pending when it cannot issue), then a ready short-list
   entry. A record that finds the list full goes onto the wheel. A refresh
@@ -1365,8 +1374,9 @@ Short-wait list
 Wheel
   The wheel has 4,096 slots of 4 steps (32 cycles), so a revolution is
   16,384 steps (131,072 cycles). The slot count is the parameter
-  ``WheelSlots`` of ``tu_shaper_wheel``, at least 128, and the figures in
-  this paragraph are for the product value. Each slot is a linked list of
+  ``WheelSlots`` of ``tu_shaper_wheel``, set from the configuration field
+  ``ShaperWheelSlots`` and at least 128, and the figures in this paragraph
+  are for the product value. Each slot is a linked list of
   records. A ``tu_ram_1r1w`` word per record (two per node) holds the next
   record, its valid bit, the full 20-bit due step and the index of the slot
   the record was placed in. The slot heads sit in a second ``tu_ram_1r1w``
@@ -1431,8 +1441,10 @@ Wheel
   otherwise. The current word is held when the short-wait list has no room
   (``move_ready`` low) or the re-push register is still full, so records are
   moved in slot order and none is skipped. Neither a move nor a re-push
-  needs a state-RAM op, so every record costs exactly one service op, its
-  visit at the due step. The scanner advances to s + 1 only when the valid
+  needs a state-RAM op. A record costs one service op at its due step, and
+  another each time its visit finds the bucket still not positive (a
+  capped wait, a CIR record of a node charged again after it was armed, or
+  a visit dropped for a decision and armed again). The scanner advances to s + 1 only when the valid
   bit of s is clear, the re-push register is empty or entering the read
   stage, and no op in the read or write stage targets s, so a late push
   comes only from the arm.
@@ -1450,9 +1462,16 @@ Wheel
   least 4,030 slots apart, and the lag and lateness bounds below hold.
 
 Expiry
-  A table command of a waiting node makes each linked record of the node due
-  at the command's step. The arm and the short-wait list apply it to the
-  records they hold. The wheel keeps one expiry (a node and its two record
+  A table write of a waiting node makes each linked record of the node due
+  at the command's step. A read expires nothing. The arm and the short-wait
+  list apply the expiry to the records they hold and report the match. A
+  record that a visit took from the list after the table op issued is in
+  neither, and that visit reads the table op's write, so its expiry is
+  dropped. The wheel is sent the expiry only for a record that is in none
+  of these, because its word of any other record is stale or was never
+  written since reset, and its slot index would start an out-of-turn walk
+  of an unrelated slot. ``expiry_of_record_on_wheel`` asserts that every
+  record the wheel is sent is on it. The wheel keeps one expiry (a node and its two record
   flags), and the level issues no table command while the wheel reports it
   busy (``busy_o``), which leaves refreshes and short-list entries free to
   issue. In the cycle the expiry arrives, every copy of its records in the
@@ -1536,7 +1555,9 @@ Return lateness
   cycles, where n counts the returns of both levels due at or before that
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
-  refresh of the level, adds 2 cycles. A node spent with a short wait and
+  refresh of the level, adds 2 cycles. A visit that finds its bucket not
+  positive returns nothing but also takes a service slot, and n does not
+  count it (known issues). A node spent with a short wait and
   nothing else due is therefore offered back within 24 cycles, inside the 32
   cycles that the shaped throughput rules need. ``tu_shaper_short`` asserts
   that a ready entry issues within two cycles per entry ready ahead of it
@@ -1573,7 +1594,8 @@ Return lateness
   this change.
 
 Events
-  Each op's events go into the level's 32-entry FIFO as one entry, so the
+  Each op's events go into the level's 32-entry FIFO (``ShaperEventDepth``,
+  at least 16) as one entry, so the
   events of a node stay in order. A PIR visit that returns a node in excess
   whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
@@ -1617,7 +1639,7 @@ Table commands
   once. A linked record cannot leave its slot list, so the command expires
   it instead (above), and its visit returns the node or arms it again with
   the new rate. The hold ends with the write. A read is the same op with the
-  configuration unchanged.
+  configuration unchanged and no expiry.
 
 RAMs
 ----
@@ -1841,18 +1863,22 @@ run.
      - 31,400
      - 4 register files
    * - ``tu_shaper_group_layout``
-     - 46,200
+     - 37,300
      - none
    * - ``tu_shaper_subscriber_layout``
-     - 54,300
+     - 44,400
      - 5 register files
    * - ``tu_node_sched_layout``
      - 83,600
      - none
 
-The node scheduler and the subscriber and group shaper levels are over the
-limit. Their sizes are fixed by constants in their own RTL, and the fields
-that would shrink them are listed below.
+The three shaper rows were measured with ``make layout-stat UNIT=<run>`` on
+the tree with the shaper sizes wired to the configuration (below). The node
+scheduler is over the limit, because its sizes are fixed by constants in its
+own RTL, and the fields that would shrink it are listed below. The
+subscriber shaper level is over by about 10%. Most of it is the bucket
+datapath, which does not scale, and its wheel words (64 × 39 bits, about
+6,700 cells) stay in flops under the 4,096-bit flop limit.
 
 Estimate
 ~~~~~~~~
@@ -1931,6 +1957,22 @@ Sizes
      - 8
      - the configuration run fits at 9,800 cells, so the batch keeps its
        product size
+   * - ``ShaperWheelSlots``
+     - 4,096
+     - 128
+     - the head RAM, valid bits and reach of ``tu_shaper_wheel``. 128 is the
+       least the wheel accepts, and at 4,096 the valid bits, their muxes and
+       their indexed set and clear put the subscriber and group runs at
+       about 82,000 and 74,800 cells
+   * - ``ShaperShortEntries``
+     - 32
+     - 8
+     - the records, due steps, compares and age matrix of each short-wait
+       list, a power of two
+   * - ``ShaperEventDepth``
+     - 32
+     - 16
+     - the event FIFO of each shaper level, at least twice its reserve of 8
 
 Queue numbers keep three class bits at every size. With 4 classes a
 descriptor for class 4 to 7 is dropped as a bad format, and a class write
@@ -1971,7 +2013,7 @@ so the count is fixed by the interface and does not follow the configuration.
 Parameters for a smaller layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These sizes are fixed in the node scheduler and shaper RTL today. Each would
+These sizes are fixed in the node scheduler RTL today. Each would
 become a field of ``tu_cfg_t`` with the product value as its default, and
 ``TuLayoutCfg`` would then use the smaller value given.
 
@@ -1995,34 +2037,11 @@ become a field of ``tu_cfg_t`` with the product value as its default, and
      - a lower limit for the node scheduler's RAMs in the layout build, so
        that its subscriber flag, configuration and deficit RAMs go on
        register files
-   * - ``WheelSlots``
-     - 4,096
-     - 128
-     - the head RAM, valid bits and reach of ``tu_shaper_wheel``, which is
-       already a module parameter. At 4,096 slots the valid bits, their read
-       muxes and their indexed set and clear put the subscriber and group
-       runs at about 82,000 and 74,800 cells, so the layout value must be
-       wired before those runs
-   * - ``ShortEntries``
-     - 32
-     - 8
-     - the short-wait list of ``tu_shaper_returns`` and ``tu_shaper_short``
-       (due times, records and their compares)
-   * - ``ShaperEventDepth``
-     - 32
-     - 16
-     - the event FIFO of each shaper level (32 × 46 bits), which must stay
-       above its reserve of 8
 
-We set the last three by hand in a copy of the tree, without checking that
-the shaper still works at those sizes. The estimate then gives 44,000 cells
-for the subscriber level and 36,900 for the group level, so the subscriber
-level is still past the limit. Of its cells, the wheel words (64 × 39 bits)
-take about 6,700 and the slot heads (128 × 6 bits) about 2,100. A copy with
-every node scheduler RAM over 128 bits on register files gives 54,300 cells
-and 21 macros for the node scheduler (59,800 and 9 macros at 512 bits). Its
-logic alone is past the limit, so it needs two runs, for example its
-subscriber and its group list halves, in addition to ``NumPorts`` honored
+A copy with every node scheduler RAM over 128 bits on register files gives
+54,300 cells and 21 macros for the node scheduler (59,800 and 9 macros at 512
+bits). Its logic alone is past the limit, so it needs two runs, for example
+its subscriber and its group list halves, in addition to ``NumPorts`` honored
 below 16.
 
 ``make lint-layout`` checks every layout top with Verilator and slang, the

@@ -966,7 +966,8 @@ at the step of every check. The bench checks, in every case:
 - every return no earlier than the model's due step and within
   24 + 2 × n cycles of it plus the stated allowances (slots with an event
   not taken, table commands, one refresh per 128 cycles, 8,192 cycles
-  after a table command of the node),
+  after a table command of the node). The counts behind the allowances are
+  kept for 2^20 steps, and a return due longer ago than that fails,
 - every table read against the model at the step three cycles before the
   answer, and that ``event_hold`` stays low.
 
@@ -1058,6 +1059,13 @@ at the step of every check. The bench checks, in every case:
        step count (25 million cycles)
      - read-back equal to the model (a full bucket), then exactly 18 packets
        of 64 B (the 1,500 B burst) before the next spend
+   * - ``rewrite_short_wait``
+     - a 1 Gb/s subscriber with a 1,500 B PBS waits about 3,100 steps after a
+       9,216 B packet and is rewritten with its own rate, 24 times, with the
+       write swept over the last 60 cycles before the due step, so that it
+       finds the record on the wheel, being moved or in the short-wait list
+     - every return within the bound, and the wheel's assertion that it is
+       sent an expiry only for a record on it
 
 ``make test-shaper-rates`` runs ``rate_decades`` with the 64 subscribers at
 1 Mb/s and 64 kb/s in turn, for 120 million cycles (about 28 packets at
@@ -1078,7 +1086,7 @@ short-wait list and the table commands of the level. Its list holds 32
 records and visits the first due record once per visit gap. In the
 closed-loop cases a visited record is pushed again 10 cycles later with a new
 wait. Expiries are sent only while ``busy_o`` is low and only for records
-that are linked.
+on the wheel, because the level gives the arm and the list their own.
 
 The model keeps the place and the unwrapped due step of every record. At
 every move it checks that:
@@ -1141,6 +1149,11 @@ records left, the lag and lateness bounds) run in every case.
      - three quarters of the records with waits of 8 to 40,000 steps, an
        expiry every 200 cycles, a visit every 2 cycles
      - the model checks
+   * - ``short_list_order``
+     - ``tu_shaper_short`` alone with 32 entries, 20 records due at step D in
+       entries 0 to 9 and 20 to 29 and 10 due at D + 1 in entries 10 to 19,
+       one taken every other cycle
+     - no record taken ahead of a ready record due earlier, all 30 taken
 
 Formal proofs
 -------------
