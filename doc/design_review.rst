@@ -588,10 +588,10 @@ the hashed wheel alone.
      - Ready entries now leave in the order in which they became ready (an
        age matrix in ``tu_shaper_short``), which is due order for every
        record that entered the list before its due step. The full list that
-       holds X and arm pushes that take the list ahead of moves remain. Both
-       need more than 29 waits ending in one 4-step window or a run of arm
-       pushes, which the interface's L covers, and they are in the known
-       issues.
+       holds X remains. It needs more than 29 waits ending in one 4-step
+       window, so the interface's L applies. Arm pushes that take the list
+       ahead of moves also remain, and no term of the bound counts the
+       cycles in which they hold a move. Both are in the known issues.
      - ``test-wheel`` case ``short_list_order``, which failed on the
        round-robin list with records due at D + 1 taken ahead of one due at
        D. No test fills the list ahead of X

@@ -311,7 +311,8 @@ Shaper engine
   The walk compares slots, so records due later in the same slot fill the
   list ahead of it (design review H2: X due at D behind 32 records due at
   D + 1 to D + 3, about 80 cycles). Arm pushes also take the list ahead of
-  moves. The list would have to give up its latest entry that is not
+  moves, and no term of the return bound counts the cycles in which they
+  hold a move. The list would have to give up its latest entry that is not
   ready. No test covers these cases.
 - A visit that finds its bucket not positive takes a service slot and
   returns nothing, and the return bound's n does not count it (design
