@@ -55,7 +55,11 @@ with the state seed of ``make test-top``.
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
   which failed before the rework. ``shape_mixed_port`` passes with the
   4,096-slot wheel, with 1.0011 of the offered load carried and every
-  subscriber within 0.07% of its rate.
+  subscriber within 0.07% of its rate. With the age-ordered short-wait list
+  and the expiry changes it carried 1.0010, with every subscriber within
+  0.07% (run alone on the ``make build-top`` binary with the state seed of
+  ``make test-top``, as were ``shape_rates``, ``shape_rate_change``,
+  ``shape_table`` and ``smoke``, which pass).
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
