@@ -170,7 +170,8 @@ pre-placement buffering. The full product top was synthesized four times.
 The latest run is of the tree with the reworked node scheduler and the
 512-slot hashed shaper wheel that came before the present 4,096-slot wheel,
 and took 2 hours 7 minutes in Yosys and 30 minutes in the timing hook, with a
-peak of 5.3 GB. The 4,096-slot wheel and the node scheduler changes that
+peak of 5.3 GB. The flow's own post-synthesis metrics step was stopped after
+the hook had written its reports. The 4,096-slot wheel and the node scheduler changes that
 followed it have not been synthesized at full size.
 
 The latest run fails timing by 2,035 ps to flops and 1,249 ps to macro pins.
