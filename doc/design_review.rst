@@ -400,13 +400,14 @@ the RTL, except where the last column says otherwise.
        map is then refused, so the batch is written in part. A pause release
        or a queued activation does the same.
      - high
-     - The node scheduler is to hold wheel returns, pause drains and
-       activations at its insertion channel while the commit holds intake and
-       S1, and to let table requests through. A write refused after its check
-       passed fires an assertion.
-     - ``test-cfg`` case ``batch_late_refusal`` and ``make formal-batch`` on
-       the configuration side. The node scheduler's hold is not built yet, so
-       the case remains (known issues)
+     - The node scheduler holds wheel returns and pause drains at its
+       insertion channel while the commit holds intake and S1, and
+       activations from the 24th cycle of the hold, and lets table requests
+       through. A write refused after its check passed fires an assertion.
+     - ``test-node`` case ``batch_hold_return`` (a return falling due
+       between the check and the write of a group map), ``test-cfg`` case
+       ``batch_late_refusal`` and ``make formal-batch`` on the configuration
+       side. No top-level test makes a return fall inside a commit
    * - B2
      - Two group-map writes refused late were reported as one, with every
        other entry said to be written.

@@ -37,28 +37,26 @@ with the state seed of ``make test-top``.
   Stale head popped (target under 0.02)       0.0038
   ==========================================  =========
 
-  Counters added to a local copy of the node scheduler (not in the tree)
-  showed where the idle slots come from. Over 200,000 slots of the window,
-  S1 started no decision in 0.588 of them, while S2 found no group in 0.003
-  and S3 no subscriber in 0.019. The insertion channel took shaper events in
-  only 0.05 of the slots, so most decisions leave their subscriber's bucket
-  positive, and the channel is not the limit. S1 starts a decision when the
-  port has a listed tier, ``port_ready`` (credit, enable, no hold) and the
-  port's PIR, and which of these is low has not been traced. The same run
-  with every subscriber's CIR open, so that no return comes as a CIR and
-  PIR pair, carried 0.6176, so the pairs are not the cause either. A
-  per-child membership check of the list engine, which would show a child
-  or group lost from its parent's list, is not built.
+  The idle slots come from the subscriber level of the shaper's wheel. We
+  built the top with ``make build-top`` and ran the test alone with
+  ``+verilator+rand+reset+2 +verilator+seed+4099``, with counters added to a
+  local copy (not in the tree). S1 was never held by ``port_ready`` or by
+  the port's PIR, and no subscriber or group with work and a positive
+  bucket was missing from its parent's lists. Nearly all 4,096 subscribers
+  were on the wheel at any time, so the port lists were empty. The wheel's
+  scanner walks a record in two cycles and walks a record due past its
+  horizon (1,024 steps) again at every revolution, so a 10 Mb/s return
+  (about 3,360 steps of wait) costs four to five walks. The walks need
+  about 1.6 cycles per cycle at this load, the scanner fell behind the step
+  count by up to 5,090 slots, and the 120 Mb/s subscribers came back
+  54,000 cycles after their spend on average (2,240 expected) with about
+  1,000 B in their buckets. The same build with 1,024 wheel slots instead
+  of 256 kept the scanner on time and carried 1.0011 of the offered load,
+  with every subscriber within 0.9999 to 1.0007 of its rate and 0.0149 of
+  the slots on stale heads, so the node scheduler meets the target here
+  once returns are on time. The wheel belongs to the shaper and is not
+  changed in this release.
 
-- ``shape_strict_bulk`` (design-review finding T2): 5 of 98 strict packets of
-  a subscriber coming back from its PIR wait leave later than one maximum
-  packet at the port rate plus 48 cycles after its return, worst by 145
-  cycles (509 cycles against 387). In each case the port was held for the
-  credit of a 9,216 B packet of a sibling. The strict packet arrived while
-  its subscriber was spent, so its arrival could not end the hold, and the
-  return did not end it either. The port was never quiet for more than 524
-  cycles while a strict packet waited (limit 624), so the stall of finding T2
-  is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -81,23 +79,24 @@ with the state seed of ``make test-top``.
 - ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
   the four groups of one port with CIR equal to PIR and 64 B packets, summed
   to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
-  stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
-  return followed by a PIR return. Taking the pair in one insertion op raised
-  the figure from 0.751. The rest of the loss has not been traced.
+  stale heads (0.924 and 1.4% before the late group pop). Every decision
+  spends both buckets, so every return is a CIR return followed by a PIR
+  return. Taking the pair in one insertion op raised the figure from 0.751.
+- ``spend_mixed_groups`` (``make test-node``): the mixed port scaled to the
+  node bench, 16 groups of eight subscribers on one port, one in eight at
+  twelve times the rate of the others, CIR equal to PIR and 1,500 B bursts,
+  summed to 71% of the slot rate, carries 0.638 of its load with 7.7% of
+  the slots on stale heads, although the bench's shaper returns every node
+  on time. In 44% of the slots S3 finds the group's list empty while the
+  group's last subscriber is held by a decision in flight, because S2 still
+  sees the group as listed and the late group pop is refused while a list
+  apply works on the same port, which on a one-port case is nearly every
+  slot.
 - ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
   but with every subscriber's PIR at 1.25 times its share of the random
   load and a 1,500 B burst only 16 departures of the window left a bucket
   spent. The run therefore shows that shapers in the path cost no slots,
   not that spends and returns all through the run do.
-- A shadow batch can still end with result 2 in one case. A group-map entry
-  is checked while the group's subscribers are on the wheel or parked, and
-  one of them is linked into the group by a wheel return, a pause drain or a
-  queued activation before the entry is written. The configuration unit
-  then stops at that entry with result 2, and an assertion
-  (``write_answered_as_checked``) marks the case. The fix is for the node
-  scheduler to hold those insertions while ``batch_hold`` is high, as the
-  shadow batch notes state. That hold is not built, and no top-level test
-  makes a wheel return fall inside a commit.
 - The shaper alone at 1 Mb/s and 64 kb/s (``make test-shaper-rates``, 32
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
@@ -199,16 +198,10 @@ Configuration and statistics
 - ``tu_cfg`` has no time-out on a table command. Every table number it
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
-- The node scheduler does not yet hold wheel returns, pause drains and
-  queued activations while ``batch_hold`` is high (microarchitecture,
-  Shadow batch). Until it does, a group-map write whose check passed is
-  refused with code 2 when a subscriber of the group is linked into its
-  lists during the commit. The commit then stops with result 1 if no write
-  was taken and result 2 otherwise, ``BATCH_STATUS`` bits 23:16 name the
-  entries not written, and ``write_answered_as_checked`` fires. The
-  configuration bench covers both outcomes (``batch_late_refusal``). No
-  top-level test yet makes a wheel return or pause release fall inside a
-  commit.
+- The node scheduler holds wheel returns and pause drains while
+  ``batch_hold`` is high, and activations from its 24th cycle
+  (``test-node`` case ``batch_hold_return``). No top-level test makes a
+  wheel return or pause release fall inside a commit.
 - The reference model still predicts result 2 for a node quantum under the
   floor and does not predict the other value checks of a commit. It also
   keeps a repeated stage as an entry of its own, where the block replaces
@@ -261,22 +254,11 @@ Decision pipeline
   cycles after the spend, which the shaper's step of eight cycles gives. An
   assertion checks it, and the node bench's shaper model holds each return
   for eight cycles.
-- ``shape_mixed_port`` is not changed by the late group pop. With it, a
-  local build of the top (``make JOBS=2 build-top``, then the test alone
-  with ``+verilator+rand+reset+2 +verilator+seed+4099``) carried 0.6156 of
-  the offered load at 0.4395 dequeues per slot, with the 120 Mb/s
-  subscribers at 0.418 to 0.445 of their rate and the 10 Mb/s ones at 0.987
-  to 1.021. Per slot, 0.5601 were idle, 0.4395 sent and 0.0044 stale, with
-  no squashes or kills. ``drr_node``, ``throughput``, ``strict_wait``,
-  ``drr_class``, ``shape_strict_wait`` and ``throughput_shaped`` passed on
-  the same build. A second local build with counters in the node scheduler
-  showed where the slots go. Over 200,000 slots inside the window, S1 started
-  no decision in 0.588 of them, S2 found no group in 0.003 and S3 found no
-  subscriber in 0.019. The insertion channel took 0.051 shaper events per
-  slot (every one a CIR and PIR pair) and no activation. Most sends therefore
-  leave the bucket positive, and the loss is at S1, where the port is not
-  eligible (``port_ready_i`` low, its PIR, or no listed work). Which of these
-  holds S1 is not traced yet.
+- ``shape_strict_bulk`` passes now that a wheel return that relinks strict
+  work raises a strict arrival and ends the port's credit hold. On a local
+  build (``make JOBS=2 build-top``, the test alone with the state seed of
+  ``make test-top``) 8 of its 194 strict packets met a spending bulk packet
+  in flight, and the worst one left 299 cycles inside its bound.
 - ``spend_small_groups`` (``make test-node``) passes with and without the
   late group pop (0.9998 carried), so it does not reproduce the loss of
   ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
@@ -472,9 +454,9 @@ Verification gaps
   could report a false strict error.
 - ``shape_strict_bulk`` relies on the timing of the design to place strict
   packets between the pick and the apply of a spending bulk packet. After
-  the rework only 4 of its 98 strict packets did, exactly its minimum, so a
-  change of pipeline timing can leave the case of finding T2 untested and
-  fail the test on that count alone.
+  the rework only 4 to 8 of its strict packets did, against a minimum of 4,
+  so a change of pipeline timing can leave the case of finding T2 untested
+  and fail the test on that count alone.
 - Empty class decisions and squashes are not visible at the pins.
   ``shape_mixed_port`` counts them through the top's ``slot_outcome`` net, a
   measurement hook read by hierarchical reference, so its slot breakdown

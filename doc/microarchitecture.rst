@@ -298,6 +298,13 @@ Strict arrival
   strict work listed or being linked raises no hold, so the strict packet
   never waits for the bulk length.
 
+  A wheel return that makes a node live in its strict list pulses
+  ``strict_arrival_o`` as well, at the subscriber level in the cycle after
+  its insertion and at the group level in the cycle after the group's. A
+  strict packet that arrived while its subscriber or group was spent finds
+  no strict work listed at its port, so a bulk squash for credit can hold
+  the port in that time, and the return must end the hold.
+
 Pause
   ``tu_port`` registers ``pause_i`` once, masks it with each port's pause
   enable and drives the result to the class and node schedulers.
@@ -743,6 +750,17 @@ Port tiers
   ``control_i.batch_hold`` high starts no decision. Decisions already past S1
   finish.
 
+Batch hold
+  While ``control_i.batch_hold`` is high the insertion channel takes no
+  shaper event and no pause drain, and from the 24th cycle of the hold no
+  activation, so no node is linked into a list that a tree-map check has
+  read. Table commands still pass. The held events wait in the shaper's
+  event queues and the pause lists, and the activations in the channel's
+  four-entry FIFO, and all of them go in order once the hold drops. The
+  activations of enqueues that were in flight when the hold rose are taken
+  in its first 24 cycles, ahead of the first check at 32 cycles, because
+  intake is held from the first cycle.
+
 Slot outcome
   Every slot carries an outcome token from S1 to S7, next to the decision
   if there is one, and ``slot_outcome_valid_o`` reports it in phase 1 of S7
@@ -786,10 +804,15 @@ Assertions
   - a wheel return never commits while the list apply of the decision that
     spent the node is pending;
   - the flag queue never overflows, and every spend comes with a sent
-    decision in S6.
+    decision in S6;
+  - every flag word written, and every word left by a queued entry clear,
+    has an entry in each list that the child serves in unless the child is
+    on the wheel, so a child with work and a positive bucket is never out
+    of its parent's lists.
 
-  We did not build a model of list membership. A child lost from its list
-  shows in the node bench as a queue that does not drain.
+  The membership check reads the flags only. A flag entry whose node is
+  missing from the linked list itself is not checked, and shows in the node
+  bench as a queue that does not drain.
 
 Statistics
 ----------
@@ -1031,11 +1054,11 @@ keeps the state that its check reads while ``batch_hold`` is high:
   that already carry them, which stall as they do while the channel is busy,
   and none may be dropped.
 
-The node scheduler's part is not yet built. Until it is, a wheel return, a
-pause drain or a queued activation that links a subscriber into a group's
-lists between the check and the write of that group's map entry gets the
-write refused with code 2, and the commit ends with result 2 when a write of
-the batch was taken before it. ``write_answered_as_checked`` in
+The node scheduler holds its insertion channel as described under Batch
+hold in the node scheduler notes. Without that hold, a wheel return, a
+pause drain or a queued activation that linked a subscriber into a group's
+lists between the check and the write of that group's map entry would get
+the write refused with code 2. ``write_answered_as_checked`` in
 ``tu_cfg_batch`` fires in that case.
 
 ``tu_cfg_batch`` keeps counters of the checks passed, the writes taken and

@@ -806,6 +806,15 @@ reports one. ``+CASE=<name>`` runs one case.
    * - ``reset_in_traffic``, ``batch_hold``
      - reset under traffic and batch hold
      - no decision during reset or the hold, traffic after it
+   * - ``batch_hold_return``
+     - the only backlogged subscriber of a group on the wheel, a batch hold,
+       a check of the group's map entry, the subscriber's return falling
+       due, then the write of the entry
+     - the return waits for the end of the hold, the write is taken as its
+       check was, and the subscriber is served on its new port
+   * - ``strict_return_arrival``
+     - a subscriber with strict work spends its PIR and comes back
+     - one strict arrival for its port at the return
    * - ``bound_skip``
      - 64 PIR-limited subscribers of one group, then 16 PIR-limited groups
        of one port, 64 B packets summed to 93% of the slot rate
@@ -826,6 +835,12 @@ reports one. ``+CASE=<name>`` runs one case.
      - 16 groups of two PIR-limited subscribers on one port, 64 B packets
        summed to 72% of the slot rate, so a pick often takes the last work
        of its group
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
+   * - ``spend_mixed_groups``
+     - 16 groups of eight subscribers on one port, one in eight at twelve
+       times the rate of the others, CIR equal to PIR, 1,500 B bursts and
+       64 B packets summed to 71% of the slot rate
      - at least 99% carried, PIR squashes and stale-head slots each under
        2% of slots
    * - ``strict_after_last_pick``

@@ -82,6 +82,7 @@ module tu_node_insert
     output bound_t group_ins_bound_o,
     output logic group_ins_config_we_o,
     output logic [GroupConfigWidth-1:0] group_ins_config_data_o,
+    input logic group_ins_strict_live_i,
 
     // PAUSE LISTS
     output logic [SubWidth-1:0] op_child_o,
@@ -220,8 +221,34 @@ module tu_node_insert
       .count_o     (act_count)
   );
 
-  assign take_activation = phase_i && init_done_i && act_valid;
-  assign take_table = phase_i && init_done_i && !act_valid && table_pending_q;
+  // BATCH HOLD
+  // While a batch commit holds intake and S1, no wheel return or pause drain links a node,
+  // so a tree-map check stays valid up to its write. Activations of the enqueues that were
+  // in flight when the hold rose are still taken during the commit's drain wait, and held
+  // after it.
+  localparam int unsigned ActivationDrainCycles = 24;
+  localparam int unsigned HoldCountWidth = $clog2(ActivationDrainCycles + 1);
+
+  logic [HoldCountWidth-1:0] hold_cycles_q;
+  logic hold_events;
+  logic hold_activations;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_cycles_q <= '0;
+    end else if (!control_i.batch_hold) begin
+      hold_cycles_q <= '0;
+    end else if (hold_cycles_q != HoldCountWidth'(ActivationDrainCycles)) begin
+      hold_cycles_q <= hold_cycles_q + 1'b1;
+    end
+  end
+
+  assign hold_events = control_i.batch_hold;
+  assign hold_activations = control_i.batch_hold
+      && hold_cycles_q == HoldCountWidth'(ActivationDrainCycles);
+
+  assign take_activation = phase_i && init_done_i && act_valid && !hold_activations;
+  assign take_table = phase_i && init_done_i && (!act_valid || hold_activations) && table_pending_q;
   // The shaper sends a node's CIR return just ahead of its PIR return when both buckets
   // come back together. The PIR return is then taken in the phase 0 that commits the CIR
   // return and applied in the same op, so a pair costs one slot of the channel.
@@ -232,9 +259,10 @@ module tu_node_insert
       && op_q.event_info.kind == ShaperCirReturn && shaper_event_valid_i
       && shaper_event_i.kind == ShaperPirReturn && shaper_event_i.level == op_q.event_info.level
       && shaper_event_i.node == op_q.event_info.node;
-  assign shaper_event_ready_o = (phase_i && init_done_i && !take_table && !act_valid) || pair_take;
+  assign shaper_event_ready_o = (phase_i && init_done_i && !take_table && !act_valid
+      && !hold_events) || pair_take;
   assign take_event = phase_i && shaper_event_ready_o && shaper_event_valid_i;
-  assign take_drain = phase_i && init_done_i && !take_table && !act_valid
+  assign take_drain = phase_i && init_done_i && !take_table && !act_valid && !hold_events
       && !shaper_event_valid_i && drain_valid_i;
   assign act_pop = take_activation;
   assign op_take = take_table || take_activation || take_event || take_drain;
@@ -362,7 +390,8 @@ module tu_node_insert
           end
         end
         OpSubEvent: begin
-          sub_ins_commit = 1'b1;
+          sub_ins_commit   = 1'b1;
+          arrival[op_port] = sub_ins_became_live_i[TierStrict];
           case (op_q.event_info.kind)
             ShaperPirSpent: sub_ins_wheel_set = 1'b1;
             ShaperPirReturn: begin
@@ -537,13 +566,23 @@ module tu_node_insert
   // The pulse is registered, so it leaves in phase 1 after the subscriber-level commit,
   // together with the first cycle in which the group insertion counts as strict work of
   // its port. The port's hold ends at that edge and S1 takes the port one slot later.
+  // A wheel return that brings strict work back counts as an arrival too, or a credit hold
+  // raised while the node was spent would keep its strict packet waiting.
+  logic [MaxPorts-1:0] group_arrival;
   logic [MaxPorts-1:0] arrival_q;
+
+  always_comb begin
+    group_arrival = '0;
+    if (!phase_i && group_op_valid_q && group_op_q.kind == OpGroupEvent) begin
+      group_arrival[group_port_q[group_index]] = group_ins_strict_live_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrival_q <= '0;
     end else begin
-      arrival_q <= arrival;
+      arrival_q <= arrival | group_arrival;
     end
   end
 
@@ -644,8 +683,7 @@ module tu_node_insert
 
   // The drain port also follows from the map, and only the overhead of the controls is used.
   logic unused;
-  assign unused = ^{control_i.enqueue_enable, control_i.dequeue_enable, control_i.tick,
-                    control_i.batch_hold, map_raddr,
+  assign unused = ^{control_i.enqueue_enable, control_i.dequeue_enable, control_i.tick, map_raddr,
                     group_port_index, drain_taken_port_i, act_count};
 
   // ASSERTIONS

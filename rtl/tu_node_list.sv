@@ -789,6 +789,39 @@ module tu_node_list
     end
   end
 
+  // A child not on the wheel has an entry in every list it serves in, so a child with
+  // work is never lost from its parent while its bucket allows it to send.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic membership_kept(flags_t flags);
+    return flags.wheel || (serving(flags.listed, flags.excess) & ~flags.entry) == '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic   clear_check_q;
+  child_t clear_check_child_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_check_q <= 1'b0;
+      clear_check_child_q <= '0;
+    end else begin
+      clear_check_q <= clear_valid;
+      clear_check_child_q <= clear_child;
+    end
+  end
+
+  a_membership_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      flags_we |-> membership_kept(
+      flags_wdata
+  ));
+
+  a_membership_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      clear_check_q |-> membership_kept(
+      flags_model[clear_check_child_q]
+  ));
+
   a_pick_flags_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       phase_i && pick_list_q.nonempty |-> head_flags == flags_model[child_of(

@@ -423,6 +423,7 @@ module tu_node_sched
       .group_ins_bound_o(group_ins_bound),
       .group_ins_config_we_o(group_ins_config_we),
       .group_ins_config_data_o(group_ins_config_data),
+      .group_ins_strict_live_i(group_ins_became_live[TierStrict]),
       .op_child_o(op_child),
       .op_parked_i(op_parked),
       .op_on_pause_list_i(op_on_pause_list),

@@ -1533,6 +1533,81 @@ module node_tb;
     finish_test("table_check");
   endtask
 
+  // A subscriber on the wheel comes due during a batch commit. Its return waits for the
+  // end of the hold, so the map write of its idle group passes as its check did.
+  task automatic test_batch_hold_return();
+    table_status_e status;
+    logic [127:0] data;
+    int sub;
+    int waited;
+    reset_dut();
+    sub = 3;
+    shaped.push_back(sub);
+    pir_on[sub] = 1'b1;
+    pir_rate[sub] = 0;
+    pir_burst[sub] = 1500 * Milli;
+    pir_bucket[sub] = 300 * Milli;
+    for (int i = 0; i < 10; i++) enqueue(sub, 0, 64);
+    waited = 0;
+    while (!on_wheel[sub] && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(on_wheel[sub], "subscriber not spent");
+    wait_slots(20);
+
+    control.batch_hold = 1'b1;
+    wait_slots(16);
+    table_access(TableGroupMap, 0, 1'b1, 128'(1), status, data, 1'b1);
+    check(status == TableOk, "check of a group whose only subscriber waits on the wheel");
+    pir_bucket[sub] = 500 * Milli;
+    wait_slots(40);
+    check(events.size() != 0, "wheel return taken under the batch hold");
+    check(dut.u_subscriber_list.flags_model[sub].wheel, "subscriber linked under the batch hold");
+    table_access(TableGroupMap, 0, 1'b1, 128'(1), status, data);
+    check(status == TableOk, "group map write refused after its check passed");
+    if (status == TableOk) port_of_group[0] = 1;
+    control.batch_hold = 1'b0;
+
+    pir_rate[sub] = 1500 * Milli;
+    drain_all(20000);
+    check(sent_packets[sub][0] == 10, "subscriber not served after the batch hold");
+    finish_test("batch_hold_return");
+  endtask
+
+  // A strict subscriber that comes back from the wheel raises a strict arrival for its
+  // port, which ends a credit hold as a new strict packet does.
+  task automatic test_strict_return_arrival();
+    int sub;
+    int port;
+    int arrivals_before;
+    int waited;
+    reset_dut();
+    sub = 2;
+    port = port_of_sub(sub);
+    set_strict_class(sub, 7);
+    shaped.push_back(sub);
+    pir_on[sub] = 1'b1;
+    pir_rate[sub] = 0;
+    pir_burst[sub] = 1500 * Milli;
+    pir_bucket[sub] = 100 * Milli;
+    for (int i = 0; i < 4; i++) enqueue(sub, 7, 64);
+    waited = 0;
+    while (!on_wheel[sub] && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(on_wheel[sub], "strict subscriber not spent");
+    wait_slots(20);
+    arrivals_before = arrivals_seen[port];
+    pir_bucket[sub] = 1500 * Milli;
+    wait_slots(20);
+    check(arrivals_seen[port] == arrivals_before + 1, "return of strict work raised no strict arrival");
+    pir_rate[sub] = 1500 * Milli;
+    drain_all(20000);
+    finish_test("strict_return_arrival");
+  endtask
+
   // SLOT OUTCOMES
   // One outcome per slot once the pipeline has filled after initialization.
   int outcome_gap;
@@ -1580,7 +1655,8 @@ module node_tb;
                                  output real carried, output real squash_share,
                                  output real stale_share, output real sent_share,
                                  input bit with_cir = 1'b0, input int per_group = SubsPerGroup,
-                                 input bit one_port = 1'b0);
+                                 input bit one_port = 1'b0, input int fast_every = 0,
+                                 input int fast_milli = 0);
     int nodes[$];
     int subs[$];
     longint bytes;
@@ -1619,6 +1695,7 @@ module node_tb;
       shaped.push_back(nodes[i]);
       pir_on[nodes[i]] = 1'b1;
       pir_rate[nodes[i]] = rate_milli + spread * i;
+      if (fast_every != 0 && i % fast_every == fast_every - 1) pir_rate[nodes[i]] = fast_milli;
       pir_burst[nodes[i]] = 1500 * Milli;
       // Staggered buckets keep the nodes out of step, so a window edge costs the sum less
       // than one packet per node.
@@ -1720,6 +1797,26 @@ module node_tb;
     check(squash_share < 0.02, "PIR squashes over 2% of slots");
     check(stale_share < 0.02, "stale-head slots over 2% of slots");
     finish_test("spend_small_groups");
+  endtask
+
+  // The mixed port of the top scaled to the bench: sixteen groups of eight subscribers on
+  // port 0, one in eight at twelve times the rate of the others, CIR equal to PIR and 1,500 B
+  // bursts, summed to 71% of the slot rate.
+  task automatic test_spend_mixed_groups();
+    real carried;
+    real squash_share;
+    real stale_share;
+    real sent_share;
+    int groups[16];
+    foreach (groups[i]) groups[i] = i;
+    pir_limited_run(1'b0, groups, 98, 0, carried, squash_share, stale_share, sent_share, 1'b1, 8,
+                    1'b1, 8, 1176);
+    $display("node: spend_mixed_groups %f carried, slots %f sent, %f PIR squash, %f stale",
+             carried, sent_share, squash_share, stale_share);
+    check(carried >= 0.99, "mixed port of small groups below 99% of its offered load");
+    check(squash_share < 0.02, "PIR squashes over 2% of slots");
+    check(stale_share < 0.02, "stale-head slots over 2% of slots");
+    finish_test("spend_mixed_groups");
   endtask
 
   // The same port with CIR equal to PIR, as on the mixed port of the top, so every decision
@@ -2163,10 +2260,13 @@ module node_tb;
     if (selected("port_tiers")) test_port_tiers();
     if (selected("batch_hold")) test_batch_hold();
     if (selected("table_check")) test_table_check();
+    if (selected("batch_hold_return")) test_batch_hold_return();
+    if (selected("strict_return_arrival")) test_strict_return_arrival();
     if (selected("bound_skip")) test_bound_skip();
     if (selected("spend_every_decision")) test_spend_every_decision();
     if (selected("spend_cir_and_pir")) test_spend_cir_and_pir();
     if (selected("spend_small_groups")) test_spend_small_groups();
+    if (selected("spend_mixed_groups")) test_spend_mixed_groups();
     if (selected("strict_after_last_pick")) test_strict_after_last_pick();
     if (selected("stale_head_twice")) test_stale_head_twice();
     if (selected("group_spend_at_apply")) test_group_spend_at_apply();
