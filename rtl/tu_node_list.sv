@@ -381,9 +381,10 @@ module tu_node_list
 
   always_comb begin
     apply_links_here = (record_apply.held && record_on(record_apply, apply_parent_i, pick_tier_i) &&
-                        !(apply_valid_i && apply_sent_i && apply_pir_spent_i)) || (
-        apply_valid_i && apply_sent_i && (apply_cir_spent_i || apply_move_below_i) && pick_tier_i !=
-            TierStrict) || (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
+                        !(apply_valid_i && apply_sent_i && apply_pir_spent_i)) ||
+        (apply_valid_i && apply_sent_i && ((apply_cir_spent_i && !apply_pir_spent_i) ||
+                                           apply_move_below_i) && pick_tier_i != TierStrict) ||
+        (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
     pick_pop_allowed_o = !(apply_active && apply_parent_i == pick_parent_i
         && (apply_links_here || !pick_list_q.has_second
         || (apply_valid_i && (apply_child_i == child_of(pick_list_q.head) ||

@@ -585,7 +585,8 @@ module tu_node_sched
       .apply_keep_deficit_i(1'b0),
       .apply_pir_spent_i(apply_spend.group_pir_spent),
       .apply_cir_spent_i(apply_spend.group_cir_spent),
-      .apply_move_below_i(apply_spend.subscriber_cir_spent),
+      // A subscriber that also spent PIR goes to the wheel, so it links the group nowhere.
+      .apply_move_below_i(apply_spend.subscriber_cir_spent && !apply_spend.subscriber_pir_spent),
       .apply_bound_i(apply_spend.group_bound),
       .apply_config_o(group_unused_config),
       .apply_parent_nonempty_o(group_unused_nonempty),
