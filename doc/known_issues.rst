@@ -46,22 +46,14 @@ with the state seed of ``make test-top``.
   which failed before the rework. ``shape_mixed_port`` passes since the wheel
   walks one record per cycle over 512 slots (the microarchitecture's scanner
   budget), with 1.0011 of the offered load carried.
-- ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
-  the four groups of one port with CIR equal to PIR and 64 B packets, summed
-  to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
-  stale heads (0.924 and 1.4% before the late group pop). Every decision
-  spends both buckets, so every return is a CIR return followed by a PIR
-  return. Taking the pair in one insertion op raised the figure from 0.751.
 - ``spend_mixed_groups`` (``make test-node``): the mixed port scaled to the
   node bench, 16 groups of eight subscribers on one port, one in eight at
   twelve times the rate of the others, CIR equal to PIR and 1,500 B bursts,
-  summed to 71% of the slot rate, carries 0.638 of its load with 7.7% of
-  the slots on stale heads, although the bench's shaper returns every node
-  on time. In 44% of the slots S3 finds the group's list empty while the
-  group's last subscriber is held by a decision in flight, because S2 still
-  sees the group as listed and the late group pop is refused while a list
-  apply works on the same port, which on a one-port case is nearly every
-  slot.
+  summed to 71% of the slot rate, carries 1.0009 of its load, but 2.45% of
+  the slots pop a stale head (target under 2%). Counters in a local copy of
+  the bench put nearly all of them at S3 (0.024 per slot), where the group
+  taken from the port's list has no subscriber left in its own list, because
+  every one of them is on the wheel, and the slot pops the group.
 - ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
   but with every subscriber's PIR at 1.25 times its share of the random
   load and a 1,500 B burst only 16 departures of the window left a bucket
@@ -217,9 +209,20 @@ Decision pipeline
   ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
 - Passing over a thin head group at S2 raises the stale-head slots of the
-  node bench, from 0.85% to 1.73% in ``spend_every_decision`` and from 1.4%
-  to 3.0% in ``spend_cir_and_pir``. With the late pop alone they are 1.19%
-  and 1.58%. The cause is not traced.
+  node bench in ``spend_every_decision`` from 0.85% to 1.73% (1.19% with the
+  late pop alone). The cause is not traced. ``spend_cir_and_pir`` now gives
+  the same figures (1.0420 carried, 1.73% stale).
+- S1 takes the committed tier of a port whenever the port's committed list
+  is not empty, even when S3 then finds no ready subscriber in it, so
+  excess work of the port waits while those slots go idle. Before the node
+  bench's shaper model was corrected to hold a CIR return while the node
+  waits for PIR (as ``tu_shaper_update`` does), the model lost a CIR return
+  now and then, and the subscribers it left in the excess tier were never
+  served. In ``spend_cir_and_pir`` about 24 ready subscribers sat in the
+  excess list on average, 25% of the slots found no committed subscriber at
+  S3, and 0.952 of the load was carried. The real shaper sends every CIR
+  return, so this needs subscribers that are legitimately in excess beside
+  a committed list that is seldom ready, and no test measures that case.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a

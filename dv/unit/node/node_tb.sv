@@ -515,9 +515,11 @@ module node_tb;
         if (cir_on[s]) begin
           cir_bucket[s] += cir_rate[s];
           if (cir_bucket[s] > cir_burst[s]) cir_bucket[s] = cir_burst[s];
-          if (cir_spent[s] && cir_bucket[s] > 0) begin
+          // The shaper holds a CIR return while the node waits for PIR and sends it with
+          // the PIR return.
+          if (cir_spent[s] && cir_bucket[s] > 0 && !on_wheel[s]) begin
             cir_spent[s] = 1'b0;
-            if (!on_wheel[s]) events.push_back(shaper_event_of(ShaperCirReturn, s));
+            events.push_back(shaper_event_of(ShaperCirReturn, s));
           end
         end
       end
