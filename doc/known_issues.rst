@@ -46,14 +46,6 @@ with the state seed of ``make test-top``.
   which failed before the rework. ``shape_mixed_port`` passes since the wheel
   walks one record per cycle over 512 slots (the microarchitecture's scanner
   budget), with 1.0011 of the offered load carried.
-- ``spend_mixed_groups`` (``make test-node``): the mixed port scaled to the
-  node bench, 16 groups of eight subscribers on one port, one in eight at
-  twelve times the rate of the others, CIR equal to PIR and 1,500 B bursts,
-  summed to 71% of the slot rate, carries 1.0009 of its load, but 2.45% of
-  the slots pop a stale head (target under 2%). Counters in a local copy of
-  the bench put nearly all of them at S3 (0.024 per slot), where the group
-  taken from the port's list has no subscriber left in its own list, because
-  every one of them is on the wheel, and the slot pops the group.
 - ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
   but with every subscriber's PIR at 1.25 times its share of the random
   load and a 1,500 B burst only 16 departures of the window left a bucket
@@ -208,10 +200,12 @@ Decision pipeline
   late group pop (0.9998 carried), so it does not reproduce the loss of
   ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
-- Passing over a thin head group at S2 raises the stale-head slots of the
-  node bench in ``spend_every_decision`` from 0.85% to 1.73% (1.19% with the
-  late pop alone). The cause is not traced. ``spend_cir_and_pir`` now gives
-  the same figures (1.0420 carried, 1.73% stale).
+- Passing over a thin head group at S2 raised the stale-head slots of
+  ``spend_every_decision`` in the node bench from 0.85% to 1.73% (1.19% with
+  the late pop alone), and the cause is not traced. With the second group
+  also preferred while the apply spends a subscriber of the head group, the
+  case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
+  the same figures (1.0420 carried).
 - S1 takes the committed tier of a port whenever the port's committed list
   is not empty, even when S3 then finds no ready subscriber in it, so
   excess work of the port waits while those slots go idle. Before the node

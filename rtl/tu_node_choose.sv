@@ -18,6 +18,7 @@ module tu_node_choose
     input pick_t   [FlightStages-1:0] flight_i,
     input logic    [FlightStages-1:0] flight_drained_i,  // class response drained the tier
     input charge_t [FlightStages-1:0] flight_charge_i,   // bytes each decision takes off a bound
+    input logic                       apply_spends_i,    // the list apply spends its subscriber
 
     // S2 GROUP
     input  logic                                 s2_valid_i,
@@ -163,6 +164,13 @@ module tu_node_choose
     return hit;
   endfunction
 
+  // A subscriber spent by the list apply of this slot may be the last work of its group,
+  // and S3 would then find the group empty.
+  function automatic logic group_spending(group_t group, tier_e tier);
+    return flight_valid_i[FlightApply] && apply_spends_i && flight_i[FlightApply].group == group
+        && flight_i[FlightApply].port_tier == tier;
+  endfunction
+
   // A class response that drained the tier, from S5 on.
   function automatic logic draining(subscriber_t subscriber, tier_e tier);
     logic hit;
@@ -232,7 +240,8 @@ module tu_node_choose
         bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i) &&
         (!bulk || group_second_flags_i.positive);
     prefer_second = ((group_popping(head) && !group_popping(second)) ||
-                     (waiting_q && waiting_group_q == head) || head_thin_in_s3) && second_ready;
+                     group_spending(head, s2_tier_i) || (waiting_q && waiting_group_q == head) ||
+                     head_thin_in_s3) && second_ready;
     s2_pick_o = '0;
     s2_pick_o.port = s2_port_i;
     s2_pick_o.port_tier = s2_tier_i;

@@ -285,6 +285,8 @@ module tu_node_pipe
       .flight_i(flight),
       .flight_drained_i(flight_drained),
       .flight_charge_i(flight_charge),
+      .apply_spends_i(apply_valid_q && apply_q.rsp.kind == DecSend
+                      && apply_q.spend.subscriber_pir_spent),
       .s2_valid_i(s2_valid_q),
       .s2_port_i(s2_port_q),
       .s2_tier_i(s2_tier_q),
