@@ -43,9 +43,14 @@ with the state seed of ``make test-top``.
 - ``shape_range_fast`` (all 72 cases at the reset ``TICK``, 0.9976 to
   1.0053) and ``shape_range_slow`` (20 cases, 0.9998 to 1.0003) pass, as do
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
-  which failed before the rework. ``shape_mixed_port`` passes since the wheel
-  walks one record per cycle over 512 slots (the microarchitecture's scanner
-  budget), with 1.0011 of the offered load carried.
+  which failed before the rework.
+- ``shape_mixed_port`` passes since the wheel walks one record per cycle over
+  512 slots (the microarchitecture's scanner budget) and S2 passes over a
+  head group whose subscriber the apply of the same slot spends. It carries
+  1.0008 of the offered load at 0.7145 dequeues per slot, with the 10 Mb/s
+  subscribers at 1.0000 to 1.0002 and the 120 Mb/s ones at 1.0001 to
+  1.0006. Per slot, 0.0143 pop a stale head (0.0246 before the S2 change,
+  against a limit of 0.02), 0.2697 are idle and none is squashed.
 - ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
   but with every subscriber's PIR at 1.25 times its share of the random
   load and a 1,500 B burst only 16 departures of the window left a bucket

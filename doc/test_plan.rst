@@ -1686,16 +1686,16 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.0000 to 1.0001, and 1.0003 to 1.0007
+     - 1.0000 to 1.0002, and 1.0001 to 1.0006
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 1.0011, at 0.7148 dequeues per slot
+     - 1.0008, at 0.7145 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0149, with 0.2692 of the slots idle
+     - 0.0000 and 0.0143, with 0.2697 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%
