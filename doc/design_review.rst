@@ -204,6 +204,19 @@ Cases found after the design landed, with the change that fixed them.
      - ``test-node`` flag-current assertions in cases ``wheel_returns`` and
        ``bound_skip``, which compare every merged read with a copy of the
        flags kept per child
+   * - 19
+     - One subscriber in the committed tier of a port, PIR-limited at 30% of
+       the slot rate, spends its PIR with every decision. The port's
+       committed list stays nonempty while that decision is in flight, so S1
+       takes the committed tier in every slot, S3 finds nothing to serve,
+       and 32 excess subscribers of the same port get none of their PIR
+       with 70% of the slots idle.
+     - high
+     - When S2 or S3 finds nothing to serve in a port's committed tier, S1
+       takes the port's excess tier for the next four slots. The slot in
+       which S3 fails is still lost.
+     - ``test-node`` case ``excess_behind_committed``, known failing at 0.844
+       of the excess PIR
 
 Shaped-throughput change
 ------------------------

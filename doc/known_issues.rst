@@ -211,17 +211,20 @@ Decision pipeline
   also preferred while the apply spends a subscriber of the head group, the
   case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
   the same figures (1.0420 carried).
-- S1 takes the committed tier of a port whenever the port's committed list
-  is not empty, even when S3 then finds no ready subscriber in it, so
-  excess work of the port waits while those slots go idle. Before the node
-  bench's shaper model was corrected to hold a CIR return while the node
-  waits for PIR (as ``tu_shaper_update`` does), the model lost a CIR return
-  now and then, and the subscribers it left in the excess tier were never
-  served. In ``spend_cir_and_pir`` about 24 ready subscribers sat in the
-  excess list on average, 25% of the slots found no committed subscriber at
-  S3, and 0.952 of the load was carried. The real shaper sends every CIR
-  return, so this needs subscribers that are legitimately in excess beside
-  a committed list that is seldom ready, and no test measures that case.
+- ``excess_behind_committed`` (``make test-node``): one subscriber of port 0
+  in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
+  32 subscribers of another group of the port whose CIR is spent for good,
+  at 55% of the slot rate in sum. The committed subscriber gets 1.0001 of
+  its PIR and the excess subscribers 0.844 of theirs, with 0.235 of the
+  slots idle. Every decision of the committed subscriber spends it, so S1
+  keeps finding the port's committed list nonempty while its only work is
+  that decision in flight. S1 now gives the port's excess tier the four
+  slots after S2 or S3 finds nothing to serve in its committed tier, which
+  raised the excess share from none at all, but the slot in which S3 fails
+  is still lost, about one per packet of the committed subscriber. The
+  case was found when the node bench's shaper model lost a CIR return now
+  and then, and the subscribers it left in the excess tier were never
+  served.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a

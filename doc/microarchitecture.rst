@@ -764,6 +764,15 @@ Port tiers
   ``control_i.batch_hold`` high starts no decision. Decisions already past S1
   finish.
 
+  Within a port, S1 takes the strict tier, then the committed tier, then
+  the excess tier, by the port's list summary. A committed list stays
+  nonempty in that summary while its only work is a held decision in
+  flight, so S1 would take the committed tier in every slot and the excess
+  list would never be served. When S2 finds no group or S3 finds no
+  subscriber to serve in a port's committed tier, S1 therefore takes the
+  port's excess tier, if it has work, for the next four slots, the time
+  those decisions need to reach their list applies.
+
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
   shaper event and no pause drain, and from the 24th cycle of the hold no

@@ -843,6 +843,11 @@ reports one. ``+CASE=<name>`` runs one case.
        64 B packets summed to 71% of the slot rate
      - at least 99% carried, PIR squashes and stale-head slots each under
        2% of slots
+   * - ``excess_behind_committed``
+     - one committed subscriber of port 0 at 30% of the slot rate with CIR
+       equal to PIR, beside 32 subscribers of another group of the port
+       whose CIR is spent for good, at 55% of the slot rate in sum
+     - each set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings

@@ -168,6 +168,7 @@ module tu_node_pipe
   port_t s1_port;
   tier_e s1_tier;
   port_t rr_q;
+  logic [MaxPorts-1:0] committed_stalled;  // excess work of the port goes first
 
   always_comb begin
     for (int p = 0; p < MaxPorts; p++) begin
@@ -200,7 +201,9 @@ module tu_node_pipe
     end
     if (port_strict[s1_port]) begin
       s1_tier = TierStrict;
-    end else if (port_nonempty_i[s1_port[PortIndexWidth-1:0]][TierCommitted]) begin
+    end else if (port_nonempty_i[s1_port[PortIndexWidth-1:0]][TierCommitted] &&
+                 !(committed_stalled[s1_port] &&
+                   port_nonempty_i[s1_port[PortIndexWidth-1:0]][TierExcess])) begin
       s1_tier = TierCommitted;
     end else begin
       s1_tier = TierExcess;
@@ -325,6 +328,45 @@ module tu_node_pipe
       .s3_pop_o(s3_pop),
       .s3_emptied_o(s3_emptied)
   );
+
+  // COMMITTED TIER STALL
+  // A committed list can stay nonempty while its only work is decisions in flight, and S1
+  // would then take that tier in every slot and never reach the excess list. When S2 or
+  // S3 finds nothing to serve in a port's committed tier, S1 takes the port's excess tier
+  // for as many slots as those decisions need to reach their list applies.
+  localparam int unsigned StallSlots = FlightApply - FlightS3;
+  localparam int unsigned StallWidth = $clog2(StallSlots + 1);
+
+  logic [MaxPorts-1:0][StallWidth-1:0] stall_count_q;
+  logic [MaxPorts-1:0] stall_start;
+
+  always_comb begin
+    stall_start = '0;
+    if (s2_valid_q && !s2_ok && s2_tier_q == TierCommitted) begin
+      stall_start[s2_port_q] = 1'b1;
+    end
+    if (s3_valid_q && !s3_ok && s3_q.action == ActServe && s3_q.port_tier == TierCommitted) begin
+      stall_start[s3_q.port] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < MaxPorts; p++) committed_stalled[p] = stall_count_q[p] != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_count_q <= '0;
+    end else if (phase_i) begin
+      for (int p = 0; p < MaxPorts; p++) begin
+        if (stall_start[p]) begin
+          stall_count_q[p] <= StallWidth'(StallSlots);
+        end else if (stall_count_q[p] != '0) begin
+          stall_count_q[p] <= stall_count_q[p] - 1'b1;
+        end
+      end
+    end
+  end
 
   // S4 CLASS
   assign s4_kill_o = phase_i && s4_valid_q && squash && squash_hits(

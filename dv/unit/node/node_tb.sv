@@ -1841,6 +1841,72 @@ module node_tb;
     finish_test("spend_cir_and_pir");
   endtask
 
+  // One committed subscriber of port 0 at 30% of the slot rate, CIR equal to PIR, beside
+  // 32 subscribers of another group of the port whose CIR is spent for good, at 55% of the
+  // slot rate in sum. Every decision of the committed subscriber spends it, so for most of
+  // the time the committed tier of the port holds only that subscriber's decisions in flight.
+  task automatic test_excess_behind_committed();
+    int subs[$];
+    longint bytes[2];
+    longint rate_sum[2];
+    longint start;
+    longint earlier[8];
+    longint slots_before;
+    real carried[2];
+    reset_dut();
+    subs.push_back(0);
+    for (int s = 0; s < 32; s++) subs.push_back(4 * SubsPerGroup + s);
+    rate_sum = '{0, 0};
+    foreach (subs[i]) begin
+      int n;
+      n = subs[i];
+      shaped.push_back(n);
+      pir_on[n] = 1'b1;
+      cir_on[n] = 1'b1;
+      pir_burst[n] = 1500 * Milli;
+      cir_burst[n] = 1500 * Milli;
+      pir_bucket[n] = longint'(1 + (i * 997) % 1500) * Milli;
+      pir_rate[n] = i == 0 ? 12600 : 722;
+      cir_rate[n] = i == 0 ? pir_rate[n] : 0;
+      cir_bucket[n] = i == 0 ? pir_bucket[n] : 0;
+      rate_sum[i == 0 ? 0 : 1] += pir_rate[n];
+    end
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (subs[i]) if (queues[subs[i]][0].size() < 8) enqueue(subs[i], 0, 64);
+        end
+      end
+      begin
+        wait_slots(4000);
+        bytes = '{0, 0};
+        foreach (subs[i]) bytes[i == 0 ? 0 : 1] -= charged_bytes[subs[i]];
+        earlier = outcomes;
+        slots_before = outcome_slots;
+        start = cycle;
+        wait_slots(30000);
+        foreach (subs[i]) bytes[i == 0 ? 0 : 1] += charged_bytes[subs[i]];
+      end
+    join_any
+    disable refill;
+    foreach (carried[i]) begin
+      carried[i] = real'(bytes[i]) * Milli / (real'(rate_sum[i]) * real'(cycle - start));
+    end
+    show_outcomes("excess_behind_committed", earlier, slots_before);
+    $display("node: excess_behind_committed committed %f, excess %f of their PIR", carried[0],
+             carried[1]);
+    check(carried[0] >= 0.99, "committed subscriber below 99% of its PIR");
+    check(carried[1] >= 0.99, "excess subscribers below 99% of their summed PIR");
+    begin
+      int list[];
+      list = new[subs.size()];
+      foreach (subs[i]) list[i] = subs[i];
+      clear_queues(list);
+    end
+    finish_test("excess_behind_committed");
+  endtask
+
   // A strict packet arrives for a subscriber between its last-packet pick and the apply
   // that spends it. The subscriber waits about 4,000 cycles for its refill, and its
   // unshaped siblings must keep the port sending meanwhile.
@@ -2272,6 +2338,7 @@ module node_tb;
     if (selected("spend_cir_and_pir")) test_spend_cir_and_pir();
     if (selected("spend_small_groups")) test_spend_small_groups();
     if (selected("spend_mixed_groups")) test_spend_mixed_groups();
+    if (selected("excess_behind_committed")) test_excess_behind_committed();
     if (selected("strict_after_last_pick")) test_strict_after_last_pick();
     if (selected("stale_head_twice")) test_stale_head_twice();
     if (selected("group_spend_at_apply")) test_group_spend_at_apply();
