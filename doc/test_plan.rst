@@ -1088,10 +1088,85 @@ window of a few packets is enough at low rates. What it measures is the rate
 quantization and any refill lost at the burst cap, which is where a late
 return would show.
 
+Wheel bench
+-----------
+
+``make test-wheel`` runs ``dv/unit/wheel/tb_wheel.sv`` against
+``tu_shaper_wheel`` at the subscriber size (8,192 records, 4,096 slots) with a
+fixed seed. ``CASE=<name>`` runs one case. The bench plays the arm, the
+short-wait list and the table commands of the level. Its list holds 32
+records and visits the first due record once per visit gap. In the
+closed-loop cases a visited record is pushed again 10 cycles later with a new
+wait. Expiries are sent only while ``busy_o`` is low and only for records
+that are linked.
+
+The model keeps the place and the unwrapped due step of every record. At
+every move it checks that:
+
+- the record is on the wheel and ``move_due_o`` is its due step, the step of
+  an expiry included,
+- the record is moved no earlier than the slot before its due slot,
+- no record pushed ahead of the scanner is moved while an earlier slot still
+  holds one.
+
+After each case the wheel is drained, and every record must have been moved
+with no move offered on the empty wheel. The wheel's own assertions (one
+record per wait, walks only from the record's own slot, no slot passed with
+records left, the lag and lateness bounds) run in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Passes when
+   * - ``mixed_port``
+     - 3,596 records waiting 3,300 to 3,420 steps and 500 waiting 270 to
+       290, pushed every 2 cycles and again after each visit, a visit in
+       every cycle
+     - every record reaches the list before its due step
+   * - ``far_all``
+     - 8,000 records due 17,000 to 57,000 steps ahead pushed back to back,
+       then 192 records due just after the 250 slots that hold the far
+       records
+     - every record moved within 808 cycles of the start of its due slot
+       (the lag bound plus one step)
+   * - ``same_slot``
+     - 300 back-to-back pushes with one due step, eight runs of 40 pushes
+       into the scanner's own slot while it detaches, and 400 arm pushes
+       into a slot while the scanner re-pushes 500 far records into it
+     - the model checks
+   * - ``expiry_walk``
+     - an expiry every 64 to 100 cycles, 80% of them for records due in the
+       next two slots, runs of up to 24 back-to-back pushes, 40% of the
+       cycles without room in the list
+     - every expired record moved with its new due step
+   * - ``wrap``
+     - the 20-bit step count wraps under 3,000 closed-loop records and 100
+       far records
+     - the model checks
+   * - ``reset_mid``
+     - three resets of 2 to 4 cycles in mid-traffic, each followed by a push
+       in the first cycle after it
+     - no record pushed before a reset is moved after it
+   * - ``full_list``
+     - 3,000 records waiting 0 to 12 steps and 1,000 waiting 13 to 400,
+       pushed back to back, a visit every 8 cycles
+     - the model checks
+   * - ``arm_runs``
+     - 6,000 far records, then 2,192 closed-loop records pushed back to back
+       while the scanner walks the far ones
+     - the model checks
+   * - ``random``
+     - three quarters of the records with waits of 8 to 40,000 steps, an
+       expiry every 200 cycles, a visit every 2 cycles
+     - the model checks
+
 Formal proofs
 -------------
 
-``make formal-qm`` and ``make formal-fifo`` run SymbiYosys. Each property is
+``make formal-qm``, ``make formal-node``, ``make formal-fifo`` and
+``make formal-batch`` run SymbiYosys. Each property is
 written twice in the assertion section of its module or harness: as an
 immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
@@ -1169,12 +1244,91 @@ choices (``dv/formal/qm/qm_formal_sim.sv``, 400,000 cycles, alternating fill
 and drain periods of 400 cycles), which must see the lists full and a send
 whose successor came from the link record.
 
+The list-engine harness (``dv/formal/node/node_formal_tb.sv``) drives
+``tu_node_list`` as the subscriber level uses it (shared committed and
+excess listings, four slots from the pick to the list apply) with 2 parents,
+4 children and a child-to-parent map chosen freely at reset. It plays the
+rest of the node scheduler within the contract of the node-scheduler section
+of the microarchitecture:
+
+- one pick per slot by the pick rules, with the bound compares left free,
+  and a held or stale pop only where ``pick_pop_allowed_o`` and
+  ``pick_clear_room_o`` allow it;
+- a squash at S5 of a send for its child's PIR (with the wheel set), for its
+  parent or for its port, which kills the younger decisions through that
+  node, and a list apply of every other decision with free class and shaper
+  results;
+- one insertion per slot: an activation or drain, a PIR return, a CIR return
+  alone or paired with a PIR return, or a node table write. A PIR return
+  comes only for a child that the harness put on the wheel and never while a
+  send of that child is in flight.
+
+The proof also holds a CIR return back while a decision of that child from
+the excess list is in flight, because of the known failure of that case
+(Known issues). The engine's own assertions are concurrent SVA, which
+``read_slang`` does not take, so the proof reads the sources with
+``SYNTHESIS`` defined and the harness carries the properties. Lists are
+checked in phase 1, between the deferred link of phase 0 and the list
+apply's write. The induction runs at depth 3, so the two states it assumes
+before the one it checks always include a phase 1 state with the lists
+checked. Yices left the step open at depths 3 and 4. The range properties
+hold trivially at 4 children. They let the harness run at smaller sizes,
+where the counterexamples of the induction were searched, and at 1 x 4 and
+2 x 2 the induction closes in under three minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``lists_distinct_and_linked``
+     - every list, in the RAM word and as a reader sees it with the pops in
+       flight merged, runs from head to tail through the next pointers with
+       every child once, each a child of that parent with its entry flag set
+   * - ``entries_in_lists``
+     - the children of a parent with an entry flag in a tier are exactly
+       that list, the link decided and not yet written, and the held pops in
+       flight, so no listed child is lost or held twice
+   * - ``live_child_listed``
+     - a child that serves in a tier and is not on the wheel has an entry
+       there
+   * - ``records_find_their_node``, ``records_follow_decisions``
+     - every pop that no list write has merged finds its node at the head,
+       oldest first, with the right entry behind it, and a stale pop's entry
+       stays clear until a write merges it
+   * - ``pick_view_matches``, ``apply_view_matches``, ``pick_flags_match``,
+       ``list_reads_match``, ``flag_reads_match``, ``next_reads_match``
+     - the views and read registers of the pick, the insertion and the list
+       apply hold the current lists and flags when they are used
+   * - ``flag_queue_room``, ``queued_bits_well_formed``
+     - the flag queue never drops a late bit, and holds only wheel sets and
+       entry clears
+   * - ``ram_copies_equal``, ``listings_follow_excess``,
+       ``insertion_follows_read``, ``quiet_until_swept``
+     - RAM copies agree, committed and excess listings follow ``excess``,
+       and nothing moves before the initialization sweep ends
+   * - ``sweep_in_range``, ``sweep_in_phase``, ``registers_in_range``
+     - the sweep count stops at its end and keeps step with the slot phase,
+       and every child and parent number held in a register names a child or
+       parent of the level
+
+The harness also runs under Verilator in ``make formal-node``
+(``dv/formal/node/node_formal_sim.sv``, 400,000 cycles, fill and drain
+periods of 600 cycles, one map drawn at reset), once with random
+choices, once with ``+stress`` (an insertion and a pick in every slot and
+bursts of squashes, which starve the drain of the flag queue), and once
+with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
+Each run must see full and empty lists, held and stale pops, a pop beside a
+deferred link and wheel returns.
+
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
 It checks pop order, the count, both flags, a held ``pop_valid_o`` with
 stable data, a held ``push_ready_o``, and every stored entry against the
 reference. Depth 1 has a single slot, depth 3 wraps its pointers by compare
-and depth 4 by overflow.
+and depth 4 by overflow. The harness does not run in simulation, because
+``tu_fifo`` carries the same checks against its own reference queue as
+concurrent SVA, which run in every bench that uses the cell.
 
 .. list-table::
    :header-rows: 1
@@ -1186,6 +1340,14 @@ and depth 4 by overflow.
      - k-induction, smtbmc with Yices, depth 4
      - proved at depths 1, 3 and 4, induction closes at 2 steps, about 1 s
        each
+   * - ``make formal-batch``, harness run
+     - Verilator, seed 3141, 200,000 cycles
+     - passes, 1,937 commits of three entries applied, 2,181 refused at a
+       check, 787 at a write and 666 partial, 2,774 stages that replaced an
+       entry
+   * - ``make formal-batch``, proofs at three entries
+     - PDR per property, and a cover run of 40 cycles with Bitwuzla
+     - 15 properties proved, every result reached, about two minutes in all
    * - ``make formal-qm``, harness run
      - Verilator, seed 2718
      - passes, 26,937 sends, 126,720 cycles with 16 descriptors held, 496
@@ -1201,6 +1363,17 @@ and depth 4 by overflow.
      - undecided: the induction step is still open when the target stops
        it at 600 s. It is listed as known failing
        (``formal-qm-descriptors16``), so it does not fail CI
+   * - ``make formal-node``, harness runs
+     - Verilator, seed 1618
+     - ``random`` passes (45,196 full lists, 12,653 held and 808 stale
+       pops, 7,998 wheel returns), ``stress`` passes (53,659 full lists,
+       15,137 held and 1,661 stale pops), ``cir_return`` fails
+       ``live_child_listed`` at cycle 95,076 and is listed as known failing
+       (``formal-node-cir_return``)
+   * - ``make formal-node``, proof at 2 parents and 4 children
+     - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
+     - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
+       1,500 s)
 
 Coverage of the requirements
 ----------------------------
@@ -1282,6 +1455,7 @@ Coverage of the requirements
        every cover point below hit
      - ``make coverage`` over the data of every unit bench and every
        top-level test in CI, with a line and branch figure for each RTL file
+       and for each unit file list of ``rtl/tu_tm.f``
    * - One-line faults drawn across the units, each killed by its test
      - ``make mutants``, each row of ``dv/mutants/mutants.tsv`` run against
        the one bench case or top-level test named in the row
@@ -1607,8 +1781,9 @@ Shaping results
 ---------------
 
 The shaping tests were run after the node scheduler and the shaper engine
-were reworked for shaped throughput, on the ``make build-top`` binary, each
-test alone with the state seed of ``make test-top``. Rates are given as
+were reworked for shaped throughput, on the ``make build-top`` binary with
+the 4,096-slot wheel, each test alone with the state seed of ``make
+test-top``. Rates are given as
 measured over configured. The rows that say so were measured before the
 rework and have not been repeated.
 
@@ -1649,7 +1824,7 @@ rework and have not been repeated.
    * - ``shape_strict_bulk`` strict waits against the bound from the return
      - 0 cycles over or less, four or more packets meeting a spending bulk
        packet, port quiet 624 cycles or less
-     - 145 cycles over at worst (5 of 98 over, fails), 4 packets, 524 cycles
+     - 108 cycles over at worst (3 of 194 over, fails), 8 packets, 524 cycles
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
@@ -1658,7 +1833,7 @@ rework and have not been repeated.
    * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
        burst
      - 1 enqueue and 1 dequeue per 2 cycles
-     - 1.000 and 1.000, with 16 departures that left a bucket spent in the
+     - 1.000 and 1.000, with 21 departures that left a bucket spent in the
        window
      - ``make test-top``
    * - ``shape_open_writeback``, reset entries written back
@@ -1687,34 +1862,33 @@ rework and have not been repeated.
      - ``make test-top``
    * - ``shape_committed_refill_full``
      - 10 Mb/s within 1%
-     - 1.0024 (42 packets over 20.4 million cycles)
+     - 1.0000 (42 packets over 20.4 million cycles)
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.0000 to 1.0002, and 1.0001 to 1.0006
+     - 1.0000 to 1.0002, and 1.0000 to 1.0007
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 1.0008, at 0.7145 dequeues per slot
+     - 1.0011, at 0.7147 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0143, with 0.2697 of the slots idle
+     - 0.0000 and 0.0148, with 0.2694 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%
-     - before the rework: 62 within 1%, the 100 Gb/s cases with a 1,500 B
-       burst at 0.70 to 0.99 and a subscriber at 1 Gb/s with 64 B at 0.9525
+     - 72 within 1%, 0.9976 to 1.0053
      - ``make test-shaping``
    * - ``shape_range_fast_short_tick``, the same 72 cases at ``TICK`` 8
      - 1.00 within 1%
-     - before the rework: 71 within 1%, a subscriber at 100 Gb/s with 64 B
-       and a 1,500 B burst at 0.9784
+     - 71 within 1%, a subscriber at 1 Gb/s with 64 B and a 1,500 B burst
+       at 0.9726 (fails), the others 0.9969 to 1.0062
      - ``make test-shaping``
    * - ``shape_range_slow``, 20 cases from 64 kb/s to 10 Mb/s
      - 1.00 within 1%
-     - before the rework: 0.9998 to 1.0006
+     - 0.9998 to 1.0003
      - ``make test-shaping``
    * - ``shape_idle_wrap_full``, four wraps (33.6 million idle cycles)
      - 18 and 18
@@ -1722,5 +1896,6 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_sibling_change_full`` over 1,000,000 packets
      - 1.00 within 1%, then 3.00 within 1%
-     - 0.9600 (999,717 packets, fails), then 2.9906
+     - with the 512-slot wheel: 0.9600 (999,717 packets, fails), then
+       2.9906
      - ``make test-shaping``

@@ -4,7 +4,7 @@
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_REPORT := $(COVERAGE_BUILD)/report
 
-COVERAGE_UNIT_RUNS = cfg class node port admit shaper $(addprefix qm-,$(QM_CONFIGS)) $(addprefix stats-,$(STATS_SIZES))
+COVERAGE_UNIT_RUNS = cfg class node port admit shaper wheel $(addprefix qm-,$(QM_CONFIGS)) $(addprefix stats-,$(STATS_SIZES))
 # A known-failing test stops early and leaves no data, so coverage takes the
 # top-level tests that pass. The known-issues list names the others.
 COVERAGE_TOP_TESTS = $(filter-out $(shell awk '{ print $$1 }' dv/tests/known_failing.txt),$(TOP_TESTS))
@@ -25,5 +25,5 @@ coverage-report:
 	verilator_coverage --write $(COVERAGE_REPORT)/merged.dat $(wildcard $(COVERAGE_FILES))
 	verilator_coverage --annotate $(COVERAGE_REPORT)/annotated $(COVERAGE_REPORT)/merged.dat \
 	  > $(COVERAGE_REPORT)/annotate.log
-	python3 dv/coverage/summary.py --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/test_plan.rst \
+	python3 dv/coverage/summary.py --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/test_plan.rst --units $(TOP_F) \
 	  --merged $(COVERAGE_REPORT)/merged.dat $(COVERAGE_FILES) | tee $(COVERAGE_REPORT)/summary.txt
