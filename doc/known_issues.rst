@@ -397,22 +397,22 @@ Verification gaps
   cycles with the lighter harness of earlier releases. With the proof's
   invariants its twelfth step alone took over two minutes, so it stops at
   10, which does not reach a full free list.
-- The list engine of the node scheduler can leave a subscriber serving in
-  its excess list with no entry there (``make formal-node``, harness run
-  ``cir_return``, listed as ``formal-node-cir_return``). A decision takes X
-  from the excess list, a CIR return moves X to the committed list before
-  that decision's list apply, X's excess entry is popped as stale or
-  unlinked by an older apply, and the decision then spends CIR again. The
-  apply sets ``excess``, but ``tu_node_apply`` links a child only into a
-  bulk list other than the one it was served from, so no pick reaches X
-  until an insertion relinks it, at the latest its next CIR return. The run
-  with CIR returns left free fails ``live_child_listed`` at cycle 95,076
-  (seed 1618, with ``+stress``). The proof holds a CIR return back while a
-  decision of that child from the excess list is in flight. In that state
-  the induction also showed a list apply of X from its strict list linking
-  X into the excess list in the slot where the pick pops the head of that
-  list, which ``pick_pop_allowed_o`` does not foresee, so the pop record
-  loses its node. That second case was not reproduced from reset.
+- The proof of the node list engine still holds a CIR return back while a
+  decision of that child from the excess list is in flight. The harness run
+  with CIR returns left free (``make formal-node``, run ``cir_return``) used
+  to fail, because ``tu_node_apply`` linked a child only into a bulk list
+  other than the one it was served from. A decision took X from the excess
+  list, a CIR return moved X to the committed list, an older apply popped
+  X's excess entry as stale, and the decision then spent CIR again, which
+  left X serving in the excess list with no entry there. The apply now
+  links a child into every bulk list it serves in and has no entry in,
+  including the one it was served from, and the run passes (seed 1618, and
+  seeds 1, 2, 3, 7 and 42 of the same harness showed no assertion). With the
+  hold in place the induction also showed a list apply of X from its strict
+  list linking X into the excess list in the slot where the pick pops the
+  head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
+  pop record loses its node. That case has not been reproduced from reset,
+  and the proof has not been run without the hold.
 - The proof of the node list engine (``make formal-node``, task ``prove``)
   leaves ``flag_queue_room`` out, because no bound on the flag queue that
   the induction could carry was found. With it, the step at depth 3 starts

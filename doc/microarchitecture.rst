@@ -692,6 +692,10 @@ List apply
      whose subscriber list holds work after the subscriber's apply (held
      records count), so a subscriber moved into an excess list that was
      empty also links its group into the port's excess list.
+     This holds for the tier the child was served from as well. A held
+     child whose entry there was popped as stale while it was committed, by
+     a CIR return that came between its pick and its apply, is linked back
+     when its decision spends CIR again.
 
   A rotation applied to a child that is no longer the head does nothing,
   unless the pick asked for it in place (rule 5 of the picks), which adds

@@ -1365,11 +1365,10 @@ concurrent SVA, which run in every bench that uses the cell.
        (``formal-qm-descriptors16``), so it does not fail CI
    * - ``make formal-node``, harness runs
      - Verilator, seed 1618
-     - ``random`` passes (45,196 full lists, 12,653 held and 808 stale
-       pops, 7,998 wheel returns), ``stress`` passes (53,659 full lists,
-       15,137 held and 1,661 stale pops), ``cir_return`` fails
-       ``live_child_listed`` at cycle 95,076 and is listed as known failing
-       (``formal-node-cir_return``)
+     - ``random`` passes (45,196 full lists, 12,655 held and 809 stale
+       pops, 7,998 wheel returns), ``stress`` passes (53,640 full lists,
+       15,143 held and 1,666 stale pops), ``cir_return`` passes (55,196 full
+       lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
      - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit

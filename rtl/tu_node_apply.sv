@@ -152,7 +152,8 @@ module tu_node_apply
   // TIER MOVE
   // A child that now serves in a bulk list where it has no entry is linked there at once,
   // at the head while its turn is open. That is a CIR spend, or for a group a subscriber
-  // list that the same apply has just filled.
+  // list that the same apply has just filled. The served list is included, because a CIR
+  // return between the pick and the apply can have popped the held child's entry there.
   logic [2:0] move_link;
   logic move_push;
   deficit_t deficit_final;
@@ -160,7 +161,7 @@ module tu_node_apply
   always_comb begin
     move_link = '0;
     for (int t = int'(TierCommitted); t <= int'(TierExcess); t++) begin
-      move_link[t] = t != int'(tier_i) && serving_new[t] && !flags_i.entry[t] && !wheel_new;
+      move_link[t] = serving_new[t] && !flags_i.entry[t] && !wheel_new;
     end
     deficit_final = deficit;
     if (|move_link && deficit <= 0) begin
