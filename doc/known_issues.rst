@@ -15,16 +15,6 @@ These shaping tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``shape_strict_bulk`` (design-review finding T2): 3 of 194 strict packets
-  of a subscriber coming back from its PIR wait leave later than one maximum
-  packet at the port rate plus 48 cycles after its return, worst by 108
-  cycles (5,263 cycles against 5,155). The misses traced on an earlier tree
-  (5 of 98) each had the port held for the credit of a 9,216 B packet of a
-  sibling. The strict packet arrived while its subscriber was spent, so its
-  arrival could not end the hold, and the return did not end it either. The
-  misses of this run have not been traced. The port was never quiet for more
-  than 524 cycles while a strict packet waited (limit 624), so the stall of
-  finding T2 is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -53,9 +43,14 @@ with the state seed of ``make test-top``.
 - ``shape_range_fast`` (all 72 cases at the reset ``TICK``, 0.9976 to
   1.0053) and ``shape_range_slow`` (20 cases, 0.9998 to 1.0003) pass, as do
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
-  which failed before the rework. ``shape_mixed_port`` passes with the
-  4,096-slot wheel, with 1.0011 of the offered load carried and every
-  subscriber within 0.07% of its rate.
+  which failed before the rework.
+- ``shape_mixed_port`` passes with the 4,096-slot wheel. With S2 passing
+  over a head group whose subscriber the apply of the same slot spends, it
+  carries 1.0008 of the offered load at 0.7145 dequeues per slot, with the
+  10 Mb/s subscribers at 0.9999 to 1.0001 and the 120 Mb/s ones at 1.0001
+  to 1.0007. Per slot, 0.0142 pop a stale head (limit 0.02), 0.2700 are
+  idle and none is squashed. On the 512-slot wheel the same tree gave
+  0.0246 stale-head slots before the S2 change and 0.0143 after it.
 - ``throughput_shaped`` passes at one enqueue and one dequeue per 2 cycles,
   but with every subscriber's PIR at 1.25 times its share of the random
   load and a 1,500 B burst only 16 departures of the window left a bucket
@@ -206,9 +201,12 @@ Decision pipeline
   for eight cycles.
 - ``shape_strict_bulk`` passes now that a wheel return that relinks strict
   work raises a strict arrival and ends the port's credit hold. On a local
-  build (``make JOBS=2 build-top``, the test alone with the state seed of
-  ``make test-top``) 8 of its 194 strict packets met a spending bulk packet
-  in flight, and the worst one left 299 cycles inside its bound.
+  build with the 4,096-slot wheel (``make JOBS=2 build-top``, the test alone
+  with the state seed of ``make test-top``) 8 of its 194 strict packets met
+  a spending bulk packet in flight, the worst one left 299 cycles inside its
+  bound, and the port was never quiet for more than 524 cycles while a
+  strict packet waited (limit 624). The 3 misses of up to 108 cycles
+  measured without the strict arrival at the return are gone.
 - ``spend_small_groups`` (``make test-node``) passes with and without the
   late group pop (0.9998 carried), so it does not reproduce the loss of
   ``shape_mixed_port``. At 96% of the slot rate the same port carried 0.931

@@ -1823,7 +1823,7 @@ rework and have not been repeated.
    * - ``shape_strict_bulk`` strict waits against the bound from the return
      - 0 cycles over or less, four or more packets meeting a spending bulk
        packet, port quiet 624 cycles or less
-     - 108 cycles over at worst (3 of 194 over, fails), 8 packets, 524 cycles
+     - 299 cycles inside the bound at worst, 8 packets, 524 cycles
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
@@ -1865,16 +1865,16 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.0000 to 1.0002, and 1.0000 to 1.0007
+     - 0.9999 to 1.0001, and 1.0001 to 1.0007
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 1.0011, at 0.7147 dequeues per slot
+     - 1.0008, at 0.7145 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0148, with 0.2694 of the slots idle
+     - 0.0000 and 0.0142, with 0.2700 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%

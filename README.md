@@ -138,7 +138,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 1 Gb/s subscriber with 64 B and a 1,500 B burst at 0.9726 | `make test-shaping` (`shape_range_fast_short_tick`) |
 | Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0003) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum, 9,216 B packets and a 1,500 B burst | within 1% | 1.0000, 1.0000, 1.0000 | `make test-top` (`shape_empty_rounds`) |
-| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 1.0011 of the offered load carried, 10 Mb/s ones at 1.0000 to 1.0002, 120 Mb/s ones at 1.0000 to 1.0007. Per slot: 0.7147 sent, 0.2694 idle, 0.0148 stale heads, 0.0010 empty, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
+| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 1.0008 of the offered load carried, 10 Mb/s ones at 0.9999 to 1.0001, 120 Mb/s ones at 1.0001 to 1.0007. Per slot: 0.7145 sent, 0.2700 idle, 0.0142 stale heads, 0.0013 empty, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0000, and 1.0000 over the long run | `make test-top` (`shape_committed_refill`), `make test-shaping` (`shape_committed_refill_full`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
