@@ -204,6 +204,19 @@ Cases found after the design landed, with the change that fixed them.
      - ``test-node`` flag-current assertions in cases ``wheel_returns`` and
        ``bound_skip``, which compare every merged read with a copy of the
        flags kept per child
+   * - 19
+     - One subscriber in the committed tier of a port, PIR-limited at 30% of
+       the slot rate, spends its PIR with every decision. The port's
+       committed list stays nonempty while that decision is in flight, so S1
+       takes the committed tier in every slot, S3 finds nothing to serve,
+       and 32 excess subscribers of the same port get none of their PIR
+       with 70% of the slots idle.
+     - high
+     - When S2 or S3 finds nothing to serve in a port's committed tier, S1
+       takes the port's excess tier for the next four slots. The slot in
+       which S3 fails is still lost.
+     - ``test-node`` case ``excess_behind_committed``, known failing at 0.844
+       of the excess PIR
 
 Shaped-throughput change
 ------------------------
@@ -400,13 +413,14 @@ the RTL, except where the last column says otherwise.
        map is then refused, so the batch is written in part. A pause release
        or a queued activation does the same.
      - high
-     - The node scheduler is to hold wheel returns, pause drains and
-       activations at its insertion channel while the commit holds intake and
-       S1, and to let table requests through. A write refused after its check
-       passed fires an assertion.
-     - ``test-cfg`` case ``batch_late_refusal`` and ``make formal-batch`` on
-       the configuration side. The node scheduler's hold is not built yet, so
-       the case remains (known issues)
+     - The node scheduler holds wheel returns and pause drains at its
+       insertion channel while the commit holds intake and S1, and
+       activations from the 24th cycle of the hold, and lets table requests
+       through. A write refused after its check passed fires an assertion.
+     - ``test-node`` case ``batch_hold_return`` (a return falling due
+       between the check and the write of a group map), ``test-cfg`` case
+       ``batch_late_refusal`` and ``make formal-batch`` on the configuration
+       side. No top-level test makes a return fall inside a commit
    * - B2
      - Two group-map writes refused late were reported as one, with every
        other entry said to be written.

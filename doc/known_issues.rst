@@ -15,18 +15,6 @@ These tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``shape_strict_bulk`` (design-review finding T2): in the first sweep, 3 of
-  194 strict packets of a subscriber coming back from its PIR wait leave later
-  than one maximum packet at the port rate plus 48 cycles after its return,
-  worst by 108 cycles (5,263 cycles against 5,155). When this case was
-  first traced, the port was held for the credit of a 9,216 B packet of a
-  sibling each time, and the strict packet arrived while its subscriber was
-  spent, so neither its arrival nor the return ended the hold. The three
-  misses of this tree have not been traced. The second sweep, which places
-  17 strict packets in the 8 cycles before they would overtake the spending
-  bulk packet, meets the bound for every packet, and the port was never
-  quiet for more than 524 cycles while a strict packet waited (limit 624), so
-  the stall of finding T2 is not seen.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -55,19 +43,14 @@ with the state seed of ``make test-top``.
 - ``shape_range_fast`` (all 72 cases at the reset ``TICK``, 0.9976 to
   1.0053) and ``shape_range_slow`` (20 cases, 0.9998 to 1.0003) pass, as do
   ``shape_rates``, ``shape_empty_rounds`` and ``shape_committed_refill_full``,
-  which failed before the rework. ``shape_mixed_port`` passes with the
-  4,096-slot wheel, with 1.0011 of the offered load carried and every
-  subscriber within 0.07% of its rate. With the age-ordered short-wait list
-  and the expiry changes it carried 1.0010, with every subscriber within
-  0.07% (run alone on the ``make build-top`` binary with the state seed of
-  ``make test-top``, as were ``shape_rates``, ``shape_rate_change``,
-  ``shape_table`` and ``smoke``, which pass).
-- ``spend_cir_and_pir`` (``make test-node``): 256 PIR-limited subscribers in
-  the four groups of one port with CIR equal to PIR and 64 B packets, summed
-  to 75% of the slot rate, carry 0.931 of their load, with 3.0% of slots on
-  stale heads (0.924 and 1.4% before the late group pop). Every decision spends both buckets, so every return is a CIR
-  return followed by a PIR return. Taking the pair in one insertion op raised
-  the figure from 0.751. The rest of the loss has not been traced.
+  which failed before the rework.
+- ``shape_mixed_port`` passes with the 4,096-slot wheel. With S2 passing
+  over a head group whose subscriber the apply of the same slot spends, it
+  carries 1.0008 of the offered load at 0.7145 dequeues per slot, with the
+  10 Mb/s subscribers at 0.9999 to 1.0001 and the 120 Mb/s ones at 1.0001
+  to 1.0007. Per slot, 0.0142 pop a stale head (limit 0.02), 0.2700 are
+  idle and none is squashed. On the 512-slot wheel the same tree gave
+  0.0246 stale-head slots before the S2 change and 0.0143 after it.
 - ``batch_group_returns`` (design-review finding B1): 19 of 200 commits of a
   group-map entry end with result 2, and 18 more end with result 1 where the
   model found every backlogged subscriber of the group on the wheel, with
@@ -185,17 +168,10 @@ Configuration and statistics
 - ``tu_cfg`` has no time-out on a table command. Every table number it
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
-- The node scheduler does not yet hold wheel returns, pause drains and
-  queued activations while ``batch_hold`` is high (microarchitecture,
-  Shadow batch). Until it does, a group-map write whose check passed is
-  refused with code 2 when a subscriber of the group is linked into its
-  lists during the commit. The commit then stops with result 1 if no write
-  was taken and result 2 otherwise, ``BATCH_STATUS`` bits 23:16 name the
-  entries not written, and ``write_answered_as_checked`` fires. The
-  configuration bench covers both outcomes (``batch_late_refusal``), and
-  the top-level test ``batch_group_returns`` makes wheel returns and
-  activations fall inside commits. No top-level test makes a pause release
-  fall inside one.
+- The node scheduler holds wheel returns and pause drains while
+  ``batch_hold`` is high, and activations from its 24th cycle
+  (``test-node`` case ``batch_hold_return``). No top-level test makes a
+  wheel return or pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the
   pins show it: a subscriber backlogged since before the commit, and nodes
   surely on the wheel or surely back in their lists. Otherwise it allows
@@ -246,14 +222,38 @@ Decision pipeline
   cycles after the spend, which the shaper's step of eight cycles gives. An
   assertion checks it, and the node bench's shaper model holds each return
   for eight cycles.
+- ``shape_strict_bulk`` passes now that a wheel return that relinks strict
+  work raises a strict arrival and ends the port's credit hold. On a local
+  build with the 4,096-slot wheel (``make JOBS=2 build-top``, the test alone
+  with the state seed of ``make test-top``) 8 of its 194 strict packets met
+  a spending bulk packet in flight, the worst one left 299 cycles inside its
+  bound, and the port was never quiet for more than 524 cycles while a
+  strict packet waited (limit 624). The 3 misses of up to 108 cycles
+  measured without the strict arrival at the return are gone.
 - ``spend_small_groups`` (``make test-node``) passes with and without the
   late group pop (0.9998 carried), so it did not reproduce the loss that
   ``shape_mixed_port`` showed before the wheel rework. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
-- Passing over a thin head group at S2 raises the stale-head slots of the
-  node bench, from 0.85% to 1.73% in ``spend_every_decision`` and from 1.4%
-  to 3.0% in ``spend_cir_and_pir``. With the late pop alone they are 1.19%
-  and 1.58%. The cause is not traced.
+- Passing over a thin head group at S2 raised the stale-head slots of
+  ``spend_every_decision`` in the node bench from 0.85% to 1.73% (1.19% with
+  the late pop alone), and the cause is not traced. With the second group
+  also preferred while the apply spends a subscriber of the head group, the
+  case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
+  the same figures (1.0420 carried).
+- ``excess_behind_committed`` (``make test-node``): one subscriber of port 0
+  in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
+  32 subscribers of another group of the port whose CIR is spent for good,
+  at 55% of the slot rate in sum. The committed subscriber gets 1.0001 of
+  its PIR and the excess subscribers 0.844 of theirs, with 0.235 of the
+  slots idle. Every decision of the committed subscriber spends it, so S1
+  keeps finding the port's committed list nonempty while its only work is
+  that decision in flight. S1 now gives the port's excess tier the four
+  slots after S2 or S3 finds nothing to serve in its committed tier, which
+  raised the excess share from none at all, but the slot in which S3 fails
+  is still lost, about one per packet of the committed subscriber. The
+  case was found when the node bench's shaper model lost a CIR return now
+  and then, and the subscribers it left in the excess tier were never
+  served.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
@@ -436,22 +436,22 @@ Verification gaps
   of a full list at cycle 37, because its steps take close to two minutes
   each by cycle 19. The cover run of ``make formal-qm`` shows that the
   harness reaches full lists and reused pointers from reset.
-- The list engine of the node scheduler can leave a subscriber serving in
-  its excess list with no entry there (``make formal-node``, harness run
-  ``cir_return``, listed as ``formal-node-cir_return``). A decision takes X
-  from the excess list, a CIR return moves X to the committed list before
-  that decision's list apply, X's excess entry is popped as stale or
-  unlinked by an older apply, and the decision then spends CIR again. The
-  apply sets ``excess``, but ``tu_node_apply`` links a child only into a
-  bulk list other than the one it was served from, so no pick reaches X
-  until an insertion relinks it, at the latest its next CIR return. The run
-  with CIR returns left free fails ``live_child_listed`` at cycle 95,076
-  (seed 1618, with ``+stress``). The proof holds a CIR return back while a
-  decision of that child from the excess list is in flight. In that state
-  the induction also showed a list apply of X from its strict list linking
-  X into the excess list in the slot where the pick pops the head of that
-  list, which ``pick_pop_allowed_o`` does not foresee, so the pop record
-  loses its node. That second case was not reproduced from reset.
+- The proof of the node list engine still holds a CIR return back while a
+  decision of that child from the excess list is in flight. The harness run
+  with CIR returns left free (``make formal-node``, run ``cir_return``) used
+  to fail, because ``tu_node_apply`` linked a child only into a bulk list
+  other than the one it was served from. A decision took X from the excess
+  list, a CIR return moved X to the committed list, an older apply popped
+  X's excess entry as stale, and the decision then spent CIR again, which
+  left X serving in the excess list with no entry there. The apply now
+  links a child into every bulk list it serves in and has no entry in,
+  including the one it was served from, and the run passes (seed 1618, and
+  seeds 1, 2, 3, 7 and 42 of the same harness showed no assertion). With the
+  hold in place the induction also showed a list apply of X from its strict
+  list linking X into the excess list in the slot where the pick pops the
+  head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
+  pop record loses its node. That case has not been reproduced from reset,
+  and the proof has not been run without the hold.
 - The proof of the node list engine (``make formal-node``, task ``prove``)
   leaves ``flag_queue_room`` out, because no bound on the flag queue that
   the induction could carry was found. With it, the step at depth 3 starts

@@ -929,6 +929,15 @@ reports one. ``+CASE=<name>`` runs one case.
    * - ``reset_in_traffic``, ``batch_hold``
      - reset under traffic and batch hold
      - no decision during reset or the hold, traffic after it
+   * - ``batch_hold_return``
+     - the only backlogged subscriber of a group on the wheel, a batch hold,
+       a check of the group's map entry, the subscriber's return falling
+       due, then the write of the entry
+     - the return waits for the end of the hold, the write is taken as its
+       check was, and the subscriber is served on its new port
+   * - ``strict_return_arrival``
+     - a subscriber with strict work spends its PIR and comes back
+     - one strict arrival for its port at the return
    * - ``bound_skip``
      - 64 PIR-limited subscribers of one group, then 16 PIR-limited groups
        of one port, 64 B packets summed to 93% of the slot rate
@@ -951,6 +960,17 @@ reports one. ``+CASE=<name>`` runs one case.
        of its group
      - at least 99% carried, PIR squashes and stale-head slots each under
        2% of slots
+   * - ``spend_mixed_groups``
+     - 16 groups of eight subscribers on one port, one in eight at twelve
+       times the rate of the others, CIR equal to PIR, 1,500 B bursts and
+       64 B packets summed to 71% of the slot rate
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
+   * - ``excess_behind_committed``
+     - one committed subscriber of port 0 at 30% of the slot rate with CIR
+       equal to PIR, beside 32 subscribers of another group of the port
+       whose CIR is spent for good, at 55% of the slot rate in sum
+     - each set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings
@@ -1501,11 +1521,10 @@ concurrent SVA, which run in every bench that uses the cell.
      - proved, 1,852 s wall and 1,807 s CPU (limit 5,400 s)
    * - ``make formal-node``, harness runs
      - Verilator, seed 1618
-     - ``random`` passes (45,196 full lists, 12,653 held and 808 stale
-       pops, 7,998 wheel returns), ``stress`` passes (53,659 full lists,
-       15,137 held and 1,661 stale pops), ``cir_return`` fails
-       ``live_child_listed`` at cycle 95,076 and is listed as known failing
-       (``formal-node-cir_return``)
+     - ``random`` passes (45,196 full lists, 12,655 held and 809 stale
+       pops, 7,998 wheel returns), ``stress`` passes (53,640 full lists,
+       15,143 held and 1,666 stale pops), ``cir_return`` passes (55,196 full
+       lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
      - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
@@ -1985,8 +2004,7 @@ rework and have not been repeated.
      - 0 cycles over or less, four or more packets of the first sweep
        meeting a spending bulk packet, eight or more placed in the 8 cycles
        before the flip, port quiet 624 cycles or less
-     - 108 cycles over at worst (3 of 194 of the first sweep over, fails), 8
-       packets, 17 placed, 524 cycles
+       - RESULT_STRICT_BULK
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
@@ -2049,16 +2067,16 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.0000 to 1.0002, and 1.0000 to 1.0007
+     - 0.9999 to 1.0001, and 1.0001 to 1.0007
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 1.0011, at 0.7147 dequeues per slot
+     - 1.0008, at 0.7145 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0148, with 0.2694 of the slots idle
+     - 0.0000 and 0.0142, with 0.2700 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%

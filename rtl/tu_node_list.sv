@@ -381,9 +381,10 @@ module tu_node_list
 
   always_comb begin
     apply_links_here = (record_apply.held && record_on(record_apply, apply_parent_i, pick_tier_i) &&
-                        !(apply_valid_i && apply_sent_i && apply_pir_spent_i)) || (
-        apply_valid_i && apply_sent_i && (apply_cir_spent_i || apply_move_below_i) && pick_tier_i !=
-            TierStrict) || (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
+                        !(apply_valid_i && apply_sent_i && apply_pir_spent_i)) ||
+        (apply_valid_i && apply_sent_i && ((apply_cir_spent_i && !apply_pir_spent_i) ||
+                                           apply_move_below_i) && pick_tier_i != TierStrict) ||
+        (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
     pick_pop_allowed_o = !(apply_active && apply_parent_i == pick_parent_i
         && (apply_links_here || !pick_list_q.has_second
         || (apply_valid_i && (apply_child_i == child_of(pick_list_q.head) ||
@@ -788,6 +789,39 @@ module tu_node_list
       flags_model[clear_child].entry[pick_tier_i] <= 1'b0;
     end
   end
+
+  // A child not on the wheel has an entry in every list it serves in, so a child with
+  // work is never lost from its parent while its bucket allows it to send.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic membership_kept(flags_t flags);
+    return flags.wheel || (serving(flags.listed, flags.excess) & ~flags.entry) == '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic   clear_check_q;
+  child_t clear_check_child_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_check_q <= 1'b0;
+      clear_check_child_q <= '0;
+    end else begin
+      clear_check_q <= clear_valid;
+      clear_check_child_q <= clear_child;
+    end
+  end
+
+  a_membership_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      flags_we |-> membership_kept(
+      flags_wdata
+  ));
+
+  a_membership_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      clear_check_q |-> membership_kept(
+      flags_model[clear_check_child_q]
+  ));
 
   a_pick_flags_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
