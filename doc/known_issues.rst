@@ -377,10 +377,12 @@ Verification gaps
   the mutants side by side. Its stages were timed one at a time with
   ``JOBS=2`` on an 8-core machine that was also running a full-size
   synthesis and other builds (load 7 to 14), so the CPU seconds below are
-  the firmer figures. From them we expect about 22 minutes on 8 cores and
-  about 65 minutes on 2 cores. On 8 cores the end is set by the top-level
-  build, whose longest C++ file takes about 400 s alone, and then by
-  ``formal-qm``, whose undecided proof runs to its 600 s limit.
+  the firmer figures. ``formal-node`` was not timed here. From them we
+  expect about 25 minutes on 8 cores and about 70 minutes on 2 cores. On 8
+  cores the end is set by the top-level build, whose longest C++ file (the
+  test program, one coroutine of about 86,000 lines) takes about 400 s
+  alone, and then by ``formal-qm``, whose undecided proof runs to its 600 s
+  limit.
 
   .. list-table::
      :header-rows: 1
@@ -403,6 +405,9 @@ Verification gaps
      * - nine unit bench runs (``test-shaper`` 654 and 625 of them)
        - 757
        - 726
+     * - wheel bench build and run (``test-wheel``)
+       - 93
+       - 113
      * - ``formal-qm``
        - 758
        - about 750, of which 600 in the undecided proof
@@ -425,10 +430,12 @@ Verification gaps
   ``make mutants`` fails. The fault makes every op in the last stage count
   as a decision write, which drops more refresh and wheel visits of the same
   node and delays their returns. Before the rework it was killed by a PIR
-  return 27 cycles late against the bound of 26. With the reworked wheel and
-  the fault, ``exact_check`` returns within 17 cycles and every case of the
-  shaper bench passes. It needs a new test, because the two waivers are
-  taken.
+  return 27 cycles late against the bound of 26. With the 4,096-slot wheel
+  and the fault, ``exact_check`` returns within 17 cycles, every case of the
+  shaper bench passes, and so do the top-level tests ``shape_strict_wait``,
+  ``shape_rate_change``, ``throughput_shaped``, ``shape_sibling_control``,
+  ``shape_committed`` and ``shape_rates``. It needs a new test, because the
+  two waivers are taken.
 - The queue-manager proof at the 16 descriptors of the requirements takes
   1,852 s (1,807 s CPU), so it runs outside CI in ``make formal-qm-long``.
   CI proves the same properties at 4 descriptors and the free list alone at
