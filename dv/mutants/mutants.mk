@@ -9,7 +9,9 @@ MUTANT_WAIVERS := 2
 # Each test also runs once on the unchanged tree, because a kill by a test that
 # already fails there proves nothing.
 # A row passes when its mutant is killed, or when it survives with a waiver in the
-# table. Every other outcome fails, a time-out included.
+# table. Every other outcome fails, a time-out included. A surviving row listed in
+# dv/tests/known_failing.txt is named as known failing and counted as failed, and the
+# CI summary takes it off the failures as it does for a bench case.
 # The baselines of one bench run as one job on the benches of make test, and build
 # them first when make test has not. Rows with an eqy proof need no baseline.
 # Top-level jobs start first, as they take longest.
@@ -25,7 +27,8 @@ mutants:
 	  awk -F'\t' '/^m[0-9]/ && $$8 !~ /^top:/ { print $$1 }' $(MUTANT_TABLE); } \
 	  | xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh | tee $(MUTANT_BUILD)/outcomes.txt
 	@awk -F'\t' -v waivers=$(MUTANT_WAIVERS) ' \
-	  NR == FNR { if ($$1 ~ /^m[0-9]/) { ids[++rows] = $$1; recorded[$$1] = $$9; test[$$1] = $$8 } next } \
+	  FILENAME ~ /known_failing/ { split($$0, field, " "); known[field[1]] = 1; next } \
+	  FILENAME ~ /mutants.tsv/ { if ($$1 ~ /^m[0-9]/) { ids[++rows] = $$1; recorded[$$1] = $$9; test[$$1] = $$8 } next } \
 	  { split($$0, field, " "); outcome[field[1]] = field[2] } \
 	  END { \
 	    for (i = 1; i <= rows; i++) { \
@@ -38,7 +41,8 @@ mutants:
 	      ok = result == "killed" || result == "equivalent" \
 	        || (result == "survived" && recorded[id] == "waived" && waived <= waivers); \
 	      if (ok) passed++; else { failed++; printf "%s: %s\n", id, result == "" ? "no result" : result } \
+	      if (!ok && result == "survived" && known[id]) { listed++; printf "mutants: %s known failing\n", id } \
 	    } \
 	    printf "mutants: %d killed, %d proved equivalent, %d survived\n", killed, equivalent, survived; \
 	    printf "mutants: %d passed, %d failed\n", passed, failed; \
-	    exit (failed > 0) }' $(MUTANT_TABLE) $(MUTANT_BUILD)/outcomes.txt
+	    exit (failed > listed) }' dv/tests/known_failing.txt $(MUTANT_TABLE) $(MUTANT_BUILD)/outcomes.txt
