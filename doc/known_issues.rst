@@ -293,10 +293,6 @@ Shaper engine
   record of a node in excess that is sent in every two or three slots is
   then retried in every free service slot of its level, and its CIR return
   waits until a visit falls between two of its decisions.
-- ``event_hold`` in ``shaper_port_t`` is tied low. The event FIFO never holds
-  more than 28 of its 32 entries (microarchitecture, Shaper engine), so no
-  decision is held or refused for it, and the field stays only because
-  ``tu_node_pipe`` reads it.
 - Shaper events take the insertion channel only in slots without an
   activation or a table command, and nothing bounds how long that can last.
   While the channel takes no events, returns and shaper table commands wait

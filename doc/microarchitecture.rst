@@ -1662,9 +1662,8 @@ Event FIFO occupancy
   only delays returns and table commands, by the 2 cycles per slot without
   a shaper event that the lateness bound allows. No decision waits for the
   FIFO or is refused because of it, so the hold at S1 that the shaped
-  throughput rules give for a full event queue is never needed.
-  ``event_hold`` in ``shaper_port_t`` is tied low. It stays in the struct
-  because ``tu_node_pipe`` reads it. The shaper bench case
+  throughput rules give for a full event queue is never needed, and
+  ``shaper_port_t`` carries no hold. The shaper bench case
   ``event_queue_full`` fills the FIFO to its limit and checks the decisions
   that pass meanwhile.
 

@@ -1112,7 +1112,7 @@ at the step of every check. The bench checks, in every case:
   after a table command of the node). The counts behind the allowances are
   kept for 2^20 steps, and a return due longer ago than that fails,
 - every table read against the model at the step three cycles before the
-  answer, and that ``event_hold`` stays low.
+  answer.
 
 .. list-table::
    :header-rows: 1

@@ -555,9 +555,8 @@ module tu_node_pipe
     end
   end
 
-  // Decisions raise no shaper events, so the event hold is never seen high here.
   logic unused;
-  assign unused = ^{control_i.enqueue_enable, control_i.tick, shaper_port_i.event_hold};
+  assign unused = ^{control_i.enqueue_enable, control_i.tick};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

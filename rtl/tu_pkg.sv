@@ -418,7 +418,6 @@ package tu_pkg;
   typedef struct packed {
     logic [MaxPorts-1:0] pir_ok;
     logic [MaxPorts-1:0] cir_ok;
-    logic                event_hold;  // an event queue cannot take a decision's events
   } shaper_port_t;
 
   // Shaper rates are M x 2^(E - 24) bytes per tick, bursts are in bytes. Buckets refill

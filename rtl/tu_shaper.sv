@@ -501,12 +501,10 @@ module tu_shaper
   // A decision through a node held by a table command fails at port level.
   assign ok_o.port_ok  = port_ok && !subscriber_hold && !group_hold && !port_hold;
 
-  // Decisions raise no events, so nothing ever holds them back at S1.
   always_comb begin
     port_o = '0;
     port_o.pir_ok = MaxPorts'(port_pir_ok);
     port_o.cir_ok = MaxPorts'(port_cir_ok);
-    port_o.event_hold = 1'b0;
   end
 
   // EVENT CHANNEL

@@ -630,7 +630,6 @@ module tb_shaper;
       spend_expected = 1'b0;
     end else if (!phase_q) begin
       if (spend_valid) error("spend result outside phase 1 of S6");
-      if (port_levels.event_hold) error("event_hold asserted");
 
       // S6 COMMIT
       commit_valid = stage5.valid && stage5.passed;
