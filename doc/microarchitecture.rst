@@ -476,6 +476,17 @@ Bounds at the pick
   and the choice. A head ready by the bound is picked in the strict tier
   too, since strict service needs PIR as well.
 
+  The merged view settles late in phase 0, so the sums are not formed from
+  its head and second. Each list hands the pick every node the view can take
+  them from: the head and second of the list read and of the deferred
+  write's lists, the deferred and inserted children, and the next entry of
+  every pop record. A sum is formed for each of these in parallel with the
+  merges, and the view's head and second then select theirs by node number.
+  Equal nodes have equal sums, so a view that matches more than one of them
+  still selects one value. After the merges this leaves one equality compare
+  and an AND-OR select in place of the compares and adders over the flight
+  stages.
+
 Pick rules
   S3 takes, in this order of preference (S2 the same with groups, port lists
   and S3 to S7 as the flight):

@@ -26,6 +26,7 @@ module tu_node_choose
     input  tier_e                                s2_tier_i,
     input  logic      [GroupIndexWidth-1:0]      group_early_head_i,     // phase 0
     input  logic      [GroupIndexWidth-1:0]      group_early_second_i,
+    input  logic      [GroupEarlyNodes-1:0][GroupIndexWidth-1:0] group_early_nodes_i,
     input  logic                                 group_nonempty_i,
     input  logic      [GroupIndexWidth-1:0]      group_head_i,
     input  logic                                 group_head_live_i,
@@ -45,6 +46,7 @@ module tu_node_choose
     input  pick_t                    s3_i,
     input  logic      [SubWidth-1:0] sub_early_head_i,      // phase 0
     input  logic      [SubWidth-1:0] sub_early_second_i,
+    input  logic      [SubEarlyNodes-1:0][SubWidth-1:0] sub_early_nodes_i,
     input  logic                     sub_nonempty_i,
     input  logic      [SubWidth-1:0] sub_head_i,
     input  logic                     sub_head_live_i,
@@ -100,6 +102,45 @@ module tu_node_choose
 
   assign min_charge = charge_t'(ChargeWidth'(64) + ChargeWidth'(signed'(overhead_i)));
 
+  // The early view comes late in phase 0 from the list's merges, so the sums are formed
+  // for every node it can take its head and second from, and the view only selects by
+  // node number. Equal nodes have equal sums, so a view that matches several of them
+  // still selects one value.
+  charge_t [GroupEarlyNodes-1:0] group_node_charge;
+  logic [GroupEarlyNodes-1:0] group_head_found;
+  logic [GroupEarlyNodes-1:0] group_second_found;
+  charge_t group_head_charge;
+  charge_t group_second_charge;
+  charge_t [SubEarlyNodes-1:0] sub_node_charge;
+  logic [SubEarlyNodes-1:0] sub_head_found;
+  logic [SubEarlyNodes-1:0] sub_second_found;
+  charge_t sub_head_charge;
+  charge_t sub_second_charge;
+
+  always_comb begin
+    group_head_charge = '0;
+    group_second_charge = '0;
+    for (int n = 0; n < GroupEarlyNodes; n++) begin
+      group_node_charge[n] = group_charge(group_t'(group_early_nodes_i[n]));
+      group_head_found[n] = group_early_nodes_i[n] == group_early_head_i;
+      group_second_found[n] = group_early_nodes_i[n] == group_early_second_i;
+      group_head_charge |= group_head_found[n] ? group_node_charge[n] : '0;
+      group_second_charge |= group_second_found[n] ? group_node_charge[n] : '0;
+    end
+  end
+
+  always_comb begin
+    sub_head_charge = '0;
+    sub_second_charge = '0;
+    for (int n = 0; n < SubEarlyNodes; n++) begin
+      sub_node_charge[n] = subscriber_charge(subscriber_t'(sub_early_nodes_i[n]));
+      sub_head_found[n] = sub_early_nodes_i[n] == sub_early_head_i;
+      sub_second_found[n] = sub_early_nodes_i[n] == sub_early_second_i;
+      sub_head_charge |= sub_head_found[n] ? sub_node_charge[n] : '0;
+      sub_second_charge |= sub_second_found[n] ? sub_node_charge[n] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_head_charge_q <= '0;
@@ -107,10 +148,10 @@ module tu_node_choose
       sub_head_charge_q <= '0;
       sub_second_charge_q <= '0;
     end else if (!phase_i) begin
-      group_head_charge_q <= group_charge(group_t'(group_early_head_i));
-      group_second_charge_q <= group_charge(group_t'(group_early_second_i));
-      sub_head_charge_q <= subscriber_charge(subscriber_t'(sub_early_head_i));
-      sub_second_charge_q <= subscriber_charge(subscriber_t'(sub_early_second_i));
+      group_head_charge_q <= group_head_charge;
+      group_second_charge_q <= group_second_charge;
+      sub_head_charge_q <= sub_head_charge;
+      sub_second_charge_q <= sub_second_charge;
     end
   end
 
@@ -369,5 +410,23 @@ module tu_node_choose
       && !sub_has_second_i && s3_i.tier == s3_i.port_tier;
 
   assign s3_found_none = flight_valid_i[FlightS3] && !s3_ok_o && s3_i.action == ActServe;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  // The early head and second are always among the nodes summed, and their sums match a
+  // sum formed directly from the view.
+  a_group_early_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !phase_i |-> |group_head_found && |group_second_found
+      && group_head_charge == group_charge(group_t'(group_early_head_i))
+      && group_second_charge == group_charge(group_t'(group_early_second_i)));
+
+  a_sub_early_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !phase_i |-> |sub_head_found && |sub_second_found
+      && sub_head_charge == subscriber_charge(subscriber_t'(sub_early_head_i))
+      && sub_second_charge == subscriber_charge(subscriber_t'(sub_early_second_i)));
+`endif
 
 endmodule

@@ -11,7 +11,8 @@ module tu_node_list
     parameter int unsigned PopStages = 4,  // slots from the pick to the list apply
     parameter int unsigned MaxPacketBytes = 9216,
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
-    localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1
+    localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1,
+    localparam int unsigned EarlyNodes = early_nodes(PopStages)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,7 @@ module tu_node_list
     input  tier_e                            pick_tier_i,
     output logic      [ ChildWidth-1:0]      pick_early_head_o,      // phase 0
     output logic      [ ChildWidth-1:0]      pick_early_second_o,
+    output logic      [ EarlyNodes-1:0][ChildWidth-1:0] pick_early_nodes_o,
     output logic                             pick_nonempty_o,        // phase 1 from here
     output logic      [ ChildWidth-1:0]      pick_head_o,
     output logic                             pick_head_live_o,
@@ -352,6 +354,20 @@ module tu_node_list
   assign pick_second_live_o = live(second_flags, pick_tier_i);
   assign pick_second_flags_o = second_flags;
   assign pick_clear_room_o = clear_room;
+
+  // Every node the early view can take its head and second from, for sums that the
+  // pick forms in parallel with the merges above.
+  always_comb begin
+    pick_early_nodes_o[0] = child_of(list_rdata[0][pick_tier_i].head);
+    pick_early_nodes_o[1] = child_of(list_rdata[0][pick_tier_i].second);
+    pick_early_nodes_o[2] = child_of(deferred_lists_q[pick_tier_i].head);
+    pick_early_nodes_o[3] = child_of(deferred_lists_q[pick_tier_i].second);
+    pick_early_nodes_o[4] = deferred_child_q;
+    pick_early_nodes_o[5] = ins_child_q;
+    for (int i = 0; i < PopStages; i++) begin
+      pick_early_nodes_o[6+i] = child_of(record_q[i].next);
+    end
+  end
 
   for (genvar p = 0; p < NumParents; p++) begin : gen_nonempty
     for (genvar t = 0; t < 3; t++) begin : gen_tier

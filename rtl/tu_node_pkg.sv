@@ -34,6 +34,16 @@ package tu_node_pkg;
 
   typedef logic [ChargeWidth-1:0] charge_t;
 
+  // Nodes the early view of a pick takes its head and second entry from: the head and
+  // second of the list read and of the deferred write's lists, the deferred child, the
+  // insertion child and the next entry of every pop in flight.
+  function automatic int unsigned early_nodes(int unsigned pop_stages);
+    return pop_stages + 6;
+  endfunction
+
+  localparam int unsigned GroupEarlyNodes = early_nodes(FlightApply - FlightS3 + 1);
+  localparam int unsigned SubEarlyNodes = early_nodes(FlightApply - FlightS4 + 1);
+
   // Pop made by the pick of one level
   typedef struct packed {
     logic pop;   // the pick pops the head of its list

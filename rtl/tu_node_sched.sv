@@ -121,6 +121,7 @@ module tu_node_sched
   logic sub_pick_nonempty;
   logic [SubWidth-1:0] sub_pick_early_head;
   logic [SubWidth-1:0] sub_pick_early_second;
+  logic [SubEarlyNodes-1:0][SubWidth-1:0] sub_pick_early_nodes;
   logic [SubWidth-1:0] sub_pick_head;
   logic sub_pick_head_live;
   flags_t sub_pick_head_flags;
@@ -157,6 +158,7 @@ module tu_node_sched
   logic group_pick_nonempty;
   logic [GroupIndexWidth-1:0] group_pick_early_head;
   logic [GroupIndexWidth-1:0] group_pick_early_second;
+  logic [GroupEarlyNodes-1:0][GroupIndexWidth-1:0] group_pick_early_nodes;
   logic [GroupIndexWidth-1:0] group_pick_head;
   logic group_pick_head_live;
   flags_t group_pick_head_flags;
@@ -244,6 +246,7 @@ module tu_node_sched
       .s2_tier_o(s2_tier),
       .group_early_head_i(group_pick_early_head),
       .group_early_second_i(group_pick_early_second),
+      .group_early_nodes_i(group_pick_early_nodes),
       .group_nonempty_i(group_pick_nonempty),
       .group_head_i(group_pick_head),
       .group_head_live_i(group_pick_head_live),
@@ -260,6 +263,7 @@ module tu_node_sched
       .s3_o(s3_q),
       .sub_early_head_i(sub_pick_early_head),
       .sub_early_second_i(sub_pick_early_second),
+      .sub_early_nodes_i(sub_pick_early_nodes),
       .sub_nonempty_i(sub_pick_nonempty),
       .sub_head_i(sub_pick_head),
       .sub_head_live_i(sub_pick_head_live),
@@ -461,6 +465,7 @@ module tu_node_sched
       .pick_tier_i              (s3_q.tier),
       .pick_early_head_o        (sub_pick_early_head),
       .pick_early_second_o      (sub_pick_early_second),
+      .pick_early_nodes_o       (sub_pick_early_nodes),
       .pick_nonempty_o          (sub_pick_nonempty),
       .pick_head_o              (sub_pick_head),
       .pick_head_live_o         (sub_pick_head_live),
@@ -537,6 +542,7 @@ module tu_node_sched
       .pick_tier_i(s2_tier),
       .pick_early_head_o(group_pick_early_head),
       .pick_early_second_o(group_pick_early_second),
+      .pick_early_nodes_o(group_pick_early_nodes),
       .pick_nonempty_o(group_pick_nonempty),
       .pick_head_o(group_pick_head),
       .pick_head_live_o(group_pick_head_live),
