@@ -45,8 +45,14 @@ def run_figures(work, platform, design, variant):
     path = reports / "6_finish.rpt"
     text = read(path)
     stock = {"setup": float(find(r"^worst slack max ([-\d.e+]+)", text, path))}
+    # The min section holds one path per group (asynchronous and clk_i), worst first
+    # within a group only, so the worst of them is taken.
     hold = text.partition("report_checks -path_delay min\n")[2].partition("=====")[0]
-    stock["hold"] = float(find(r"^\s*([-\d.]+)\s+slack \((?:MET|VIOLATED)\)", hold, path))
+    find(r"^\s*([-\d.]+)\s+slack \((?:MET|VIOLATED)\)", hold, path)
+    stock["hold"] = min(
+        float(value)
+        for value in re.findall(r"^\s*([-\d.]+)\s+slack \((?:MET|VIOLATED)\)", hold, re.MULTILINE)
+    )
     for kind, value in stock.items():
         ours = min(figures[f"{kind} {corner}"] for corner in CORNERS)
         if abs(value - ours) > 0.15:
