@@ -97,7 +97,9 @@ with the state seed of ``make test-top``.
   Neither is fixed. The S4 loop at product size misses by 67 ps. The
   4,096-slot wheel that replaced the hashed one and the node scheduler
   changes merged after that run have not been synthesized at full size.
-- No layout has been run. The whole layout top comes to about 357,000 cells
+- Only one layout run has been made, ``tu_cfg_layout`` (``make pnr
+  UNIT=tu_cfg_layout``), which routed with no DRC violation and no
+  negative slack at either corner. The whole layout top comes to about 357,000 cells
   by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
   most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
   lays out the units one at a time at the layout sizes (see the layout notes

@@ -200,7 +200,7 @@ misses by 67 ps. The earlier runs had no failing data path.
 The layout top was synthesized once, before the hook replaced the synthesis
 buffers, so its slack figures keep the chained synthesis buffers.
 
-No layout has been run. The whole layout top `tu_tm_layout` (32
+The whole layout top `tu_tm_layout` (32
 subscribers, 4 classes, 2 groups, 16 ports, 512 descriptors, 32 meters and 2
 threshold and 2 WRED profiles, set in `TuLayoutCfg` of the package) comes to
 about 357,000 cells by a word-level estimate (`make layout-stat`), because
@@ -212,5 +212,13 @@ pnr UNIT=<run>` runs one). The three shaper levels are runs of one top,
 run's cells, area, worst setup and hold slack per corner, DRC count and
 unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
 netlist-reset` check a layout netlist in simulation and from X in Icarus.
-None of these has been run yet (see the known issues).
+One run has been made so far, the configuration unit, which routed clean at
+both corners in 39 minutes (`make pnr UNIT=tu_cfg_layout`):
+
+| Run | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `tu_cfg_layout` | 12,236 | 1,494.0 | +21.9 ps | +22.2 ps | +279.5 ps | +36.2 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
+
+The other runs, `make netlist-smoke` and `make netlist-reset` have not been
+run yet (see the known issues).
 
