@@ -94,7 +94,9 @@ with the state seed of ``make test-top``.
   list's apply record into the in-flight charge sums of the node pick, and
   the macro paths from the subscriber flag RAM into the hashed wheel's word
   write, each in one cycle (see the timing notes of the microarchitecture).
-  Neither is fixed. The S4 loop at product size misses by 67 ps. The
+  Neither is fixed. The adders of the first path have since been moved
+  beside the list's forwarding, which by estimate leaves about 850 ps to
+  find in the forwarding itself. That change has not been synthesized. The S4 loop at product size misses by 67 ps. The
   4,096-slot wheel that replaced the hashed one and the node scheduler
   changes merged after that run have not been synthesized at full size.
 - Only one layout run has been made, ``tu_cfg_layout`` (``make pnr

@@ -1885,8 +1885,12 @@ The first path runs from the group list's apply record through the list's
 forwarding of the apply into the pick and the sum of the lengths in flight
 of the head and second group, about 4,500 ps of logic in one cycle. The
 second runs from the subscriber flags through the decision into the shaper's
-arm and the wheel's word write in the same cycle. Both must be cut by a
-register stage. The S4 loop, timed at product size as one path from the
+arm and the wheel's word write in the same cycle. Since that run the pick
+forms the in-flight sums for every node the early view can take, beside the
+forwarding, and selects one by node number (see bounds at the pick), which
+takes the adders off the first path. We estimate the rest at about 3,300
+ps, nearly all of it the forwarding of the apply record into the early
+view, which still has to be cut. Neither change has been synthesized. The S4 loop, timed at product size as one path from the
 class-state RAM through the class pick to the link RAM's enable
 (``1_synth_s4_loop.rpt``), misses by 67 ps, against +197 ps from the sum of
 the unit segments. Recovery and removal are not in these figures.
