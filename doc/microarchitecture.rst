@@ -1890,8 +1890,9 @@ forms the in-flight sums for every node the early view can take, beside the
 forwarding, and selects one by node number (see bounds at the pick), which
 takes the adders off the first path. We estimate the rest at about 3,300
 ps, nearly all of it the forwarding of the apply record into the early
-view, which still has to be cut. The change has not been synthesized, and
-the second path is unchanged. The S4 loop, timed at product size as one path from the
+view, which still has to be cut. The change has not been synthesized. The
+second path ends in the hashed wheel, which the 4,096-slot wheel has since
+replaced, so its figure for the present wheel is not known. The S4 loop, timed at product size as one path from the
 class-state RAM through the class pick to the link RAM's enable
 (``1_synth_s4_loop.rpt``), misses by 67 ps, against +197 ps from the sum of
 the unit segments. Recovery and removal are not in these figures.
