@@ -302,6 +302,13 @@ Strict arrival
   strict work listed or being linked raises no hold, so the strict packet
   never waits for the bulk length.
 
+  A wheel return that makes a node live in its strict list pulses
+  ``strict_arrival_o`` as well, at the subscriber level in the cycle after
+  its insertion and at the group level in the cycle after the group's. A
+  strict packet that arrived while its subscriber or group was spent finds
+  no strict work listed at its port, so a bulk squash for credit can hold
+  the port in that time, and the return must end the hold.
+
 Pause
   ``tu_port`` registers ``pause_i`` once, masks it with each port's pause
   enable and drives the result to the class and node schedulers.
@@ -469,6 +476,17 @@ Bounds at the pick
   and the choice. A head ready by the bound is picked in the strict tier
   too, since strict service needs PIR as well.
 
+  The merged view settles late in phase 0, so the sums are not formed from
+  its head and second. Each list hands the pick every node the view can take
+  them from: the head and second of the list read and of the deferred
+  write's lists, the deferred and inserted children, and the next entry of
+  every pop record. A sum is formed for each of these in parallel with the
+  merges, and the view's head and second then select theirs by node number.
+  Equal nodes have equal sums, so a view that matches more than one of them
+  still selects one value. After the merges this leaves one equality compare
+  and an AND-OR select in place of the compares and adders over the flight
+  stages.
+
 Pick rules
   S3 takes, in this order of preference (S2 the same with groups, port lists
   and S3 to S7 as the flight):
@@ -505,6 +523,16 @@ Pick rules
   S2 also prefers a ready second group while S3 is serving the head group
   from a list with no second entry. When that subscriber is a last packet,
   the group has no work left for the next decision.
+
+  S2 also prefers a ready second group while the list apply of the same
+  slot spends a subscriber's PIR through the head group. The apply writes in
+  phase 1 while S2 reads the group's flags in phase 0, so when that
+  subscriber was the group's last work S3 would find the group's list empty
+  in the next slot and spend it on a group pop. A subscriber served in every
+  slot is never popped at its pick, because the apply of the same child
+  refuses the pop, so this is the usual way a group loses its last
+  subscriber under 64 B traffic. In ``spend_mixed_groups`` of the node
+  bench the rule lowered the stale-head slots from 2.45% to 0.53%.
 
   A served head that is a last packet is also popped by its own pick (a held
   pop), whatever else of it is in flight. A served second entry is never
@@ -675,6 +703,10 @@ List apply
      whose subscriber list holds work after the subscriber's apply (held
      records count), so a subscriber moved into an excess list that was
      empty also links its group into the port's excess list.
+     This holds for the tier the child was served from as well. A held
+     child whose entry there was popped as stale while it was committed, by
+     a CIR return that came between its pick and its apply, is linked back
+     when its decision spends CIR again.
 
   A rotation applied to a child that is no longer the head does nothing,
   unless the pick asked for it in place (rule 5 of the picks), which adds
@@ -747,6 +779,26 @@ Port tiers
   ``control_i.batch_hold`` high starts no decision. Decisions already past S1
   finish.
 
+  Within a port, S1 takes the strict tier, then the committed tier, then
+  the excess tier, by the port's list summary. A committed list stays
+  nonempty in that summary while its only work is a held decision in
+  flight, so S1 would take the committed tier in every slot and the excess
+  list would never be served. When S2 finds no group or S3 finds no
+  subscriber to serve in a port's committed tier, S1 therefore takes the
+  port's excess tier, if it has work, for the next four slots, the time
+  those decisions need to reach their list applies.
+
+Batch hold
+  While ``control_i.batch_hold`` is high the insertion channel takes no
+  shaper event and no pause drain, and from the 24th cycle of the hold no
+  activation, so no node is linked into a list that a tree-map check has
+  read. Table commands still pass. The held events wait in the shaper's
+  event queues and the pause lists, and the activations in the channel's
+  four-entry FIFO, and all of them go in order once the hold drops. The
+  activations of enqueues that were in flight when the hold rose are taken
+  in its first 24 cycles, ahead of the first check at 32 cycles, because
+  intake is held from the first cycle.
+
 Slot outcome
   Every slot carries an outcome token from S1 to S7, next to the decision
   if there is one, and ``slot_outcome_valid_o`` reports it in phase 1 of S7
@@ -790,10 +842,15 @@ Assertions
   - a wheel return never commits while the list apply of the decision that
     spent the node is pending;
   - the flag queue never overflows, and every spend comes with a sent
-    decision in S6.
+    decision in S6;
+  - every flag word written, and every word left by a queued entry clear,
+    has an entry in each list that the child serves in unless the child is
+    on the wheel, so a child with work and a positive bucket is never out
+    of its parent's lists.
 
-  We did not build a model of list membership. A child lost from its list
-  shows in the node bench as a queue that does not drain.
+  The membership check reads the flags only. A flag entry whose node is
+  missing from the linked list itself is not checked, and shows in the node
+  bench as a queue that does not drain.
 
 Statistics
 ----------
@@ -1035,11 +1092,11 @@ keeps the state that its check reads while ``batch_hold`` is high:
   that already carry them, which stall as they do while the channel is busy,
   and none may be dropped.
 
-The node scheduler's part is not yet built. Until it is, a wheel return, a
-pause drain or a queued activation that links a subscriber into a group's
-lists between the check and the write of that group's map entry gets the
-write refused with code 2, and the commit ends with result 2 when a write of
-the batch was taken before it. ``write_answered_as_checked`` in
+The node scheduler holds its insertion channel as described under Batch
+hold in the node scheduler notes. Without that hold, a wheel return, a
+pause drain or a queued activation that linked a subscriber into a group's
+lists between the check and the write of that group's map entry would get
+the write refused with code 2. ``write_answered_as_checked`` in
 ``tu_cfg_batch`` fires in that case.
 
 ``tu_cfg_batch`` keeps counters of the checks passed, the writes taken and
@@ -1353,9 +1410,18 @@ Wait
 
 Short-wait list
   A record due less than 8 steps after the current step goes into the
-  ``tu_shaper_short`` list of its level, 32 entries of record and due step.
-  Every cycle the list compares each due step with the op time of the next
-  service op and offers the first ready entry. Service ops issue in this
+  ``tu_shaper_short`` list of its level, 32 entries of record and due step
+  (``ShaperShortEntries``). Every cycle the list compares each due step with
+  the op time of the next service op. Ready entries are offered in the order
+  in which they became ready, and entries that became ready in the same
+  cycle by index. An age matrix of one bit per pair of entries keeps that
+  order. When an entry turns ready, its row and column are written so that
+  it is younger than every entry already ready. The pick among entries that
+  were ready in the cycle before reads only flops, and the compares of the
+  cycle decide only when no entry was ready before. A record that entered
+  the list before its due step therefore leaves in due order. A late push
+  that is already ready on entry goes behind the entries ready before it.
+  Service ops issue in this
   order: a table command, a refresh (one every 64 slots at subscriber and
   group level, kept pending when it cannot issue), then a ready short-list
   entry. A record that finds the list full goes onto the wheel. A refresh
@@ -1365,8 +1431,9 @@ Short-wait list
 Wheel
   The wheel has 4,096 slots of 4 steps (32 cycles), so a revolution is
   16,384 steps (131,072 cycles). The slot count is the parameter
-  ``WheelSlots`` of ``tu_shaper_wheel``, at least 128, and the figures in
-  this paragraph are for the product value. Each slot is a linked list of
+  ``WheelSlots`` of ``tu_shaper_wheel``, set from the configuration field
+  ``ShaperWheelSlots`` and at least 128, and the figures in this paragraph
+  are for the product value. Each slot is a linked list of
   records. A ``tu_ram_1r1w`` word per record (two per node) holds the next
   record, its valid bit, the full 20-bit due step and the index of the slot
   the record was placed in. The slot heads sit in a second ``tu_ram_1r1w``
@@ -1431,8 +1498,10 @@ Wheel
   otherwise. The current word is held when the short-wait list has no room
   (``move_ready`` low) or the re-push register is still full, so records are
   moved in slot order and none is skipped. Neither a move nor a re-push
-  needs a state-RAM op, so every record costs exactly one service op, its
-  visit at the due step. The scanner advances to s + 1 only when the valid
+  needs a state-RAM op. A record costs one service op at its due step, and
+  another each time its visit finds the bucket still not positive (a
+  capped wait, a CIR record of a node charged again after it was armed, or
+  a visit dropped for a decision and armed again). The scanner advances to s + 1 only when the valid
   bit of s is clear, the re-push register is empty or entering the read
   stage, and no op in the read or write stage targets s, so a late push
   comes only from the arm.
@@ -1450,9 +1519,16 @@ Wheel
   least 4,030 slots apart, and the lag and lateness bounds below hold.
 
 Expiry
-  A table command of a waiting node makes each linked record of the node due
-  at the command's step. The arm and the short-wait list apply it to the
-  records they hold. The wheel keeps one expiry (a node and its two record
+  A table write of a waiting node makes each linked record of the node due
+  at the command's step. A read expires nothing. The arm and the short-wait
+  list apply the expiry to the records they hold and report the match. A
+  record that a visit took from the list after the table op issued is in
+  neither, and that visit reads the table op's write, so its expiry is
+  dropped. The wheel is sent the expiry only for a record that is in none
+  of these, because its word of any other record is stale or was never
+  written since reset, and its slot index would start an out-of-turn walk
+  of an unrelated slot. ``expiry_of_record_on_wheel`` asserts that every
+  record the wheel is sent is on it. The wheel keeps one expiry (a node and its two record
   flags), and the level issues no table command while the wheel reports it
   busy (``busy_o``), which leaves refreshes and short-list entries free to
   issue. In the cycle the expiry arrives, every copy of its records in the
@@ -1536,7 +1612,9 @@ Return lateness
   cycles, where n counts the returns of both levels due at or before that
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
-  refresh of the level, adds 2 cycles. A node spent with a short wait and
+  refresh of the level, adds 2 cycles. A visit that finds its bucket not
+  positive returns nothing but also takes a service slot, and n does not
+  count it (known issues). A node spent with a short wait and
   nothing else due is therefore offered back within 24 cycles, inside the 32
   cycles that the shaped throughput rules need. ``tu_shaper_short`` asserts
   that a ready entry issues within two cycles per entry ready ahead of it
@@ -1573,7 +1651,8 @@ Return lateness
   this change.
 
 Events
-  Each op's events go into the level's 32-entry FIFO as one entry, so the
+  Each op's events go into the level's 32-entry FIFO (``ShaperEventDepth``,
+  at least 16) as one entry, so the
   events of a node stay in order. A PIR visit that returns a node in excess
   whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
@@ -1594,9 +1673,8 @@ Event FIFO occupancy
   only delays returns and table commands, by the 2 cycles per slot without
   a shaper event that the lateness bound allows. No decision waits for the
   FIFO or is refused because of it, so the hold at S1 that the shaped
-  throughput rules give for a full event queue is never needed.
-  ``event_hold`` in ``shaper_port_t`` is tied low. It stays in the struct
-  because ``tu_node_pipe`` reads it. The shaper bench case
+  throughput rules give for a full event queue is never needed, and
+  ``shaper_port_t`` carries no hold. The shaper bench case
   ``event_queue_full`` fills the FIFO to its limit and checks the decisions
   that pass meanwhile.
 
@@ -1617,7 +1695,7 @@ Table commands
   once. A linked record cannot leave its slot list, so the command expires
   it instead (above), and its visit returns the node or arms it again with
   the new rate. The hold ends with the write. A read is the same op with the
-  configuration unchanged.
+  configuration unchanged and no expiry.
 
 RAMs
 ----
@@ -1776,6 +1854,49 @@ the queue-row RAM to ``row_o``, 1,347 ps from ``row_i`` to ``link_req_o``
 pin, which sum to 2,253 ps against the 2,450 ps the macro allows, or +197 ps
 before placement.
 
+The whole top synthesized with the reworked node scheduler and the 512-slot
+hashed wheel (``make synth``) fails before placement. These are its ten worst
+endpoints in each group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Start point
+     - End points
+     - Slack (ps)
+   * - flops
+     - ``u_node_sched.u_group_list.record_apply[23]``
+     - ``u_node_sched.u_pipe.u_choose.group_second_charge_q`` bits 11 to 17
+       (seven endpoints)
+     - −1,789 to −2,035
+   * - flops
+     - the same
+     - ``u_node_sched.u_pipe.u_choose.group_head_charge_q`` bits 15 to 17
+     - −1,817 to −1,831
+   * - macros
+     - ``u_node_sched.u_subscriber_list.u_flags`` flag RAM, tile row 12,
+       ``rdata_out[27]``
+     - ``wdata_in[20]`` of ten tiles (rows 0 and 10 to 18) of the word RAM
+       ``u_shaper.u_subscriber.gen_returns.u_returns.u_wheel.u_words``
+     - −1,249
+
+The first path runs from the group list's apply record through the list's
+forwarding of the apply into the pick and the sum of the lengths in flight
+of the head and second group, about 4,500 ps of logic in one cycle. The
+second runs from the subscriber flags through the decision into the shaper's
+arm and the wheel's word write in the same cycle. Since that run the pick
+forms the in-flight sums for every node the early view can take, beside the
+forwarding, and selects one by node number (see bounds at the pick), which
+takes the adders off the first path. We estimate the rest at about 3,300
+ps, nearly all of it the forwarding of the apply record into the early
+view, which still has to be cut. The change has not been synthesized. The
+second path ends in the hashed wheel, which the 4,096-slot wheel has since
+replaced, so its figure for the present wheel is not known. The S4 loop, timed at product size as one path from the
+class-state RAM through the class pick to the link RAM's enable
+(``1_synth_s4_loop.rpt``), misses by 67 ps, against +197 ps from the sum of
+the unit segments. Recovery and removal are not in these figures.
+
 Layout size
 -----------
 
@@ -1841,18 +1962,22 @@ run.
      - 31,400
      - 4 register files
    * - ``tu_shaper_group_layout``
-     - 46,200
+     - 37,300
      - none
    * - ``tu_shaper_subscriber_layout``
-     - 54,300
+     - 44,400
      - 5 register files
    * - ``tu_node_sched_layout``
      - 83,600
      - none
 
-The node scheduler and the subscriber and group shaper levels are over the
-limit. Their sizes are fixed by constants in their own RTL, and the fields
-that would shrink them are listed below.
+The three shaper rows were measured with ``make layout-stat UNIT=<run>`` on
+the tree with the shaper sizes wired to the configuration (below). The node
+scheduler is over the limit, because its sizes are fixed by constants in its
+own RTL, and the fields that would shrink it are listed below. The
+subscriber shaper level is over by about 10%. Most of it is the bucket
+datapath, which does not scale, and its wheel words (64 × 39 bits, about
+6,700 cells) stay in flops under the 4,096-bit flop limit.
 
 Estimate
 ~~~~~~~~
@@ -1931,6 +2056,22 @@ Sizes
      - 8
      - the configuration run fits at 9,800 cells, so the batch keeps its
        product size
+   * - ``ShaperWheelSlots``
+     - 4,096
+     - 128
+     - the head RAM, valid bits and reach of ``tu_shaper_wheel``. 128 is the
+       least the wheel accepts, and at 4,096 the valid bits, their muxes and
+       their indexed set and clear put the subscriber and group runs at
+       about 82,000 and 74,800 cells
+   * - ``ShaperShortEntries``
+     - 32
+     - 8
+     - the records, due steps, compares and age matrix of each short-wait
+       list, a power of two
+   * - ``ShaperEventDepth``
+     - 32
+     - 16
+     - the event FIFO of each shaper level, at least twice its reserve of 8
 
 Queue numbers keep three class bits at every size. With 4 classes a
 descriptor for class 4 to 7 is dropped as a bad format, and a class write
@@ -1971,7 +2112,7 @@ so the count is fixed by the interface and does not follow the configuration.
 Parameters for a smaller layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These sizes are fixed in the node scheduler and shaper RTL today. Each would
+These sizes are fixed in the node scheduler RTL today. Each would
 become a field of ``tu_cfg_t`` with the product value as its default, and
 ``TuLayoutCfg`` would then use the smaller value given.
 
@@ -1995,34 +2136,11 @@ become a field of ``tu_cfg_t`` with the product value as its default, and
      - a lower limit for the node scheduler's RAMs in the layout build, so
        that its subscriber flag, configuration and deficit RAMs go on
        register files
-   * - ``WheelSlots``
-     - 4,096
-     - 128
-     - the head RAM, valid bits and reach of ``tu_shaper_wheel``, which is
-       already a module parameter. At 4,096 slots the valid bits, their read
-       muxes and their indexed set and clear put the subscriber and group
-       runs at about 82,000 and 74,800 cells, so the layout value must be
-       wired before those runs
-   * - ``ShortEntries``
-     - 32
-     - 8
-     - the short-wait list of ``tu_shaper_returns`` and ``tu_shaper_short``
-       (due times, records and their compares)
-   * - ``ShaperEventDepth``
-     - 32
-     - 16
-     - the event FIFO of each shaper level (32 × 46 bits), which must stay
-       above its reserve of 8
 
-We set the last three by hand in a copy of the tree, without checking that
-the shaper still works at those sizes. The estimate then gives 44,000 cells
-for the subscriber level and 36,900 for the group level, so the subscriber
-level is still past the limit. Of its cells, the wheel words (64 × 39 bits)
-take about 6,700 and the slot heads (128 × 6 bits) about 2,100. A copy with
-every node scheduler RAM over 128 bits on register files gives 54,300 cells
-and 21 macros for the node scheduler (59,800 and 9 macros at 512 bits). Its
-logic alone is past the limit, so it needs two runs, for example its
-subscriber and its group list halves, in addition to ``NumPorts`` honored
+A copy with every node scheduler RAM over 128 bits on register files gives
+54,300 cells and 21 macros for the node scheduler (59,800 and 9 macros at 512
+bits). Its logic alone is past the limit, so it needs two runs, for example
+its subscriber and its group list halves, in addition to ``NumPorts`` honored
 below 16.
 
 ``make lint-layout`` checks every layout top with Verilator and slang, the

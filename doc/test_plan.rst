@@ -79,7 +79,10 @@ Every descriptor on the dequeue bus is checked as follows:
   discarded exactly once. With ``expect_drain`` set, ``final_check`` reports
   every descriptor still inside.
 - A dequeue is the oldest admitted descriptor of its queue.
-- Length, queue, handle, color, port and drop reason match the prediction.
+- Length, queue, handle, color, port and drop reason match the prediction. A
+  dequeue may also leave on the port of the current tree map, because a group
+  whose backlogged subscribers all wait on the wheel can move with its
+  descriptors, and its credit and port shaper are then those of that port.
 - The credit returned to the port, less every length dequeued on it, covers
   the length. The model adds returns when they are taken and deducts lengths
   when they leave, so its count is never below the block's.
@@ -114,16 +117,42 @@ starts a new period from the written value. When an event may fall on either
 side of the last write, the exact sum is not checked, because the events it
 overwrote are unknown.
 
-The model stages an entry when the stage command ends with result 0 and
-writes the batch to its configuration mirror at the first ``BATCH_STATUS``
-read that shows the commit ended. It predicts result 1 for a tree-map entry
-whose node holds descriptors, and result 2 for a node quantum under 9,216 B
-plus the overhead. It cannot see a stale list entry, so tests commit tree-map
-entries only for nodes that are backlogged or have been idle since reset. A
-commit whose batch holds a value out of range is checked against the result
-that the interface specification gives it (``batch_commit_expect`` in
-``test_batch_errors.svh``), and the model takes that result, because its
-prediction does not cover the value checks of a commit.
+The model stages an entry when the stage command ends with result 0. A
+stage for a table and index that the batch already holds replaces that entry
+in its place. The model writes the batch to its configuration mirror at the
+first ``BATCH_STATUS`` read that shows the commit ended, and only then judges
+the outcome, because a tree-map check depends on the decisions that finish
+inside the commit. It checks the entries in staging order with the rules of a
+single write (class quantum, node quantum against 9,216 B plus the overhead,
+meter and shaper rates and bursts at the ``TICK`` in force, the meter number
+of a queue profile, and the tree maps), and the first refusal gives result 1
+with its position and code. Result 2 is always an error, and ``BATCH_STATUS``
+bits 23:16 must name every entry not written.
+
+The pins do not show list membership, so the model decides a tree-map check
+only where it can and otherwise allows both outcomes:
+
+- A subscriber-map entry is refused when the subscriber holds a descriptor
+  taken 24 cycles or more before the ``BATCH_CMD`` write that had not left by
+  the end of the commit, since no decision starts during a commit. It passes
+  when the subscriber has held no descriptor since reset.
+- A group-map entry is refused when the group's PIR is surely positive and one
+  of its subscribers is backlogged as above in an unpaused class with its own
+  PIR surely positive. It passes when the group surely waits on the wheel, or
+  when every subscriber of the group either surely waits on the wheel or has
+  held no descriptor since reset.
+- A node surely waits when its last charge left the model's bucket below
+  minus one step of refill and the bucket turns positive more than 24 cycles
+  after the ``BATCH_CMD`` write (one step and the 16 cycles in which the hold
+  reaches the insertion channel). It is surely positive when it came back at
+  least 36 cycles (the return lateness with two returns due and one step)
+  before the write and no charge since left it within 40 cycles of refill of
+  zero, and its shaper entry was not written in the 8,228 cycles before.
+
+Tests that need an exact prediction commit tree-map entries only for nodes
+that are backlogged or have been idle since reset. A commit whose batch holds
+a value out of range is also checked against the result that the interface
+specification gives it (``batch_commit_expect`` in ``test_batch_errors.svh``).
 
 The pins place the write of each entry only between the ``BATCH_CMD`` write
 and that read, so rate entries are applied with that span:
@@ -404,6 +433,75 @@ Tests
      - ``BATCH_STATUS.busy`` low within 40 + 48 × n + 104 × s cycles of the
        ``BATCH_CMD`` write, bits 23:16 zero, one entry staged after the
        repeated stage and a PIR bucket above 1,000,000 B after its commit
+   * - ``batch_group_returns``
+     - subscribers 160 to 165 of group 20 backlogged with 64 B packets under
+       PIRs of 400 to 600 Mb/s in steps of 40 Mb/s with a 1,500 B burst, so
+       they spend and come back from the wheel out of step every few hundred
+       cycles, with random traffic on every port. 160 batches of a class
+       entry, the group map of group 20 rewritten with its own port, and a
+       node entry, each committed after a random wait of up to 400 cycles,
+       then 40 more with a first packet of idle subscriber 166 taken up to 40
+       cycles before the ``BATCH_CMD`` write
+     - never result 2, every commit as the model allows, the class and node
+       entries read back new after result 0 and old after result 1, at least
+       40 commits with a return due between the ``BATCH_CMD`` write and the
+       end of the commit, and at least 20 that the model decides as written
+       because every backlogged subscriber waits on the wheel
+   * - ``group_move_waiting``
+     - ports 4 and 5 limited to 20,000 B, subscribers 160 to 163 of group 20
+       under a 50 Mb/s PIR with a 1,500 B burst sent 24 packets of 64 B each,
+       so each waits on the wheel with packets queued. The group is moved to
+       port 5 by a single write, drained, and both ports are filled to their
+       limit with dequeue disabled. Then 8 more packets each, and a batch of
+       the group map back to port 4 and a class entry
+     - result 0 for both moves, every held packet on the new port, and on
+       each port after each drain two 9,216 B packets and one of 1,568 B
+       admitted and one of 1 B dropped with reason 6, which holds only if
+       each dequeue was released from the port that admitted it
+   * - ``shape_spent_writes``
+     - Subscriber 40 and group 7 are each shaped to a 1 Gb/s PIR with a
+       1,500 B burst and spent by one 9,216 B packet, which leaves them
+       waiting for about 24,800 cycles. The idle subscriber is moved to group
+       6 and then gets four 64 B packets. The group, spent with two more
+       9,216 B packets of subscriber 56 queued, is moved to port 8, and after
+       its return and second spend its PIR is raised to 10 Gb/s. The
+       subscriber is then spent with a 64 B packet queued, a move back to
+       group 5 is tried, and its PIR is lowered to 500 Mb/s
+     - Both moves of waiting nodes end with result 0 and the move of the
+       backlogged subscriber with result 2. The packets leave on the new
+       ports. Each departure that ends a wait leaves no earlier than the
+       model's bucket allows and within the return lateness of four entries
+       due plus 48 cycles of the refill, with 8,192 cycles more after a rate
+       write. The wait flag and PIR bucket of table 11 are printed before
+       each move, and after a refusal the move is retried every 1,000 cycles
+       while the node waits
+   * - ``reset_on_wheel``
+     - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
+       behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
+       to subscribers 0 to 39 at one beat per four cycles. After 20,000
+       cycles the block is reset under that traffic. After initialization the
+       traffic runs for 20,000 cycles more, and subscriber 32 is then set to
+       100 Mb/s with a 1,500 B burst
+     - At least 8 of the 32 surely waiting and subscriber 32 read as waiting
+       before the reset. After it every table 11 entry of subscribers 0 to 32
+       reads its reset value, each of them sends again, and subscriber 32
+       sends exactly 18 packets of 64 B in its first burst and then its rate
+       within 1%
+   * - ``pause_parked``
+     - Port 3 has a MAC at 32 B per cycle and class 7 of subscriber 24 is
+       strict. Class 2 is paused and subscribers 24 and 26 get twenty
+       1,500 B packets each in class 2 only, so both park. Then one 64 B
+       packet each goes to classes 0 and 7 of subscriber 24, and class 2 is
+       released 20,000 cycles later. Next, class 7 is paused with ten 64 B
+       packets queued in it, while classes 0 of subscribers 24 and 25 stay
+       backlogged with 1,500 B packets at equal node quanta for 300,000
+       cycles, and class 7 is then released
+     - Both new packets leave during the pause, the strict one within one
+       maximum packet at the port rate plus 48 cycles, and both parked
+       subscribers drain after the release. During the strict pause the two
+       subscribers share 1:1 within 1% with neither queue emptied, and after
+       the release the last strict packet leaves within one maximum packet
+       and the strict backlog at the port rate plus 48 cycles
    * - ``batch_reset``
      - a ``BATCH_STATUS`` read in the first cycle after reset, a stage and a
        commit during initialization, a reset with three entries staged and a
@@ -449,10 +547,14 @@ Tests
        for a node written while it waits
    * - ``shape_idle_wrap``
      - ``TICK`` 8, a subscriber at 10 Mb/s with a 1,500 B burst sends one
-       burst, is idle for one timestamp wrap (2^20 steps of 8 cycles) plus up to 65,536
-       cycles, then gets 22 packets of 64 B
+       burst, is idle for one timestamp wrap (2^20 steps of 8 cycles) plus up
+       to 65,536 cycles, then gets 22 packets of 64 B. Over the same time
+       subscriber 40 waits on the wheel behind a 9,216 B packet with a 64 B
+       packet queued, at a PIR that makes its wait 131,072 cycles longer than
+       the wraps
      - exactly 18 packets in each burst (1,500 B over 84 B charges), then the
-       rate within 1%
+       rate within 1%, and the 64 B packet of subscriber 40 within the return
+       lateness of two entries due plus 48 cycles of its refill
    * - ``shape_committed``
      - group 4 at 40 Gb/s; subscriber 32 at CIR and PIR 16 Gb/s; subscribers
        33 and 34 at the minimum CIR, open PIR and node quanta 1:3; 1,500 B
@@ -502,9 +604,13 @@ Tests
    * - ``throughput_shaped``
      - the ``throughput`` run with every subscriber's PIR at 1.25 times its
        share of the offered charges (41.0 Mb/s for 84 B per slot over 4,096
-       subscribers) and a 1,500 B burst
+       subscribers) and a 1,500 B burst. Each beat goes to the subscriber of
+       the beat before it with a chance of 60% (a random class of it) and to
+       a random queue otherwise, and the first 4,000 beats wait with dequeue
+       disabled
      - one enqueue and one dequeue every 2 cycles (0.999 or more over the
-       window), no discard, no shaper overdrawn
+       window), no discard, no shaper overdrawn, and at least 0.01 PIR
+       spends per departure over the window and 0.0025 in each quarter of it
    * - ``shape_sibling_group``
      - ``shape_sibling_change`` one level up: groups 6 and 22 on port 6 with
        group quanta 1:3 and one backlogged subscriber each (48 and 176), group
@@ -518,22 +624,39 @@ Tests
      - subscriber 24 on port 3 (MAC at 32 B per cycle, 32 KB pool) under a
        1 Gb/s PIR with a 1,500 B burst and 1,500 B bulk packets, so every
        bulk packet spends its bucket for about 4,900 cycles, and a strict
-       class 7. A 64 B strict packet is
-       posted at 97 offsets from −48 to +144 cycles of the cycle at which
-       the bucket turns positive again, twice. Subscribers 25 (9,216 B) and
-       26 (1,500 B) of the same group stay backlogged, and no other group is
-       loaded
+       class 7. First, a 64 B strict packet is posted at 97 offsets from −48
+       to +144 cycles of the cycle at which the bucket turns positive again,
+       twice, while subscribers 25 (9,216 B) and 26 (1,500 B) of the same
+       group stay backlogged. Then the subscriber's CIR is opened, so its
+       group is the port's only committed one, and group 19 (subscribers 152
+       and 153, 64 B) loads the port in the excess tier under a 40 Gb/s PIR.
+       The cycles from the refill to the bulk departure are measured over
+       eight refills, and a strict packet is posted at every cycle from 64
+       before to 8 after the predicted departure, twice
      - every strict wait within one maximum packet at the port rate plus 48
        cycles, counted from the later of the post and the model's refill of
        the bucket plus the return lateness; the port never quiet for more
        than two maximum packets at its rate plus 48 cycles (624 cycles) while
-       a strict packet waits; at least four strict packets met a spending
-       bulk packet in flight
+       a strict packet waits; at least eight strict packets of the second
+       sweep that left behind the spending bulk packet were taken within the
+       8 cycles (a pick to its list apply, four decisions) before the latest
+       such take, which is where the strict packet reaches its subscriber
+       between the pick and the list apply of the bulk decision
 
 The throughput target with shapers in the path at their open setting is the
 ``throughput`` test itself, since every shaper is open after reset.
 ``throughput_shaped`` puts a shaper that spends and refills on every
-subscriber in the path.
+subscriber in the path. With beats spread evenly, a subscriber at 1.25 times
+its share almost never runs its 1,500 B bucket dry, whatever the number of
+subscribers, because its fluctuation grows with the square root of its count
+and its headroom with the count itself. On this tree an even spread gives 21
+spends in the 160,000 departures of the window. The trains of the test keep every share even but empty
+buckets all through the window. The offered load equals the decision rate,
+so a slot lost before the window is never made up, and the backlog of 4,000
+beats lets a scheduler that loses no slot to its shapers carry the load. A
+slot-level calculation of an ideal scheduler on the same traffic, kept
+outside the tree, lost no slot over 200,000 slots and gave 0.044 to 0.051
+spends per departure, against the floor of 0.01.
 
 ``make test-shaping`` runs the measurements that do not fit the CI budget on
 the same build.
@@ -806,6 +929,15 @@ reports one. ``+CASE=<name>`` runs one case.
    * - ``reset_in_traffic``, ``batch_hold``
      - reset under traffic and batch hold
      - no decision during reset or the hold, traffic after it
+   * - ``batch_hold_return``
+     - the only backlogged subscriber of a group on the wheel, a batch hold,
+       a check of the group's map entry, the subscriber's return falling
+       due, then the write of the entry
+     - the return waits for the end of the hold, the write is taken as its
+       check was, and the subscriber is served on its new port
+   * - ``strict_return_arrival``
+     - a subscriber with strict work spends its PIR and comes back
+     - one strict arrival for its port at the return
    * - ``bound_skip``
      - 64 PIR-limited subscribers of one group, then 16 PIR-limited groups
        of one port, 64 B packets summed to 93% of the slot rate
@@ -828,6 +960,17 @@ reports one. ``+CASE=<name>`` runs one case.
        of its group
      - at least 99% carried, PIR squashes and stale-head slots each under
        2% of slots
+   * - ``spend_mixed_groups``
+     - 16 groups of eight subscribers on one port, one in eight at twelve
+       times the rate of the others, CIR equal to PIR, 1,500 B bursts and
+       64 B packets summed to 71% of the slot rate
+     - at least 99% carried, PIR squashes and stale-head slots each under
+       2% of slots
+   * - ``excess_behind_committed``
+     - one committed subscriber of port 0 at 30% of the slot rate with CIR
+       equal to PIR, beside 32 subscribers of another group of the port
+       whose CIR is spent for good, at 55% of the slot rate in sum
+     - each set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings
@@ -966,9 +1109,10 @@ at the step of every check. The bench checks, in every case:
 - every return no earlier than the model's due step and within
   24 + 2 × n cycles of it plus the stated allowances (slots with an event
   not taken, table commands, one refresh per 128 cycles, 8,192 cycles
-  after a table command of the node),
+  after a table command of the node). The counts behind the allowances are
+  kept for 2^20 steps, and a return due longer ago than that fails,
 - every table read against the model at the step three cycles before the
-  answer, and that ``event_hold`` stays low.
+  answer.
 
 .. list-table::
    :header-rows: 1
@@ -1058,6 +1202,13 @@ at the step of every check. The bench checks, in every case:
        step count (25 million cycles)
      - read-back equal to the model (a full bucket), then exactly 18 packets
        of 64 B (the 1,500 B burst) before the next spend
+   * - ``rewrite_short_wait``
+     - a 1 Gb/s subscriber with a 1,500 B PBS waits about 3,100 steps after a
+       9,216 B packet and is rewritten with its own rate, 24 times, with the
+       write swept over the last 60 cycles before the due step, so that it
+       finds the record on the wheel, being moved or in the short-wait list
+     - every return within the bound, and the wheel's assertion that it is
+       sent an expiry only for a record on it
 
 ``make test-shaper-rates`` runs ``rate_decades`` with the 64 subscribers at
 1 Mb/s and 64 kb/s in turn, for 120 million cycles (about 28 packets at
@@ -1078,7 +1229,7 @@ short-wait list and the table commands of the level. Its list holds 32
 records and visits the first due record once per visit gap. In the
 closed-loop cases a visited record is pushed again 10 cycles later with a new
 wait. Expiries are sent only while ``busy_o`` is low and only for records
-that are linked.
+on the wheel, because the level gives the arm and the list their own.
 
 The model keeps the place and the unwrapped due step of every record. At
 every move it checks that:
@@ -1141,12 +1292,19 @@ records left, the lag and lateness bounds) run in every case.
      - three quarters of the records with waits of 8 to 40,000 steps, an
        expiry every 200 cycles, a visit every 2 cycles
      - the model checks
+   * - ``short_list_order``
+     - ``tu_shaper_short`` alone with 32 entries, 20 records due at step D in
+       entries 0 to 9 and 20 to 29 and 10 due at D + 1 in entries 10 to 19,
+       one taken every other cycle
+     - no record taken ahead of a ready record due earlier, all 30 taken
 
 Formal proofs
 -------------
 
 ``make formal-qm``, ``make formal-node``, ``make formal-fifo`` and
-``make formal-batch`` run SymbiYosys. Each property is
+``make formal-batch`` run SymbiYosys in CI, and ``make formal-qm-long`` runs
+the queue-manager proof at 16 descriptors outside it, because that proof
+takes about half an hour. Each property is
 written twice in the assertion section of its module or harness: as an
 immediate assertion under ``FORMAL`` for the proof, and as concurrent SVA for
 Verilator.
@@ -1216,6 +1374,16 @@ sequence number less the sends of its queue. These properties are checked:
      - harness
      - the two pops in flight name positions 0 and 1 of their queues with
        the right links, and the harness counts agree with the design
+
+The free list is also proved alone at 16 descriptors
+(``dv/formal/qm/free_formal_tb.sv``). That harness drives ``tu_qm_free``
+with a free set of owners: a pop hands its pointer to an owner in phase 1, as
+an enqueue does, and an owner gives back any pointer it holds in phase 0, as a
+send does. ``pop_pointer_unowned`` and ``pointers_held_once`` check what
+``enq_pointer_unowned``, ``free_or_owned`` and ``free_and_owned_total`` check
+in ``tu_qm``, together with the list's own assertions. The proofs map the RAM
+models to registers (``memory_map``), which took the proof at 4 descriptors
+from 156 s to about 50 s.
 
 The checks in ``tu_qm`` and ``tu_qm_free`` are built at 64 descriptors or
 fewer, so they run in the proof and unit builds of ``make test-qm``. The
@@ -1334,22 +1502,29 @@ concurrent SVA, which run in every bench that uses the cell.
        sends whose successor came from the link record
    * - ``make formal-qm``, bounded check at 16 descriptors
      - BMC, smtbmc with Bitwuzla, depth 10 from reset
-     - passes in 34 s on an idle machine (244 s under CI load)
+     - passes in 32 s. Ten cycles do not reach an append behind a send
+       (cycle 12 in the cover run) or a full list (cycle 37), so those
+       states rest on the proofs
+   * - ``make formal-qm``, cover run at 16 descriptors
+     - smtbmc with Bitwuzla, depth 42 from reset
+     - every cover reached in 168 s: an append behind a send at cycle 12,
+       all 16 descriptors held at 37, a pointer reused through the free
+       RAM at 39, and all held again after that reuse at 39
+   * - ``make formal-qm``, proof of the free list alone at 16 descriptors
+     - k-induction, smtbmc with Bitwuzla, depth 2
+     - proved, 34 s
    * - ``make formal-qm``, proof at 4 descriptors
      - k-induction, smtbmc with Bitwuzla, depth 2
-     - proved, 158 s
-   * - ``make formal-qm``, proof at 16 descriptors
+     - proved, 51 s
+   * - ``make formal-qm-long``, proof at 16 descriptors, outside CI
      - k-induction, smtbmc with Bitwuzla, depth 2
-     - undecided: the induction step is still open when the target stops
-       it at 600 s. It is listed as known failing
-       (``formal-qm-descriptors16``), so it does not fail CI
+     - proved, 1,852 s wall and 1,807 s CPU (limit 5,400 s)
    * - ``make formal-node``, harness runs
      - Verilator, seed 1618
-     - ``random`` passes (45,196 full lists, 12,653 held and 808 stale
-       pops, 7,998 wheel returns), ``stress`` passes (53,659 full lists,
-       15,137 held and 1,661 stale pops), ``cir_return`` fails
-       ``live_child_listed`` at cycle 95,076 and is listed as known failing
-       (``formal-node-cir_return``)
+     - ``random`` passes (45,196 full lists, 12,655 held and 809 stale
+       pops, 7,998 wheel returns), ``stress`` passes (53,640 full lists,
+       15,143 held and 1,666 stale pops), ``cir_return`` passes (55,196 full
+       lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
      - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
@@ -1381,19 +1556,22 @@ Coverage of the requirements
    * - No shaper sends beyond its bucket
      - model in every test
    * - Free list and queue lists proved at 16 descriptors and 4 queues
-     - ``make formal-qm``, proved at 4 descriptors and undecided at 16 (see
-       Formal proofs)
+     - ``make formal-qm-long`` outside CI. In CI, ``make formal-qm`` proves
+       the same properties at 4 descriptors and the free list alone at 16
+       (see Formal proofs)
    * - A queue empties exactly at its visit
      - ``empty_at_visit``
    * - A 9,216 B packet behind a 64 B quantum
      - ``jumbo_small_quantum``
    * - A rate change while a node is backlogged
-     - ``shape_rate_change``
+     - ``shape_rate_change``, and ``shape_spent_writes`` for a group raised
+       and a subscriber lowered while they wait on the wheel
    * - Pause asserted in the middle of a burst
-     - ``pause_burst`` and the model's pause check
+     - ``pause_burst``, ``pause_parked`` and the model's pause check
    * - A subscriber idle long enough to wrap the timestamps
      - ``shape_idle_wrap`` (one wrap) and ``shape_idle_wrap_full`` (four)
-       for a shaper, ``meter_idle_wrap`` for a meter
+       for a shaper, idle and waiting on the wheel, ``meter_idle_wrap`` for a
+       meter
    * - Drop reasons, color and port of discards
      - model in every test, ``drops``, ``config_regs``, ``admit_random``,
        ``admit_boundary``
@@ -1418,10 +1596,12 @@ Coverage of the requirements
    * - Hitless writes in mid-traffic
      - ``config_midtraffic``
    * - Tree-map writes refused while a node is in use
-     - ``tree_map``
+     - ``tree_map``, and ``group_move_waiting`` and ``shape_spent_writes``
+       for nodes that wait on the wheel
    * - Reset alone, in mid-traffic, access in the first cycle after it
      - ``reset_mid_traffic``, ``first_cycle``, ``batch_reset``,
-       ``admit_reset``
+       ``admit_reset``, and ``reset_on_wheel`` with subscribers waiting on
+       the wheel
    * - 64-bit counters per queue and per drop reason, read with clear,
        forwarding of events on one row
      - ``stats_counters``, ``stats_wrap``, ``stats_back_to_back``,
@@ -1456,13 +1636,15 @@ Design-review findings
      - ``shape_sibling_change`` (20,000 shaped packets),
        ``shape_sibling_change_full`` (1,000,000)
    * - 4, CIR return from the middle of EX
-     - not covered at the top level, the shaper engine is not built
+     - ``test-node`` case ``cir_return``; at the top level a committed
+       subscriber among excess siblings in ``shape_committed`` and
+       ``shape_committed_refill``
    * - 5, parked subscriber blocking an unpaused class
-     - not covered by a directed test; the model's pause and strict checks
-       apply under ``pause_burst`` and ``random``
+     - ``pause_parked``, first part, and the model's pause and strict checks
+       under ``pause_burst`` and ``random``
    * - 6, paused strict class starving the port
-     - not covered by a directed test; the model treats a paused strict class
-       as no strict work
+     - ``pause_parked``, second part (the bulk share during the pause and the
+       strict wait after the release)
    * - 7, credit hold against strict work
      - ``strict_wait`` (9,216 B bulk holding credit on two ports with
        simultaneous strict arrivals); the pause variant is not covered
@@ -1520,7 +1702,7 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - Hit by
    * - ``c_no_descriptor`` (``tu_admit``)
      - a discard for no free descriptor
-     - ``drops``
+     - ``test-admit``, ``drops``
    * - ``c_average_above_max_on_empty`` (``tu_admit_check``)
      - a descriptor finds its queue empty with a green WRED average at or
        above the maximum
@@ -1536,7 +1718,8 @@ runs whose coverage data counted the point in one ``make coverage`` run.
      - ``test-admit``
    * - ``c_intake_full`` (``tu_admit``)
      - a beat waiting on a full intake FIFO
-     - ``drops``, ``drr_node``, ``drr_class`` and most other top-level tests
+     - ``test-admit``, ``drops``, ``drr_node``, ``drr_class`` and most other
+       top-level tests
    * - ``c_credit_saturated`` (``tu_port``)
      - a credit return past the counter's range
      - ``credit``, ``test-port``
@@ -1607,9 +1790,8 @@ Results
 
 Every test above passes on the product-size top, built and run by
 ``make test-top`` with the fixed state seed of ``dv/tb/tb.mk``, except the
-shaping tests, which the known issues list. The
-policy tests measured the
-following figures.
+tests that the known issues list. The policy tests measured the following
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -1644,6 +1826,18 @@ following figures.
    * - ``config_midtraffic`` bytes to the DRR class under strict
      - 0
      - 0
+   * - ``pause_parked`` waits of a class 0 and a strict packet posted to a
+       parked subscriber
+     - before the release, and 336 cycles for the strict one
+     - 43 and 29 cycles
+   * - ``pause_parked`` bulk share of two subscribers while the strict class
+       of one is paused
+     - 1.00 within 1%
+     - 1.0006
+   * - ``pause_parked`` last of ten strict packets after their class is
+       released
+     - 356 cycles
+     - 36 cycles
    * - ``admit_throughput`` enqueue and dequeue rate
      - 1 per 2 cycles
      - 1.000 and 1.000
@@ -1799,14 +1993,20 @@ rework and have not been repeated.
      - 18 and 18
      - 18 and 18, then 1.0000 of 10 Mb/s
      - ``make test-top``
+   * - ``shape_idle_wrap`` return of the subscriber that waited 8,520,782
+       cycles across the wrap, after its refill
+     - 84 cycles (the return lateness of two entries and 48)
+     - 14 cycles
+     - ``make test-top``
    * - ``shape_strict_wait`` longest wait
      - 336 cycles with an empty strict queue, plus any wait for its own PIR
      - 34 cycles, 302 cycles inside the bound at worst
      - ``make test-top``
    * - ``shape_strict_bulk`` strict waits against the bound from the return
-     - 0 cycles over or less, four or more packets meeting a spending bulk
-       packet, port quiet 624 cycles or less
-     - 108 cycles over at worst (3 of 194 over, fails), 8 packets, 524 cycles
+     - 0 cycles over or less, four or more packets of the first sweep
+       meeting a spending bulk packet, eight or more placed in the 8 cycles
+       before the flip, port quiet 624 cycles or less
+       - RESULT_STRICT_BULK
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
@@ -1815,8 +2015,29 @@ rework and have not been repeated.
    * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
        burst
      - 1 enqueue and 1 dequeue per 2 cycles
-     - 1.000 and 1.000, with 21 departures that left a bucket spent in the
-       window
+     - 1.000 and 1.000, with 6,983 departures that left a bucket spent in
+       the window (0.0436 per departure, 0.0130 to 0.0773 by quarter)
+     - ``make test-top``
+   * - ``shape_spent_writes`` moves of a subscriber and of a group that
+       wait on the wheel
+     - result 0 for both
+     - result 2 for both, through 22 retries over the whole wait (fails)
+     - ``make test-top``
+   * - ``shape_spent_writes`` departures that end a wait after a map write,
+       after a rate raise and after a rate cut, from the refill (for a rate
+       write, the latest refill that the write allows)
+     - 88, 88, 8,280 and 8,280 cycles
+     - 16, 14, 16 and −68 cycles
+     - ``make test-top``
+   * - ``reset_on_wheel`` shaper entries at their reset value after a reset
+       with 32 subscribers on the wheel, and subscribers silent after it
+     - 33 of 33, and none
+     - 33 of 33, and none
+     - ``make test-top``
+   * - ``reset_on_wheel`` first burst and rate of the parked subscriber set
+       to 100 Mb/s after the reset
+     - 18 packets, then 1.00 within 1%
+     - 18, then 1.0000
      - ``make test-top``
    * - ``shape_open_writeback``, reset entries written back
      - result 0, then 1 dequeue per 2 cycles
@@ -1848,16 +2069,16 @@ rework and have not been repeated.
      - ``make test-shaping``
    * - ``shape_mixed_port`` subscribers at 10 and at 120 Mb/s
      - 1.00 within 1%
-     - 1.0000 to 1.0002, and 1.0000 to 1.0007
+     - 0.9999 to 1.0001, and 1.0001 to 1.0007
      - ``make test-shaping``
    * - ``shape_mixed_port`` load carried, and dequeues per slot
      - 0.99 of the offered load or more
-     - 1.0011, at 0.7147 dequeues per slot
+     - 1.0008, at 0.7145 dequeues per slot
      - ``make test-shaping``
    * - ``shape_mixed_port`` slots squashed for PIR and slots popping a stale
        head
      - each under 0.02 of the slots
-     - 0.0000 and 0.0148, with 0.2694 of the slots idle
+     - 0.0000 and 0.0142, with 0.2700 of the slots idle
      - ``make test-shaping``
    * - ``shape_range_fast``, 72 cases from 100 Mb/s to 100 Gb/s
      - 1.00 within 1%

@@ -11,7 +11,8 @@ module tu_node_list
     parameter int unsigned PopStages = 4,  // slots from the pick to the list apply
     parameter int unsigned MaxPacketBytes = 9216,
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
-    localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1
+    localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1,
+    localparam int unsigned EarlyNodes = early_nodes(PopStages)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,7 @@ module tu_node_list
     input  tier_e                            pick_tier_i,
     output logic      [ ChildWidth-1:0]      pick_early_head_o,      // phase 0
     output logic      [ ChildWidth-1:0]      pick_early_second_o,
+    output logic      [ EarlyNodes-1:0][ChildWidth-1:0] pick_early_nodes_o,
     output logic                             pick_nonempty_o,        // phase 1 from here
     output logic      [ ChildWidth-1:0]      pick_head_o,
     output logic                             pick_head_live_o,
@@ -353,6 +355,20 @@ module tu_node_list
   assign pick_second_flags_o = second_flags;
   assign pick_clear_room_o = clear_room;
 
+  // Every node the early view can take its head and second from, for sums that the
+  // pick forms in parallel with the merges above.
+  always_comb begin
+    pick_early_nodes_o[0] = child_of(list_rdata[0][pick_tier_i].head);
+    pick_early_nodes_o[1] = child_of(list_rdata[0][pick_tier_i].second);
+    pick_early_nodes_o[2] = child_of(deferred_lists_q[pick_tier_i].head);
+    pick_early_nodes_o[3] = child_of(deferred_lists_q[pick_tier_i].second);
+    pick_early_nodes_o[4] = deferred_child_q;
+    pick_early_nodes_o[5] = ins_child_q;
+    for (int i = 0; i < PopStages; i++) begin
+      pick_early_nodes_o[6+i] = child_of(record_q[i].next);
+    end
+  end
+
   for (genvar p = 0; p < NumParents; p++) begin : gen_nonempty
     for (genvar t = 0; t < 3; t++) begin : gen_tier
       assign parent_nonempty_o[p][t] = nonempty_q[p][t];
@@ -381,9 +397,10 @@ module tu_node_list
 
   always_comb begin
     apply_links_here = (record_apply.held && record_on(record_apply, apply_parent_i, pick_tier_i) &&
-                        !(apply_valid_i && apply_sent_i && apply_pir_spent_i)) || (
-        apply_valid_i && apply_sent_i && (apply_cir_spent_i || apply_move_below_i) && pick_tier_i !=
-            TierStrict) || (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
+                        !(apply_valid_i && apply_sent_i && apply_pir_spent_i)) ||
+        (apply_valid_i && apply_sent_i && ((apply_cir_spent_i && !apply_pir_spent_i) ||
+                                           apply_move_below_i) && pick_tier_i != TierStrict) ||
+        (apply_valid_i && apply_rotate_i && apply_tier_i == pick_tier_i);
     pick_pop_allowed_o = !(apply_active && apply_parent_i == pick_parent_i
         && (apply_links_here || !pick_list_q.has_second
         || (apply_valid_i && (apply_child_i == child_of(pick_list_q.head) ||
@@ -788,6 +805,39 @@ module tu_node_list
       flags_model[clear_child].entry[pick_tier_i] <= 1'b0;
     end
   end
+
+  // A child not on the wheel has an entry in every list it serves in, so a child with
+  // work is never lost from its parent while its bucket allows it to send.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic membership_kept(flags_t flags);
+    return flags.wheel || (serving(flags.listed, flags.excess) & ~flags.entry) == '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic   clear_check_q;
+  child_t clear_check_child_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_check_q <= 1'b0;
+      clear_check_child_q <= '0;
+    end else begin
+      clear_check_q <= clear_valid;
+      clear_check_child_q <= clear_child;
+    end
+  end
+
+  a_membership_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      flags_we |-> membership_kept(
+      flags_wdata
+  ));
+
+  a_membership_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      clear_check_q |-> membership_kept(
+      flags_model[clear_check_child_q]
+  ));
 
   a_pick_flags_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)

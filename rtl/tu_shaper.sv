@@ -376,6 +376,9 @@ module tu_shaper
       .Entries(Cfg.NumSubscribers),
       .HasWheel(1'b1),
       .Level(LevelSubscriber),
+      .WheelSlots(Cfg.ShaperWheelSlots),
+      .ShortEntries(Cfg.ShaperShortEntries),
+      .EventDepth(Cfg.ShaperEventDepth),
       .shaper_event_t(shaper_event_t)
   ) u_subscriber (
       .clk_i         (clk_i),
@@ -414,6 +417,9 @@ module tu_shaper
       .Entries(Cfg.NumGroups),
       .HasWheel(1'b1),
       .Level(LevelGroup),
+      .WheelSlots(Cfg.ShaperWheelSlots),
+      .ShortEntries(Cfg.ShaperShortEntries),
+      .EventDepth(Cfg.ShaperEventDepth),
       .shaper_event_t(shaper_event_t)
   ) u_group (
       .clk_i         (clk_i),
@@ -452,6 +458,9 @@ module tu_shaper
       .Entries(Cfg.NumPorts),
       .HasWheel(1'b0),
       .Level(LevelPort),
+      .WheelSlots(Cfg.ShaperWheelSlots),
+      .ShortEntries(Cfg.ShaperShortEntries),
+      .EventDepth(Cfg.ShaperEventDepth),
       .shaper_event_t(shaper_event_t)
   ) u_port (
       .clk_i         (clk_i),
@@ -492,12 +501,10 @@ module tu_shaper
   // A decision through a node held by a table command fails at port level.
   assign ok_o.port_ok  = port_ok && !subscriber_hold && !group_hold && !port_hold;
 
-  // Decisions raise no events, so nothing ever holds them back at S1.
   always_comb begin
     port_o = '0;
     port_o.pir_ok = MaxPorts'(port_pir_ok);
     port_o.cir_ok = MaxPorts'(port_cir_ok);
-    port_o.event_hold = 1'b0;
   end
 
   // EVENT CHANNEL

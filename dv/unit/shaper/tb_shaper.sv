@@ -14,7 +14,10 @@ module tb_shaper;
       InFifoDepth: 4,
       NumThresholdProfiles: 16,
       NumWredProfiles: 16,
-      BatchEntries: 8
+      BatchEntries: 8,
+      ShaperWheelSlots: 4096,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
   };
 
   localparam int Subscribers = ShaperCfg.NumSubscribers;
@@ -34,7 +37,9 @@ module tb_shaper;
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
   localparam int RewriteCycles = 8192;  // return allowance after a table command of a waiting node
-  localparam int LogSteps = 8192;
+  // Steps of stall and table counts kept for the allowance, 8,388,608 cycles. A return
+  // due longer ago than that gets no allowance.
+  localparam int LogSteps = 1 << 20;
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h5a9e_0001;
@@ -361,11 +366,13 @@ module tb_shaper;
   function automatic longint allowance_since(longint due_step);
     longint elapsed;
     longint counted;
+    longint from_step;
     elapsed = cycle - due_step * StepCycles;
     if (elapsed < 0) return 0;
-    if (due_step < 0 || step_of(cycle) - due_step >= LogSteps) return 4 * elapsed;
-    counted = 2 * (stall_slots - stalls_at[due_step%LogSteps]) +
-        2 * (table_commands - tables_at[due_step%LogSteps]);
+    if (step_of(cycle) - due_step >= LogSteps) return 0;
+    from_step = due_step < 0 ? 0 : due_step;
+    counted = 2 * (stall_slots - stalls_at[from_step%LogSteps]) +
+        2 * (table_commands - tables_at[from_step%LogSteps]);
     // one refresh of each level per 128 cycles
     return counted + 2 * (elapsed / 128 + 1);
   endfunction
@@ -623,7 +630,6 @@ module tb_shaper;
       spend_expected = 1'b0;
     end else if (!phase_q) begin
       if (spend_valid) error("spend result outside phase 1 of S6");
-      if (port_levels.event_hold) error("event_hold asserted");
 
       // S6 COMMIT
       commit_valid = stage5.valid && stage5.passed;
@@ -1529,6 +1535,47 @@ module tb_shaper;
            ));
   endtask
 
+  // A node waiting on the wheel is rewritten with its own rate at times swept across
+  // the last 60 cycles before its due step, so that the write finds its record on the
+  // wheel, being moved or in the short-wait list. The wheel asserts that it is sent an
+  // expiry only for a record that it holds.
+  task automatic case_rewrite_short_wait();
+    localparam int Node = 7;
+    shaper_rate_t rate;
+    longint write_cycles;
+    longint started;
+    longint due;
+    longint target;
+    longint latest = 0;
+    start(64, SeedRateChange);
+    rate = rate_field(1.0e9);
+    configure(Node, rate, rate, 1500, 1500, TableOk);
+    started = cycle;
+    configure(Node, rate, rate, 1500, 1500, TableOk);
+    write_cycles = cycle - started;
+    length_choice = '{9216};
+    for (int round = 0; round < 24; round++) begin
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!waiting[Node] && cycle < 40_000_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      due = pir_due[Node];
+      target = due * StepCycles - write_cycles - 60 + 3 * round;
+      while (cycle < target) @(negedge clk);
+      configure(Node, rate, rate, 1500, 1500, TableOk);
+      while (waiting[Node] && cycle < due * StepCycles + 20_000) @(negedge clk);
+      if (waiting[Node]) error($sformatf("round %0d: node %0d still waiting", round, Node));
+      if (last_return_cycle[Node] - due * StepCycles > latest) begin
+        latest = last_return_cycle[Node] - due * StepCycles;
+      end
+      repeat (20) @(negedge clk);
+    end
+    finish("rewrite_short_wait", $sformatf(
+           "24 rewrites from %0d cycles before the due step on, %0d cycles per write, latest return %0d cycles",
+           60, write_cycles, latest));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("CASE=%s", only_case)) only_case = "";
@@ -1553,6 +1600,7 @@ module tb_shaper;
       if (selected("rate_decades")) case_rate_decades(1'b0);
       if (selected("rate_change")) case_rate_change();
       if (selected("timestamp_wrap")) case_timestamp_wrap();
+      if (selected("rewrite_short_wait")) case_rewrite_short_wait();
       if (passed + failed == 0) begin
         $display("shaper: no case named %s", only_case);
         failed++;

@@ -97,7 +97,7 @@ which runs these targets:
 | `lint` | Verilator `-Wall` and slang on every shipped build (product, layout size, queue manager at proof size, macro-tiled RAMs) |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `test` | unit benches and the top-level tests, assertions on, from random initial state, on fixed seeds |
-| `formal-qm` | the queue manager's lists and free list with 4 queues: its harness in simulation at 16 descriptors, a bounded check of 10 cycles at 16, a k-induction proof at 4, and the k-induction proof at 16, which is not decided yet and is listed as known failing |
+| `formal-qm` | the queue manager's lists and free list with 4 queues: its harness in simulation at 16 descriptors, a bounded check of 10 cycles and a cover run at 16, the k-induction proof at 4, and the free list's own proof at 16 |
 | `formal-node` | the node scheduler's list engine at 2 parents and 4 children: its harness in simulation three times, one of them with CIR returns left free (known failing), and the k-induction proof |
 | `formal-fifo` | proof of the FIFO cell against a reference queue at depths 1, 3 and 4 |
 | `formal-batch` | proof that a shadow batch is written whole or not at all, with a 40-cycle cover run |
@@ -115,6 +115,8 @@ mutant is built in its own copy of the tree exactly as its bench was, and
 every build goes through ccache, so a mutant compiles only the C++ files its
 fault changed. `.ci/run` installs ccache when it is missing. The wall and CPU
 time of every stage are in `build/results/times.log` (`make times`).
+`make formal-qm-long` runs the queue manager's k-induction proof at 16
+descriptors, which takes about half an hour, outside CI.
 `make synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
 UNIT=<module>` synthesizes one module alone. `make test-shaping` runs the
 shaping measurements that are too long for CI on the top-level build, and
@@ -139,12 +141,12 @@ shaping measurements that are too long for CI on the top-level build, and
 | The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 1 Gb/s subscriber with 64 B and a 1,500 B burst at 0.9726 | `make test-shaping` (`shape_range_fast_short_tick`) |
 | Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0003) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum, 9,216 B packets and a 1,500 B burst | within 1% | 1.0000, 1.0000, 1.0000 | `make test-top` (`shape_empty_rounds`) |
-| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 1.0011 of the offered load carried, 10 Mb/s ones at 1.0000 to 1.0002, 120 Mb/s ones at 1.0000 to 1.0007. Per slot: 0.7147 sent, 0.2694 idle, 0.0148 stale heads, 0.0010 empty, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
+| One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 1.0008 of the offered load carried, 10 Mb/s ones at 0.9999 to 1.0001, 120 Mb/s ones at 1.0001 to 1.0007. Per slot: 0.7145 sent, 0.2700 idle, 0.0142 stale heads, 0.0013 empty, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
 | Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0000, and 1.0000 over the long run | `make test-top` (`shape_committed_refill`), `make test-shaping` (`shape_committed_refill_full`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
 | Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
-| Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles (21 departures left a bucket spent) | `make test-top` (`throughput_shaped`) |
+| Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
 | Meter green and yellow bytes against RFC 2698, same run, PIR 100 Gb/s | within 1% | 0.9988 | `make test-admit` (`meter_blind_mark`) |
@@ -166,17 +168,27 @@ Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
 at its reduced size (see the microarchitecture notes). Slack is to flop and to
 macro data pins after the synthesis buffers are replaced by the flow's
-pre-placement buffering. The full product top was synthesized three times.
-The latest run is of the tree as it stood before the rework of the node
-scheduler and the shaper, and took 2 hours 46 minutes in Yosys, 89% of it in
-ABC. The rework and the other changes of this release have not been
-synthesized.
-No run has a failing data path before placement. The worst path of the
-latest run to a flop starts at a register-file macro of the subscriber map in
-the node scheduler and ends at a bypass register of its flag RAM.
+pre-placement buffering. The full product top was synthesized four times.
+The latest run is of the tree with the reworked node scheduler and the
+512-slot hashed shaper wheel that came before the present 4,096-slot wheel,
+and took 2 hours 7 minutes in Yosys and 30 minutes in the timing hook, with a
+peak of 5.3 GB. The flow's own post-synthesis metrics step was stopped after
+the hook had written its reports. The 4,096-slot wheel and the node scheduler changes that
+followed it have not been synthesized at full size.
+
+The latest run fails timing by 2,035 ps to flops and 1,249 ps to macro pins.
+Every one of the ten worst flop endpoints starts at the list apply record of
+the group list (`u_node_sched.u_group_list.record_apply`) and ends at the
+in-flight charge of the head or second group in the pick
+(`u_pipe.u_choose.group_head_charge_q`, `group_second_charge_q`). Every one of
+the ten worst macro endpoints starts at the subscriber flag RAM of the node
+scheduler and ends at the write data of the hashed wheel's word RAM in the
+subscriber shaper level. The S4 loop from the class-state RAM to the link RAM
+misses by 67 ps. The earlier runs had no failing data path.
 
 | Top | Cells | Area (um2) | Macros | Slack to flops | Slack to macros | Make target |
 |---|---|---|---|---|---|---|
+| `tu_tm`, reworked node scheduler, 512-slot hashed wheel | 622,638 | 1,369,145 | 3,251 | −2,035.0 ps | −1,248.6 ps | `make synth` |
 | `tu_tm`, before the rework of the node scheduler and shaper | 530,913 | 1,317,730 | 3,106 | +134.9 ps | +81.2 ps | `make synth` |
 | `tu_tm`, every unit, before the node lists moved into RAM | 630,157 | 1,329,116 | 3,105 | +97.4 ps | +104.0 ps | `make synth` |
 | `tu_tm`, without the shaper engine | 497,166 | 1,266,727 | 2,943 | +149.0 ps | +144.8 ps | `make synth` |
@@ -189,7 +201,7 @@ the node scheduler and ends at a bypass register of its flag RAM.
 The layout top was synthesized once, before the hook replaced the synthesis
 buffers, so its slack figures keep the chained synthesis buffers.
 
-No layout has been run. The whole layout top `tu_tm_layout` (32
+The whole layout top `tu_tm_layout` (32
 subscribers, 4 classes, 2 groups, 16 ports, 512 descriptors, 32 meters and 2
 threshold and 2 WRED profiles, set in `TuLayoutCfg` of the package) comes to
 about 357,000 cells by a word-level estimate (`make layout-stat`), because
@@ -201,5 +213,13 @@ pnr UNIT=<run>` runs one). The three shaper levels are runs of one top,
 run's cells, area, worst setup and hold slack per corner, DRC count and
 unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
 netlist-reset` check a layout netlist in simulation and from X in Icarus.
-None of these has been run yet (see the known issues).
+One run has been made so far, the configuration unit, which routed clean at
+both corners in 39 minutes (`make pnr UNIT=tu_cfg_layout`):
+
+| Run | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `tu_cfg_layout` | 12,236 | 1,494.0 | +21.9 ps | +22.2 ps | +279.5 ps | +36.2 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
+
+The other runs, `make netlist-smoke` and `make netlist-reset` have not been
+run yet (see the known issues).
 
