@@ -99,9 +99,16 @@ with the state seed of ``make test-top``.
   find in the forwarding itself. That change has not been synthesized. The S4 loop at product size misses by 67 ps. The
   4,096-slot wheel that replaced the hashed one and the node scheduler
   changes merged after that run have not been synthesized at full size.
-- Only one layout run has been made, ``tu_cfg_layout`` (``make pnr
-  UNIT=tu_cfg_layout``), which routed with no DRC violation and no
-  negative slack at either corner. The whole layout top comes to about 357,000 cells
+- Two layout runs have been made. ``tu_cfg_layout`` (``make pnr
+  UNIT=tu_cfg_layout``) routed with no DRC violation and no negative slack
+  at either corner. ``tu_port_layout`` (``make pnr UNIT=tu_port_layout``)
+  routed with no DRC violation but misses setup at the slow corner by 221
+  ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gives
+  that S5 credit check 500 ps between its input and output budgets, and it
+  takes 720 ps. Either the split of the S5 path among the class scheduler,
+  the node scheduler and the port changes, which needs the node
+  scheduler's run to confirm its side, or the check is cut by a register.
+  Neither was done. The whole layout top comes to about 357,000 cells
   by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
   most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
   lays out the units one at a time at the layout sizes (see the layout notes

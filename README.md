@@ -213,12 +213,17 @@ pnr UNIT=<run>` runs one). The three shaper levels are runs of one top,
 run's cells, area, worst setup and hold slack per corner, DRC count and
 unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
 netlist-reset` check a layout netlist in simulation and from X in Icarus.
-One run has been made so far, the configuration unit, which routed clean at
-both corners in 39 minutes (`make pnr UNIT=tu_cfg_layout`):
+Two runs have been made so far. The configuration unit routed clean at both
+corners in 39 minutes. The port unit routed with no DRC violation in 30
+minutes but misses setup at the slow corner on its S5 credit check, from
+`credit_check_i` (input budget 1,300 ps) to `credit_ok_o` (output budget 700
+ps), whose 720 ps of logic do not fit the 500 ps that the SDC's first split of
+that path leaves it:
 
 | Run | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `tu_cfg_layout` | 12,236 | 1,494.0 | +21.9 ps | +22.2 ps | +279.5 ps | +36.2 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
+| `tu_port_layout` | 13,760 | 1,522.0 | −220.9 ps | +28.0 ps | +147.6 ps | +36.5 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
 
 The other runs, `make netlist-smoke` and `make netlist-reset` have not been
 run yet (see the known issues).
