@@ -391,7 +391,6 @@ module tu_node_insert
         end
         OpSubEvent: begin
           sub_ins_commit   = 1'b1;
-          arrival[op_port] = sub_ins_became_live_i[TierStrict];
           case (op_q.event_info.kind)
             ShaperPirSpent: sub_ins_wheel_set = 1'b1;
             ShaperPirReturn: begin
@@ -568,8 +567,18 @@ module tu_node_insert
   // its port. The port's hold ends at that edge and S1 takes the port one slot later.
   // A wheel return that brings strict work back counts as an arrival too, or a credit hold
   // raised while the node was spent would keep its strict packet waiting.
+  logic [MaxPorts-1:0] event_arrival;
   logic [MaxPorts-1:0] group_arrival;
   logic [MaxPorts-1:0] arrival_q;
+
+  // Kept out of the op decode above, whose list commit returns as became_live, so that
+  // the simulator sees no loop through one process.
+  always_comb begin
+    event_arrival = '0;
+    if (!phase_i && op_valid_q && op_q.kind == OpSubEvent) begin
+      event_arrival[op_port] = sub_ins_became_live_i[TierStrict];
+    end
+  end
 
   always_comb begin
     group_arrival = '0;
@@ -582,7 +591,7 @@ module tu_node_insert
     if (!rst_ni) begin
       arrival_q <= '0;
     end else begin
-      arrival_q <= arrival | group_arrival;
+      arrival_q <= arrival | event_arrival | group_arrival;
     end
   end
 
