@@ -51,19 +51,10 @@ with the state seed of ``make test-top``.
   to 1.0007. Per slot, 0.0142 pop a stale head (limit 0.02), 0.2700 are
   idle and none is squashed. On the 512-slot wheel the same tree gave
   0.0246 stale-head slots before the S2 change and 0.0143 after it.
-- ``batch_group_returns`` (design-review finding B1): 19 of 200 commits of a
-  group-map entry end with result 2, and 18 more end with result 1 where the
-  model found every backlogged subscriber of the group on the wheel, with
-  returns due after the ``BATCH_CMD`` write (5 and 2 before the wheel walked
-  512 slots). Each result 1 of that kind had a return due 25 to 38 cycles
-  after the write, inside a commit of 45 to 48 cycles, and each of the 14
-  commits with result 2 that the model had decided as written had one due 37
-  to 52 cycles after the write, inside a commit of 60 cycles. The check
-  passes, a wheel return links a subscriber into the group during the commit,
-  and the write of the group map is refused (``write_answered_as_checked``
-  fires), or the return comes before the check. The fix is for the node
-  scheduler to hold those insertions while ``batch_hold`` is high, as the
-  shadow batch notes state. That hold is not built yet.
+- ``batch_group_returns`` (design-review finding B1) passes now that the
+  node scheduler holds insertions during a commit: 200 commits, 166 written,
+  34 refused, none with result 2, and 108 with a return due inside the
+  commit (the coverage build of ``make ci``).
 - ``shape_spent_writes``: a map write of a node that waits on the wheel after
   a PIR spend ends with result 2. Subscriber 40, idle after one 9,216 B packet
   spent its 1 Gb/s bucket, cannot be moved to group 6, and group 7, spent the
@@ -435,21 +426,6 @@ Verification gaps
        - 332
        - about 330
 
-- Mutant row ``m40`` (``tu_shaper_level``, ``dec_write`` with ``||`` for
-  ``&&``) survives its case ``exact_check`` since the wheel rework, so the
-  mutant table misses its rule of every row killed, proved equivalent or
-  among at most two waivers. The row is listed in
-  ``dv/tests/known_failing.txt``, which ``make mutants`` reads as it does for a
-  bench case, so that CI runs. The fault makes every op in the last stage count
-  as a decision write, which drops more refresh and wheel visits of the same
-  node and delays their returns. Before the rework it was killed by a PIR
-  return 27 cycles late against the bound of 26. With the 4,096-slot wheel
-  and the fault, ``exact_check`` returns within 17 cycles, every case of the
-  shaper bench passes, and so do the top-level tests ``shape_strict_wait``,
-  ``shape_rate_change``, ``throughput_shaped``, ``shape_sibling_control``,
-  ``shape_committed`` and ``shape_rates``. A killed visit is armed again at
-  once, so its only effect we found is a return a few slots later, inside
-  the return bound. It needs a new test, because the two waivers are taken.
 - The queue-manager proof at the 16 descriptors of the requirements takes
   1,852 s (1,807 s CPU), so it runs outside CI in ``make formal-qm-long``.
   CI proves the same properties at 4 descriptors and the free list alone at
