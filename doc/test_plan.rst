@@ -2007,7 +2007,8 @@ rework and have not been repeated.
      - 0 cycles over or less, four or more packets of the first sweep
        meeting a spending bulk packet, eight or more placed in the 8 cycles
        before the flip, port quiet 624 cycles or less
-       - RESULT_STRICT_BULK
+     - 299 cycles inside the bound at worst, 8 packets of the first sweep,
+       17 placed, 524 cycles
      - ``make test-top``
    * - ``throughput`` with every shaper at its open reset entry
      - 1 enqueue and 1 dequeue per 2 cycles
