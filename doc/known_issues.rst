@@ -372,8 +372,8 @@ Verification gaps
 
 - ``.ci/run`` on a clean clone took 2,824 s (47 minutes) and 9,149 CPU
   seconds on an 8-core, 24 GiB machine that was also running layouts, proofs
-  and other builds (load 9 to 25). Every target passed except ``mutants``
-  (``m40``, below). The same 8 cores alone should take about 25 minutes,
+  and other builds (load 9 to 25). Every target passed except ``mutants``,
+  where ``m40`` survived (it is killed on the present tree). The same 8 cores alone should take about 25 minutes,
   but that has not been shown, and no run was made on 2 cores. From the CPU
   seconds, with the time the undecided proof of ``formal-qm`` spends in a
   solver that ``time`` does not count, we expect about 85 minutes there.

@@ -1783,7 +1783,7 @@ floor of the check.
    * - Mutant rows (``make mutants``)
      - each killed by its case or proved equivalent, at most two waived
      - 38 killed, 5 proved equivalent by eqy, 2 waived (m04, m08) and 1
-       survived (m40, see the known issues), of 46. Row m46 left the table
+       survived (m40, killed again on the present tree), of 46. Row m46 left the table
        after that run, because a later change removed its line
 
 Results

@@ -98,7 +98,7 @@ which runs these targets:
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `test` | unit benches and the top-level tests, assertions on, from random initial state, on fixed seeds |
 | `formal-qm` | the queue manager's lists and free list with 4 queues: its harness in simulation at 16 descriptors, a bounded check of 10 cycles and a cover run at 16, the k-induction proof at 4, and the free list's own proof at 16 |
-| `formal-node` | the node scheduler's list engine at 2 parents and 4 children: its harness in simulation three times, one of them with CIR returns left free (known failing), and the k-induction proof |
+| `formal-node` | the node scheduler's list engine at 2 parents and 4 children: its harness in simulation three times, one of them with CIR returns left free, and the k-induction proof |
 | `formal-fifo` | proof of the FIFO cell against a reference queue at depths 1, 3 and 4 |
 | `formal-batch` | proof that a shadow batch is written whole or not at all, with a 40-cycle cover run |
 | `coverage` | line and branch coverage of the RTL over every run of `test`, at least 90% each, reported for each file and each unit, and every cover point hit |
@@ -156,7 +156,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Meter byte rates at the top, color-blind and color-aware, police and mark, 64 to 9,216 B | within 1% of CIR, PIR − CIR and the rest | within 0.07% for all twelve | `make test-top` (`meter_accuracy`) |
 | Dynamic limit at the top, two queues at alpha 1 and at alpha 1/4, 1,000,000 B buffer | 0.3333 and 0.1667 of the buffer each, within 1% | 0.3330 and 0.1665 | `make test-top` (`admit_dynamic_limit`) |
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
-| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 47 min (2,824 s, 9,149 CPU s) on an 8-core, 24 GiB machine shared with other builds at load 9 to 25, every target passing but `mutants` (m40 survives); 2 cores not run, about 85 min expected from the CPU time | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 47 min (2,824 s, 9,149 CPU s) on an 8-core, 24 GiB machine shared with other builds at load 9 to 25, every target passing but `mutants` (m40 survived there, and is killed on the present tree); 2 cores not run, about 85 min expected from the CPU time | `.ci/run` (`make ci`) |
 
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
