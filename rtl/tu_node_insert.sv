@@ -390,7 +390,7 @@ module tu_node_insert
           end
         end
         OpSubEvent: begin
-          sub_ins_commit   = 1'b1;
+          sub_ins_commit = 1'b1;
           case (op_q.event_info.kind)
             ShaperPirSpent: sub_ins_wheel_set = 1'b1;
             ShaperPirReturn: begin

@@ -501,11 +501,8 @@ module tu_shaper
   // A decision through a node held by a table command fails at port level.
   assign ok_o.port_ok  = port_ok && !subscriber_hold && !group_hold && !port_hold;
 
-  always_comb begin
-    port_o = '0;
-    port_o.pir_ok = MaxPorts'(port_pir_ok);
-    port_o.cir_ok = MaxPorts'(port_cir_ok);
-  end
+  assign port_o.pir_ok = MaxPorts'(port_pir_ok);
+  assign port_o.cir_ok = MaxPorts'(port_cir_ok);
 
   // EVENT CHANNEL
   // The two levels take turns when both have an event waiting, and an offered

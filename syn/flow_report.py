@@ -48,11 +48,10 @@ def run_figures(work, platform, design, variant):
     # The min section holds one path per group (asynchronous and clk_i), worst first
     # within a group only, so the worst of them is taken.
     hold = text.partition("report_checks -path_delay min\n")[2].partition("=====")[0]
-    find(r"^\s*([-\d.]+)\s+slack \((?:MET|VIOLATED)\)", hold, path)
-    stock["hold"] = min(
-        float(value)
-        for value in re.findall(r"^\s*([-\d.]+)\s+slack \((?:MET|VIOLATED)\)", hold, re.MULTILINE)
-    )
+    slacks = re.findall(r"^\s*([-\d.]+)\s+slack \((?:MET|VIOLATED)\)", hold, re.MULTILINE)
+    if not slacks:
+        raise ReportError(f"{path} has no hold path in its min section")
+    stock["hold"] = min(float(value) for value in slacks)
     for kind, value in stock.items():
         ours = min(figures[f"{kind} {corner}"] for corner in CORNERS)
         if abs(value - ours) > 0.15:
