@@ -313,7 +313,8 @@ Order of updates
   the output bus in different cycles of a slot and never wait for each
   other. A descriptor taken in cycle n with an empty intake FIFO is admitted
   in the slot that starts 7 or 8 cycles after n, and each descriptor still
-  in the FIFO ahead of it adds one slot. A dropped descriptor leaves as a
+  in the FIFO ahead of it and each slot held by the node scheduler (see
+  Intake holds) adds one slot. A dropped descriptor leaves as a
   discard on ``deq_valid_o`` exactly five cycles after the start of its
   admission slot. Near a boundary byte under dequeue
   traffic the exact outcome therefore depends on the cycle of the dequeue,
@@ -322,8 +323,13 @@ Order of updates
   or counted twice whatever the timing.
 
 Intake holds
-  Descriptors in the intake FIFO leave it one per slot. Only
-  ``batch_hold`` stops them, for as long as it is high. A descriptor that
+  Descriptors in the intake FIFO leave it one per slot. ``batch_hold``
+  stops them for as long as it is high. The node scheduler also stops them
+  for a single slot when activations queue up behind shaper returns, which
+  happens only while nearly every descriptor makes a queue non-empty and
+  shaped nodes return. Two such slots are always at least four slots apart,
+  so intake keeps at least three descriptors in four slots (150 M/s). A
+  descriptor that
   left the FIFO before ``batch_hold`` rose reads every profile, meter,
   threshold and WRED entry it uses within the cycle of the rise and the two
   cycles after it. A batch whose writes take effect after those three cycles
@@ -532,10 +538,9 @@ Tiers and returns
 Return lateness
   A return is late by at most 24 + 2 × n cycles after the start of its due
   step, where n counts the returns of both levels due at or before that
-  step and not yet made. The bound holds when the node scheduler accepts a
-  shaper event in every slot. Each slot in which it takes an activation or a
-  table command instead, each table command of the level and each refresh
-  of the level adds 2 cycles. The bound also needs the waits of a level to
+  step and not yet made. Activations and table commands at the node
+  scheduler add at most 6 × (n + 1) cycles to it. Each table command of the
+  level and each refresh of the level adds 2 cycles. The bound also needs the waits of a level to
   be spread, with at most 29 of them ending in any 4-step window and none
   longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at
   subscriber level and 128 at group level, plus the cycles that the
@@ -907,7 +912,20 @@ number of meters, which can happen only in a build with fewer than 4,096
 meters. A subscriber-map write for a subscriber that is backlogged or still
 has an entry in any list of its group, and a group-map write for a group that
 has an entry in any list of its port, end with result 2 and change nothing.
-Software retries them once the node has drained and been passed over. Writes
+Software retries them once the node has drained and been passed over.
+
+A node that waits on the shaper's wheel after its PIR was spent has left the
+list it was served from. When that was its only list entry, a map write of
+it passes, for a subscriber when nothing is queued for it and for a group
+whatever its subscribers hold. An entry in another list of the same parent
+stays behind until it reaches the head of that list, and the write is
+refused with result 2 until then. Such an entry is left when the node also
+had strict work beside bulk work, or moved between the committed and excess
+tiers after it was last served from the list it left. A node written while
+it waits returns from the wheel into the lists of its new group, or for a
+group under its new port, and so does every activation after the write.
+
+Writes
 to the other tables take effect between decisions whatever the traffic. The
 shadow batch checks every entry against these rules before it writes any of
 them.

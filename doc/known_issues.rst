@@ -262,8 +262,12 @@ Decision pipeline
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
 - A subscriber-map write checks the node scheduler's own state only, so an
-  activation still inside the queue manager is not seen. Refusal for a
-  remaining stale entry is not tested directly.
+  activation still inside the queue manager is not seen.
+- A group-map write of a group whose backlogged subscribers are all parked
+  passes, as the interface states. The drain of the old port's pause list
+  then reads the group's new port, which ``a_map_port_used`` in
+  ``tu_node_insert`` flags. This was found by reading the design and no test
+  makes it.
 - Class deficits saturate at 2^17 − 1 B. Serving a strict class clears its
   deficit.
 - A class table write waits while a fast-forward decision of its subscriber
@@ -295,11 +299,18 @@ Shaper engine
   record of a node in excess that is sent in every two or three slots is
   then retried in every free service slot of its level, and its CIR return
   waits until a visit falls between two of its decisions.
-- Shaper events take the insertion channel only in slots without an
-  activation or a table command, and nothing bounds how long that can last.
-  While the channel takes no events, returns and shaper table commands wait
-  (the refresh sweep does not), and every such slot adds 2 cycles to the
-  return lateness.
+- A shaper event waits at most three slots for activations and table
+  commands and then takes the next slot, and the activation it passes over
+  waits in the node scheduler's FIFO. With an activation in nearly every slot
+  and returns due, that FIFO holds up to six activations, so the activation
+  of a strict packet can wait behind five others and two returns, about
+  14 cycles more than it did when activations went first. The strict-wait
+  bound of 48 cycles can be missed in that case. The intake hold that keeps
+  the FIFO bounded also moves the admission slot of later descriptors by one
+  slot, so a test that predicts admission slots must allow for it.
+- Table commands at the node scheduler wait behind activations, so a table
+  command has no bound on its wait while an activation arrives in every
+  slot, as before.
 - The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
   leaves every stored step rate as it is, so software rewrites every rate
   after it.

@@ -84,7 +84,8 @@ Enqueue path
      - Work
    * - E1 intake
      - admit
-     - pop one beat from the intake FIFO (not while ``batch_hold`` is high),
+     - pop one beat from the intake FIFO (not while ``batch_hold`` or the
+       node scheduler's ``activation_hold_o`` is high),
        check length and queue, read the queue profile, step the LFSR, send
        ``map_req`` to the node scheduler
    * - E2 meter
@@ -788,16 +789,76 @@ Port tiers
   port's excess tier, if it has work, for the next four slots, the time
   those decisions need to reach their list applies.
 
+Insertion order
+  The channel takes one operation per slot, in phase 1, in this order:
+
+  #. a shaper event that has been passed over in three slots,
+  #. an activation,
+  #. a table command,
+  #. a shaper event,
+  #. a pause drain.
+
+  An event's age counts the slots in which it was valid at the channel and
+  another operation was taken. It goes back to zero when the event is taken
+  and does not count while ``batch_hold`` holds events. A return therefore
+  waits at most three slots for activations and table commands, and two
+  events are taken ahead of an activation at least four slots apart.
+
+  Activations wait in an eight-entry FIFO. An event taken ahead of a waiting
+  activation adds one entry to the backlog, which clears in the next slot
+  that brings no activation. When such an event is taken with three or more
+  activations in the FIFO, the channel raises ``activation_hold_o`` for the
+  next cycle, which is phase 0 of the next slot. Admission pops no beat into
+  E1 in that phase, so the activations of the queue manager have a gap about
+  five slots later. A hold follows only an event taken ahead of an
+  activation, so holds are at least four slots apart and intake keeps three
+  slots in four (150 M/s, above 148.8 Mpps).
+
+  The FIFO depth covers the worst case, with an activation in every slot and
+  an event due in every fourth. The FIFO holds three activations when the
+  first hold is raised, and until its gap arrives six slots later at most two
+  more events are taken ahead of activations, so it never holds more than
+  six. The gap of each later hold arrives before a third event is taken.
+  ``a_activation_fifo`` checks that no activation meets a full FIFO.
+
+  Table commands keep their place behind activations. They take no slot
+  ahead of a waiting activation, so they give intake no hold.
+
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
   shaper event and no pause drain, and from the 24th cycle of the hold no
   activation, so no node is linked into a list that a tree-map check has
   read. Table commands still pass. The held events wait in the shaper's
   event queues and the pause lists, and the activations in the channel's
-  four-entry FIFO, and all of them go in order once the hold drops. The
-  activations of enqueues that were in flight when the hold rose are taken
-  in its first 24 cycles, ahead of the first check at 32 cycles, because
-  intake is held from the first cycle.
+  FIFO, and all of them go in order once the hold drops. The activations of
+  enqueues that were in flight when the hold rose are taken in its first 24
+  cycles, ahead of the first check at 32 cycles, because intake is held from
+  the first cycle and events are not taken. The FIFO holds at most six
+  activations when the hold rises and about five more reach it, so they
+  need 11 slots (22 cycles).
+
+Tree-map checks
+  A subscriber-map write is refused with code 2 while the subscriber has an
+  entry in any list, is listed in any tier, is parked or is on a pause list.
+  A group-map write is refused while the group has an entry in any list of
+  its port. The wheel flag does not count, and a group's own subscriber lists
+  do not count either. A node spent at its list apply is popped from the
+  list it was served from, so a node that waits on the wheel with nothing
+  else listed can be moved.
+
+  The decisions still in flight through a node when it is spent do not need
+  a check of their own. A held pick keeps the child's entry set until its
+  list apply, so a node whose restore could push it back into the old
+  parent's list is refused. A younger decision that was not held is
+  squashed at S5 for the PIR of the spent node, or is an empty class
+  decision, whose list apply writes only the child's flags and the old
+  parent's lists and links nothing while the wheel flag is set.
+
+  The next insertion of the node reads the new map, so its wheel return or
+  an activation links it under the new parent, and a group return links the
+  group into the lists of its new port. The write is taken in the phase 0
+  that commits its op, and an op taken in the phase 1 that follows reads the
+  map RAM after it.
 
 Slot outcome
   Every slot carries an outcome token from S1 to S7, next to the decision
