@@ -539,7 +539,8 @@ Return lateness
   A return is late by at most 24 + 2 × n cycles after the start of its due
   step, where n counts the returns of both levels due at or before that
   step and not yet made. Activations and table commands at the node
-  scheduler add at most 6 × (n + 1) cycles to it. Each table command of the
+  scheduler add at most 6 cycles for each return that the bound counts and
+  6 cycles for the return itself. Each table command of the
   level and each refresh of the level adds 2 cycles. The bound also needs the waits of a level to
   be spread, with at most 29 of them ending in any 4-step window and none
   longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at

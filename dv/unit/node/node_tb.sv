@@ -306,12 +306,36 @@ module node_tb;
   endfunction
 
   // ACTIVATIONS
-  // One per slot, as the queue manager raises them.
+  // One per slot, as the queue manager raises them. An intake slot held by the node
+  // scheduler leaves a gap IntakeSlots slots later, the depth of the enqueue path. A filler
+  // queue, when set, repeats its activation in every slot without a real one.
+  localparam int IntakeSlots = 5;
+  logic activation_hold;
+  assign activation_hold = 1'b0;
+  logic [IntakeSlots-1:0] intake_taken;
+  int filler_queue;
+  longint intake_holds;
+  longint last_hold_slot;
+
   always @(posedge clk) begin
     activation_valid <= 1'b0;
-    if (rst_n && init_done && phase_q && pending_activations.size() != 0) begin
-      activation_valid <= 1'b1;
-      activation.queue <= queue_t'(pending_activations.pop_front());
+    if (!rst_n) begin
+      intake_taken <= '1;
+    end else if (!phase_q) begin
+      intake_taken <= {intake_taken[IntakeSlots-2:0], !activation_hold};
+      if (activation_hold) begin
+        check(intake_holds == 0 || cycle >= last_hold_slot + 8, "intake held twice in four slots");
+        intake_holds++;
+        last_hold_slot = cycle;
+      end
+    end else if (init_done && intake_taken[IntakeSlots-1]) begin
+      if (pending_activations.size() != 0) begin
+        activation_valid <= 1'b1;
+        activation.queue <= queue_t'(pending_activations.pop_front());
+      end else if (filler_queue >= 0) begin
+        activation_valid <= 1'b1;
+        activation.queue <= queue_t'(filler_queue);
+      end
     end
   end
 
@@ -563,6 +587,9 @@ module node_tb;
       cir_spent[n] = 1'b0;
     end
     pending_activations.delete();
+    filler_queue = -1;
+    intake_holds = 0;
+    last_hold_slot = 0;
     for (int s = 0; s < SubscriberCount; s++) begin
       for (int c = 0; c < ClassSlots; c++) begin
         queues[s][c].delete();
@@ -2293,6 +2320,365 @@ module node_tb;
   endtask
 
   // CASE SELECTION
+  // MAP WRITES OF WAITING NODES
+  // Spends one packet's worth of a node's PIR bucket and leaves the bucket empty, so the
+  // node waits on the wheel until the bench refills it.
+  task automatic spend_node(int node, int sub, int packets, int class_id = 0);
+    int waited;
+    shaped.push_back(node);
+    pir_on[node] = 1'b1;
+    pir_rate[node] = 0;
+    pir_burst[node] = 1500 * Milli;
+    pir_bucket[node] = 300 * Milli;
+    for (int i = 0; i < packets; i++) enqueue(sub, class_id, 1000);
+    waited = 0;
+    while (!on_wheel[node] && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(on_wheel[node], $sformatf("node %0d not spent", node));
+    wait_slots(20);
+  endtask
+
+  // Commits per port, for the case under way.
+  longint port_sends[PortCount];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (port_sends[p]) port_sends[p] <= 0;
+    end else if (commit_valid && commit.kind == DecSend) begin
+      port_sends[int'(commit.port)%PortCount] <= port_sends[int'(commit.port)%PortCount] + 1;
+    end
+  end
+
+  // A subscriber with nothing queued and a group with a subscriber still queued, each
+  // waiting on the wheel, are moved, and come back under their new parent.
+  task automatic test_spent_map_write();
+    table_status_e status;
+    logic [127:0] data;
+    int sub;
+    int target;
+    int group;
+    int group_sub;
+    longint sends_before;
+    reset_dut();
+
+    // SUBSCRIBER
+    sub = SubsPerGroup + 6;  // group 1, port 1
+    target = 6;  // port 2
+    spend_node(sub, sub, 1);
+    check(dut.u_subscriber_list.flags_model[sub].wheel
+          && dut.u_subscriber_list.flags_model[sub].entry == '0
+          && dut.u_subscriber_list.flags_model[sub].listed == '0,
+          "spent subscriber not waiting outside every list");
+    set_group(sub, target, status);
+    check(status == TableOk, "map write of a waiting subscriber refused");
+    enqueue(sub, 1, 200);
+    enqueue(sub, 1, 200);
+    wait_slots(50);
+    check(sent_packets[sub][1] == 0, "waiting subscriber served");
+    sends_before = port_sends[port_of_group[target]];
+    pir_bucket[sub] = 1500 * Milli;
+    drain_all(4000);
+    check(sent_packets[sub][1] == 2, "moved subscriber not served after its return");
+    check(port_sends[port_of_group[target]] == sends_before + 2,
+          "moved subscriber not served on the port of its new group");
+
+    // GROUP
+    group = 3;  // port 3
+    group_sub = group * SubsPerGroup + 5;
+    spend_node(group_node(group), group_sub, 3);
+    check(queues[group_sub][0].size() == 2, "group spent with the wrong backlog");
+    table_access(TableGroupMap, group, 1'b1, 128'(1), status, data);
+    check(status == TableOk, "map write of a waiting group refused");
+    if (status == TableOk) port_of_group[group] = 1;
+    wait_slots(50);
+    check(queues[group_sub][0].size() == 2, "waiting group served");
+    sends_before = port_sends[port_of_group[group]];
+    pir_rate[group_node(group)] = 2000 * Milli;
+    pir_bucket[group_node(group)] = 1500 * Milli;
+    drain_all(4000);
+    check(port_sends[port_of_group[group]] == sends_before + 2,
+          "moved group not served on its new port");
+    finish_test("spent_map_write");
+  endtask
+
+  // The return of a waiting node is offered on each cycle around the commit of its map
+  // write, and on the cycle of the commit itself. A group return that commits first links
+  // the group under its old port and refuses the write; either way the node is served
+  // where the answer says.
+  int return_node;
+  bit return_at_commit;
+  longint return_commit_meets;
+
+  always @(negedge clk) begin
+    if (return_at_commit && (dut.u_insert.map_we || dut.u_insert.group_map_we)) begin
+      pir_bucket[return_node] = 1500 * Milli;
+      events.push_back(shaper_event_of(ShaperPirReturn, return_node, bound_of(return_node)));
+      on_wheel[return_node] = 1'b0;
+      return_at_commit = 1'b0;
+      return_commit_meets++;
+    end
+  end
+
+  task automatic test_spent_map_same_cycle();
+    table_status_e status;
+    logic [127:0] data;
+    int sub;
+    int group;
+    int group_sub;
+    int refused;
+    reset_dut();
+    return_commit_meets = 0;
+    refused = 0;
+    for (int level = 0; level < 2; level++) begin
+      for (int offset = -1; offset < 8; offset++) begin
+        int target;
+        int node;
+        sub = SubsPerGroup + 10;  // group 1 at first
+        group = 2;
+        group_sub = group * SubsPerGroup + 7;
+        node = level == 0 ? sub : group_node(group);
+        spend_node(node, level == 0 ? sub : group_sub, level == 0 ? 1 : 2);
+        // The model's wheel stays off, so the case places the return itself.
+        shaped.delete();
+        return_node = node;
+        return_at_commit = offset < 0;
+        fork
+          begin
+            if (offset >= 0) begin
+              repeat (offset) @(posedge clk);
+              pir_bucket[node] = 1500 * Milli;
+              events.push_back(shaper_event_of(ShaperPirReturn, node, bound_of(node)));
+              on_wheel[node] = 1'b0;
+            end
+          end
+          begin
+            if (level == 0) begin
+              target = group_of_sub[sub] == 1 ? 9 : 1;
+              set_group(sub, target, status);
+              check(status == TableOk, "map write of an idle subscriber refused");
+            end else begin
+              target = port_of_group[group] == 2 ? 0 : 2;
+              table_access(TableGroupMap, group, 1'b1, 128'(target), status, data);
+              check(status inside {TableOk, TableBusy}, "group map write answered wrongly");
+              if (status == TableOk) port_of_group[group] = target;
+              else refused++;
+            end
+          end
+        join
+        repeat (4) @(posedge clk);
+        if (return_at_commit) begin
+          // A refused write commits nothing, so the return comes after it.
+          return_at_commit = 1'b0;
+          pir_bucket[node] = 1500 * Milli;
+          events.push_back(shaper_event_of(ShaperPirReturn, node, bound_of(node)));
+          on_wheel[node] = 1'b0;
+        end
+        pir_rate[node] = 2000 * Milli;
+        shaped.push_back(node);
+        if (level == 0) begin
+          enqueue(sub, 2, 300);
+        end
+        drain_all(4000);
+        pir_on[node] = 1'b0;
+        shaped.delete();
+      end
+    end
+    $display("node: spent_map_same_cycle %0d returns met a commit, %0d group writes refused",
+             return_commit_meets, refused);
+    check(return_commit_meets == 2, "no return offered in the cycle of a map commit");
+    finish_test("spent_map_same_cycle");
+  endtask
+
+  // A shadow batch checks and then writes the map of a waiting subscriber and of the
+  // group it moves to, while the subscriber's return falls due under the hold.
+  task automatic test_spent_map_batch();
+    table_status_e status;
+    logic [127:0] data;
+    int sub;
+    int target;
+    longint sends_before;
+    reset_dut();
+    sub = 2 * SubsPerGroup + 3;  // group 2, port 2
+    target = 5;  // port 1, moved to port 3
+    spend_node(sub, sub, 1);
+    control.batch_hold = 1'b1;
+    wait_slots(16);
+    table_access(TableSubscriberMap, sub, 1'b1, 128'(target), status, data, 1'b1);
+    check(status == TableOk, "check of a waiting subscriber refused");
+    table_access(TableGroupMap, target, 1'b1, 128'(3), status, data, 1'b1);
+    check(status == TableOk, "check of an idle group refused");
+    pir_bucket[sub] = 1500 * Milli;
+    wait_slots(20);
+    check(dut.u_subscriber_list.flags_model[sub].wheel, "return taken under the batch hold");
+    set_group(sub, target, status);
+    check(status == TableOk, "map write of a waiting subscriber refused after its check");
+    table_access(TableGroupMap, target, 1'b1, 128'(3), status, data);
+    check(status == TableOk, "group map write refused after its check");
+    if (status == TableOk) port_of_group[target] = 3;
+    control.batch_hold = 1'b0;
+    wait_slots(20);
+    check(!dut.u_subscriber_list.flags_model[sub].wheel, "return lost after the batch hold");
+    sends_before = port_sends[3];
+    pir_rate[sub] = 2000 * Milli;
+    enqueue(sub, 4, 400);
+    drain_all(4000);
+    check(port_sends[3] == sends_before + 1, "moved subscriber not served on its new port");
+    finish_test("spent_map_batch");
+  endtask
+
+  // A subscriber moved to the excess tier and back keeps a stale excess entry behind a
+  // sibling that a committed subscriber holds out of service. Spent and idle, it is
+  // refused while that entry stands and moved once the entry is popped.
+  task automatic test_spent_map_stale_entry();
+    table_status_e status;
+    int sub;
+    int sibling;
+    int committed;
+    reset_dut();
+    sub = 4 * SubsPerGroup + 2;  // group 4, port 0
+    sibling = sub + 1;
+    committed = sub + 2;
+    control.dequeue_enable = 1'b0;
+    shaped.push_back(sub);
+    pir_on[sub] = 1'b1;
+    pir_rate[sub] = 0;
+    pir_burst[sub] = 1500 * Milli;
+    pir_bucket[sub] = 300 * Milli;
+    for (int i = 0; i < 4; i++) enqueue(committed, 0, 1500);
+    for (int i = 0; i < 4; i++) enqueue(sibling, 0, 1500);
+    enqueue(sub, 0, 1000);
+    wait_slots(20);
+    events.push_back(shaper_event_of(ShaperCirSpent, sibling));
+    events.push_back(shaper_event_of(ShaperCirSpent, sub));
+    events.push_back(shaper_event_of(ShaperCirReturn, sub));
+    wait_slots(20);
+    check(dut.u_subscriber_list.flags_model[sub].entry[TierExcess],
+          "no excess entry left by the tier moves");
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[committed][0].size() < 4) enqueue(committed, 0, 1500);
+        end
+      end
+      begin
+        control.dequeue_enable = 1'b1;
+        while (!on_wheel[sub] || queues[sub][0].size() != 0) @(posedge clk);
+        wait_slots(20);
+      end
+    join_any
+    check(dut.u_subscriber_list.flags_model[sub].entry[TierExcess]
+          && dut.u_subscriber_list.flags_model[sub].listed == '0,
+          "spent subscriber without its stale excess entry");
+    set_group(sub, 9, status);
+    check(status == TableBusy, "map write of a subscriber with a stale entry accepted");
+    disable refill;
+    wait_slots(400);
+    check(!dut.u_subscriber_list.flags_model[sub].entry[TierExcess], "stale entry not popped");
+    check(on_wheel[sub], "subscriber returned early");
+    set_group(sub, 9, status);
+    check(status == TableOk, "map write refused after the stale entry was popped");
+    pir_rate[sub] = 2000 * Milli;
+    enqueue(sub, 0, 500);
+    drain_all(20000);
+    check(sent_packets[sub][0] == 2, "moved subscriber not served");
+    finish_test("spent_map_stale_entry");
+  endtask
+
+  // RETURNS BEHIND ACTIVATIONS
+  // An activation in every slot while PIR-limited subscribers spend and return. Every
+  // event must be taken within four slots of reaching the head of the shaper's queue.
+  localparam int EventWaitCycles = 8;
+  bit track_event_waits;
+  longint event_head_cycle;
+  longint event_wait_worst;
+  longint events_taken;
+  longint events_late;
+  int event_queue_deepest;
+
+  always @(posedge clk) begin
+    if (rst_n && track_event_waits) begin
+      if (events.size() > event_queue_deepest) event_queue_deepest = events.size();
+      if (shaper_event_valid && shaper_event_ready) begin
+        if (cycle - event_head_cycle > event_wait_worst) event_wait_worst = cycle - event_head_cycle;
+        if (cycle - event_head_cycle > EventWaitCycles) events_late++;
+        events_taken++;
+        event_head_cycle = cycle + 1;
+      end else if (!shaper_event_valid) begin
+        event_head_cycle = cycle + 1;
+      end
+    end
+  end
+
+  task automatic test_returns_behind_activations();
+    int subs[16];
+    int filler;
+    longint bytes;
+    longint rate_sum;
+    longint start;
+    longint activations_before;
+    real carried;
+    reset_dut();
+    filler = 3 * SubsPerGroup;  // group 3, port 3
+    for (int i = 0; i < 16; i++) subs[i] = i;  // group 0, port 0
+    rate_sum = 0;
+    foreach (subs[i]) begin
+      shaped.push_back(subs[i]);
+      pir_on[subs[i]] = 1'b1;
+      pir_rate[subs[i]] = 1500 + 20 * i;
+      pir_burst[subs[i]] = 1500 * Milli;
+      pir_bucket[subs[i]] = longint'(1 + (i * 997) % 1500) * Milli;
+      rate_sum += pir_rate[subs[i]];
+    end
+    event_wait_worst = 0;
+    events_taken = 0;
+    events_late = 0;
+    event_queue_deepest = 0;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (subs[i]) if (queues[subs[i]][0].size() < 8) enqueue(subs[i], 0, 64);
+          if (queues[filler][0].size() < 8) enqueue(filler, 0, 64);
+        end
+      end
+      begin
+        wait_slots(200);
+        filler_queue = filler * ClassSlots;
+        track_event_waits = 1'b1;
+        event_head_cycle = cycle;
+        wait_slots(1000);
+        bytes = 0;
+        foreach (subs[i]) bytes -= charged_bytes[subs[i]];
+        activations_before = intake_holds;
+        start = cycle;
+        wait_slots(20000);
+        foreach (subs[i]) bytes += charged_bytes[subs[i]];
+        if (events.size() != 0 && cycle - event_head_cycle > EventWaitCycles) events_late++;
+        track_event_waits = 1'b0;
+        filler_queue = -1;
+      end
+    join_any
+    disable refill;
+    carried = real'(bytes) * Milli / (real'(rate_sum) * real'(cycle - start));
+    $display("node: returns_behind_activations %0d events, worst wait %0d cycles, %0d late, queue %0d deep, %0d intake holds, %f of the PIR carried",
+             events_taken, event_wait_worst, events_late, event_queue_deepest,
+             intake_holds - activations_before, carried);
+    check(events_taken > 1000, "too few returns in the window");
+    check(events_late == 0, "shaper event waited more than four slots at the head");
+    check(carried >= 0.99, "returning subscribers below 99% of their PIR");
+    begin
+      int list[];
+      list = new[17];
+      foreach (subs[i]) list[i] = subs[i];
+      list[16] = filler;
+      clear_queues(list);
+    end
+    finish_test("returns_behind_activations");
+  endtask
+
   // +CASE=<name> runs only the named case.
   string case_name;
   bit case_given;
@@ -2349,6 +2735,11 @@ module node_tb;
     if (selected("quantum_lowered")) test_quantum_lowered();
     if (selected("resume_next")) test_resume_next();
     if (selected("resume_share")) test_resume_share();
+    if (selected("spent_map_write")) test_spent_map_write();
+    if (selected("spent_map_same_cycle")) test_spent_map_same_cycle();
+    if (selected("spent_map_batch")) test_spent_map_batch();
+    if (selected("spent_map_stale_entry")) test_spent_map_stale_entry();
+    if (selected("returns_behind_activations")) test_returns_behind_activations();
     if (passed + failed == 0) begin
       $display("node: no case named %s", case_name);
       failed = 1;
