@@ -690,3 +690,82 @@ the hashed wheel alone.
        longer claim the old lag assertion.
      - ``test-wheel`` cases ``mixed_port`` and ``arm_runs`` with the lag
        assertions
+
+Map writes of waiting nodes and the insertion channel share
+-----------------------------------------------------------
+
+The change that lets a map write move a node that waits on the wheel, and
+that gives shaper events a bounded share of the node scheduler's insertion
+channel, was written into the microarchitecture and interface notes first
+and read by a reviewer who had no part in it. Each fault below was shown
+with a concrete case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - Port 0 keeps an event offered in every slot while other ports bring
+       an activation in three slots of four. Forced events leave up to six
+       activations queued, so a strict activation waits 14 cycles longer
+       and the strict wait of 48 cycles is lost.
+     - high
+     - Activations of strict work get a FIFO of their own, chosen from a
+       second copy of the strict masks, and go ahead of all but a forced
+       event. The case of strict activations alone in nearly every slot is
+       in the known issues.
+     - ``test-node`` case ``strict_behind_returns``
+   * - I2
+     - With most descriptors activating and returns at a quarter of the slot
+       rate, intake is held one slot in four, below one descriptor per
+       slot, and the held slots cannot be seen at the pins.
+     - medium
+     - None in the design, because the channel takes one operation per slot
+       and something must wait. The miss and its condition are in the known
+       issues, and the interface bounds the holds at one slot in any four
+       consecutive slots so that a model can bracket the admission slot.
+     - ``test-node`` case ``returns_behind_activations`` counts the holds
+       and checks their spacing. No test measures the throughput miss
+   * - I3
+     - Group G on the wheel is moved from port 0 to port 1 while its
+       subscriber X is parked on port 0's pause list. X waits for a release
+       of port 0, and the drain then reads port 1.
+     - medium
+     - A group-map write is also refused while the pause list of the
+       group's port holds a subscriber.
+     - ``test-node`` case ``parked_group_move``
+   * - I4
+     - The interface said a spent node has left its list, but a node pushed
+       back from the second place before its list apply, or squashed at S5
+       for its PIR, keeps an entry, and the write is refused.
+     - medium
+     - The interface lists every case in which an entry remains, and the
+       tree-map notes say when the list apply pops or unlinks a spent node.
+     - ``test-node`` case ``spent_map_stale_entry`` (an entry left by a
+       tier move)
+   * - I5
+     - A rate write that returns a waiting node at once puts an event ahead
+       of a due return that the bound does not count, a return due at the
+       start of a batch commit waits for the whole commit, and the text
+       still promised 24 cycles for a lone return.
+     - medium
+     - The activation and table-command term counts 6 cycles for each table
+       command of the level too, a return due in a commit is late by the
+       rest of the commit, and the 24 cycles hold only with no activation or
+       table command waiting.
+     - ``test-node`` cases ``returns_behind_activations`` (every event
+       within four slots) and ``batch_hold_return``
+   * - I6
+     - The shaper notes still put events behind every activation, the batch
+       drain counted nine slots, and the age of an event offered by two
+       levels in turn was not defined.
+     - low
+     - The shaper notes name the forced event, the batch notes count 12
+       slots of activations within the first 28 cycles, and the age belongs
+       to the channel and clears only on a take.
+     - none needed

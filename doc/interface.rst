@@ -313,8 +313,9 @@ Order of updates
   the output bus in different cycles of a slot and never wait for each
   other. A descriptor taken in cycle n with an empty intake FIFO is admitted
   in the slot that starts 7 or 8 cycles after n, and each descriptor still
-  in the FIFO ahead of it and each slot held by the node scheduler (see
-  Intake holds) adds one slot. A dropped descriptor leaves as a
+  in the FIFO ahead of it and each slot held by the node scheduler adds one
+  slot. The node scheduler holds at most one slot in any four consecutive
+  slots (see Intake holds). A dropped descriptor leaves as a
   discard on ``deq_valid_o`` exactly five cycles after the start of its
   admission slot. Near a boundary byte under dequeue
   traffic the exact outcome therefore depends on the cycle of the dequeue,
@@ -327,8 +328,9 @@ Intake holds
   stops them for as long as it is high. The node scheduler also stops them
   for a single slot when activations queue up behind shaper returns, which
   happens only while nearly every descriptor makes a queue non-empty and
-  shaped nodes return. Two such slots are always at least four slots apart,
-  so intake keeps at least three descriptors in four slots (150 M/s). A
+  shaped nodes return. There is at most one such slot in any four
+  consecutive slots, so intake keeps at least three descriptors in four
+  slots (150 M/s). A
   descriptor that
   left the FIFO before ``batch_hold`` rose reads every profile, meter,
   threshold and WRED entry it uses within the cycle of the rise and the two
@@ -539,16 +541,19 @@ Return lateness
   A return is late by at most 24 + 2 × n cycles after the start of its due
   step, where n counts the returns of both levels due at or before that
   step and not yet made. Activations and table commands at the node
-  scheduler add at most 6 cycles for each return that the bound counts and
-  6 cycles for the return itself. Each table command of the
+  scheduler add at most 6 cycles for the return itself, for each return
+  that the bound counts and for each table command of the level. A return
+  that falls due while a shadow-batch commit runs is late in addition by
+  the rest of the commit. Each table command of the
   level and each refresh of the level adds 2 cycles. The bound also needs the waits of a level to
   be spread, with at most 29 of them ending in any 4-step window and none
   longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at
   subscriber level and 128 at group level, plus the cycles that the
   microarchitecture notes list under Shaper engine, Return lateness. A
   return is never before its due step. A node due back within 8 steps of
-  its spend, with nothing else due, is therefore back within 24 cycles of
-  its bucket turning positive.
+  its spend, with nothing else due and no activation or table command
+  waiting, is therefore back within 24 cycles of its bucket turning
+  positive.
 
 Bound
   ``ShaperPirReturn`` and the spend result of a decision carry the PIR
@@ -915,16 +920,23 @@ has an entry in any list of its group, and a group-map write for a group that
 has an entry in any list of its port, end with result 2 and change nothing.
 Software retries them once the node has drained and been passed over.
 
-A node that waits on the shaper's wheel after its PIR was spent has left the
-list it was served from. When that was its only list entry, a map write of
-it passes, for a subscriber when nothing is queued for it and for a group
-whatever its subscribers hold. An entry in another list of the same parent
-stays behind until it reaches the head of that list, and the write is
-refused with result 2 until then. Such an entry is left when the node also
-had strict work beside bulk work, or moved between the committed and excess
-tiers after it was last served from the list it left. A node written while
-it waits returns from the wheel into the lists of its new group, or for a
-group under its new port, and so does every activation after the write.
+A group-map write is also refused with result 2 while any subscriber of the
+group's port, in whatever group, has work only in classes paused on that
+port, from the first decision that finds it so until a pause falls.
+
+A node that waits on the shaper's wheel is not busy for these rules by
+itself. A map write of it passes when the node has no entry in any list of
+its parent, for a subscriber when nothing is queued for it as well, and for
+a group whatever its subscribers hold. A node spent by its own charge
+usually leaves its list in that decision. An entry remains, and the write
+is refused with result 2 until the entry reaches the head of its list and
+is dropped, when the node was served from the second place of its list and
+another node was put ahead of it before the charge was applied, when its
+decision was refused for its PIR, when it also had strict work beside bulk
+work, or when it moved between the committed and excess tiers after it was
+last served from the list it left. A node written while it waits returns
+from the wheel into the lists of its new group, or for a group under its
+new port, and so does every activation after the write.
 
 Writes
 to the other tables take effect between decisions whatever the traffic. The

@@ -263,11 +263,9 @@ Decision pipeline
 - The pause drain serves ports in fixed priority, lowest port first.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
-- A group-map write of a group whose backlogged subscribers are all parked
-  passes, as the interface states. The drain of the old port's pause list
-  then reads the group's new port, which ``a_map_port_used`` in
-  ``tu_node_insert`` flags. This was found by reading the design and no test
-  makes it.
+- A group-map write is refused while any subscriber of the group's port is
+  parked, in whatever group, so one long pause on a port blocks every group
+  move from it.
 - Class deficits saturate at 2^17 − 1 B. Serving a strict class clears its
   deficit.
 - A class table write waits while a fast-forward decision of its subscriber
@@ -301,13 +299,18 @@ Shaper engine
   waits until a visit falls between two of its decisions.
 - A shaper event waits at most three slots for activations and table
   commands and then takes the next slot, and the activation it passes over
-  waits in the node scheduler's FIFO. With an activation in nearly every slot
-  and returns due, that FIFO holds up to six activations, so the activation
-  of a strict packet can wait behind five others and two returns, about
-  14 cycles more than it did when activations went first. The strict-wait
-  bound of 48 cycles can be missed in that case. The intake hold that keeps
-  the FIFO bounded also moves the admission slot of later descriptors by one
-  slot, so a test that predicts admission slots must allow for it.
+  waits in the node scheduler's FIFOs. Activations of strict work have a
+  FIFO of their own ahead of the others. When strict activations alone
+  arrive in nearly every slot with returns due, that FIFO holds up to six,
+  so a strict packet can wait about 14 cycles more than when activations
+  went first, and the strict-wait bound can be missed in that case.
+- When activations and shaper events together need more than one slot of
+  the insertion channel per slot (most descriptors make a queue non-empty
+  and returns come at a quarter of the slot rate or more), intake is held
+  for one slot in four and the block takes 150 M descriptors per second,
+  below the throughput target of one per slot. The target's own traffic,
+  with every queue backlogged, raises few activations. Each held slot also
+  moves the admission slot of the descriptors behind it by one slot.
 - Table commands at the node scheduler wait behind activations, so a table
   command has no bound on its wait while an activation arrives in every
   slot, as before.

@@ -793,58 +793,88 @@ Insertion order
   The channel takes one operation per slot, in phase 1, in this order:
 
   #. a shaper event that has been passed over in three slots,
-  #. an activation,
+  #. an activation of strict work,
+  #. another activation,
   #. a table command,
   #. a shaper event,
   #. a pause drain.
 
-  An event's age counts the slots in which it was valid at the channel and
-  another operation was taken. It goes back to zero when the event is taken
-  and does not count while ``batch_hold`` holds events. A return therefore
-  waits at most three slots for activations and table commands, and two
-  events are taken ahead of an activation at least four slots apart.
+  The age of the offered event belongs to the channel. It counts the slots
+  in which an event was offered and another operation was taken, it clears
+  when an event is taken, and it does not count while ``batch_hold`` holds
+  events. The shaper holds an offered event until it is taken and changes
+  its turn between levels only on a take, so every offered event is taken
+  within four slots, and two events go ahead of activations at least four
+  slots apart.
 
-  Activations wait in an eight-entry FIFO. An event taken ahead of a waiting
-  activation adds one entry to the backlog, which clears in the next slot
-  that brings no activation. When such an event is taken with three or more
-  activations in the FIFO, the channel raises ``activation_hold_o`` for the
-  next cycle, which is phase 0 of the next slot. Admission pops no beat into
-  E1 in that phase, so the activations of the queue manager have a gap about
+  Activations wait in two eight-entry FIFOs. The subscriber's strict mask
+  and strict bit are kept a second time in a RAM of 4,096 × 9 bits, written
+  with the configuration RAM and read when an activation arrives. One cycle
+  later the activation goes into the strict FIFO when its class is strict
+  for the subscriber, and into the other FIFO otherwise. The op reads the
+  configuration again, so the FIFO choice only orders the work. A strict
+  activation waits at most for the strict activations ahead of it and one
+  forced event, so a strict packet's wait grows by at most 4 cycles while
+  strict activations are sparse.
+
+  An event taken ahead of a waiting activation adds one entry to the
+  backlog, which clears in the next slot that brings no activation. When
+  such an event is taken with three or more activations waiting in the two
+  FIFOs together, the channel raises ``activation_hold_o`` for the next
+  cycle, which is phase 0 of the next slot. Admission pops no beat into E1
+  in that phase, so the activations of the queue manager have a gap about
   five slots later. A hold follows only an event taken ahead of an
-  activation, so holds are at least four slots apart and intake keeps three
-  slots in four (150 M/s, above 148.8 Mpps).
+  activation, so two holds are at least four slots apart and intake keeps
+  three slots in four. Holds come only while activations and events
+  together need more than one slot of the channel per slot. The
+  throughput target's traffic to backlogged queues raises few activations.
 
   The FIFO depth covers the worst case, with an activation in every slot and
-  an event due in every fourth. The FIFO holds three activations when the
-  first hold is raised, and until its gap arrives six slots later at most two
-  more events are taken ahead of activations, so it never holds more than
-  six. The gap of each later hold arrives before a third event is taken.
-  ``a_activation_fifo`` checks that no activation meets a full FIFO.
+  an event offered in every slot. Worked slot by slot with the gap four to
+  eight slots after the hold, the FIFOs together never hold more than six
+  activations. ``a_activation_fifo`` checks that no activation meets a full
+  FIFO.
 
   Table commands keep their place behind activations. They take no slot
   ahead of a waiting activation, so they give intake no hold.
 
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
-  shaper event and no pause drain, and from the 24th cycle of the hold no
+  shaper event and no pause drain, and from the 28th cycle of the hold no
   activation, so no node is linked into a list that a tree-map check has
   read. Table commands still pass. The held events wait in the shaper's
   event queues and the pause lists, and the activations in the channel's
-  FIFO, and all of them go in order once the hold drops. The activations of
-  enqueues that were in flight when the hold rose are taken in its first 24
-  cycles, ahead of the first check at 32 cycles, because intake is held from
-  the first cycle and events are not taken. The FIFO holds at most six
-  activations when the hold rises and about five more reach it, so they
-  need 11 slots (22 cycles).
+  FIFOs, and all of them go in order once the hold drops. The activations
+  of enqueues that were in flight when the hold rose are taken in its first
+  28 cycles, ahead of the first check at 32 cycles, because intake is held
+  from the first cycle and events are not taken. The FIFOs hold at most six
+  activations when the hold rises, about five more reach them, and the
+  units see the hold up to one cycle late, so one forced event can still
+  come first. That is 12 slots (24 cycles). An activation taken in the 28th
+  cycle has its group-level commit three cycles later, before the first
+  check reads a flag.
 
 Tree-map checks
   A subscriber-map write is refused with code 2 while the subscriber has an
   entry in any list, is listed in any tier, is parked or is on a pause list.
   A group-map write is refused while the group has an entry in any list of
-  its port. The wheel flag does not count, and a group's own subscriber lists
-  do not count either. A node spent at its list apply is popped from the
-  list it was served from, so a node that waits on the wheel with nothing
-  else listed can be moved.
+  its port, or while the pause list of its port holds a subscriber. The
+  wheel flag does not count, and a group's own subscriber lists do not count
+  either.
+
+  The list apply that spends a node pops it from its list when it is the
+  head, and unlinks it when it is still the second entry. An entry remains
+  in four cases: the node was pushed further back before its list apply,
+  it was squashed at S5 for its PIR (the squash leaves its entry as a stale
+  head), it also had strict work beside bulk work, or it moved between the
+  committed and excess tiers through the insertion channel and left a stale
+  entry in the other list. The write is refused until that entry reaches
+  the head of its list and is popped.
+
+  The pause condition is kept per port because a parked subscriber sits on
+  the pause list of the port it was parked under. A group moved away from
+  that port would leave the subscriber waiting for a release of the old
+  port's pause, and the drain would then read the new port.
 
   The decisions still in flight through a node when it is spent do not need
   a check of their own. A held pick keeps the child's entry set until its
@@ -852,7 +882,9 @@ Tree-map checks
   parent's list is refused. A younger decision that was not held is
   squashed at S5 for the PIR of the spent node, or is an empty class
   decision, whose list apply writes only the child's flags and the old
-  parent's lists and links nothing while the wheel flag is set.
+  parent's lists and links nothing while the wheel flag is set. The
+  earliest wheel return commits at least three cycles after the last of
+  these list applies.
 
   The next insertion of the node reads the new map, so its wheel return or
   an activation links it under the new parent, and a group return links the
@@ -1133,7 +1165,8 @@ The drain bound follows from the pipelines. The units sample
 slot before the hold took effect leaves S6 six slots later, and its apply
 writes land in that last slot. A beat popped into E1 in that slot leaves E5
 five slots later. That gives 2 + 12 = 14 cycles. The 32 cycles we wait also
-cover nine slots of the node scheduler's insertion channel, so the
+cover the 14 slots in which the node scheduler's insertion channel still
+takes activations, so the
 activations queued before the hold are in the lists before a tree-map entry
 is checked.
 
@@ -1673,7 +1706,8 @@ Return lateness
   cycles, where n counts the returns of both levels due at or before that
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
-  refresh of the level, adds 2 cycles. A visit that finds its bucket not
+  refresh of the level, adds 2 cycles. The node scheduler passes over an
+  offered event in at most three slots in a row outside a shadow batch. A visit that finds its bucket not
   positive returns nothing but also takes a service slot, and n does not
   count it (known issues). A node spent with a short wait and
   nothing else due is therefore offered back within 24 cycles, inside the 32
@@ -1718,8 +1752,10 @@ Events
   whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
-  activations and table commands. A return costs one event, so the mixed
-  port of the section on shaped throughput needs about 0.71 events per slot.
+  activations and table commands, except that an event passed over in three
+  slots takes the next one (Node scheduler, Insertion order). A return costs
+  one event, so the mixed port of the section on shaped throughput needs
+  about 0.71 events per slot.
 
 Event FIFO occupancy
   Only visits and table commands push entries, one per op. Decisions and
