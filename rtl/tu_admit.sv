@@ -20,6 +20,7 @@ module tu_admit
     input  logic     start_i,
     output logic     init_done_o,
     input  control_t control_i,
+    input  logic     activation_hold_i, // skip one intake slot, phase 0
 
     // AXI4-STREAM INTAKE
     input  logic         s_axis_tvalid_i,
@@ -180,9 +181,10 @@ module tu_admit
   queue_profile_t profile_wdata;
 
   // E1 INTAKE
-  // One beat leaves the FIFO in phase 0, none while a shadow batch holds intake. The
-  // profile is read then and arrives in phase 1.
-  assign beat_take = phase0 && beat_valid && !control_i.batch_hold;
+  // One beat leaves the FIFO in phase 0, none while a shadow batch holds intake or the node
+  // scheduler asks for a gap in its activations. The profile is read then and arrives in
+  // phase 1.
+  assign beat_take = phase0 && beat_valid && !control_i.batch_hold && !activation_hold_i;
   assign beat_good = queue_exists(
       beat.queue
   ) && beat.length != '0 && 32'(beat.length) <= Cfg.MaxPacketBytes;

@@ -50,7 +50,8 @@ module tu_node_list
     input  logic                     ins_read_i,          // phase 1
     input  logic   [ ChildWidth-1:0] ins_child_i,
     output logic   [ConfigWidth-1:0] ins_config_o,        // next phase 0
-    output logic                     ins_busy_o,
+    output logic                     ins_linked_o,        // an entry in some list
+    output logic                     ins_listed_o,
     input  logic                     ins_commit_i,        // phase 0
     input  logic   [ParentWidth-1:0] ins_parent_i,
     input  logic   [            2:0] ins_set_listed_i,
@@ -527,7 +528,8 @@ module tu_node_list
   flags_t ins_flags_new;
 
   assign ins_child  = ins_child_q;
-  assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || ins_flags.wheel;
+  assign ins_linked_o = |ins_flags.entry;
+  assign ins_listed_o = |ins_flags.listed;
 
   tu_node_link #(
       .SharedBulk(SharedBulk)

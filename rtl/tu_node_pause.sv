@@ -30,6 +30,7 @@ module tu_node_pause
     input  logic [ChildWidth-1:0] query_read_child_i,
     input  logic [ChildWidth-1:0] query_child_i,       // next phase 0
     output logic [           1:0] query_parked_o,      // strict, bulk
+    output logic [  MaxPorts-1:0] port_parked_o,       // pause list not empty
     output logic                  query_listed_o,
 
     // ACTIVATION OF A PAUSED CLASS (phase 0)
@@ -108,6 +109,11 @@ module tu_node_pause
   assign park_listed = state_rdata[ListedBit];
   assign query_parked_o = parked_rdata;
   assign query_listed_o = state_rdata[ListedBit];
+
+  always_comb begin
+    port_parked_o = '0;
+    for (int p = 0; p < NumPorts; p++) port_parked_o[p] = nonempty_q[p];
+  end
 
   tu_node_ram #(
       .Depth(NumSubscribers),

@@ -38,10 +38,11 @@ module tu_node_sched
     output port_t       map_port_o,
 
     // ACTIVATIONS, PAUSE AND PORTS
-    input logic                                       activation_valid_i,
-    input activation_t                                activation_i,
-    input logic        [MaxPorts-1:0][ClassSlots-1:0] pause_i,
-    input logic        [MaxPorts-1:0]                 port_ready_i,
+    input  logic                                       activation_valid_i,
+    input  activation_t                                activation_i,
+    output logic                                       activation_hold_o,
+    input  logic        [MaxPorts-1:0][ClassSlots-1:0] pause_i,
+    input  logic        [MaxPorts-1:0]                 port_ready_i,
 
     // DECISION PIPELINE
     output logic       s3_valid_o,
@@ -137,7 +138,8 @@ module tu_node_sched
   logic sub_ins_read;
   subscriber_t sub_ins_child;
   logic [SubConfigWidth-1:0] sub_ins_config;
-  logic sub_ins_busy;
+  logic sub_ins_linked;
+  logic sub_ins_listed;
   logic sub_ins_commit;
   logic [2:0] sub_ins_set_listed;
   logic sub_ins_set_bulk;
@@ -179,7 +181,8 @@ module tu_node_sched
   logic [MaxPorts-1:0][2:0] port_nonempty_all;
   logic group_ins_read;
   logic [GroupConfigWidth-1:0] group_ins_config;
-  logic group_ins_busy;
+  logic group_ins_linked;
+  logic group_unused_listed;
   logic group_ins_commit;
   logic group_ins_wheel_set;
   logic group_ins_wheel_clear;
@@ -350,6 +353,7 @@ module tu_node_sched
   logic [SubWidth-1:0] op_child;
   logic [1:0] op_parked;
   logic op_on_pause_list;
+  logic [MaxPorts-1:0] port_parked;
   logic unpark_valid;
   logic [1:0] unpark_tiers;
   logic add_class_valid;
@@ -390,6 +394,7 @@ module tu_node_sched
       .shaper_event_valid_i(shaper_event_valid_i),
       .shaper_event_i(shaper_event_i),
       .shaper_event_ready_o(shaper_event_ready_o),
+      .activation_hold_o(activation_hold_o),
       .pause_i(pause_i),
       .strict_arrival_o(strict_arrival_o),
       .strict_pending_o(strict_pending),
@@ -397,7 +402,8 @@ module tu_node_sched
       .sub_ins_child_o(sub_ins_child),
       .sub_ins_parent_o(map_rdata),
       .sub_ins_config_i(sub_ins_config),
-      .sub_ins_busy_i(sub_ins_busy),
+      .sub_ins_linked_i(sub_ins_linked),
+      .sub_ins_listed_i(sub_ins_listed),
       .sub_ins_commit_o(sub_ins_commit),
       .sub_ins_set_listed_o(sub_ins_set_listed),
       .sub_ins_set_bulk_o(sub_ins_set_bulk),
@@ -411,13 +417,12 @@ module tu_node_sched
       .sub_ins_config_data_o(sub_ins_config_data),
       .sub_ins_config_mask_o(sub_ins_config_mask),
       .sub_ins_became_live_i(sub_ins_became_live),
-      .sub_parent_nonempty_i(sub_parent_nonempty),
       .group_ins_read_o(group_ins_read),
       .group_ins_child_o(group_index),
       .group_ins_port_o(group_ins_port),
       .group_ins_set_listed_o(group_ins_set_listed),
       .group_ins_config_i(group_ins_config),
-      .group_ins_busy_i(group_ins_busy),
+      .group_ins_linked_i(group_ins_linked),
       .group_ins_commit_o(group_ins_commit),
       .group_ins_wheel_set_o(group_ins_wheel_set),
       .group_ins_wheel_clear_o(group_ins_wheel_clear),
@@ -431,6 +436,7 @@ module tu_node_sched
       .op_child_o(op_child),
       .op_parked_i(op_parked),
       .op_on_pause_list_i(op_on_pause_list),
+      .port_parked_i(port_parked),
       .unpark_valid_o(unpark_valid),
       .unpark_tiers_o(unpark_tiers),
       .add_class_valid_o(add_class_valid),
@@ -484,7 +490,8 @@ module tu_node_sched
       .ins_read_i               (sub_ins_read),
       .ins_child_i              (sub_ins_child[SubWidth-1:0]),
       .ins_config_o             (sub_ins_config),
-      .ins_busy_o               (sub_ins_busy),
+      .ins_linked_o             (sub_ins_linked),
+      .ins_listed_o             (sub_ins_listed),
       .ins_commit_i             (sub_ins_commit),
       .ins_parent_i             (map_rdata),
       .ins_set_listed_i         (sub_ins_set_listed),
@@ -561,7 +568,8 @@ module tu_node_sched
       .ins_read_i(group_ins_read),
       .ins_child_i(group_index),
       .ins_config_o(group_ins_config),
-      .ins_busy_o(group_ins_busy),
+      .ins_linked_o(group_ins_linked),
+      .ins_listed_o(group_unused_listed),
       .ins_commit_i(group_ins_commit),
       .ins_parent_i(group_ins_port[PortIndexWidth-1:0]),
       .ins_set_listed_i(group_ins_set_listed),
@@ -623,6 +631,7 @@ module tu_node_sched
       .query_read_child_i(sub_ins_child[SubWidth-1:0]),
       .query_child_i(op_child),
       .query_parked_o(op_parked),
+      .port_parked_o(port_parked),
       .query_listed_o(op_on_pause_list),
       .unpark_valid_i(unpark_valid),
       .activate_child_i(op_child),
@@ -645,6 +654,7 @@ module tu_node_sched
   logic unused;
   assign unused = ^{control_i.enqueue_enable, control_i.tick, drain_port, sub_ins_child,
                     group_ins_became_live, group_unused_held_in_flight, group_unused_config,
+                    group_unused_listed,
                     group_unused_nonempty, s2_pick, s3_q, s3_pick, s5_pick, s6_pick,
                     apply_pick.node_strict};
 

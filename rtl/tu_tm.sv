@@ -114,6 +114,7 @@ module tu_tm
   qm_enq_t                                      qm_enq;
   logic                                         activation_valid;
   activation_t                                  activation;
+  logic                                         activation_hold;
   logic                                         release_valid;
   release_t                                     release_desc;
   logic                                         discard_valid;
@@ -257,6 +258,7 @@ module tu_tm
       .start_i          (init_done),
       .init_done_o      (admit_init_done),
       .control_i        (control),
+      .activation_hold_i(activation_hold),
       .s_axis_tvalid_i  (s_axis_tvalid),
       .s_axis_tready_o  (s_axis_tready),
       .s_axis_tdata_i   (s_axis_tdata),
@@ -389,6 +391,7 @@ module tu_tm
       .map_port_o           (map_port),
       .activation_valid_i   (activation_valid),
       .activation_i         (activation),
+      .activation_hold_o    (activation_hold),
       .pause_i              (pause),
       .port_ready_i         (port_ready),
       .s3_valid_o           (s3_valid),

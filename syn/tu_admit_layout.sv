@@ -8,6 +8,7 @@ module tu_admit_layout
     input  logic     start_i,
     output logic     init_done_o,
     input  control_t control_i,
+    input  logic     activation_hold_i,
 
     // AXI4-STREAM INTAKE
     input  logic         s_axis_tvalid_i,
@@ -52,6 +53,7 @@ module tu_admit_layout
       .start_i          (start_i),
       .init_done_o      (init_done_o),
       .control_i        (control_i),
+      .activation_hold_i(activation_hold_i),
       .s_axis_tvalid_i  (s_axis_tvalid_i),
       .s_axis_tready_o  (s_axis_tready_o),
       .s_axis_tdata_i   (s_axis_tdata_i),

@@ -21,10 +21,11 @@ module tu_node_sched_layout
     output port_t       map_port_o,
 
     // ACTIVATIONS, PAUSE AND PORTS
-    input logic                                       activation_valid_i,
-    input activation_t                                activation_i,
-    input logic        [MaxPorts-1:0][ClassSlots-1:0] pause_i,
-    input logic        [MaxPorts-1:0]                 port_ready_i,
+    input  logic                                       activation_valid_i,
+    input  activation_t                                activation_i,
+    output logic                                       activation_hold_o,
+    input  logic        [MaxPorts-1:0][ClassSlots-1:0] pause_i,
+    input  logic        [MaxPorts-1:0]                 port_ready_i,
 
     // DECISION PIPELINE
     output logic       s3_valid_o,
@@ -82,6 +83,7 @@ module tu_node_sched_layout
       .map_port_o           (map_port_o),
       .activation_valid_i   (activation_valid_i),
       .activation_i         (activation_i),
+      .activation_hold_o    (activation_hold_o),
       .pause_i              (pause_i),
       .port_ready_i         (port_ready_i),
       .s3_valid_o           (s3_valid_o),

@@ -123,7 +123,8 @@ module node_formal_tb
   logic [NumParents-1:0][2:0] parent_nonempty;
   logic ins_read;
   logic [ConfigWidth-1:0] ins_config;
-  logic ins_busy;
+  logic ins_linked;
+  logic ins_listed;
   logic ins_commit;
   logic [2:0] ins_set_listed;
   logic ins_set_bulk;
@@ -198,7 +199,8 @@ module node_formal_tb
       .ins_read_i               (ins_read),
       .ins_child_i              (ins_child_choice),
       .ins_config_o             (ins_config),
-      .ins_busy_o               (ins_busy),
+      .ins_linked_o             (ins_linked),
+      .ins_listed_o             (ins_listed),
       .ins_commit_i             (ins_commit),
       .ins_parent_i             (parent_of[ins_child_q]),
       .ins_set_listed_i         (ins_set_listed),

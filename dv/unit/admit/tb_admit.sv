@@ -102,6 +102,7 @@ module tb_admit;
       .start_i          (admit_init_done && meter_init_done),
       .init_done_o      (admit_init_done),
       .control_i        (control),
+      .activation_hold_i(1'b0),
       .s_axis_tvalid_i  (s_axis_tvalid),
       .s_axis_tready_o  (s_axis_tready),
       .s_axis_tdata_i   (s_axis_tdata),

@@ -123,6 +123,7 @@ module node_tb;
       .map_port_o           (map_port),
       .activation_valid_i   (activation_valid),
       .activation_i         (activation),
+      .activation_hold_o    (activation_hold),
       .pause_i              (pause),
       .port_ready_i         (port_ready),
       .s3_valid_o           (s3_valid),
@@ -311,7 +312,6 @@ module node_tb;
   // queue, when set, repeats its activation in every slot without a real one.
   localparam int IntakeSlots = 5;
   logic activation_hold;
-  assign activation_hold = 1'b0;
   logic [IntakeSlots-1:0] intake_taken;
   int filler_queue;
   longint intake_holds;
@@ -2588,8 +2588,9 @@ module node_tb;
   endtask
 
   // RETURNS BEHIND ACTIVATIONS
-  // An activation in every slot while PIR-limited subscribers spend and return. Every
-  // event must be taken within four slots of reaching the head of the shaper's queue.
+  // An activation in every slot while PIR-limited subscribers spend and return at a fifth
+  // of the slot rate, inside the quarter of the channel that events are given. Every event
+  // must be taken within four slots of reaching the head of the shaper's queue.
   localparam int EventWaitCycles = 8;
   bit track_event_waits;
   longint event_head_cycle;
@@ -2597,10 +2598,14 @@ module node_tb;
   longint events_taken;
   longint events_late;
   int event_queue_deepest;
+  int activations_deepest;
 
   always @(posedge clk) begin
     if (rst_n && track_event_waits) begin
       if (events.size() > event_queue_deepest) event_queue_deepest = events.size();
+      if (int'(dut.u_insert.act_waiting) > activations_deepest) begin
+        activations_deepest = int'(dut.u_insert.act_waiting);
+      end
       if (shaper_event_valid && shaper_event_ready) begin
         if (cycle - event_head_cycle > event_wait_worst) event_wait_worst = cycle - event_head_cycle;
         if (cycle - event_head_cycle > EventWaitCycles) events_late++;
@@ -2618,7 +2623,7 @@ module node_tb;
     longint bytes;
     longint rate_sum;
     longint start;
-    longint activations_before;
+    longint holds_before;
     real carried;
     reset_dut();
     filler = 3 * SubsPerGroup;  // group 3, port 3
@@ -2627,7 +2632,7 @@ module node_tb;
     foreach (subs[i]) begin
       shaped.push_back(subs[i]);
       pir_on[subs[i]] = 1'b1;
-      pir_rate[subs[i]] = 1500 + 20 * i;
+      pir_rate[subs[i]] = 500 + 2 * i;
       pir_burst[subs[i]] = 1500 * Milli;
       pir_bucket[subs[i]] = longint'(1 + (i * 997) % 1500) * Milli;
       rate_sum += pir_rate[subs[i]];
@@ -2636,6 +2641,7 @@ module node_tb;
     events_taken = 0;
     events_late = 0;
     event_queue_deepest = 0;
+    activations_deepest = 0;
     fork
       begin : refill
         forever begin
@@ -2652,7 +2658,7 @@ module node_tb;
         wait_slots(1000);
         bytes = 0;
         foreach (subs[i]) bytes -= charged_bytes[subs[i]];
-        activations_before = intake_holds;
+        holds_before = intake_holds;
         start = cycle;
         wait_slots(20000);
         foreach (subs[i]) bytes += charged_bytes[subs[i]];
@@ -2663,10 +2669,11 @@ module node_tb;
     join_any
     disable refill;
     carried = real'(bytes) * Milli / (real'(rate_sum) * real'(cycle - start));
-    $display("node: returns_behind_activations %0d events, worst wait %0d cycles, %0d late, queue %0d deep, %0d intake holds, %f of the PIR carried",
+    $display("node: returns_behind_activations %0d events, worst wait %0d cycles, %0d late, event queue %0d deep, %0d activations waiting at most, %0d intake holds, %f of the PIR carried",
              events_taken, event_wait_worst, events_late, event_queue_deepest,
-             intake_holds - activations_before, carried);
+             activations_deepest, intake_holds - holds_before, carried);
     check(events_taken > 1000, "too few returns in the window");
+    check(activations_deepest <= 6, "more than six activations waiting");
     check(events_late == 0, "shaper event waited more than four slots at the head");
     check(carried >= 0.99, "returning subscribers below 99% of their PIR");
     begin
@@ -2677,6 +2684,114 @@ module node_tb;
       clear_queues(list);
     end
     finish_test("returns_behind_activations");
+  endtask
+
+  // A strict packet of an idle subscriber on port 2, while port 0's PIR-limited subscribers
+  // keep an event offered in every slot and a filler activation comes in every slot
+  // without a real one. Its enqueue-to-commit time may grow over the same run without
+  // returns by the forced event ahead of its activation and one held intake slot.
+  longint strict_wait_longest;
+
+  task automatic strict_wait_run(bit with_returns);
+    int subs[16];
+    int strict_sub;
+    int filler;
+    int unsigned seed;
+    reset_dut();
+    seed = SeedStrictTraffic;
+    strict_wait_longest = 0;
+    strict_sub = 2 * SubsPerGroup + 1;  // group 2, port 2
+    filler = 3 * SubsPerGroup;  // group 3, port 3
+    set_strict_class(strict_sub, 7);
+    for (int i = 0; i < 16; i++) subs[i] = i;  // group 0, port 0
+    foreach (subs[i]) begin
+      shaped.push_back(subs[i]);
+      pir_on[subs[i]] = 1'b1;
+      pir_rate[subs[i]] = with_returns ? 1500 + 20 * i : 0;
+      pir_burst[subs[i]] = 1500 * Milli;
+      pir_bucket[subs[i]] = longint'(1 + (i * 997) % 1500) * Milli;
+    end
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (subs[i]) if (queues[subs[i]][0].size() < 8) enqueue(subs[i], 0, 64);
+          if (queues[filler][0].size() < 8) enqueue(filler, 0, 64);
+        end
+      end
+      begin
+        wait_slots(200);
+        filler_queue = filler * ClassSlots;
+        wait_slots(200);
+        for (int n = 0; n < 200; n++) begin
+          longint start;
+          start = cycle;
+          enqueue(strict_sub, 7, 64);
+          while (sent_packets[strict_sub][7] == n && cycle < start + 400) @(posedge clk);
+          if (cycle - start > strict_wait_longest) strict_wait_longest = cycle - start;
+          wait_slots(10 + $urandom(seed) % 30);
+          seed = seed + 1;
+        end
+        filler_queue = -1;
+      end
+    join_any
+    disable refill;
+    check(sent_packets[strict_sub][7] == 200, "strict packets lost");
+    begin
+      int list[];
+      list = new[17];
+      foreach (subs[i]) list[i] = subs[i];
+      list[16] = filler;
+      clear_queues(list);
+    end
+  endtask
+
+  task automatic test_strict_behind_returns();
+    longint quiet;
+    longint loaded;
+    strict_wait_run(1'b0);
+    quiet = strict_wait_longest;
+    strict_wait_run(1'b1);
+    loaded = strict_wait_longest;
+    $display("node: strict_behind_returns worst %0d cycles without returns, %0d with", quiet,
+             loaded);
+    check(loaded <= quiet + 6, "strict packet delayed by more than one event and one held slot");
+    finish_test("strict_behind_returns");
+  endtask
+
+  // A group waits on the wheel while a subscriber of its port is parked. The move of the
+  // group is refused until the pause falls, and then the group returns under its new port.
+  task automatic test_parked_group_move();
+    table_status_e status;
+    logic [127:0] data;
+    int group;
+    int parked_sub;
+    int busy_sub;
+    longint sends_before;
+    reset_dut();
+    group = 1;  // port 1
+    parked_sub = group * SubsPerGroup + 4;
+    busy_sub = group * SubsPerGroup + 9;
+    pause[1][2] = 1'b1;
+    enqueue(parked_sub, 2, 300);
+    enqueue(parked_sub, 2, 300);
+    wait_slots(100);
+    check(dut.u_pause_lists.parked_model[parked_sub] == 2'b10, "subscriber not parked");
+    spend_node(group_node(group), busy_sub, 2);
+    table_access(TableGroupMap, group, 1'b1, 128'(2), status, data);
+    check(status == TableBusy, "group moved while its port holds a parked subscriber");
+    pause[1][2] = 1'b0;
+    wait_slots(50);
+    check(sent_packets[parked_sub][2] == 0, "subscriber of a waiting group served");
+    table_access(TableGroupMap, group, 1'b1, 128'(2), status, data);
+    check(status == TableOk, "waiting group not moved after the pause fell");
+    if (status == TableOk) port_of_group[group] = 2;
+    sends_before = port_sends[2];
+    pir_rate[group_node(group)] = 2000 * Milli;
+    pir_bucket[group_node(group)] = 1500 * Milli;
+    drain_all(4000);
+    check(port_sends[2] == sends_before + 3, "moved group not served on its new port");
+    finish_test("parked_group_move");
   endtask
 
   // +CASE=<name> runs only the named case.
@@ -2740,6 +2855,8 @@ module node_tb;
     if (selected("spent_map_batch")) test_spent_map_batch();
     if (selected("spent_map_stale_entry")) test_spent_map_stale_entry();
     if (selected("returns_behind_activations")) test_returns_behind_activations();
+    if (selected("strict_behind_returns")) test_strict_behind_returns();
+    if (selected("parked_group_move")) test_parked_group_move();
     if (passed + failed == 0) begin
       $display("node: no case named %s", case_name);
       failed = 1;
