@@ -171,7 +171,7 @@ Configuration and statistics
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
 - The node scheduler holds wheel returns and pause drains while
-  ``batch_hold`` is high, and activations from its 24th cycle
+  ``batch_hold`` is high, and activations from its 28th cycle
   (``test-node`` case ``batch_hold_return``). No top-level test makes a
   wheel return or pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the

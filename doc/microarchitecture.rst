@@ -390,6 +390,11 @@ State and RAM ports
        - 1
        - intake (phase 0), insertion (phase 1)
        - table write (phase 0)
+     * - Strict bit and class mask, a second copy
+       - 4,096 × 9
+       - 1
+       - activation arrival (either phase)
+       - configuration write of the insertion (phase 0)
      * - Parked tiers and pause-list membership
        - 4,096 × 3
        - 1

@@ -879,7 +879,11 @@ and CIR at the commit, answers each ``DecSend`` with ``spend_valid_i`` in
 phase 1 of S6, and sends a ``ShaperPirReturn`` (with the bucket as its bound)
 or ``ShaperCirReturn`` when a spent bucket turns positive. Its S5 check is
 exact. The bench counts the slot outcomes and checks that every slot
-reports one. ``+CASE=<name>`` runs one case.
+reports one. Activations come one per slot through a pipe of five slots
+that stands for the enqueue path, so a slot of intake held by the node
+scheduler leaves a gap five slots later. A case can name a filler queue,
+whose activation is repeated in every slot without a real one.
+``+CASE=<name>`` runs one case.
 
 .. list-table::
    :header-rows: 1
@@ -990,6 +994,46 @@ reports one. ``+CASE=<name>`` runs one case.
      - a PIR-limited group returning beside a sibling group with a long
        turn
      - served within 9 sibling packets of each return
+   * - ``spent_map_write``
+     - a subscriber with nothing queued and a group with one subscriber
+       queued, each spent and waiting on the wheel, moved to another group
+       and port
+     - both writes taken, no service while waiting, and the packets after
+       the return leave through the new parent's port
+   * - ``spent_map_same_cycle``
+     - the return of a waiting subscriber, then of a waiting group, offered
+       on each of nine cycles from the map write's request and in the cycle
+       of its commit
+     - subscriber writes taken, group writes taken or refused as the return
+       came after or before them, and service under the parent the answer
+       gives
+   * - ``spent_map_batch``
+     - a batch hold, checks of a waiting subscriber's map entry and of its
+       new group's map entry, the return falling due, then both writes
+     - checks and writes taken, the return held to the end of the hold,
+       service on the new port
+   * - ``spent_map_stale_entry``
+     - a subscriber moved to the excess tier and back, so a stale excess
+       entry stays behind a sibling that a committed subscriber keeps out of
+       service, then spent and idle
+     - the map write refused while the entry stands and taken once it is
+       popped, with the subscriber still waiting
+   * - ``parked_group_move``
+     - a group spent and waiting while a subscriber of its port is parked
+     - the group write refused until the pause falls, then taken, and the
+       group served on its new port
+   * - ``returns_behind_activations``
+     - a filler activation in every slot while 16 PIR-limited subscribers
+       spend and return at a fifth of the slot rate
+     - every offered event taken within 8 cycles, no two intake holds within
+       four slots, at most six activations waiting, at least 99% of the
+       summed PIR carried
+   * - ``strict_behind_returns``
+     - 200 strict packets of an idle subscriber, with a filler activation in
+       every slot, first without returns and then with an event offered in
+       every slot
+     - the worst enqueue-to-commit time grows by at most 6 cycles (one
+       forced event and one held intake slot)
 
 Statistics and configuration benches
 ------------------------------------
