@@ -241,7 +241,8 @@ Decision pipeline
   the late pop alone), and the cause is not traced. With the second group
   also preferred while the apply spends a subscriber of the head group, the
   case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
-  the same figures (1.0420 carried).
+  the same figures (1.0420 carried). Since the bench's activations pass
+  through its five-slot intake pipe, both give 1.54% (1.0418 carried).
 - ``excess_behind_committed`` (``make test-node``): one subscriber of port 0
   in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
   32 subscribers of another group of the port whose CIR is spent for good,
