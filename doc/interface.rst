@@ -544,8 +544,8 @@ Return lateness
   scheduler add at most 6 cycles for the return itself, for each return
   that the bound counts and for each table command of the level. A return
   that falls due while a shadow-batch commit runs is late in addition by
-  the rest of the commit. Each table command of the
-  level and each refresh of the level adds 2 cycles. The bound also needs the waits of a level to
+  the rest of the commit. Each table command of the level and each refresh
+  of the level adds 2 cycles. The bound also needs the waits of a level to
   be spread, with at most 29 of them ending in any 4-step window and none
   longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at
   subscriber level and 128 at group level, plus the cycles that the
