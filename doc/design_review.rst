@@ -217,6 +217,19 @@ Cases found after the design landed, with the change that fixed them.
        which S3 fails is still lost.
      - ``test-node`` case ``excess_behind_committed``, known failing at 0.844
        of the excess PIR
+   * - 20
+     - Stale pops are made while the flag queue has three free entries. With
+       an insertion commit in every phase 0 and list applies in the other
+       phases 1, three squashes for PIR in three slots in a row find the
+       queue filled by five stale pops and the first two squashes, and the
+       third wheel set is dropped. The node stays live while the shaper
+       holds it.
+     - high
+     - A stale pop needs four free entries, which leaves one for a squash in
+       every phase 1.
+     - the directed fill run of the node list harness, which stops on
+       ``a_queue_room`` with three free entries and passes with four (at
+       most 7 entries taken)
 
 Shaped-throughput change
 ------------------------

@@ -247,7 +247,8 @@ Decision pipeline
   in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
   32 subscribers of another group of the port whose CIR is spent for good,
   at 55% of the slot rate in sum. The committed subscriber gets 1.0001 of
-  its PIR and the excess subscribers 0.844 of theirs, with 0.235 of the
+  its PIR and the excess subscribers 0.844 of theirs (0.843 since the
+  bench's activations pass through its intake pipe), with 0.235 of the
   slots idle. Every decision of the committed subscriber spends it, so S1
   keeps finding the port's committed list nonempty while its only work is
   that decision in flight. S1 now gives the port's excess tier the four

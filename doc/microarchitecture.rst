@@ -558,9 +558,13 @@ Pick rules
   revive of the same child in the phase 0 of the pick is seen by the pick,
   because the flag RAMs return a write made in the cycle of the read, and
   the head is then live and not popped. The
-  pick makes a stale pop only while the queue has three free entries, which
+  pick makes a stale pop only while the queue has four free entries, which
   keeps room for the wheel sets of squashes. Otherwise it serves the second
-  entry and leaves the head.
+  entry and leaves the head. A squash is written back only in the phase 1
+  of its own S7, two slots later, so with insertions in every phase 0 and
+  list applies in the other phases 1, three squashes can be waiting for
+  their drains when a stale pop is made, and three free entries were one
+  too few.
 
 Pops in flight
   A pick does not write the list RAM, whose write ports belong to the

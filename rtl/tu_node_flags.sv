@@ -26,7 +26,7 @@ module tu_node_flags #(
     input  logic                  clear_valid_i,  // stale pop
     input  logic [ChildWidth-1:0] clear_child_i,
     input  logic [     Width-1:0] clear_mask_i,
-    output logic                  room_o          // room for a clear and two squashes
+    output logic                  room_o          // room for a clear and three squashes
 );
 
   typedef logic [ChildWidth-1:0] child_t;
@@ -67,7 +67,7 @@ module tu_node_flags #(
     end
   end
 
-  assign room_o = free_count >= 3;
+  assign room_o = free_count >= 4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
