@@ -1084,11 +1084,11 @@ Checks and writes
   - Table commands and other batch commands are refused.
 
   The tree-map checks are those of a single write (see Registers). A
-  group-map entry depends on list membership only. A subscriber that
-  waits on the shaper's wheel or is parked by a pause has no list entry, so
-  the group-map entry of a group whose backlogged subscribers all wait or
-  are parked passes its check and its write, although the group holds
-  descriptors.
+  group-map entry depends on the group's own list entries and on the
+  subscribers of its port that wait for a paused class. A subscriber that
+  waits on the shaper's wheel has no list entry, so the group-map entry of
+  a group whose backlogged subscribers all wait on the wheel passes its
+  check and its write, although the group holds descriptors.
 
 Length
   Once initialization has ended, ``BATCH_STATUS.busy`` falls at most 40 + 48
