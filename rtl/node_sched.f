@@ -6,6 +6,7 @@ rtl/tu_node_child_ram.sv
 rtl/tu_node_link.sv
 rtl/tu_node_list.sv
 rtl/tu_node_pause.sv
+rtl/tu_node_channel.sv
 rtl/tu_node_insert.sv
 rtl/tu_node_choose.sv
 rtl/tu_node_pipe.sv

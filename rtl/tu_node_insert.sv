@@ -165,8 +165,6 @@ module tu_node_insert
   logic group_ins_to_committed;
   logic group_ins_config_we;
   logic [GroupConfigWidth-1:0] group_ins_config_data;
-  logic [3:0] strict_count;
-  logic [3:0] bulk_count;
   logic [MaxPorts-1:0] strict_pending;  // strict group insertion in flight
 
   // TREE MAP
@@ -191,9 +189,7 @@ module tu_node_insert
   logic table_pending_q;
   table_req_t table_q;
   logic table_ours;
-  logic act_valid;
   activation_t act_head;
-  logic act_pop;
   logic take_table;
   logic take_activation;
   logic take_event;
@@ -209,142 +205,42 @@ module tu_node_insert
       TableSubscriberMap, TableGroupMap} || (table_req_i.table_id == TableClass
       && table_req_i.write && !table_req_i.check);
 
-  // ACTIVATION FIFOS
-  // A second copy of each subscriber's strict bit and strict class mask is read when an
-  // activation arrives, and the activation goes into the strict FIFO one cycle later when
-  // its class is strict. The op reads the configuration again, so a mask written in
-  // between only changes the order.
-  localparam int unsigned ActivationDepth = 8;
+  // ORDER OF THE CHANNEL
   localparam int unsigned StrictCopyWidth = ClassSlots + 1;
 
-  subscriber_t incoming_subscriber;
-  logic incoming_valid_q;
-  activation_t incoming_q;
-  logic [StrictCopyWidth-1:0] strict_copy;
-  logic incoming_strict;
-  logic strict_push_ready;
-  logic bulk_push_ready;
-  logic strict_valid;
-  logic bulk_valid;
-  activation_t strict_head;
-  activation_t bulk_head;
-  logic [3:0] act_waiting;
+  logic channel_event_ready;
   logic copy_we;
   logic [SubWidth-1:0] copy_waddr;
   logic [StrictCopyWidth-1:0] copy_wdata;
   logic [StrictCopyWidth-1:0] copy_wmask;
 
-  tu_node_ram #(
-      .Depth(NumSubscribers),
-      .Width(StrictCopyWidth)
-  ) u_strict_copy (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (activation_valid_i),
-      .raddr_i(incoming_subscriber[SubWidth-1:0]),
-      .rdata_o(strict_copy),
-      .we_i   (copy_we),
-      .waddr_i(copy_waddr),
-      .wdata_i(copy_wdata),
-      .wmask_i(copy_wmask)
+  tu_node_channel #(
+      .NumSubscribers(NumSubscribers),
+      .activation_t  (activation_t)
+  ) u_channel (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .init_done_i       (init_done_i),
+      .batch_hold_i      (control_i.batch_hold),
+      .activation_valid_i(activation_valid_i),
+      .activation_i      (activation_i),
+      .copy_we_i         (copy_we),
+      .copy_waddr_i      (copy_waddr),
+      .copy_wdata_i      (copy_wdata),
+      .copy_wmask_i      (copy_wmask),
+      .table_pending_i   (table_pending_q),
+      .event_valid_i     (shaper_event_valid_i),
+      .drain_valid_i     (drain_valid_i),
+      .activation_o      (act_head),
+      .take_activation_o (take_activation),
+      .take_table_o      (take_table),
+      .take_event_o      (take_event),
+      .take_drain_o      (take_drain),
+      .event_ready_o     (channel_event_ready),
+      .activation_hold_o (activation_hold_o)
   );
 
-  assign incoming_subscriber = subscriber_of(activation_i.queue);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      incoming_valid_q <= 1'b0;
-      incoming_q <= '0;
-    end else begin
-      incoming_valid_q <= activation_valid_i;
-      if (activation_valid_i) begin
-        incoming_q <= activation_i;
-      end
-    end
-  end
-
-  assign incoming_strict = strict_copy[0] || strict_copy[1+int'(class_of(incoming_q.queue))];
-
-  tu_fifo #(
-      .Depth (ActivationDepth),
-      .data_t(activation_t)
-  ) u_strict_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(incoming_valid_q && incoming_strict),
-      .push_ready_o(strict_push_ready),
-      .push_data_i (incoming_q),
-      .pop_valid_o (strict_valid),
-      .pop_ready_i (act_pop && strict_valid),
-      .pop_data_o  (strict_head),
-      .count_o     (strict_count)
-  );
-
-  tu_fifo #(
-      .Depth (ActivationDepth),
-      .data_t(activation_t)
-  ) u_bulk_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(incoming_valid_q && !incoming_strict),
-      .push_ready_o(bulk_push_ready),
-      .push_data_i (incoming_q),
-      .pop_valid_o (bulk_valid),
-      .pop_ready_i (act_pop && !strict_valid),
-      .pop_data_o  (bulk_head),
-      .count_o     (bulk_count)
-  );
-
-  assign act_valid = strict_valid || bulk_valid;
-  assign act_head = strict_valid ? strict_head : bulk_head;
-  assign act_waiting = strict_count + bulk_count;
-
-  // BATCH HOLD
-  // While a batch commit holds intake and S1, no wheel return or pause drain links a node,
-  // so a tree-map check stays valid up to its write. Activations of the enqueues that were
-  // in flight when the hold rose are still taken during the commit's drain wait, and held
-  // after it.
-  localparam int unsigned ActivationDrainCycles = 28;
-  localparam int unsigned HoldCountWidth = $clog2(ActivationDrainCycles + 1);
-
-  logic [HoldCountWidth-1:0] hold_cycles_q;
-  logic hold_events;
-  logic hold_activations;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_cycles_q <= '0;
-    end else if (!control_i.batch_hold) begin
-      hold_cycles_q <= '0;
-    end else if (hold_cycles_q != HoldCountWidth'(ActivationDrainCycles)) begin
-      hold_cycles_q <= hold_cycles_q + 1'b1;
-    end
-  end
-
-  assign hold_events = control_i.batch_hold;
-  assign hold_activations = control_i.batch_hold
-      && hold_cycles_q == HoldCountWidth'(ActivationDrainCycles);
-
-  // EVENT SHARE
-  // The age of the offered event counts the slots in which another op was taken. At three
-  // the event takes the next slot ahead of activations and table commands. An event taken
-  // ahead of a waiting activation leaves it one slot behind. With three or more waiting,
-  // intake is held for the next phase 0 so that the enqueue path leaves a gap, which keeps
-  // the FIFOs short while activations come in every slot.
-  localparam int unsigned EventWaitSlots = 3;
-  localparam int unsigned HoldWaiting = 3;
-
-  logic [1:0] event_age_q;
-  logic event_due;
-  logic event_ahead;
-  logic activation_hold_q;
-
-  assign event_due = init_done_i && !hold_events && shaper_event_valid_i
-      && event_age_q == 2'(EventWaitSlots);
-
-  assign take_activation = phase_i && init_done_i && act_valid && !hold_activations && !event_due;
-  assign take_table = phase_i && init_done_i && (!act_valid || hold_activations)
-      && table_pending_q && !event_due;
   // The shaper sends a node's CIR return just ahead of its PIR return when both buckets
   // come back together. The PIR return is then taken in the phase 0 that commits the CIR
   // return and applied in the same op, so a pair costs one slot of the channel.
@@ -355,31 +251,7 @@ module tu_node_insert
       && op_q.event_info.kind == ShaperCirReturn && shaper_event_valid_i
       && shaper_event_i.kind == ShaperPirReturn && shaper_event_i.level == op_q.event_info.level
       && shaper_event_i.node == op_q.event_info.node;
-  assign shaper_event_ready_o = (phase_i && init_done_i && !hold_events
-      && (event_due || (!act_valid && !table_pending_q))) || pair_take;
-  assign take_event = phase_i && shaper_event_ready_o && shaper_event_valid_i;
-  assign take_drain = phase_i && init_done_i && !take_table && !act_valid && !hold_events
-      && !shaper_event_valid_i && drain_valid_i;
-  assign event_ahead = take_event && act_valid && !hold_activations;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_age_q <= '0;
-      activation_hold_q <= 1'b0;
-    end else begin
-      if (phase_i) begin
-        if (take_event || !shaper_event_valid_i) begin
-          event_age_q <= '0;
-        end else if (init_done_i && !hold_events && event_age_q != 2'(EventWaitSlots)) begin
-          event_age_q <= event_age_q + 1'b1;
-        end
-      end
-      activation_hold_q <= event_ahead && act_waiting >= 4'(HoldWaiting);
-    end
-  end
-
-  assign activation_hold_o = activation_hold_q;
-  assign act_pop = take_activation;
+  assign shaper_event_ready_o = channel_event_ready || pair_take;
   assign op_take = take_table || take_activation || take_event || take_drain;
 
   always_comb begin
@@ -815,22 +687,11 @@ module tu_node_insert
   // The drain port also follows from the map, and only the overhead of the controls is used.
   logic unused;
   assign unused = ^{control_i.enqueue_enable, control_i.dequeue_enable, control_i.tick, map_raddr,
-                    group_port_index, drain_taken_port_i, incoming_subscriber};
+                    group_port_index, drain_taken_port_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
-  a_activation_fifo :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      incoming_valid_q |-> (incoming_strict ? strict_push_ready : bulk_push_ready));
-
-  a_event_taken_when_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_i && event_due |-> take_event);
-
-  a_holds_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      activation_hold_q |=> !activation_hold_q [* 7]);
-
   a_one_table_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_req_valid_i && table_ours |-> !table_pending_q);

@@ -2603,8 +2603,8 @@ module node_tb;
   always @(posedge clk) begin
     if (rst_n && track_event_waits) begin
       if (events.size() > event_queue_deepest) event_queue_deepest = events.size();
-      if (int'(dut.u_insert.act_waiting) > activations_deepest) begin
-        activations_deepest = int'(dut.u_insert.act_waiting);
+      if (int'(dut.u_insert.u_channel.waiting) > activations_deepest) begin
+        activations_deepest = int'(dut.u_insert.u_channel.waiting);
       end
       if (shaper_event_valid && shaper_event_ready) begin
         if (cycle - event_head_cycle > event_wait_worst) event_wait_worst = cycle - event_head_cycle;
