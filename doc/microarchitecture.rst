@@ -40,8 +40,9 @@ Units
        ``tu_node_list`` with its list apply in ``tu_node_apply``, insertion
        links in ``tu_node_link``, child RAMs in ``tu_node_child_ram`` and
        flag RAMs in ``tu_node_flags``, the pause lists in ``tu_node_pause``,
-       and the insertion channel, table commands and tree map in
-       ``tu_node_insert``
+       the insertion channel, table commands and tree map in
+       ``tu_node_insert``, and the channel's order and activation FIFOs in
+       ``tu_node_channel``
    * - ``tu_port``
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_shaper``
