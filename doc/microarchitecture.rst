@@ -404,7 +404,9 @@ State and RAM ports
   RAMs at 16 ports and 512 groups (lists 16 × 114, because child numbers are
   kept at subscriber width in both engines, flags 512 × 26). Arrays
   of up to 4,096 bits, such as the port lists, map to flops inside the RAM
-  wrapper. The nonempty bits per tier of each port (read by S1) and of each
+  wrapper. The group flags' third copy is also read in phase 1, at the head
+  of the excess view of the S2 port (see excess fallback below). The
+  nonempty bits per tier of each port (read by S1) and of each
   group (read by S2 for the group it takes), the group-to-port map and the
   heads and tails of the 16 pause lists are plain flops, and all of them are
   reset. Every RAM, the wheel and membership bits included, is cleared by
@@ -786,7 +788,63 @@ Port tiers
   list would never be served. When S2 finds no group or S3 finds no
   subscriber to serve in a port's committed tier, S1 therefore takes the
   port's excess tier, if it has work, for the next four slots, the time
-  those decisions need to reach their list applies.
+  those decisions need to reach their list applies. The slots in which S1
+  has already taken the committed tier are served from the excess list by
+  the fallback below.
+
+Excess fallback
+  When S3 takes the last packet of the only subscriber in a group's
+  committed list, the group stays at the head of its port's committed list
+  until the list apply of that decision, and every S2 pick of it until then
+  leads S3 to a list that holds only the decision in flight. S2 therefore
+  serves the head of the port's excess list in place of such a group.
+
+  S2 takes the head of its committed view as exhausted when one of these
+  holds:
+
+  - the view is empty;
+  - S3 in the same slot serves the head group from its committed list, in
+    the port's committed tier, and that list is empty, or holds one entry
+    that is live and whose bound makes the pick its last packet;
+  - a decision from S4 to S7 through the head group in the port's committed
+    tier took, at its S3, the last packet of the only entry of the group's
+    list (the ``emptied`` bit of the decision).
+
+  The second and third conditions come from S3's own view and its
+  last-packet compare, and from flops, so they are formed beside S2's own
+  compares and not after its choice. An exhausted head gives way to a ready
+  second group. Otherwise S2 takes the head of the port's excess view when
+  that view is nonempty, the group has no rotation or pop in flight in the
+  excess tier, and the summary bits of its subscriber lists show excess
+  work and no committed work. The last rule fixes the subscriber tier
+  without the group's flags, because a group taken from the excess list
+  with its own CIR spent would serve its committed subscribers first. The
+  decision then carries the excess tier as its port tier and the
+  ``fallback`` bit. It makes no pop at S2, and S3 makes no late group pop
+  for it, because the group list's record of that slot belongs to the
+  committed view.
+
+  The group list engine forms the excess view of the S2 port in phase 0,
+  beside the view of S2's tier, from the same list word and with the same
+  merges of the deferred write and the pops in flight, and registers its
+  head. The third copy of the group flags, which the list apply reads only
+  in phase 0, is read at that head in phase 1, so the word is ready in phase
+  0 of S3. S3 checks the group from that word in phase 0 against the
+  decisions in flight from S4 to S7 through it, by the rules of a head at
+  S2 in the excess tier, and registers the result:
+
+  - a group that is live in the excess tier, is not on the wheel and has a
+    positive deficit is served when its bound less the charges in flight is
+    positive, and the strict rule for a last packet holds;
+  - a live group whose deficit is not positive is rotated
+    (``ActGroupRotate``);
+  - any other group, or one whose insertion commits in that phase 0 (the
+    read did not see it), leaves the slot idle.
+
+  The check gives a flop that is ANDed into S3's result and into its
+  action, so the S3 path gains one gate. A fallback group on its last
+  packet is not popped by the pick, so the next pick of the excess list can
+  find it not ready by its bound until its list apply.
 
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
@@ -1896,6 +1954,15 @@ replaced, so its figure for the present wheel is not known. The S4 loop, timed a
 class-state RAM through the class pick to the link RAM's enable
 (``1_synth_s4_loop.rpt``), misses by 67 ps, against +197 ps from the sum of
 the unit segments. Recovery and removal are not in these figures.
+
+The excess fallback (see the node scheduler) adds to the pick, and has not
+been synthesized either. Its excess view is a second copy of the group
+list's merges in phase 0, which runs beside the first and ends in a
+register and the flag RAM's address in phase 1, so it does not lengthen
+the forwarding path above. In phase 1 the fallback choice uses flops and
+the subscriber's last-packet compare, which runs beside the group compares
+of S2, and adds one leg to the mux of S2's group, which addresses the
+subscriber list RAM.
 
 Layout size
 -----------
