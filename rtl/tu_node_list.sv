@@ -123,14 +123,9 @@ module tu_node_list
     return serving_tiers(listed, excess, SharedBulk);
   endfunction
 
-  // These functions read only the fields they need of a flag word or a record.
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic live(flags_t flags, tier_e tier);
-    logic [2:0] lists;
-    lists = serving(flags.listed, flags.excess);
-    return flags.entry[tier] && lists[tier] && !flags.wheel;
+    return node_live(flags, tier, SharedBulk);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // STATE
   logic [2:0] nonempty_q[NumParents];  // summary for the parent's own parent
@@ -211,9 +206,11 @@ module tu_node_list
   // One record per slot from the pick to the list apply, the oldest last. A record is
   // merged into a view while no list write has merged it yet.
   record_t [PopStages-1:0] record_q;
+  records_t records;
   record_t record_apply;
   logic [PopStages-1:0] covered;  // merged by the deferred write of this phase 0
 
+  assign records = records_t'(record_q);
   assign record_apply = record_q[PopStages-1];
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -221,21 +218,6 @@ module tu_node_list
     return record.pop && record.parent == node_t'(parent) && record.tier == tier;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic list_t merge_records(list_t list, parent_t parent, tier_e tier,
-                                          logic [PopStages-1:0] skip);
-    list_t result;
-    result = list;
-    for (int i = PopStages - 1; i >= 0; i--) begin
-      if (record_on(
-              record_q[i], parent, tier
-          ) && !record_q[i].included && !skip[i] && result.nonempty &&
-              result.head == record_q[i].node) begin
-        result = list_pop(result, record_q[i].next);
-      end
-    end
-    return result;
-  endfunction
 
   // DEFERRED INSERTION
   logic deferred_q;
@@ -247,55 +229,14 @@ module tu_node_list
   lists_t deferred_merged;  // with the pops made before the commit
   lists_t deferred_new;
   logic [2:0] deferred_push;
+  child_t [2:0] deferred_push_next;
 
-  // The pick in the slot of the commit saw an appended child in its view, so its pop
-  // (the youngest record) is merged after the append. A push is placed after every pop.
-  localparam logic [PopStages-1:0] Youngest = PopStages'(1);
-
-  always_comb begin
-    for (int t = 0; t < 3; t++) begin
-      deferred_merged[t] =
-          merge_records(deferred_lists_q[t], deferred_parent_q, tier_e'(t), Youngest);
-      deferred_push[t] = deferred_front_q[t] && deferred_merged[t].nonempty;
-      deferred_new[t] = merge_records(deferred_merged[t], deferred_parent_q, tier_e'(t), ~Youngest);
-      if (deferred_link_q[t]) begin
-        if (deferred_push[t]) begin
-          deferred_new[t] = list_push(deferred_new[t], node_t'(deferred_child_q));
-        end else begin
-          deferred_new[t] = merge_records(
-            list_append(
-              deferred_merged[t], node_t'(deferred_child_q)
-            ),
-            deferred_parent_q,
-            tier_e'(t),
-            ~Youngest
-          );
-        end
-      end
-    end
-    for (int i = 0; i < PopStages; i++) begin
-      covered[i] = !phase_i && deferred_q && deferred_link_q[record_q[i].tier]
-          && record_q[i].parent == node_t'(deferred_parent_q);
-    end
-  end
-
-  // The deferred write of this phase 0, merged into a list read in the phase before.
-  function automatic list_t merge_deferred(list_t list, parent_t parent, tier_e tier);
-    if (!phase_i && deferred_q && deferred_link_q[tier] && deferred_parent_q == parent) begin
-      return deferred_new[tier];
-    end
-    return list;
-  endfunction
-
-  // PICK VIEW
-  // Formed in phase 0 and used in phase 1. A child whose insertion commits in this phase 0
-  // is appended, one slot ahead of the RAM.
-  list_t pick_list_merged;
-  list_t pick_list_early;
+  // VIEWS
+  lists_t apply_lists_early;
+  logic apply_active;
+  child_t pick_early_head;
+  child_t pick_early_second;
   list_t pick_list_q;
-  logic pick_next_forward;
-  logic pick_next_forward_q;
-  child_t pick_next_child_q;
   node_t pick_next;
   flags_t head_flags;
   flags_t second_flags;
@@ -303,28 +244,60 @@ module tu_node_list
   flags_t apply_flags;
   logic [2:0] ins_link;
   logic [2:0] ins_front;
+  logic late_pop;
+  record_t late_record;
+  child_t [2:0] link_pick_rdata;
 
-  always_comb begin
-    pick_list_merged = merge_records(
-      merge_deferred(
-        list_rdata[0][pick_tier_i], pick_parent_i, pick_tier_i
-      ),
-      pick_parent_i,
-      pick_tier_i,
-      covered
-    );
-    pick_list_early = pick_list_merged;
-    pick_next_forward = 1'b0;
-    // A resuming child on a nonempty list is placed by the deferred write, so the picks
-    // see it one slot later.
-    if (ins_commit_i && ins_link[pick_tier_i] && ins_parent_i == pick_parent_i
-        && (!ins_front[pick_tier_i] || !pick_list_merged.nonempty)) begin
-      pick_list_early = list_append(pick_list_merged, node_t'(ins_child_q));
-      // The old tail's link to the new child is written only in the next phase 0.
-      pick_next_forward = pick_list_merged.has_second
-          && pick_list_merged.second == pick_list_merged.tail;
-    end
-  end
+  tu_node_view #(
+      .NumParents (NumParents),
+      .NumChildren(NumChildren),
+      .SharedBulk (SharedBulk),
+      .PopStages  (PopStages)
+  ) u_view (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .phase_i             (phase_i),
+      .init_done_i         (init_done_i),
+      .records_i           (records),
+      .covered_o           (covered),
+      .deferred_i          (deferred_q),
+      .deferred_parent_i   (deferred_parent_q),
+      .deferred_child_i    (deferred_child_q),
+      .deferred_link_i     (deferred_link_q),
+      .deferred_front_i    (deferred_front_q),
+      .deferred_lists_i    (deferred_lists_q),
+      .deferred_merged_o   (deferred_merged),
+      .deferred_new_o      (deferred_new),
+      .deferred_push_o     (deferred_push),
+      .deferred_push_next_o(deferred_push_next),
+      .ins_commit_i        (ins_commit_i),
+      .ins_parent_i        (ins_parent_i),
+      .ins_link_i          (ins_link),
+      .ins_front_i         (ins_front),
+      .ins_child_i         (ins_child_q),
+      .apply_read_i        (list_rdata[1]),
+      .apply_parent_i      (apply_parent_i),
+      .apply_lists_o       (apply_lists_early),
+      .pick_read_i         (list_rdata[0]),
+      .parent_i            (pick_parent_i),
+      .tier_i              (pick_tier_i),
+      .early_head_o        (pick_early_head),
+      .early_second_o      (pick_early_second),
+      .early_nodes_o       (pick_early_nodes_o),
+      .view_o              (pick_list_q),
+      .head_flags_i        (head_flags),
+      .second_flags_i      (second_flags),
+      .link_i              (link_pick_rdata[pick_tier_i]),
+      .next_o              (pick_next),
+      .head_live_o         (pick_head_live_o),
+      .second_live_o       (pick_second_live_o),
+      .late_pop_i          (late_pop_i),
+      .late_node_i         (late_node_i),
+      .pick_pop_i          (pick_pop_i.pop),
+      .apply_here_i        (apply_active && apply_parent_i == pick_parent_i),
+      .late_pop_o          (late_pop),
+      .late_record_o       (late_record)
+  );
 
   assign list_re[0] = phase_i || (ins_commit_i && |ins_link);
   assign list_raddr[0] = phase_i ? pick_read_parent_i : ins_parent_i;
@@ -332,9 +305,9 @@ module tu_node_list
   assign list_raddr[1] = apply_read_parent_i;
 
   assign flags_re[0] = phase_i ? ins_read_i : 1'b1;
-  assign flags_raddr[0] = phase_i ? ins_child_i : child_of(pick_list_early.head);
+  assign flags_raddr[0] = phase_i ? ins_child_i : pick_early_head;
   assign flags_re[1] = !phase_i;
-  assign flags_raddr[1] = child_of(pick_list_early.second);
+  assign flags_raddr[1] = pick_early_second;
   assign flags_re[2] = !phase_i && apply_valid_i;
   assign flags_raddr[2] = apply_child_i;
 
@@ -343,31 +316,15 @@ module tu_node_list
   assign second_flags = flags_t'(flags_rdata[1]);
   assign apply_flags = flags_t'(flags_rdata[2]);
 
-  assign pick_early_head_o = child_of(pick_list_early.head);
-  assign pick_early_second_o = child_of(pick_list_early.second);
+  assign pick_early_head_o = pick_early_head;
+  assign pick_early_second_o = pick_early_second;
   assign pick_nonempty_o = pick_list_q.nonempty;
   assign pick_head_o = child_of(pick_list_q.head);
-  assign pick_head_live_o = live(head_flags, pick_tier_i);
   assign pick_head_flags_o = head_flags;
   assign pick_has_second_o = pick_list_q.has_second;
   assign pick_second_o = child_of(pick_list_q.second);
-  assign pick_second_live_o = live(second_flags, pick_tier_i);
   assign pick_second_flags_o = second_flags;
   assign pick_clear_room_o = clear_room;
-
-  // Every node the early view can take its head and second from, for sums that the
-  // pick forms in parallel with the merges above.
-  always_comb begin
-    pick_early_nodes_o[0] = child_of(list_rdata[0][pick_tier_i].head);
-    pick_early_nodes_o[1] = child_of(list_rdata[0][pick_tier_i].second);
-    pick_early_nodes_o[2] = child_of(deferred_lists_q[pick_tier_i].head);
-    pick_early_nodes_o[3] = child_of(deferred_lists_q[pick_tier_i].second);
-    pick_early_nodes_o[4] = deferred_child_q;
-    pick_early_nodes_o[5] = ins_child_q;
-    for (int i = 0; i < PopStages; i++) begin
-      pick_early_nodes_o[6+i] = child_of(record_q[i].next);
-    end
-  end
 
   for (genvar p = 0; p < NumParents; p++) begin : gen_nonempty
     for (genvar t = 0; t < 3; t++) begin : gen_tier
@@ -390,7 +347,6 @@ module tu_node_list
   // A pop is not made when the list apply of the slot, which does not see it, links into
   // the same list, serves the head or works on the same parent while the pop would empty
   // the list.
-  logic apply_active;
   logic apply_links_here;
 
   assign apply_active = apply_valid_i || record_apply.pop;
@@ -405,35 +361,6 @@ module tu_node_list
         && (apply_links_here || !pick_list_q.has_second
         || (apply_valid_i && (apply_child_i == child_of(pick_list_q.head) ||
         apply_child_i == child_of(pick_list_q.second)))));
-  end
-
-  // LATE POP
-  // A child whose last work was taken at the next level down is popped held for its
-  // decision one slot after the pick, on the view of the current pick. The pop is dropped
-  // when the current pick, the list apply of the slot or the next deferred write works on
-  // the same list, because those would merge it out of order.
-  logic late_view;
-  logic late_pop;
-  record_t late_record;
-
-  assign late_view = record_q[0].parent == node_t'(pick_parent_i) && record_q[0].tier == pick_tier_i
-      && pick_list_q.nonempty && child_of(
-      pick_list_q.head
-  ) == late_node_i && live(
-      head_flags, pick_tier_i
-  );
-
-  assign late_pop = late_pop_i && late_view && !record_q[0].pop && !pick_pop_i.pop
-      && !(apply_active && apply_parent_i == pick_parent_i)
-      && !(deferred_q && deferred_parent_q == pick_parent_i && deferred_link_q[pick_tier_i]);
-
-  always_comb begin
-    late_record = record_q[0];
-    late_record.pop = 1'b1;
-    late_record.held = 1'b1;
-    late_record.included = 1'b0;
-    late_record.node = pick_list_q.head;
-    late_record.next = pick_next;
   end
 
   assign clear_valid = phase_i && pick_pop_i.pop && !pick_pop_i.held;
@@ -462,12 +389,10 @@ module tu_node_list
   child_t [2:0] link_waddr;
   child_t [2:0] link_wdata;
   child_t [2:0] link_apply_rdata;
-  child_t [2:0] link_pick_rdata;
 
   // List apply reads in phase 0 and writes in phase 1; insertion reads in phase 1 and
   // writes in the following phase 0. The bypass in tu_node_ram covers the overlap. The next
   // pointers are read in phase 0 at the second entry of the list apply's and the pick's view.
-  lists_t apply_lists_early;
   lists_t apply_lists_q;
   logic [2:0] apply_link_re;
   child_t [2:0] apply_link_raddr;
@@ -482,7 +407,7 @@ module tu_node_list
       apply_link_re[t] = !phase_i && apply_tier_i == tier_e'(t);
       apply_link_raddr[t] = child_of(apply_lists_early[t].second);
       pick_link_re[t] = !phase_i && pick_tier_i == tier_e'(t);
-      pick_link_raddr[t] = child_of(pick_list_early.second);
+      pick_link_raddr[t] = pick_early_second;
     end
   end
 
@@ -514,10 +439,7 @@ module tu_node_list
       .link_wdata_i      (link_wdata)
   );
 
-  assign pick_next = pick_next_forward_q ? node_t'(pick_next_child_q)
-      : node_t'(link_pick_rdata[pick_tier_i]);
-
-  assign ins_config_o = config_rdata;
+  assign ins_config_o   = config_rdata;
   assign apply_config_o = config_rdata;
 
   // INSERTION COMMIT
@@ -568,19 +490,6 @@ module tu_node_list
 
   assign apply_commit = phase_i && apply_active;
   assign apply_flags_commit = phase_i && apply_valid_i;
-
-  always_comb begin
-    for (int t = 0; t < 3; t++) begin
-      apply_lists_early[t] = merge_records(
-        merge_deferred(
-          list_rdata[1][t], apply_parent_i, tier_e'(t)
-        ),
-        apply_parent_i,
-        tier_e'(t),
-        covered
-      );
-    end
-  end
 
   tu_node_apply #(
       .SharedBulk(SharedBulk)
@@ -669,9 +578,7 @@ module tu_node_list
         // A push links the child to the old head, which a later push can make second.
         link_we[t] = deferred_q && deferred_link_q[t] && deferred_merged[t].nonempty;
         link_waddr[t] = deferred_push[t] ? deferred_child_q : child_of(deferred_merged[t].tail);
-        link_wdata[t] = deferred_push[t] ? child_of(
-            merge_records(deferred_merged[t], deferred_parent_q, tier_e'(t), ~Youngest).head) :
-            deferred_child_q;
+        link_wdata[t] = deferred_push[t] ? deferred_push_next[t] : deferred_child_q;
       end
     end else begin
       list_we = apply_commit;
@@ -696,9 +603,6 @@ module tu_node_list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ins_child_q <= '0;
-      pick_list_q <= '0;
-      pick_next_forward_q <= 1'b0;
-      pick_next_child_q <= '0;
       apply_lists_q <= '0;
       deferred_q <= 1'b0;
       deferred_parent_q <= '0;
@@ -749,9 +653,6 @@ module tu_node_list
           next: pick_next
       };
     end else begin
-      pick_list_q <= pick_list_early;
-      pick_next_forward_q <= pick_next_forward;
-      pick_next_child_q <= ins_child_q;
       apply_lists_q <= apply_lists_early;
       deferred_q <= ins_commit_i && |ins_link;
       deferred_parent_q <= ins_parent_i;
@@ -783,9 +684,6 @@ module tu_node_list
     @(posedge clk_i) disable iff (!rst_ni || !init_done_i)
         list.nonempty |-> (list.has_second ? list.head != list.second : list.head == list.tail);
   endproperty
-
-  a_pick_list_shape :
-  assert property (list_shape(pick_list_q));
 
   a_apply_list_shape :
   assert property (list_shape(apply_commit ? apply_lists_q[apply_tier_i] : '0));
@@ -876,6 +774,15 @@ module tu_node_list
   a_deferred_lists_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       !phase_i && deferred_q |-> deferred_lists_q == lists_model[deferred_parent_q]);
+
+  localparam logic [PopStages-1:0] Youngest = PopStages'(1);
+
+  function automatic list_t merge_deferred(list_t list, parent_t parent, tier_e tier);
+    if (!phase_i && deferred_q && deferred_link_q[tier] && deferred_parent_q == parent) begin
+      return deferred_new[tier];
+    end
+    return list;
+  endfunction
 
   // A record that no write has merged still finds its node at the head.
   function automatic logic record_lost(list_t list, parent_t parent, tier_e tier,

@@ -91,6 +91,11 @@ package tu_node_pkg;
     node_t next;      // entry behind the second at the pick
   } record_t;
 
+  // Pops in flight of one level, the oldest last, at most from S3 to the list apply.
+  localparam int unsigned MaxPopStages = FlightApply - FlightS3 + 1;
+
+  typedef record_t [MaxPopStages-1:0] records_t;
+
   function automatic list_t list_append(list_t list, node_t child);
     list_t result = list;
     if (!list.nonempty) begin
@@ -136,6 +141,21 @@ package tu_node_pkg;
     return result;
   endfunction
 
+  // Merge of the pops in flight that no list write has merged yet into a view of one list,
+  // oldest first. A record whose node is no longer the head is dropped.
+  function automatic list_t merge_pops(list_t list, records_t records, node_t parent, tier_e tier,
+                                       logic [MaxPopStages-1:0] skip);
+    list_t result;
+    result = list;
+    for (int i = MaxPopStages - 1; i >= 0; i--) begin
+      if (records[i].pop && records[i].parent == parent && records[i].tier == tier
+          && !records[i].included && !skip[i] && result.nonempty && result.head == records[i].node) begin
+        result = list_pop(result, records[i].next);
+      end
+    end
+    return result;
+  endfunction
+
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
   // its own CIR is spent its committed work is served from its port's excess list.
   function automatic logic [2:0] serving_tiers(logic [2:0] listed, logic excess, bit shared_bulk);
@@ -147,6 +167,15 @@ package tu_node_pkg;
     end
     return result;
   endfunction
+
+  // A child is live in a list while it has an entry there, serves there and is off the wheel.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic node_live(flags_t flags, tier_e tier, bit shared_bulk);
+    logic [2:0] lists;
+    lists = serving_tiers(flags.listed, flags.excess, shared_bulk);
+    return flags.entry[tier] && lists[tier] && !flags.wheel;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A positive bucket below one byte still counts as positive.
   function automatic bound_t bound_floor(bound_t bound);

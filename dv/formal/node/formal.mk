@@ -4,7 +4,7 @@ NODE_HARNESS_SEED ?= 1618
 NODE_FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^$$/p' dv/formal/node/node.sby | sed '1d;/^$$/d')
 NODE_HARNESS_SOURCES := rtl/tu_pkg.sv rtl/tu_macro_pkg.sv rtl/tu_ram_1r1w.sv rtl/tu_node_pkg.sv \
   rtl/tu_node_ram.sv rtl/tu_node_flags.sv rtl/tu_node_apply.sv rtl/tu_node_child_ram.sv \
-  rtl/tu_node_link.sv rtl/tu_node_list.sv dv/formal/node/node_formal_tb.sv \
+  rtl/tu_node_link.sv rtl/tu_node_view.sv rtl/tu_node_list.sv dv/formal/node/node_formal_tb.sv \
   dv/formal/node/node_formal_sim.sv
 NODE_HARNESS_RUNS := random stress cir_return
 

@@ -1,0 +1,226 @@
+// Merged views of one list engine: the deferred insertion write, the list apply and the pick.
+module tu_node_view
+  import tu_pkg::*;
+  import tu_node_pkg::*;
+#(
+    parameter int unsigned NumParents = 512,
+    parameter int unsigned NumChildren = 4096,
+    parameter bit SharedBulk = 1'b1,
+    parameter int unsigned PopStages = 4,
+    localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
+    localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1,
+    localparam int unsigned EarlyNodes = early_nodes(PopStages)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic phase_i,
+    input logic init_done_i,
+
+    // POPS IN FLIGHT
+    input  records_t                 records_i,
+    output logic     [PopStages-1:0] covered_o,  // merged by the deferred write
+
+    // DEFERRED INSERTION WRITE
+    input logic deferred_i,
+    input logic [ParentWidth-1:0] deferred_parent_i,
+    input logic [ChildWidth-1:0] deferred_child_i,
+    input logic [2:0] deferred_link_i,
+    input logic [2:0] deferred_front_i,
+    input lists_t deferred_lists_i,  // before the link
+    output lists_t deferred_merged_o,  // with the pops before the commit
+    output lists_t deferred_new_o,
+    output logic [2:0] deferred_push_o,
+    output logic [2:0][ChildWidth-1:0] deferred_push_next_o,  // head behind a pushed child
+    input logic ins_commit_i,  // phase 0
+    input logic [ParentWidth-1:0] ins_parent_i,
+    input logic [2:0] ins_link_i,
+    input logic [2:0] ins_front_i,
+    input logic [ChildWidth-1:0] ins_child_i,
+
+    // LIST APPLY
+    input  lists_t                   apply_read_i,    // read in phase 1 of the slot before
+    input  logic   [ParentWidth-1:0] apply_parent_i,
+    output lists_t                   apply_lists_o,   // phase 0
+
+    // PICK
+    input  lists_t                                   pick_read_i,     // phase 1 of the slot before
+    input  logic   [ParentWidth-1:0]                 parent_i,
+    input  tier_e                                    tier_i,
+    output logic   [ ChildWidth-1:0]                 early_head_o,    // phase 0
+    output logic   [ ChildWidth-1:0]                 early_second_o,
+    output logic   [ EarlyNodes-1:0][ChildWidth-1:0] early_nodes_o,
+    output list_t                                    view_o,          // phase 1
+    input  flags_t                                   head_flags_i,
+    input  flags_t                                   second_flags_i,
+    input  logic   [ ChildWidth-1:0]                 link_i,          // behind the second entry
+    output node_t                                    next_o,
+    output logic                                     head_live_o,
+    output logic                                     second_live_o,
+
+    // LATE POP
+    input logic late_pop_i,  // phase 1
+    input logic [ChildWidth-1:0] late_node_i,
+    input logic pick_pop_i,
+    input logic apply_here_i,  // the list apply of the slot works on the parent
+    output logic late_pop_o,
+    output record_t late_record_o
+);
+
+  typedef logic [ChildWidth-1:0] child_t;
+  typedef logic [ParentWidth-1:0] parent_t;
+
+  // Child numbers are kept at subscriber width, so the group level uses only the low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic child_t child_of(node_t node);
+    return node[ChildWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic list_t merge_records(list_t list, parent_t parent, tier_e tier,
+                                          logic [PopStages-1:0] skip);
+    return merge_pops(list, records_i, node_t'(parent), tier, MaxPopStages'(skip));
+  endfunction
+
+  // DEFERRED INSERTION WRITE
+  // The pick in the slot of the commit saw an appended child in its view, so its pop (the
+  // youngest record) is merged after the append. A push is placed after every pop.
+  localparam logic [PopStages-1:0] Youngest = PopStages'(1);
+
+  always_comb begin
+    for (int t = 0; t < 3; t++) begin
+      list_t after_pops;
+      deferred_merged_o[t] =
+          merge_records(deferred_lists_i[t], deferred_parent_i, tier_e'(t), Youngest);
+      deferred_push_o[t] = deferred_front_i[t] && deferred_merged_o[t].nonempty;
+      after_pops = merge_records(deferred_merged_o[t], deferred_parent_i, tier_e'(t), ~Youngest);
+      deferred_push_next_o[t] = child_of(after_pops.head);
+      deferred_new_o[t] = after_pops;
+      if (deferred_link_i[t]) begin
+        if (deferred_push_o[t]) begin
+          deferred_new_o[t] = list_push(after_pops, node_t'(deferred_child_i));
+        end else begin
+          deferred_new_o[t] = merge_records(
+            list_append(
+              deferred_merged_o[t], node_t'(deferred_child_i)
+            ),
+            deferred_parent_i,
+            tier_e'(t),
+            ~Youngest
+          );
+        end
+      end
+    end
+    for (int i = 0; i < PopStages; i++) begin
+      covered_o[i] = !phase_i && deferred_i && deferred_link_i[records_i[i].tier]
+          && records_i[i].parent == node_t'(deferred_parent_i);
+    end
+  end
+
+  // A list read in the phase before, with the deferred write of this phase 0 and the pops
+  // in flight merged.
+  function automatic list_t merged(list_t list, parent_t parent, tier_e tier);
+    list_t result;
+    result = list;
+    if (!phase_i && deferred_i && deferred_link_i[tier] && deferred_parent_i == parent) begin
+      result = deferred_new_o[tier];
+    end
+    return merge_records(result, parent, tier, covered_o);
+  endfunction
+
+  // LIST APPLY
+  always_comb begin
+    for (int t = 0; t < 3; t++) begin
+      apply_lists_o[t] = merged(apply_read_i[t], apply_parent_i, tier_e'(t));
+    end
+  end
+
+  // VIEW
+  // Formed in phase 0 and used in phase 1. A child whose insertion commits in this phase 0
+  // is appended, one slot ahead of the RAM. A resuming child on a nonempty list is placed by
+  // the deferred write, so the picks see it one slot later.
+  list_t  view_merged;
+  list_t  view_early;
+  list_t  view_q;
+  logic   next_forward;
+  logic   next_forward_q;
+  child_t next_child_q;
+
+  always_comb begin
+    view_merged  = merged(pick_read_i[tier_i], parent_i, tier_i);
+    view_early   = view_merged;
+    next_forward = 1'b0;
+    if (ins_commit_i && ins_link_i[tier_i] && ins_parent_i == parent_i
+        && (!ins_front_i[tier_i] || !view_merged.nonempty)) begin
+      view_early   = list_append(view_merged, node_t'(ins_child_i));
+      // The old tail's link to the new child is written only in the next phase 0.
+      next_forward = view_merged.has_second && view_merged.second == view_merged.tail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_q <= '0;
+      next_forward_q <= 1'b0;
+      next_child_q <= '0;
+    end else if (!phase_i) begin
+      view_q <= view_early;
+      next_forward_q <= next_forward;
+      next_child_q <= ins_child_i;
+    end
+  end
+
+  assign early_head_o = child_of(view_early.head);
+  assign early_second_o = child_of(view_early.second);
+  assign view_o = view_q;
+  assign next_o = next_forward_q ? node_t'(next_child_q) : node_t'(link_i);
+  assign head_live_o = node_live(head_flags_i, tier_i, SharedBulk);
+  assign second_live_o = node_live(second_flags_i, tier_i, SharedBulk);
+
+  // Every node the view can take its head and second from, for sums that the pick forms in
+  // parallel with the merges above.
+  always_comb begin
+    early_nodes_o[0] = child_of(pick_read_i[tier_i].head);
+    early_nodes_o[1] = child_of(pick_read_i[tier_i].second);
+    early_nodes_o[2] = child_of(deferred_lists_i[tier_i].head);
+    early_nodes_o[3] = child_of(deferred_lists_i[tier_i].second);
+    early_nodes_o[4] = deferred_child_i;
+    early_nodes_o[5] = ins_child_i;
+    for (int i = 0; i < PopStages; i++) begin
+      early_nodes_o[6+i] = child_of(records_i[i].next);
+    end
+  end
+
+  // LATE POP
+  // A child whose last work was taken at the next level down is popped held for its
+  // decision one slot after the pick, on the view of the current pick. The pop is dropped
+  // when the current pick, the list apply of the slot or the next deferred write works on
+  // the same list, because those would merge it out of order.
+  logic late_view;
+
+  assign late_view = records_i[0].parent == node_t'(parent_i) && records_i[0].tier == tier_i
+      && view_q.nonempty && child_of(
+      view_q.head
+  ) == late_node_i && head_live_o;
+
+  assign late_pop_o = late_pop_i && late_view && !records_i[0].pop && !pick_pop_i && !apply_here_i
+      && !(deferred_i && deferred_parent_i == parent_i && deferred_link_i[tier_i]);
+
+  always_comb begin
+    late_record_o = records_i[0];
+    late_record_o.pop = 1'b1;
+    late_record_o.held = 1'b1;
+    late_record_o.included = 1'b0;
+    late_record_o.node = view_q.head;
+    late_record_o.next = next_o;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  a_view_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      view_q.nonempty |-> (view_q.has_second ? view_q.head != view_q.second
+      : view_q.head == view_q.tail));
+`endif
+
+endmodule
