@@ -690,3 +690,81 @@ the hashed wheel alone.
        longer claim the old lag assertion.
      - ``test-wheel`` cases ``mixed_port`` and ``arm_runs`` with the lag
        assertions
+
+Excess fallback
+---------------
+
+The excess fallback of the S2 pick (see the node scheduler in the
+microarchitecture notes) was written up before its RTL and read by a
+reviewer who had no part in it, who worked the cases below through the text.
+The text was fixed for each of them before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A committed subscriber below its PIR sends single packets that
+       arrive one at a time, so each decision drains its only queue without
+       a last packet. Exhaustion was taken only from a last packet, so S2
+       kept taking the group and S3 found only the decision in flight, one
+       lost slot or more per packet.
+     - high
+     - A decision whose S3 served the only entry of its list also exhausts
+       the group once its class response (from S5 on) shows the tier
+       drained. The slot of the pick and the one after it are still lost
+       for such a packet, because the drain is not known before S5 (known
+       issues).
+     - ``test-node`` case ``excess_behind_sparse``
+   * - F2
+     - The committed subscriber and the excess subscribers share one group.
+       The excess head is the exhausted group itself, and the held record
+       of its committed subscriber counts as committed work, so the
+       fallback was refused. With the group's own CIR spent, S2 takes it
+       from the excess list to serve its committed subscribers first and
+       S3 finds only the decision in flight.
+     - high
+     - The excess head may be the exhausted committed head itself, and S3
+       then takes its excess list. A group taken from the excess list with
+       its CIR spent serves its excess list while its committed work is
+       exhausted.
+     - ``test-node`` case ``excess_shared_group``
+   * - F3
+     - Two shaped excess groups. The head is briefly not ready by its
+       bound, or is stale, while the second is ready. The fallback tries
+       only the head, so the slot is idle.
+     - medium
+     - A fallback that leaves its slot idle starts S1's four slots of the
+       excess tier, where an ordinary pick passes over or pops the head.
+       Trying the second entry would need its flags at S2, which no flag
+       RAM copy can give in that phase, so the slot itself stays lost
+       (known issues).
+     - ``test-node`` case ``random_traffic`` for integrity; no case
+       measures the loss
+   * - F4
+     - The fallback's S2 choice waited for S3's last-packet compare, which
+       starts at the 4,096-deep subscriber flag RAM, and for a 512 to 1
+       select of summary bits from a phase 0 result. The S3 check did a flag
+       read, a four-term sum and two compares in one phase.
+     - medium
+     - S2 uses only flops and S3's registered view. S3 registers a
+       prediction for the next slot instead of S2 waiting for its compare,
+       and the summary bits are selected from the registered excess head.
+       The S3 check sums in phase 0 and compares registered values in phase
+       1. Not synthesized (known issues).
+     - none
+   * - F5
+     - The text did not say what an empty S3 view means for exhaustion,
+       which tier the fallback's group record carries, whether the check
+       stops the stale-pop clear and pop record of S3's subscriber pick,
+       whether the check's flag word merges the flag queue, or whether a
+       rotation decided at S3 counts for a younger S2.
+     - low
+     - Each is stated in the text.
+     - ``test-node`` cases ``random_traffic`` and ``excess_shared_group``
+       with the engine assertions

@@ -37,7 +37,8 @@ Units
      - S1 to S3, S5 commit, S6 and S7 apply, node lists and node DRR, with
        the stage registers, S1 and the commit in ``tu_node_pipe``, the S2 and
        S3 choice in ``tu_node_choose``, the list engine of a level in
-       ``tu_node_list`` with its list apply in ``tu_node_apply``, insertion
+       ``tu_node_list`` with its list apply in ``tu_node_apply`` and its
+       merged list views in ``tu_node_view``, insertion
        links in ``tu_node_link``, child RAMs in ``tu_node_child_ram`` and
        flag RAMs in ``tu_node_flags``, the pause lists in ``tu_node_pause``,
        and the insertion channel, table commands and tree map in
@@ -793,58 +794,79 @@ Port tiers
   the fallback below.
 
 Excess fallback
-  When S3 takes the last packet of the only subscriber in a group's
-  committed list, the group stays at the head of its port's committed list
-  until the list apply of that decision, and every S2 pick of it until then
-  leads S3 to a list that holds only the decision in flight. S2 therefore
-  serves the head of the port's excess list in place of such a group.
+  When S3 takes the only subscriber in a group's committed list, on its last
+  packet or with its last queued packet, the group keeps its place in its
+  port's committed list until the list apply of that decision. Every S2 pick
+  of it until then leads S3 to a list that holds only the decision in
+  flight. S2 therefore serves the port's excess list in place of such a
+  group.
 
-  S2 takes the head of its committed view as exhausted when one of these
+  Each decision carries two bits from its S3 pick: ``sole``, set when S3
+  served the head of a list with no second entry, and ``last``, set when
+  that pick was also a last packet by its bound. S3 also registers a
+  prediction for the next slot when it serves such a sole head with a bound
+  that leaves room for exactly one more decision (``B − F − 2 × MinCharge ≤
+  0``). The committed work of a group is taken as exhausted when one of these
   holds:
 
-  - the view is empty;
-  - S3 in the same slot serves the head group from its committed list, in
-    the port's committed tier, and that list is empty, or holds one entry
-    that is live and whose bound makes the pick its last packet;
-  - a decision from S4 to S7 through the head group in the port's committed
-    tier took, at its S3, the last packet of the only entry of the group's
-    list (the ``emptied`` bit of the decision).
+  - a decision from S4 to S7 through the group, in its committed subscriber
+    list, has ``sole`` and ``last`` set, or has ``sole`` set and its class
+    response (from S5 on) drained the tier;
+  - the decision at S3 in the same slot is in the group's committed list,
+    and S3's view of that list is empty (S3 then pops the group or finds
+    nothing), or holds one entry, which is the subscriber predicted by the
+    S3 pick of the slot before.
 
-  The second and third conditions come from S3's own view and its
-  last-packet compare, and from flops, so they are formed beside S2's own
-  compares and not after its choice. An exhausted head gives way to a ready
-  second group. Otherwise S2 takes the head of the port's excess view when
-  that view is nonempty, the group has no rotation or pop in flight in the
-  excess tier, and the summary bits of its subscriber lists show excess
-  work and no committed work. The last rule fixes the subscriber tier
-  without the group's flags, because a group taken from the excess list
-  with its own CIR spent would serve its committed subscribers first. The
-  decision then carries the excess tier as its port tier and the
-  ``fallback`` bit. It makes no pop at S2, and S3 makes no late group pop
-  for it, because the group list's record of that slot belongs to the
-  committed view.
+  Both conditions come from flops and from S3's registered view, so S2 has
+  them early in phase 1. In a committed tier, an exhausted head group, or an
+  empty view, gives way to a ready second group as before. Otherwise S2 takes
+  the head of the port's excess view, when that view is nonempty, the group
+  has no rotation or pop in flight in the excess tier (an
+  ``ActGroupRotate`` decided by a fallback at S3 counts), and the summary
+  bits of its subscriber lists show excess work. They must also show no
+  committed work, unless the excess head is the exhausted committed head
+  itself, whose committed work is known to be in flight. The subscriber tier
+  is then excess, so no flags of the group are needed at S2. In an excess
+  tier, a group whose own CIR is spent serves its committed subscribers
+  first, unless its committed work is exhausted and it has excess work, in
+  which case S3 takes its excess list.
+
+  A fallback decision carries the excess tier as its port tier and the
+  ``fallback`` bit. The group list's record of that slot keeps the parent and
+  tier of the committed view and has its pop bit clear, so no merge applies
+  it to the excess list. S3 makes no late group pop for a fallback decision,
+  because that pop would be made on a record of the wrong list.
 
   The group list engine forms the excess view of the S2 port in phase 0,
   beside the view of S2's tier, from the same list word and with the same
   merges of the deferred write and the pops in flight, and registers its
-  head. The third copy of the group flags, which the list apply reads only
-  in phase 0, is read at that head in phase 1, so the word is ready in phase
-  0 of S3. S3 checks the group from that word in phase 0 against the
-  decisions in flight from S4 to S7 through it, by the rules of a head at
-  S2 in the excess tier, and registers the result:
+  head. The summary bits of that head are selected from the registered head
+  in phase 1. The third copy of the group flags, which the list apply reads
+  only in phase 0, is read at the head in phase 1, and its word is ready in
+  phase 0 of S3 with the flag queue's pending bits merged, as in every flag
+  read. In phase 0 of S3 the decisions from S4 to S7 through the group are
+  summed from flops, and the sum, the bound and the flag bits are
+  registered. Phase 1 has only the compares:
 
-  - a group that is live in the excess tier, is not on the wheel and has a
-    positive deficit is served when its bound less the charges in flight is
-    positive, and the strict rule for a last packet holds;
+  - a group that is live in the excess tier with a positive deficit is
+    served when its bound less the sum is positive and the strict rule for a
+    last packet holds;
   - a live group whose deficit is not positive is rotated
-    (``ActGroupRotate``);
+    (``ActGroupRotate``), since the flags decide that in phase 0;
   - any other group, or one whose insertion commits in that phase 0 (the
     read did not see it), leaves the slot idle.
 
-  The check gives a flop that is ANDed into S3's result and into its
-  action, so the S3 path gains one gate. A fallback group on its last
-  packet is not popped by the pick, so the next pick of the excess list can
-  find it not ready by its bound until its list apply.
+  The result is one more input of the AND that gives S3's decision its
+  valid, so it also stops the side effects of S3's subscriber pick in that
+  slot (the stale-pop clear, the pop record and the late group pop). A
+  fallback that leaves its slot idle starts S1's four slots of the excess
+  tier, as a failure in the committed tier does, so a stale or not-ready
+  excess head is soon popped or passed over by an ordinary excess pick. A
+  fallback group on its last packet is not popped by the pick, so the next
+  pick of the excess list can find it not ready by its bound until its list
+  apply. A second rotation of a group that a younger excess pick decides in
+  the slot of a fallback rotation finds the group positive at its list
+  apply and keeps it in place.
 
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
@@ -1956,13 +1978,17 @@ class-state RAM through the class pick to the link RAM's enable
 the unit segments. Recovery and removal are not in these figures.
 
 The excess fallback (see the node scheduler) adds to the pick, and has not
-been synthesized either. Its excess view is a second copy of the group
-list's merges in phase 0, which runs beside the first and ends in a
-register and the flag RAM's address in phase 1, so it does not lengthen
-the forwarding path above. In phase 1 the fallback choice uses flops and
-the subscriber's last-packet compare, which runs beside the group compares
-of S2, and adds one leg to the mux of S2's group, which addresses the
-subscriber list RAM.
+been synthesized. Its excess view is a second copy of the group list's
+merges in phase 0, beside the first, ending in a register and a flag RAM
+address in phase 1, so it does not lengthen the forwarding path above. In
+phase 1 of S2 the choice between the committed view and the fallback is
+made from flops (the exhausted conditions, the excess head and its summary
+bits, a 512 to 1 select from flops) and from the second group's compare
+that the choice already waits for. It adds one leg to the mux of S2's
+group, which addresses the subscriber list RAM. The S3 check sums four
+flight entries from flops in phase 0 while the flag word is already out of
+the RAM, and compares registered values in phase 1. Its result is a fourth
+input of an existing AND.
 
 Layout size
 -----------
