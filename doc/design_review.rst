@@ -214,9 +214,10 @@ Cases found after the design landed, with the change that fixed them.
      - high
      - When S2 or S3 finds nothing to serve in a port's committed tier, S1
        takes the port's excess tier for the next four slots. The slot in
-       which S3 fails is still lost.
-     - ``test-node`` case ``excess_behind_committed``, known failing at 0.844
-       of the excess PIR
+       which S3 failed is now served by the excess fallback (F1 to F5
+       below).
+     - ``test-node`` case ``excess_behind_committed``, 1.0000 of the excess
+       PIR (0.844 before the fallback)
 
 Shaped-throughput change
 ------------------------

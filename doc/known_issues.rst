@@ -242,20 +242,35 @@ Decision pipeline
   also preferred while the apply spends a subscriber of the head group, the
   case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
   the same figures (1.0420 carried).
-- ``excess_behind_committed`` (``make test-node``): one subscriber of port 0
-  in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
-  32 subscribers of another group of the port whose CIR is spent for good,
-  at 55% of the slot rate in sum. The committed subscriber gets 1.0001 of
-  its PIR and the excess subscribers 0.844 of theirs, with 0.235 of the
-  slots idle. Every decision of the committed subscriber spends it, so S1
-  keeps finding the port's committed list nonempty while its only work is
-  that decision in flight. S1 now gives the port's excess tier the four
-  slots after S2 or S3 finds nothing to serve in its committed tier, which
-  raised the excess share from none at all, but the slot in which S3 fails
-  is still lost, about one per packet of the committed subscriber. The
-  case was found when the node bench's shaper model lost a CIR return now
-  and then, and the subscribers it left in the excess tier were never
-  served.
+- The excess fallback serves the slot that S3 lost behind a committed
+  decision in flight, and ``excess_behind_committed`` passes (committed
+  1.0001 and excess 1.0000 of their PIR, ``make test-node``). These slots
+  are still lost:
+
+  - A committed subscriber alone in its group's list whose decisions drain
+    its tier without a last packet exhausts the group only once the class
+    response is known at S5, so the slot of its pick and the one after it
+    go to the group again. In ``excess_behind_sparse`` (one 64 B packet
+    every 7 cycles) 5.7% of the slots are empty class decisions, and the
+    excess subscribers still get 1.0002 of their PIR because the port has
+    room to spare.
+  - The slot of a last-packet pick is recovered only when the pick before
+    it predicted it, so a subscriber that sends one packet per wheel return
+    still loses that slot.
+  - The fallback tries only the head of the port's excess list. A head
+    that is stale or not ready by its bound leaves the slot idle, and S1
+    then takes the excess tier for four slots. No case measures this with
+    shaped excess groups.
+  - A fallback group on its last packet is not popped by its pick.
+
+  The fallback has not been synthesized, and the formal harness of the list
+  engine runs at subscriber level, where the excess view is not built, so
+  the fallback is checked only by the node bench and its assertions.
+- With the excess fallback the stale-head slots of the node bench rose and
+  its idle slots fell by the same share, with the carried load unchanged:
+  ``spend_every_decision`` and ``spend_cir_and_pir`` give 1.91% (limit 2%),
+  ``spend_mixed_groups`` 1.20% and ``spend_small_groups`` 0.79%. The cause
+  is not traced.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
@@ -306,8 +321,9 @@ Shaper engine
 - The CIR bucket is charged in the excess tier too, and is held at −1 MB
   (less one packet) at worst. A node that has sent far above its CIR returns
   to the committed tier only after that debt is refilled.
-- ``tu_node_list`` is past the 600-line split, with 638 non-blank,
-  non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
+- ``tu_node_list`` has 593 non-blank, non-comment lines ahead of its
+  assertions, after its merged views moved to ``tu_node_view``, and
+  ``tu_shaper_level`` has 583, so both are close to the 600-line split.
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.

@@ -535,7 +535,9 @@ Pick rules
   slot is never popped at its pick, because the apply of the same child
   refuses the pop, so this is the usual way a group loses its last
   subscriber under 64 B traffic. In ``spend_mixed_groups`` of the node
-  bench the rule lowered the stale-head slots from 2.45% to 0.53%.
+  bench the rule lowered the stale-head slots from 2.45% to 0.53%. With the
+  excess fallback below, the case gives 1.20% (``make test-node``), and its
+  idle slots fell by the same share.
 
   A served head that is a last packet is also popped by its own pick (a held
   pop), whatever else of it is in flight. A served second entry is never
@@ -853,8 +855,10 @@ Excess fallback
     last packet holds;
   - a live group whose deficit is not positive is rotated
     (``ActGroupRotate``), since the flags decide that in phase 0;
-  - any other group, or one whose insertion commits in that phase 0 (the
-    read did not see it), leaves the slot idle.
+  - any other group leaves the slot idle.
+
+  An insertion of the group that commits in that phase 0 writes its flags
+  after the read, so the insertion's flag word replaces the word read.
 
   The result is one more input of the AND that gives S3's decision its
   valid, so it also stops the side effects of S3's subscriber pick in that

@@ -971,6 +971,21 @@ reports one. ``+CASE=<name>`` runs one case.
        equal to PIR, beside 32 subscribers of another group of the port
        whose CIR is spent for good, at 55% of the slot rate in sum
      - each set at 99% of its summed PIR or more
+   * - ``excess_shared_group``
+     - the same load with the committed subscriber and the 32 excess
+       subscribers in one group
+     - each set at 99% of its summed PIR or more
+   * - ``excess_shared_spent_group``
+     - the same shared group with its own CIR spent for good, so it serves
+       from the port's excess list and takes its committed subscriber first
+     - each set at 99% of its summed PIR or more
+   * - ``excess_behind_sparse``
+     - the load of ``excess_behind_committed`` with the committed subscriber
+       unshaped, its CIR never spent, and one 64 B packet every 7 cycles
+       (29% of the slot rate), so most of its decisions drain its tier
+       without a last packet
+     - the committed subscriber at 99% of its offered bytes or more, the
+       excess set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings

@@ -38,6 +38,10 @@ module tu_node_choose
     input  logic                                 group_pop_allowed_i,
     input  logic                                 group_clear_room_i,
     input  logic      [      NumGroups-1:0][2:0] sub_parent_nonempty_i,
+    input  logic                                 excess_nonempty_i,      // phase 1
+    input  logic      [GroupIndexWidth-1:0]      excess_head_i,
+    input  flags_t                               excess_flags_i,         // next phase 0
+    input  logic                                 excess_live_i,
     output logic                                 s2_ok_o,
     output pick_t                                s2_pick_o,
     output pick_pop_t                            s2_pop_o,
@@ -61,7 +65,8 @@ module tu_node_choose
     output logic                     s3_ok_o,
     output pick_t                    s3_pick_o,
     output pick_pop_t                s3_pop_o,
-    output logic                     s3_emptied_o           // held pop of the group's last work
+    output logic                     s3_emptied_o,          // held pop of the group's last work
+    output logic                     s3_fallback_fail_o     // a fallback group not ready at S3
 );
 
   function automatic logic same_bulk(tier_e a, tier_e b);
@@ -72,15 +77,19 @@ module tu_node_choose
   // A group is charged from S3 and a subscriber from S4. The sums for the head and the
   // second entry are formed in phase 0 from the early view and registered, so phase 1 has
   // only the compares with the bounds read from the flag RAMs.
-  function automatic charge_t group_charge(group_t group);
+  function automatic charge_t group_charge_after(group_t group, int first);
     charge_t sum;
     sum = '0;
-    for (int s = FlightS3; s <= FlightApply; s++) begin
+    for (int s = first; s <= FlightApply; s++) begin
       if (flight_valid_i[s] && flight_i[s].group == group) begin
         sum += flight_charge_i[s];
       end
     end
     return sum;
+  endfunction
+
+  function automatic charge_t group_charge(group_t group);
+    return group_charge_after(group, FlightS3);
   endfunction
 
   function automatic charge_t subscriber_charge(subscriber_t subscriber);
@@ -95,6 +104,7 @@ module tu_node_choose
   endfunction
 
   charge_t min_charge;
+  logic fallback_rotate_q;  // the fallback group at S3 is rotated
   charge_t group_head_charge_q;
   charge_t group_second_charge_q;
   charge_t sub_head_charge_q;
@@ -180,7 +190,8 @@ module tu_node_choose
     hit = 1'b0;
     for (int s = FlightS3; s <= FlightApply; s++) begin
       hit |= flight_valid_i[s] && flight_i[s].group == group && flight_i[s].port_tier == tier
-          && (flight_i[s].action == ActGroupRotate || flight_i[s].action == ActGroupPop);
+          && (flight_i[s].action == ActGroupRotate || flight_i[s].action == ActGroupPop
+          || (s == FlightS3 && flight_i[s].fallback && fallback_rotate_q));
     end
     return hit;
   endfunction
@@ -223,6 +234,77 @@ module tu_node_choose
     return hit;
   endfunction
 
+  // EXHAUSTED COMMITTED WORK
+  // A group whose committed list held only the subscriber taken by a decision in flight,
+  // on its last packet or with the last packet of the tier, has nothing for a younger
+  // committed pick until that decision's list apply. S3 predicts the same for its own
+  // pick from the pick before, so that S2 never waits for S3's compares.
+  logic predict_q;
+  subscriber_t predict_subscriber_q;
+  logic s3_predict;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      predict_q <= 1'b0;
+      predict_subscriber_q <= '0;
+    end else if (phase_i) begin
+      predict_q <= s3_predict;
+      predict_subscriber_q <= s3_pick_o.subscriber;
+    end
+  end
+
+  function automatic logic committed_exhausted(group_t group);
+    logic hit;
+    hit = flight_valid_i[FlightS3] && flight_i[FlightS3].action == ActServe
+        && flight_i[FlightS3].group == group && flight_i[FlightS3].tier == TierCommitted
+        && (!sub_nonempty_i || (!sub_has_second_i && predict_q
+        && subscriber_t'(sub_head_i) == predict_subscriber_q));
+    for (int s = FlightS4; s <= FlightApply; s++) begin
+      hit |= flight_valid_i[s] && flight_i[s].action == ActServe && flight_i[s].group == group
+          && flight_i[s].tier == TierCommitted && flight_i[s].sole
+          && (flight_i[s].last || (s >= FlightS5 && flight_drained_i[s]));
+    end
+    return hit;
+  endfunction
+
+  // EXCESS FALLBACK CHECK
+  // A fallback group is checked at S3 from its flags, read in phase 1 of S2, against the
+  // decisions from S4 to S7 through it. The sum and the flag bits are registered in
+  // phase 0, so phase 1 has only the compares.
+  charge_t fallback_charge_q;
+  bound_t fallback_bound_q;
+  logic fallback_live_q;
+  logic fallback_strict_q;
+  logic fallback_serve;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallback_charge_q <= '0;
+      fallback_bound_q  <= '0;
+      fallback_live_q   <= 1'b0;
+      fallback_strict_q <= 1'b0;
+      fallback_rotate_q <= 1'b0;
+    end else if (!phase_i) begin
+      fallback_charge_q <= group_charge_after(s3_i.group, FlightS4);
+      fallback_bound_q <= excess_flags_i.bound;
+      fallback_live_q <= excess_live_i && excess_flags_i.positive;
+      fallback_strict_q <= excess_flags_i.entry[TierStrict] && excess_flags_i.listed[TierStrict]
+          && !excess_flags_i.wheel;
+      fallback_rotate_q <= s3_i.fallback && excess_live_i && !excess_flags_i.positive;
+    end
+  end
+
+  assign fallback_serve = fallback_live_q && bound_ready(
+      fallback_bound_q, fallback_charge_q
+  ) && !(fallback_strict_q && bound_last(
+      fallback_bound_q, fallback_charge_q
+  ));
+  assign s3_fallback_fail_o = s3_i.fallback && !fallback_serve && !fallback_rotate_q;
+
+  // The fallback check takes the tier bits and the bound of the flag word.
+  logic unused;
+  assign unused = ^{excess_flags_i.excess, excess_flags_i.strict};
+
   // GROUP WITHOUT A READY SUBSCRIBER
   // When S3 finds no ready subscriber in a group, the group's next picks have decisions in
   // flight until their list applies, so S2 prefers the second group for as many slots.
@@ -262,27 +344,46 @@ module tu_node_choose
   // S2 GROUP
   // A head with a subscriber pop in flight gives way to a ready second group, because
   // until that pop is applied S3 sees the same stale subscriber and would spend the slot
-  // popping it again.
+  // popping it again. A committed head whose committed work is exhausted gives way to a
+  // ready second group and then to the port's excess head.
   always_comb begin
     group_t head;
     group_t second;
+    group_t excess_head;
     logic   bulk;
     logic   head_usable;
     logic   head_turning;
+    logic   head_exhausted;
+    logic   second_exhausted;
     logic   second_ready;
     logic   prefer_second;
+    logic   fallback_ready;
+    logic   take_fallback;
     logic   excess;
+    logic   exhausted;
+    logic   committed_work;
+    logic   excess_work;
     head = group_t'(group_head_i);
     second = group_t'(group_second_i);
+    excess_head = group_t'(excess_head_i);
     bulk = s2_tier_i != TierStrict;
     head_turning = group_turning(head, s2_tier_i);
     head_usable = group_head_live_i && !head_turning;
+    head_exhausted = committed_exhausted(head);
+    second_exhausted = committed_exhausted(second);
     second_ready = group_has_second_i && group_second_live_i && !group_turning(second, s2_tier_i) &&
         bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i) &&
         (!bulk || group_second_flags_i.positive);
     prefer_second = ((group_popping(head) && !group_popping(second)) ||
                      group_spending(head, s2_tier_i) || (waiting_q && waiting_group_q == head) ||
-                     head_thin_in_s3) && second_ready;
+                     head_thin_in_s3 || (s2_tier_i == TierCommitted && head_exhausted)) &&
+        second_ready;
+    fallback_ready = excess_nonempty_i && !group_turning(excess_head, TierExcess) &&
+        sub_parent_nonempty_i[excess_head_i][TierExcess] &&
+        (!sub_parent_nonempty_i[excess_head_i][TierCommitted] ||
+         (group_nonempty_i && excess_head == head && head_exhausted));
+    take_fallback = s2_tier_i == TierCommitted && (!group_nonempty_i || head_exhausted)
+        && !second_ready && fallback_ready;
     s2_pick_o = '0;
     s2_pick_o.port = s2_port_i;
     s2_pick_o.port_tier = s2_tier_i;
@@ -292,7 +393,14 @@ module tu_node_choose
     s2_pop_o = '0;
     s2_ok_o = s2_valid_i && group_nonempty_i;
     excess = group_head_flags_i.excess;
-    if (head_usable && !prefer_second && bulk && !group_head_flags_i.positive) begin
+    exhausted = head_exhausted;
+    if (take_fallback) begin
+      s2_pick_o.port_tier = TierExcess;
+      s2_pick_o.tier = TierExcess;
+      s2_pick_o.group = excess_head;
+      s2_pick_o.fallback = 1'b1;
+      s2_ok_o = s2_valid_i;
+    end else if (head_usable && !prefer_second && bulk && !group_head_flags_i.positive) begin
       s2_pick_o.action = ActGroupRotate;
     end else if (head_usable && !prefer_second && bulk_ready(
             group_head_flags_i, group_head_charge_q, s2_tier_i
@@ -304,6 +412,7 @@ module tu_node_choose
       s2_pick_o.group = second;
       s2_pick_o.second = 1'b1;
       excess = group_second_flags_i.excess;
+      exhausted = second_exhausted;
       s2_pop_o.pop = !group_head_live_i && !head_turning && group_pop_allowed_i
           && group_clear_room_i;
     end else if (!group_head_live_i && !head_turning) begin
@@ -328,9 +437,10 @@ module tu_node_choose
       s2_pop_o = '0;
     end
     // A group taken from the excess list for its own spent CIR serves its committed
-    // subscribers first.
-    if (s2_tier_i == TierExcess && excess
-        && sub_parent_nonempty_i[s2_pick_o.group[GroupIndexWidth-1:0]][TierCommitted]) begin
+    // subscribers first, unless their work is exhausted while it has excess work.
+    committed_work = sub_parent_nonempty_i[s2_pick_o.group[GroupIndexWidth-1:0]][TierCommitted];
+    excess_work = sub_parent_nonempty_i[s2_pick_o.group[GroupIndexWidth-1:0]][TierExcess];
+    if (s2_tier_i == TierExcess && excess && committed_work && !(exhausted && excess_work)) begin
       s2_pick_o.tier = TierCommitted;
     end
   end
@@ -358,7 +468,9 @@ module tu_node_choose
     s3_pick_o.node_strict = sub_head_flags_i.strict;
     s3_pop_o = '0;
     s3_ok_o = 1'b1;
-    if (s3_i.action == ActServe) begin
+    if (fallback_rotate_q) begin
+      s3_pick_o.action = ActGroupRotate;
+    end else if (s3_i.action == ActServe) begin
       s3_pick_o.second = 1'b0;
       if (!sub_nonempty_i) begin
         // A held subscriber still counts as work of the group.
@@ -370,8 +482,10 @@ module tu_node_choose
       end else if (head_usable && bulk && !sub_head_flags_i.positive) begin
         s3_pick_o.action = ActSubRotate;
       end else if (head_usable && bulk_ready(sub_head_flags_i, sub_head_charge_q, s3_i.tier)) begin
-        s3_pop_o.pop  = bound_last(sub_head_flags_i.bound, sub_head_charge_q) && sub_pop_allowed_i;
-        s3_pop_o.held = 1'b1;
+        s3_pop_o.pop   = bound_last(sub_head_flags_i.bound, sub_head_charge_q) && sub_pop_allowed_i;
+        s3_pop_o.held  = 1'b1;
+        s3_pick_o.sole = !sub_has_second_i;
+        s3_pick_o.last = bound_last(sub_head_flags_i.bound, sub_head_charge_q);
       end else if (second_ready) begin
         s3_pick_o.subscriber = second;
         s3_pick_o.second = 1'b1;
@@ -396,6 +510,8 @@ module tu_node_choose
               sub_head_flags_i, sub_head_charge_q, s3_i.tier
           )) begin
         // A head whose rotation is in flight is still served when nothing else is ready.
+        s3_pick_o.sole = !sub_has_second_i;
+        s3_pick_o.last = bound_last(sub_head_flags_i.bound, sub_head_charge_q);
       end else begin
         s3_ok_o = 1'b0;
       end
@@ -405,15 +521,36 @@ module tu_node_choose
     end
   end
 
+  // A committed head served alone with room for one more decision makes the next pick of
+  // it a last packet.
+  assign s3_predict = s3_ok_o && s3_pick_o.action == ActServe && s3_pick_o.sole
+      && !s3_pick_o.last && s3_i.tier == TierCommitted
+      && charge_t'(sub_head_flags_i.bound) <= sub_head_charge_q + min_charge + min_charge;
+
   // A held pop of the only subscriber listed leaves the group without work in that tier.
   assign s3_emptied_o = s3_ok_o && s3_i.action == ActServe && s3_pop_o.pop && s3_pop_o.held
       && !sub_has_second_i && s3_i.tier == s3_i.port_tier;
 
-  assign s3_found_none = flight_valid_i[FlightS3] && !s3_ok_o && s3_i.action == ActServe;
+  assign s3_found_none = flight_valid_i[FlightS3] && (!s3_ok_o || s3_fallback_fail_o)
+      && s3_i.action == ActServe;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  // A fallback group served at S3 was live, off the wheel and ready by its bound, and S2
+  // takes it only from a committed pick.
+  a_fallback_served_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_i && flight_valid_i[FlightS3] && s3_i.fallback && s3_ok_o && !s3_fallback_fail_o
+      && s3_pick_o.action == ActServe |-> fallback_live_q && fallback_bound_q != 0
+      && charge_t'(fallback_bound_q) > fallback_charge_q);
+
+  a_fallback_from_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_i && s2_ok_o && s2_pick_o.fallback |-> s2_tier_i == TierCommitted
+      && s2_pick_o.port_tier == TierExcess && s2_pick_o.tier == TierExcess
+      && s2_pop_o == '0);
+
   // The early head and second are always among the nodes summed, and their sums match a
   // sum formed directly from the view.
   a_group_early_found :

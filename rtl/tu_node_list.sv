@@ -10,6 +10,7 @@ module tu_node_list
     parameter bit SharedBulk = 1'b1,  // committed and excess listings exclude each other
     parameter int unsigned PopStages = 4,  // slots from the pick to the list apply
     parameter int unsigned MaxPacketBytes = 9216,
+    parameter bit ExcessFallback = 1'b0,  // a view of the excess list beside a committed pick
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
     localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1,
     localparam int unsigned EarlyNodes = early_nodes(PopStages)
@@ -45,6 +46,10 @@ module tu_node_list
     input  logic                             late_pop_i,             // phase 1
     input  logic      [ ChildWidth-1:0]      late_node_i,
     output logic      [ NumParents-1:0][2:0] parent_nonempty_o,
+    output logic                             pick_excess_nonempty_o, // phase 1
+    output logic      [ ChildWidth-1:0]      pick_excess_head_o,
+    output flags_t                           excess_flags_o,         // next phase 0
+    output logic                             excess_live_o,
 
     // INSERTION
     input  logic                     ins_read_i,          // phase 1
@@ -232,6 +237,8 @@ module tu_node_list
   child_t [2:0] deferred_push_next;
 
   // VIEWS
+  logic excess_read;
+  flags_t ins_flags_new;
   lists_t apply_lists_early;
   logic apply_active;
   child_t pick_early_head;
@@ -252,7 +259,8 @@ module tu_node_list
       .NumParents (NumParents),
       .NumChildren(NumChildren),
       .SharedBulk (SharedBulk),
-      .PopStages  (PopStages)
+      .PopStages  (PopStages),
+      .ExcessView (ExcessFallback)
   ) u_view (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -291,6 +299,8 @@ module tu_node_list
       .next_o              (pick_next),
       .head_live_o         (pick_head_live_o),
       .second_live_o       (pick_second_live_o),
+      .excess_nonempty_o   (pick_excess_nonempty_o),
+      .excess_head_o       (pick_excess_head_o),
       .late_pop_i          (late_pop_i),
       .late_node_i         (late_node_i),
       .pick_pop_i          (pick_pop_i.pop),
@@ -308,13 +318,22 @@ module tu_node_list
   assign flags_raddr[0] = phase_i ? ins_child_i : pick_early_head;
   assign flags_re[1] = !phase_i;
   assign flags_raddr[1] = pick_early_second;
-  assign flags_re[2] = !phase_i && apply_valid_i;
-  assign flags_raddr[2] = apply_child_i;
+  assign flags_re[2] = phase_i ? excess_read : apply_valid_i;
+  assign flags_raddr[2] = phase_i ? pick_excess_head_o : apply_child_i;
 
   assign ins_flags = flags_t'(flags_rdata[0]);
   assign head_flags = flags_t'(flags_rdata[0]);
   assign second_flags = flags_t'(flags_rdata[1]);
   assign apply_flags = flags_t'(flags_rdata[2]);
+
+  // EXCESS HEAD FLAGS
+  // The list apply reads the third copy in phase 0 only, so the excess head of a committed
+  // pick is read there in phase 1. An insertion of that child commits in the next phase 0,
+  // after the read, so its flag write is forwarded.
+  assign excess_read = ExcessFallback && pick_excess_nonempty_o && pick_tier_i == TierCommitted;
+  assign excess_flags_o = ins_commit_i && ins_child_q == pick_excess_head_o ? ins_flags_new
+      : flags_t'(flags_rdata[2]);
+  assign excess_live_o = live(excess_flags_o, TierExcess);
 
   assign pick_early_head_o = pick_early_head;
   assign pick_early_second_o = pick_early_second;
@@ -446,7 +465,6 @@ module tu_node_list
   child_t ins_child;
   deficit_t ins_deficit;
   logic ins_deficit_write;
-  flags_t ins_flags_new;
 
   assign ins_child  = ins_child_q;
   assign ins_busy_o = |ins_flags.entry || |ins_flags.listed || ins_flags.wheel;

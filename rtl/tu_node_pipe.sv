@@ -47,6 +47,10 @@ module tu_node_pipe
     input  logic                                 group_pop_allowed_i,
     input  logic                                 group_clear_room_i,
     input  logic      [  Cfg.NumGroups-1:0][2:0] sub_parent_nonempty_i,
+    input  logic                                 excess_nonempty_i,
+    input  logic      [GroupIndexWidth-1:0]      excess_head_i,
+    input  flags_t                               excess_flags_i,
+    input  logic                                 excess_live_i,
     output pick_t                                s2_pick_o,
     output pick_pop_t                            group_pop_o,
 
@@ -224,6 +228,7 @@ module tu_node_pipe
   pick_t s3_pick;
   pick_pop_t s3_pop;
   logic s3_emptied;
+  logic s3_fallback_fail;
   logic s3_live;  // the S3 choice goes on to S4
   logic [FlightStages-1:0] flight_valid;
   pick_t [FlightStages-1:0] flight;
@@ -240,7 +245,7 @@ module tu_node_pipe
   assign s2_kill = squash && squash_hits(s2_pick.port, s2_pick.group, s2_pick.subscriber);
   assign s3_kill = squash && squash_hits(s3_pick.port, s3_pick.group, s3_pick.subscriber);
   assign s2_live = s2_valid_q && s2_ok && !s2_kill;
-  assign s3_live = s3_valid_q && s3_ok && !s3_kill;
+  assign s3_live = s3_valid_q && s3_ok && !s3_kill && !s3_fallback_fail;
   assign s3_valid_o = phase_i && s3_live;
   assign s2_pick_o = s2_pick;
   assign s3_pick_o = s3_pick;
@@ -248,7 +253,7 @@ module tu_node_pipe
   // Pops are recorded only for choices that go on.
   assign group_pop_o = s2_live ? s2_pop : '0;
   assign sub_pop_o = s3_live ? s3_pop : '0;
-  assign group_late_pop_o = s3_live && s3_emptied;
+  assign group_late_pop_o = s3_live && s3_emptied && !s3_q.fallback;
   assign group_late_node_o = s3_q.group;
   assign overhead_charge = charge_t'(ChargeWidth'(signed'(control_i.overhead)));
   assign min_charge = charge_t'(64) + overhead_charge;
@@ -309,6 +314,10 @@ module tu_node_pipe
       .group_pop_allowed_i(group_pop_allowed_i),
       .group_clear_room_i(group_clear_room_i),
       .sub_parent_nonempty_i(sub_parent_nonempty_i),
+      .excess_nonempty_i(excess_nonempty_i),
+      .excess_head_i(excess_head_i),
+      .excess_flags_i(excess_flags_i),
+      .excess_live_i(excess_live_i),
       .s2_ok_o(s2_ok),
       .s2_pick_o(s2_pick),
       .s2_pop_o(s2_pop),
@@ -330,14 +339,16 @@ module tu_node_pipe
       .s3_ok_o(s3_ok),
       .s3_pick_o(s3_pick),
       .s3_pop_o(s3_pop),
-      .s3_emptied_o(s3_emptied)
+      .s3_emptied_o(s3_emptied),
+      .s3_fallback_fail_o(s3_fallback_fail)
   );
 
   // COMMITTED TIER STALL
   // A committed list can stay nonempty while its only work is decisions in flight, and S1
   // would then take that tier in every slot and never reach the excess list. When S2 or
-  // S3 finds nothing to serve in a port's committed tier, S1 takes the port's excess tier
-  // for as many slots as those decisions need to reach their list applies.
+  // S3 finds nothing to serve in a port's committed tier, or a fallback to the excess list
+  // finds its group not ready, S1 takes the port's excess tier for as many slots as those
+  // decisions need to reach their list applies.
   localparam int unsigned StallSlots = FlightApply - FlightS3;
   localparam int unsigned StallWidth = $clog2(StallSlots + 1);
 
@@ -350,6 +361,9 @@ module tu_node_pipe
       stall_start[s2_port_q] = 1'b1;
     end
     if (s3_valid_q && !s3_ok && s3_q.action == ActServe && s3_q.port_tier == TierCommitted) begin
+      stall_start[s3_q.port] = 1'b1;
+    end
+    if (s3_valid_q && s3_fallback_fail) begin
       stall_start[s3_q.port] = 1'b1;
     end
   end
@@ -526,7 +540,8 @@ module tu_node_pipe
 
         s4_valid_q <= s3_live;
         s4_q <= s3_pick;
-        s4_slot_q <= !s3_valid_q ? s3_slot_q : !s3_ok ? SlotIdle : s3_kill ? SlotKilled : SlotSent;
+        s4_slot_q <= !s3_valid_q ? s3_slot_q : !s3_ok || s3_fallback_fail ? SlotIdle
+            : s3_kill ? SlotKilled : SlotSent;
 
         s5_valid_q <= s4_valid_q && !s4_kill_o;
         s5_q <= s4_q;
@@ -575,7 +590,7 @@ module tu_node_pipe
 
   a_s2_pick_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      phase_i && s2_live && s2_pick.action == ActServe |->
+      phase_i && s2_live && s2_pick.action == ActServe && !s2_pick.fallback |->
       (s2_pick.group[GroupIndexWidth-1:0] == group_head_i ? group_head_live_i
       && !group_head_flags_i.wheel && group_head_flags_i.bound != 0
       : group_second_live_i && !group_second_flags_i.wheel && group_second_flags_i.bound != 0));

@@ -19,6 +19,9 @@ package tu_node_pkg;
     action_e     action;
     logic        second;       // the child was the second entry at the pick
     logic        node_strict;
+    logic        sole;         // S3 served the head of a list without a second entry
+    logic        last;         // and that pick was a last packet by its bound
+    logic        fallback;     // S2 took the port's excess head in place of its committed head
   } pick_t;
 
   // Decisions past S2, oldest last
@@ -148,8 +151,9 @@ package tu_node_pkg;
     list_t result;
     result = list;
     for (int i = MaxPopStages - 1; i >= 0; i--) begin
-      if (records[i].pop && records[i].parent == parent && records[i].tier == tier
-          && !records[i].included && !skip[i] && result.nonempty && result.head == records[i].node) begin
+      if (records[i].pop && records[i].parent == parent && records[i].tier == tier &&
+          !records[i].included && !skip[i] && result.nonempty &&
+          result.head == records[i].node) begin
         result = list_pop(result, records[i].next);
       end
     end

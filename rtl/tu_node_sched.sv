@@ -154,6 +154,10 @@ module tu_node_sched
   logic sub_apply_valid;
   logic [SubConfigWidth-1:0] sub_apply_config;
   logic [2:0] sub_apply_nonempty;
+  logic sub_unused_excess_nonempty;  // the subscriber list has no excess view
+  logic [SubWidth-1:0] sub_unused_excess_head;
+  flags_t sub_unused_excess_flags;
+  logic sub_unused_excess_live;
 
   logic group_pick_nonempty;
   logic [GroupIndexWidth-1:0] group_pick_early_head;
@@ -176,6 +180,10 @@ module tu_node_sched
   group_t group_late_node;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumPorts-1:0][2:0] port_nonempty;
+  logic group_excess_nonempty;
+  logic [GroupIndexWidth-1:0] group_excess_head;
+  flags_t group_excess_flags;
+  logic group_excess_live;
   logic [MaxPorts-1:0][2:0] port_nonempty_all;
   logic group_ins_read;
   logic [GroupConfigWidth-1:0] group_ins_config;
@@ -258,6 +266,10 @@ module tu_node_sched
       .group_pop_allowed_i(group_pick_pop_allowed),
       .group_clear_room_i(group_pick_clear_room),
       .sub_parent_nonempty_i(sub_parent_nonempty),
+      .excess_nonempty_i(group_excess_nonempty),
+      .excess_head_i(group_excess_head),
+      .excess_flags_i(group_excess_flags),
+      .excess_live_i(group_excess_live),
       .s2_pick_o(s2_pick),
       .group_pop_o(group_pick_pop),
       .s3_o(s3_q),
@@ -481,6 +493,10 @@ module tu_node_sched
       .late_pop_i               (1'b0),
       .late_node_i              ('0),
       .parent_nonempty_o        (sub_parent_nonempty),
+      .pick_excess_nonempty_o   (sub_unused_excess_nonempty),
+      .pick_excess_head_o       (sub_unused_excess_head),
+      .excess_flags_o           (sub_unused_excess_flags),
+      .excess_live_o            (sub_unused_excess_live),
       .ins_read_i               (sub_ins_read),
       .ins_child_i              (sub_ins_child[SubWidth-1:0]),
       .ins_config_o             (sub_ins_config),
@@ -529,7 +545,8 @@ module tu_node_sched
       .ConfigReset(GroupConfigReset),
       .SharedBulk(1'b0),
       .PopStages(FlightApply - FlightS3 + 1),
-      .MaxPacketBytes(Cfg.MaxPacketBytes)
+      .MaxPacketBytes(Cfg.MaxPacketBytes),
+      .ExcessFallback(1'b1)
   ) u_group_list (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -558,6 +575,10 @@ module tu_node_sched
       .late_pop_i(group_late_pop),
       .late_node_i(group_late_node[GroupIndexWidth-1:0]),
       .parent_nonempty_o(port_nonempty),
+      .pick_excess_nonempty_o(group_excess_nonempty),
+      .pick_excess_head_o(group_excess_head),
+      .excess_flags_o(group_excess_flags),
+      .excess_live_o(group_excess_live),
       .ins_read_i(group_ins_read),
       .ins_child_i(group_index),
       .ins_config_o(group_ins_config),
@@ -641,12 +662,15 @@ module tu_node_sched
 
 
   // The drain port also follows from the map. Group strict flags, the groups' own held
-  // records and the fields of the stage copies that the engines do not take are not needed.
+  // records, the subscriber list's excess outputs and the fields of the stage copies that the
+  // engines do not take are not needed.
   logic unused;
   assign unused = ^{control_i.enqueue_enable, control_i.tick, drain_port, sub_ins_child,
                     group_ins_became_live, group_unused_held_in_flight, group_unused_config,
                     group_unused_nonempty, s2_pick, s3_q, s3_pick, s5_pick, s6_pick,
-                    apply_pick.node_strict};
+                    apply_pick.node_strict, apply_pick.sole, apply_pick.last,
+                    apply_pick.fallback, sub_unused_excess_nonempty, sub_unused_excess_head,
+                    sub_unused_excess_flags, sub_unused_excess_live};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -7,6 +7,7 @@ module tu_node_view
     parameter int unsigned NumChildren = 4096,
     parameter bit SharedBulk = 1'b1,
     parameter int unsigned PopStages = 4,
+    parameter bit ExcessView = 1'b0,  // also a view of the excess list of the pick's parent
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
     localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1,
     localparam int unsigned EarlyNodes = early_nodes(PopStages)
@@ -43,19 +44,21 @@ module tu_node_view
     output lists_t                   apply_lists_o,   // phase 0
 
     // PICK
-    input  lists_t                                   pick_read_i,     // phase 1 of the slot before
-    input  logic   [ParentWidth-1:0]                 parent_i,
-    input  tier_e                                    tier_i,
-    output logic   [ ChildWidth-1:0]                 early_head_o,    // phase 0
-    output logic   [ ChildWidth-1:0]                 early_second_o,
-    output logic   [ EarlyNodes-1:0][ChildWidth-1:0] early_nodes_o,
-    output list_t                                    view_o,          // phase 1
-    input  flags_t                                   head_flags_i,
-    input  flags_t                                   second_flags_i,
-    input  logic   [ ChildWidth-1:0]                 link_i,          // behind the second entry
-    output node_t                                    next_o,
-    output logic                                     head_live_o,
-    output logic                                     second_live_o,
+    input lists_t pick_read_i,  // phase 1 of the slot before
+    input logic [ParentWidth-1:0] parent_i,
+    input tier_e tier_i,
+    output logic [ChildWidth-1:0] early_head_o,  // phase 0
+    output logic [ChildWidth-1:0] early_second_o,
+    output logic [EarlyNodes-1:0][ChildWidth-1:0] early_nodes_o,
+    output list_t view_o,  // phase 1
+    input flags_t head_flags_i,
+    input flags_t second_flags_i,
+    input logic [ChildWidth-1:0] link_i,  // behind the second entry
+    output node_t next_o,
+    output logic head_live_o,
+    output logic second_live_o,
+    output logic excess_nonempty_o,  // phase 1
+    output logic [ChildWidth-1:0] excess_head_o,
 
     // LATE POP
     input logic late_pop_i,  // phase 1
@@ -175,6 +178,37 @@ module tu_node_view
   assign next_o = next_forward_q ? node_t'(next_child_q) : node_t'(link_i);
   assign head_live_o = node_live(head_flags_i, tier_i, SharedBulk);
   assign second_live_o = node_live(second_flags_i, tier_i, SharedBulk);
+
+  // EXCESS VIEW
+  // The excess list of the same parent, for the fallback of a committed pick. It takes
+  // the same merges but not the insertion of this phase 0.
+  logic   excess_nonempty_q;
+  child_t excess_head_q;
+
+  if (ExcessView) begin : gen_excess
+    // Only the head of the excess view is used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    list_t excess_merged;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign excess_merged = merged(pick_read_i[TierExcess], parent_i, TierExcess);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        excess_nonempty_q <= 1'b0;
+        excess_head_q <= '0;
+      end else if (!phase_i) begin
+        excess_nonempty_q <= excess_merged.nonempty;
+        excess_head_q <= child_of(excess_merged.head);
+      end
+    end
+  end else begin : gen_no_excess
+    assign excess_nonempty_q = 1'b0;
+    assign excess_head_q = '0;
+  end
+
+  assign excess_nonempty_o = excess_nonempty_q;
+  assign excess_head_o = excess_head_q;
 
   // Every node the view can take its head and second from, for sums that the pick forms in
   // parallel with the merges above.

@@ -1910,6 +1910,95 @@ module node_tb;
     finish_test("excess_behind_committed");
   endtask
 
+  // Variants of excess_behind_committed: 32 excess subscribers at 55% of the slot rate beside
+  // one committed subscriber C on port 0. With shared set, C and the excess subscribers are
+  // in group 0, whose own CIR is spent for good when group_spent is set. With sparse set,
+  // C is unshaped with a CIR it never spends and gets one 64 B packet every 7 cycles, 29% of
+  // the slot rate, so most of its decisions drain its tier without a last packet.
+  task automatic excess_beside_committed_run(string name, bit shared, bit group_spent,
+                                             bit sparse);
+    table_status_e status;
+    int subs[$];
+    longint bytes[2];
+    longint rate_sum[2];
+    longint offered;
+    longint start;
+    longint earlier[8];
+    longint slots_before;
+    real carried[2];
+    reset_dut();
+    subs.push_back(0);
+    for (int s = 0; s < 32; s++) subs.push_back(shared ? 1 + s : 4 * SubsPerGroup + s);
+    if (group_spent) begin
+      cir_on[group_node(0)] = 1'b1;
+      cir_rate[group_node(0)] = 0;
+      cir_burst[group_node(0)] = 1500 * Milli;
+      cir_bucket[group_node(0)] = 0;
+      shaped.push_back(group_node(0));
+    end
+    rate_sum = '{0, 0};
+    foreach (subs[i]) begin
+      int n;
+      n = subs[i];
+      shaped.push_back(n);
+      pir_on[n] = !(sparse && i == 0);
+      cir_on[n] = 1'b1;
+      pir_burst[n] = 1500 * Milli;
+      cir_burst[n] = 1500 * Milli;
+      pir_bucket[n] = longint'(1 + (i * 997) % 1500) * Milli;
+      pir_rate[n] = i == 0 ? 12600 : 722;
+      cir_rate[n] = i == 0 ? (sparse ? 4 * pir_rate[n] : pir_rate[n]) : 0;
+      cir_bucket[n] = i == 0 ? pir_bucket[n] : 0;
+      rate_sum[i == 0 ? 0 : 1] += pir_rate[n];
+    end
+    offered = 0;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (subs[i]) begin
+            if (i == 0 && sparse) begin
+              if (cycle % 7 == 0) begin
+                enqueue(0, 0, 64);
+                offered += 64 + Overhead;
+              end
+            end else if (queues[subs[i]][0].size() < 8) begin
+              enqueue(subs[i], 0, 64);
+            end
+          end
+        end
+      end
+      begin
+        wait_slots(4000);
+        bytes = '{0, 0};
+        foreach (subs[i]) bytes[i == 0 ? 0 : 1] -= charged_bytes[subs[i]];
+        offered = 0;
+        earlier = outcomes;
+        slots_before = outcome_slots;
+        start = cycle;
+        wait_slots(30000);
+        foreach (subs[i]) bytes[i == 0 ? 0 : 1] += charged_bytes[subs[i]];
+      end
+    join_any
+    disable refill;
+    foreach (carried[i]) begin
+      carried[i] = real'(bytes[i]) * Milli / (real'(rate_sum[i]) * real'(cycle - start));
+    end
+    if (sparse) carried[0] = real'(bytes[0]) / real'(offered);
+    show_outcomes(name, earlier, slots_before);
+    $display("node: %s committed %f of its %0s, excess %f of their PIR", name, carried[0],
+             sparse ? "offered load" : "PIR", carried[1]);
+    check(carried[0] >= 0.99, "committed subscriber below 99% of its rate");
+    check(carried[1] >= 0.99, "excess subscribers below 99% of their summed PIR");
+    begin
+      int list[];
+      list = new[subs.size()];
+      foreach (subs[i]) list[i] = subs[i];
+      clear_queues(list);
+    end
+    finish_test(name);
+  endtask
+
   // A strict packet arrives for a subscriber between its last-packet pick and the apply
   // that spends it. The subscriber waits about 4,000 cycles for its refill, and its
   // unshaped siblings must keep the port sending meanwhile.
@@ -2342,6 +2431,15 @@ module node_tb;
     if (selected("spend_small_groups")) test_spend_small_groups();
     if (selected("spend_mixed_groups")) test_spend_mixed_groups();
     if (selected("excess_behind_committed")) test_excess_behind_committed();
+    if (selected("excess_shared_group")) begin
+      excess_beside_committed_run("excess_shared_group", 1'b1, 1'b0, 1'b0);
+    end
+    if (selected("excess_shared_spent_group")) begin
+      excess_beside_committed_run("excess_shared_spent_group", 1'b1, 1'b1, 1'b0);
+    end
+    if (selected("excess_behind_sparse")) begin
+      excess_beside_committed_run("excess_behind_sparse", 1'b0, 1'b0, 1'b1);
+    end
     if (selected("strict_after_last_pick")) test_strict_after_last_pick();
     if (selected("stale_head_twice")) test_stale_head_twice();
     if (selected("group_spend_at_apply")) test_group_spend_at_apply();
