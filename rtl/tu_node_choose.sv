@@ -290,7 +290,8 @@ module tu_node_choose
       fallback_live_q <= excess_live_i && excess_flags_i.positive;
       fallback_strict_q <= excess_flags_i.entry[TierStrict] && excess_flags_i.listed[TierStrict]
           && !excess_flags_i.wheel;
-      fallback_rotate_q <= s3_i.fallback && excess_live_i && !excess_flags_i.positive;
+      fallback_rotate_q <= flight_valid_i[FlightS3] && s3_i.fallback && excess_live_i
+          && !excess_flags_i.positive;
     end
   end
 
@@ -523,8 +524,8 @@ module tu_node_choose
 
   // A committed head served alone with room for one more decision makes the next pick of
   // it a last packet.
-  assign s3_predict = s3_ok_o && s3_pick_o.action == ActServe && s3_pick_o.sole
-      && !s3_pick_o.last && s3_i.tier == TierCommitted
+  assign s3_predict = flight_valid_i[FlightS3] && s3_ok_o && s3_pick_o.action == ActServe
+      && s3_pick_o.sole && !s3_pick_o.last && s3_i.tier == TierCommitted
       && charge_t'(sub_head_flags_i.bound) <= sub_head_charge_q + min_charge + min_charge;
 
   // A held pop of the only subscriber listed leaves the group without work in that tier.
