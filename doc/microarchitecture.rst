@@ -1992,7 +1992,9 @@ that the choice already waits for. It adds one leg to the mux of S2's
 group, which addresses the subscriber list RAM. The S3 check sums four
 flight entries from flops in phase 0 while the flag word is already out of
 the RAM, and compares registered values in phase 1. Its result is a fourth
-input of an existing AND.
+input of an existing AND. When an insertion of the same group commits in
+that phase 0, the word comes from the insertion's link logic, which already
+ends at the flag RAM's write data in that phase.
 
 Layout size
 -----------

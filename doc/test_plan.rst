@@ -1484,6 +1484,11 @@ with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
 Each run must see full and empty lists, held and stale pops, a pop beside a
 deferred link and wheel returns.
 
+The harness builds the list engine as the subscriber level does, so the
+excess view of the group list engine is not in it. That view makes no list
+write and no pop, and the node bench covers it with the engine's assertions
+(``excess_behind_committed`` and the cases after it).
+
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
 It checks pop order, the count, both flags, a held ``pop_valid_o`` with
