@@ -216,7 +216,7 @@ Cases found after the design landed, with the change that fixed them.
        takes the port's excess tier for the next four slots. The slot in
        which S3 failed is now served by the excess fallback (F1 to F5
        below).
-     - ``test-node`` case ``excess_behind_committed``, 1.0000 of the excess
+     - ``test-node`` case ``excess_behind_committed``, 1.0003 of the excess
        PIR (0.844 before the fallback)
 
 Shaped-throughput change

@@ -244,7 +244,7 @@ Decision pipeline
   the same figures (1.0420 carried).
 - The excess fallback serves the slot that S3 lost behind a committed
   decision in flight, and ``excess_behind_committed`` passes (committed
-  1.0001 and excess 1.0000 of their PIR, ``make test-node``). These slots
+  1.0001 and excess 1.0003 of their PIR, ``make test-node``). These slots
   are still lost:
 
   - A committed subscriber alone in its group's list whose decisions drain
@@ -262,15 +262,13 @@ Decision pipeline
     then takes the excess tier for four slots. No case measures this with
     shaped excess groups.
   - A fallback group on its last packet is not popped by its pick.
+  - An exhausted committed head beside a ready second group in the same
+    committed list is served, and S3 finds nothing there, as before the
+    fallback.
 
   The fallback has not been synthesized, and the formal harness of the list
   engine runs at subscriber level, where the excess view is not built, so
   the fallback is checked only by the node bench and its assertions.
-- With the excess fallback the stale-head slots of the node bench rose and
-  its idle slots fell by the same share, with the carried load unchanged:
-  ``spend_every_decision`` and ``spend_cir_and_pir`` give 1.91% (limit 2%),
-  ``spend_mixed_groups`` 1.20% and ``spend_small_groups`` 0.79%. The cause
-  is not traced.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a

@@ -535,9 +535,7 @@ Pick rules
   slot is never popped at its pick, because the apply of the same child
   refuses the pop, so this is the usual way a group loses its last
   subscriber under 64 B traffic. In ``spend_mixed_groups`` of the node
-  bench the rule lowered the stale-head slots from 2.45% to 0.53%. With the
-  excess fallback below, the case gives 1.20% (``make test-node``), and its
-  idle slots fell by the same share.
+  bench the rule lowered the stale-head slots from 2.45% to 0.53%.
 
   A served head that is a last packet is also popped by its own pick (a held
   pop), whatever else of it is in flight. A served second entry is never
@@ -820,9 +818,13 @@ Excess fallback
     S3 pick of the slot before.
 
   Both conditions come from flops and from S3's registered view, so S2 has
-  them early in phase 1. In a committed tier, an exhausted head group, or an
-  empty view, gives way to a ready second group as before. Otherwise S2 takes
-  the head of the port's excess view, when that view is nonempty, the group
+  them early in phase 1. In a committed tier, an empty view or an exhausted
+  head group with no ready second group gives way to the head of the port's
+  excess view. An exhausted head beside a ready second group is taken by the
+  pick rules as before. Giving way to the second group there raised the
+  stale-head slots of ``spend_mixed_groups`` in the node bench from 0.53% to
+  1.20% with the same load carried, because that group is often exhausted
+  too. S2 takes the excess head when that view is nonempty, the group
   has no rotation or pop in flight in the excess tier (an
   ``ActGroupRotate`` decided by a fallback at S3 counts), and the summary
   bits of its subscriber lists show excess work. They must also show no

@@ -345,8 +345,8 @@ module tu_node_choose
   // S2 GROUP
   // A head with a subscriber pop in flight gives way to a ready second group, because
   // until that pop is applied S3 sees the same stale subscriber and would spend the slot
-  // popping it again. A committed head whose committed work is exhausted gives way to a
-  // ready second group and then to the port's excess head.
+  // popping it again. A committed head whose committed work is exhausted gives way to the
+  // port's excess head when no second group is ready.
   always_comb begin
     group_t head;
     group_t second;
@@ -377,7 +377,7 @@ module tu_node_choose
         (!bulk || group_second_flags_i.positive);
     prefer_second = ((group_popping(head) && !group_popping(second)) ||
                      group_spending(head, s2_tier_i) || (waiting_q && waiting_group_q == head) ||
-                     head_thin_in_s3 || (s2_tier_i == TierCommitted && head_exhausted)) &&
+                     head_thin_in_s3) &&
         second_ready;
     fallback_ready = excess_nonempty_i && !group_turning(excess_head, TierExcess) &&
         sub_parent_nonempty_i[excess_head_i][TierExcess] &&
