@@ -870,9 +870,7 @@ Excess fallback
   excess head is soon popped or passed over by an ordinary excess pick. A
   fallback group on its last packet is not popped by the pick, so the next
   pick of the excess list can find it not ready by its bound until its list
-  apply. A second rotation of a group that a younger excess pick decides in
-  the slot of a fallback rotation finds the group positive at its list
-  apply and keeps it in place.
+  apply.
 
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
