@@ -975,6 +975,21 @@ whose activation is repeated in every slot without a real one.
        equal to PIR, beside 32 subscribers of another group of the port
        whose CIR is spent for good, at 55% of the slot rate in sum
      - each set at 99% of its summed PIR or more
+   * - ``excess_shared_group``
+     - the same load with the committed subscriber and the 32 excess
+       subscribers in one group
+     - each set at 99% of its summed PIR or more
+   * - ``excess_shared_spent_group``
+     - the same shared group with its own CIR spent for good, so it serves
+       from the port's excess list and takes its committed subscriber first
+     - each set at 99% of its summed PIR or more
+   * - ``excess_behind_sparse``
+     - the load of ``excess_behind_committed`` with the committed subscriber
+       unshaped, its CIR never spent, and one 64 B packet every 7 cycles
+       (29% of the slot rate), so most of its decisions drain its tier
+       without a last packet
+     - the committed subscriber at 99% of its offered bytes or more, the
+       excess set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings
@@ -1512,6 +1527,11 @@ bursts of squashes, which starve the drain of the flag queue), and once
 with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
 Each run must see full and empty lists, held and stale pops, a pop beside a
 deferred link and wheel returns.
+
+The harness builds the list engine as the subscriber level does, so the
+excess view of the group list engine is not in it. That view makes no list
+write and no pop, and the node bench covers it with the engine's assertions
+(``excess_behind_committed`` and the cases after it).
 
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
