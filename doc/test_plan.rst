@@ -466,15 +466,28 @@ Tests
        9,216 B packets of subscriber 56 queued, is moved to port 8, and after
        its return and second spend its PIR is raised to 10 Gb/s. The
        subscriber is then spent with a 64 B packet queued, a move back to
-       group 5 is tried, and its PIR is lowered to 500 Mb/s
-     - Both moves of waiting nodes end with result 0 and the move of the
-       backlogged subscriber with result 2. The packets leave on the new
+       group 5 is tried, and its PIR is lowered to 500 Mb/s. The idle
+       subscriber is spent once more and moved back by a one-entry batch.
+       Group 7 is then opened with 200 packets of 1,500 B queued below it,
+       and a move of it is tried by a single write and by a batch. Last,
+       group 7 is set to 10 Gb/s with 1,500 B packets, so it spends on every
+       packet and waits about 490 cycles, and it is moved between ports 7
+       and 8 26 times by a single write and 26 times by a batch, the
+       ``TABLE_CMD`` or ``BATCH_CMD`` write placed from 96 cycles before to
+       60 cycles after the model's refill
+     - Both moves of waiting nodes and the batch move of the idle waiting
+       subscriber end with result 0. The move of the backlogged subscriber
+       ends with result 2, and those of the listed group with result 2 and
+       with batch result 1, entry 0, code 2. The packets leave on the new
        ports. Each departure that ends a wait leaves no earlier than the
        model's bucket allows and within the return lateness of four entries
-       due plus 48 cycles of the refill, with 8,192 cycles more after a rate
-       write. The wait flag and PIR bucket of table 11 are printed before
-       each move, and after a refusal the move is retried every 1,000 cycles
-       while the node waits
+       due plus 48 cycles of the refill (of the fall of busy, for a return
+       due inside a commit), with 8,192 cycles more after a rate write. In
+       the timed moves a group that surely waited through the command (its
+       refill step starts after the command is done, or 16 cycles after the
+       ``BATCH_CMD`` write) must be moved. Otherwise result 0 and result 2
+       (batch result 1 with code 2) are both allowed, and the next
+       departure must leave on the port that the result names
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
