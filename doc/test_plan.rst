@@ -488,6 +488,15 @@ Tests
        ``BATCH_CMD`` write) must be moved. Otherwise result 0 and result 2
        (batch result 1 with code 2) are both allowed, and the next
        departure must leave on the port that the result names
+   * - ``shape_excess_committed``
+     - Subscriber 72 at CIR = PIR of 30% of the decision slots (40.32 Gb/s
+       with 64 B packets and the 20 B overhead) beside subscribers 73 to 104
+       at the minimum CIR and a PIR of 55% of the slots shared evenly
+       (2.31 Gb/s each), all with 1,500 B bursts, moved into group 9 on
+       port 9 and kept backlogged with 64 B packets for 200,000 cycles
+     - The committed subscriber within 1% of its CIR and each of the 32
+       excess subscribers within 1% of its PIR, with every queue backlogged
+       through the window
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
