@@ -497,6 +497,21 @@ Tests
      - The committed subscriber within 1% of its CIR and each of the 32
        excess subscribers within 1% of its PIR, with every queue backlogged
        through the window
+   * - ``shape_return_activations``
+     - Subscribers 0, 8, ... 56 (ports 0 to 7, one on each) at PIRs of 0.6
+       to 1.3 Gb/s with a 1,500 B burst, each with 1,200 packets of 64 B
+       queued. For 16,000 cycles nothing else arrives. Then for 100,000
+       cycles one beat per slot goes to the class queues of ports 8 to 15
+       in an order that visits each of the 16,384 queues once before any
+       queue again, so nearly every slot brings an activation
+     - Every departure that ends a wait, timed from the model's refill, is
+       within the return lateness of the interface with n counted from the
+       other shaped subscribers due by then and not yet seen back, one step,
+       48 cycles for the pick, and 2 cycles for each beat taken from 32
+       cycles before the due step to the departure. The test also reports
+       how many returns exceed the bound without that last term. Each
+       shaped subscriber within 1% of its PIR over the second phase, at
+       least 500 returns in it, and no shaped queue runs dry
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent

@@ -43,6 +43,7 @@
 `include "test_group_move_waiting.svh"
 `include "test_shape_spent_writes.svh"
 `include "test_shape_excess_committed.svh"
+`include "test_shape_return_activations.svh"
 `include "test_reset_on_wheel.svh"
 `include "test_pause_parked.svh"
 `include "test_admit_boundary.svh"
@@ -94,6 +95,7 @@ task automatic run_test(string name, tu_env env);
     "group_move_waiting": test_group_move_waiting(env);
     "shape_spent_writes": test_shape_spent_writes(env);
     "shape_excess_committed": test_shape_excess_committed(env);
+    "shape_return_activations": test_shape_return_activations(env);
     "reset_on_wheel": test_reset_on_wheel(env);
     "pause_parked": test_pause_parked(env);
     "shape_rates": test_shape_rates(env);
