@@ -512,6 +512,23 @@ Tests
        how many returns exceed the bound without that last term. Each
        shaped subscriber within 1% of its PIR over the second phase, at
        least 500 returns in it, and no shaped queue runs dry
+   * - ``batch_shaper_crowded``
+     - Subscribers 512 to 575 (groups 64 to 71, ports 0 to 7) at a 10 Gb/s
+       PIR with a 1,500 B burst. With dequeue disabled each gets one
+       spending packet near 4,000 B and one of 64 B, and dequeue is then
+       enabled. Trial rounds trim each spending packet by its refill time
+       until at least 48 waits end in one 4-step window. Eight shaper
+       entries of waiting subscribers (PIR open, 100 Gb/s, 1 Gb/s, burst
+       doubled, two each) are staged before the last round and committed
+       300 cycles before that window, with random traffic on ports 8 to 15
+     - Result 0 and ``BATCH_STATUS.busy`` low within 1,256 cycles, every
+       subscriber's 64 B packet out, each written entry read back as
+       written, and each return within the return lateness of 64 returns
+       due, one step, the 800 cycles the interface allows for a crowded
+       wheel and 48 cycles, from the later of the refill and the fall of
+       busy. A written node takes 8,192 cycles and one cycle for each wait
+       of the crowd more, from the later of its new refill and the fall of
+       busy. No shaper is overdrawn
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent

@@ -44,6 +44,7 @@
 `include "test_shape_spent_writes.svh"
 `include "test_shape_excess_committed.svh"
 `include "test_shape_return_activations.svh"
+`include "test_batch_shaper_crowded.svh"
 `include "test_reset_on_wheel.svh"
 `include "test_pause_parked.svh"
 `include "test_admit_boundary.svh"
@@ -96,6 +97,7 @@ task automatic run_test(string name, tu_env env);
     "shape_spent_writes": test_shape_spent_writes(env);
     "shape_excess_committed": test_shape_excess_committed(env);
     "shape_return_activations": test_shape_return_activations(env);
+    "batch_shaper_crowded": test_batch_shaper_crowded(env);
     "reset_on_wheel": test_reset_on_wheel(env);
     "pause_parked": test_pause_parked(env);
     "shape_rates": test_shape_rates(env);
