@@ -466,15 +466,69 @@ Tests
        9,216 B packets of subscriber 56 queued, is moved to port 8, and after
        its return and second spend its PIR is raised to 10 Gb/s. The
        subscriber is then spent with a 64 B packet queued, a move back to
-       group 5 is tried, and its PIR is lowered to 500 Mb/s
-     - Both moves of waiting nodes end with result 0 and the move of the
-       backlogged subscriber with result 2. The packets leave on the new
+       group 5 is tried, and its PIR is lowered to 500 Mb/s. The idle
+       subscriber is spent once more and moved back by a one-entry batch.
+       Group 7 is then opened with 200 packets of 1,500 B queued below it,
+       and a move of it is tried by a single write and by a batch. Last,
+       group 7 is set to 10 Gb/s with 1,500 B packets, so it spends on every
+       packet and waits about 490 cycles, and it is moved between ports 7
+       and 8 26 times by a single write and 26 times by a batch, the
+       ``TABLE_CMD`` or ``BATCH_CMD`` write placed from 96 cycles before to
+       60 cycles after the model's refill
+     - Both moves of waiting nodes and the batch move of the idle waiting
+       subscriber end with result 0. The move of the backlogged subscriber
+       ends with result 2, and those of the listed group with result 2 and
+       with batch result 1, entry 0, code 2. The packets leave on the new
        ports. Each departure that ends a wait leaves no earlier than the
        model's bucket allows and within the return lateness of four entries
-       due plus 48 cycles of the refill, with 8,192 cycles more after a rate
-       write. The wait flag and PIR bucket of table 11 are printed before
-       each move, and after a refusal the move is retried every 1,000 cycles
-       while the node waits
+       due plus 48 cycles of the refill (of the fall of busy, for a return
+       due inside a commit), with 8,192 cycles more after a rate write. In
+       the timed moves a group that surely waited through the command (its
+       refill step starts after the command is done, or 16 cycles after the
+       ``BATCH_CMD`` write) must be moved. Otherwise result 0 and result 2
+       (batch result 1 with code 2) are both allowed, and the next
+       departure must leave on the port that the result names
+   * - ``shape_excess_committed``
+     - Subscriber 72 at CIR = PIR of 30% of the decision slots (40.32 Gb/s
+       with 64 B packets and the 20 B overhead) beside subscribers 73 to 104
+       at the minimum CIR and a PIR of 55% of the slots shared evenly
+       (2.31 Gb/s each), all with 1,500 B bursts, moved into group 9 on
+       port 9 and kept backlogged with 64 B packets for 200,000 cycles
+     - The committed subscriber within 1% of its CIR and each of the 32
+       excess subscribers within 1% of its PIR, with every queue backlogged
+       through the window
+   * - ``shape_return_activations``
+     - Subscribers 0, 8, ... 56 (ports 0 to 7, one on each) at PIRs of 0.6
+       to 1.3 Gb/s with a 1,500 B burst, each with 1,200 packets of 64 B
+       queued. For 16,000 cycles nothing else arrives. Then for 100,000
+       cycles one beat per slot goes to the class queues of ports 8 to 15
+       in an order that visits each of the 16,384 queues once before any
+       queue again, so nearly every slot brings an activation
+     - Every departure that ends a wait, timed from the model's refill, is
+       within the return lateness of the interface with n counted from the
+       other shaped subscribers due by then and not yet seen back, one step,
+       48 cycles for the pick, and 2 cycles for each beat taken from 32
+       cycles before the due step to the departure. The test also reports
+       how many returns exceed the bound without that last term. Each
+       shaped subscriber within 1% of its PIR over the second phase, at
+       least 500 returns in it, and no shaped queue runs dry
+   * - ``batch_shaper_crowded``
+     - Subscribers 512 to 575 (groups 64 to 71, ports 0 to 7) at a 10 Gb/s
+       PIR with a 1,500 B burst. With dequeue disabled each gets one
+       spending packet near 4,000 B and one of 64 B, and dequeue is then
+       enabled. Trial rounds trim each spending packet by its refill time
+       until at least 48 waits end in one 4-step window. Eight shaper
+       entries of waiting subscribers (PIR open, 100 Gb/s, 1 Gb/s, burst
+       doubled, two each) are staged before the last round and committed
+       300 cycles before that window, with random traffic on ports 8 to 15
+     - Result 0 and ``BATCH_STATUS.busy`` low within 1,256 cycles, every
+       subscriber's 64 B packet out, each written entry read back as
+       written, and each return within the return lateness of 64 returns
+       due, one step, the 800 cycles the interface allows for a crowded
+       wheel and 48 cycles, from the later of the refill and the fall of
+       busy. A written node takes 8,192 cycles and one cycle for each wait
+       of the crowd more, from the later of its new refill and the fall of
+       busy. No shaper is overdrawn
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
