@@ -8,6 +8,7 @@ module node_formal_tb
     parameter int unsigned PopStages = 4,
     parameter bit CheckService = 1'b1,  // every serving child listed
     parameter bit CheckQueueRoom = 1'b1,  // room in the flag queue for every late bit
+    parameter int unsigned ClearRoom = 3,  // free flag queue entries a stale pop needs
     parameter bit CirReturnWaits = 1'b1,  // no CIR return beside a decision from the excess list
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
     localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1
@@ -848,6 +849,24 @@ module node_formal_tb
     end
   end
 
+  // A squash for PIR takes a queue entry and leaves its own list apply two slots later
+  // without a flag write, which drains one. Only stale pops add entries beyond that, and
+  // only while ClearRoom entries are free.
+  localparam int unsigned QueueDepth = 8;
+
+  logic queue_within_drains;
+
+  always_comb begin
+    int unsigned taken;
+    int unsigned drains;
+    taken  = QueueDepth - 32'(u_list.u_flags.free_count);
+    drains = 0;
+    for (int i = StageApply - 1; i <= StageApply; i++) begin
+      drains += (decision_q[i].valid && !decision_q[i].killed) ? 0 : 1;
+    end
+    queue_within_drains = taken <= QueueDepth - ClearRoom + 1 + drains;
+  end
+
   // Before the sweep ends nothing moves, and every entry it has passed is clear.
   logic init_quiet;
 
@@ -917,6 +936,7 @@ module node_formal_tb
         pick_view_matches : assert (pick_view_current);
         apply_view_matches : assert (apply_view_current);
         pick_flags_match : assert (pick_flags_current);
+        queue_within_room : assert (queue_within_drains);
       end
     end
   end
@@ -948,6 +968,9 @@ module node_formal_tb
 
   queued_bits_well_formed :
   assert property (@(posedge clk_i) disable iff (!live) queue_well_formed);
+
+  queue_within_room :
+  assert property (@(posedge clk_i) disable iff (!live) phase_q |-> queue_within_drains);
 
   list_reads_match :
   assert property (@(posedge clk_i) disable iff (!live) list_reads_current);
