@@ -1424,6 +1424,14 @@ hold trivially at 4 children. They let the harness run at smaller sizes,
 where the counterexamples of the induction were searched, and at 1 x 4 and
 2 x 2 the induction closes in under three minutes.
 
+``flag_queue_room`` is left out of the proof, because the engine breaks it
+(Known issues). The proof carries ``queue_within_room`` in its place. A
+squash for PIR takes one queue entry, and its decision, killed, leaves its
+own list apply two slots later without a flag write, which drains one entry.
+Only a stale pop adds an entry beyond that, and only while three entries
+are free. So in phase 1 the entries taken are at most six plus the
+decisions at stages 2 and 3 that will not write a flag word.
+
 .. list-table::
    :header-rows: 1
 
@@ -1451,6 +1459,9 @@ where the counterexamples of the induction were searched, and at 1 x 4 and
    * - ``flag_queue_room``, ``queued_bits_well_formed``
      - the flag queue never drops a late bit, and holds only wheel sets and
        entry clears
+   * - ``queue_within_room``
+     - in phase 1 the flag queue holds at most 6 entries more than there are
+       decisions at stages 2 and 3 without a flag write
    * - ``ram_copies_equal``, ``listings_follow_excess``,
        ``insertion_follows_read``, ``quiet_until_swept``
      - RAM copies agree, committed and excess listings follow ``excess``,
@@ -1468,6 +1479,18 @@ bursts of squashes, which starve the drain of the flag queue), and once
 with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
 Each run must see full and empty lists, held and stale pops, a pop beside a
 deferred link and wheel returns.
+
+A fourth run, ``fill``, drives the harness at 4 parents and 16 children
+through a fixed sequence from reset (``dv/formal/node/node_fill_tb.sv``).
+Three parents each get a child stale at the head of the strict list, a
+child stale at the head of the committed list and a live child behind both.
+With an insertion commit in every phase 0 and a list apply write in every
+phase 1, the picks then make six stale pops in six slots, and the sends of
+the last three are squashed for PIR. The run must make at least five stale
+pops and three wheel sets with every assertion on. ``make formal-node-fill``
+runs the same sequence as a bounded run with the RAM models of the proof,
+outside CI, and replays its trace in the Yosys simulator. The sequence ends
+with the third squash at cycle 84, so a depth of 90 cycles covers all of it.
 
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
@@ -1525,10 +1548,18 @@ concurrent SVA, which run in every bench that uses the cell.
        pops, 7,998 wheel returns), ``stress`` passes (53,640 full lists,
        15,143 held and 1,666 stale pops), ``cir_return`` passes (55,196 full
        lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
+   * - ``make formal-node``, ``fill`` run
+     - Verilator, fixed sequence at 4 parents and 16 children
+     - fails, the third PIR squash finds the flag queue full at cycle 84
+       (``flag_queue_room``, ``a_queue_room``), known failing
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
-     - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
+     - proved, 306 s wall and 300 s CPU on a machine at load 10 (limit
        1,500 s)
+   * - ``make formal-node-fill``, fill sequence, outside CI
+     - BMC, ABC ``bmc3``, depth 90 from reset
+     - fails at step 85 on ``flag_queue_room``, 128 s wall, of which 3 s in
+       ABC, known failing
 
 Coverage of the requirements
 ----------------------------
