@@ -78,6 +78,6 @@ formal-node-fill:
 	else \
 	  failed=1; \
 	fi; \
-	grep -E 'was asserted in frame|summary: (successful|failed|engine|Elapsed)|DONE' \
+	grep -E 'was asserted in frame|summary: +(successful|failed|engine|Elapsed)|DONE' \
 	  $(NODE_FILL_BUILD)/fill.log || echo "fill: sby did not run"; \
 	echo "formal-node-fill: $$passed passed, $$failed failed"; test $$failed -eq 0
