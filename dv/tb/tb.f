@@ -5,6 +5,7 @@
 dv/model/tu_model_pkg.sv
 dv/tb/tu_tb_if.sv
 dv/tb/tu_tb_pkg.sv
+dv/tb/tu_tests_pkg.sv
 dv/tb/tb_top.sv
 dv/tb/tu_regs_dpi.c
 dv/tb/tu_tb_dpi.cpp

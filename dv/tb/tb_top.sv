@@ -1,6 +1,7 @@
 module tb_top;
   import tu_pkg::*;
   import tu_tb_pkg::*;
+  import tu_tests_pkg::*;
 
   logic clk;
   tu_env test_env;
@@ -54,19 +55,19 @@ module tb_top;
   always @(posedge clk) if (test_env != null) test_env.sample();
   always @(negedge clk) if (test_env != null) test_env.drive();
 
-  `include "tests.svh"
-
   initial begin
     string name;
     string seed_name;
     int failures;
+    tu_tests tests;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("SEED=%s", seed_name)) seed_name = name;
     test_env = new(bus, seed_name);
+    tests = new();
     #0.5 bus.rst_ni = 1'b0;
 
     fork
-      run_test(name, test_env);
+      tests.run_test(name, test_env);
       test_env.watchdog();
     join_any
 
