@@ -11,7 +11,7 @@ CFG_HEADER_CHECK := dv/unit/cfg/tu_regs_dpi.c
 # The testbench compares package enums and fields with 32-bit header values.
 $(CFG_DIR)/Vtb_cfg: $(CFG_SOURCES) $(CFG_HEADER_CHECK) sw/tu_regs.h rtl/cfg.f dv/unit/cfg/cfg.mk
 	mkdir -p $(CFG_DIR)
-	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD -Wno-WIDTHEXPAND $(COVERAGE_FLAGS) \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD -Wno-WIDTHEXPAND $(QUICK_BUILD) $(COVERAGE_FLAGS) \
 	  --timescale 1ns/1ps --top-module tb_cfg \
 	  -Mdir $(CFG_DIR) -o Vtb_cfg -CFLAGS -I$(abspath sw) \
 	  $(CFG_SOURCES) $(abspath $(CFG_HEADER_CHECK)) > $(CFG_DIR)/build.log

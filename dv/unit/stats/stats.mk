@@ -12,7 +12,8 @@ STATS_SIZES := 8 256
 # The testbench model adds narrow event fields to 32-bit and 64-bit values.
 $(STATS_DIR)/%/Vtb_stats: $(STATS_SOURCES) rtl/stats.f dv/unit/stats/stats.mk
 	mkdir -p $(STATS_DIR)/$*
-	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC $(COVERAGE_FLAGS) \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-SYMRSVDWORD -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC $(QUICK_BUILD) \
+	  $(COVERAGE_FLAGS) \
 	  --timescale 1ns/1ps --top-module tb_stats -GQueues=$* \
 	  -Mdir $(STATS_DIR)/$* -o Vtb_stats $(STATS_SOURCES) > $(STATS_DIR)/$*/build.log
 
