@@ -45,9 +45,10 @@ SIGNOFF := formal-qm formal-node formal-fifo formal-batch coverage-report mutant
 all: lint elab test
 
 # CI
-# Every bench is built first, with coverage counters, beside lint and elab. The tests,
-# the proofs and the mutants then run side by side on those builds, and the coverage
-# report reads the data the tests wrote. Three eighths of the cores go to the
+# Every bench is built first, with coverage counters, beside lint and elab. The C++ of
+# the top-level bench compiles on every core, and the unit benches build side by side.
+# The tests, the proofs and the mutants then run side by side on those builds, and the
+# coverage report reads the data the tests wrote. Three eighths of the cores go to the
 # top-level tests, a quarter to the mutants and one each to the other targets, so
 # that every run keeps a core to itself and meets its time limit on two cores too.
 CI_BUILDS := build-top build-benches lint elab
@@ -61,7 +62,7 @@ ci:
 	mkdir -p $(RESULTS) $(COVERAGE_DATA)
 	status=0; \
 	$(MAKE) --no-print-directory COVERAGE=1 stages STAGES="$(CI_BUILDS)" STAGE_LOGS=$(RESULTS)/builds \
-	  STAGE_PARALLEL=3 || status=1; \
+	  STAGE_PARALLEL=4 || status=1; \
 	$(MAKE) --no-print-directory COVERAGE=1 stages STAGES="$(CI_STAGES)" STAGE_PARALLEL=$(CI_PARALLEL) \
 	  TOP_PARALLEL=$(CI_TOP_PARALLEL) MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
 	$(MAKE) --no-print-directory stages STAGES=coverage-report || status=1; \
@@ -97,7 +98,7 @@ elab:
 STAGE_PARALLEL ?= 1
 STAGE_LOGS ?= $(RESULTS)
 STAGE_TIMES = $(RESULTS)/times.log
-LONG_TESTS := build-top test-top mutants formal-qm test-shaper formal-node  # started first, as they take longest
+LONG_TESTS := build-top build-benches test-top mutants test-shaper formal-node formal-qm  # started first, longest first
 timed = /usr/bin/time -a -o $(STAGE_TIMES) -f "$(1) %e %U %S"
 
 test:
@@ -160,11 +161,17 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 # Every unit bench binary, as make test builds it. The bench variables come from the
-# files included above.
-build-benches: $(SHAPER_DIR)/Vtb_shaper $(WHEEL_DIR)/Vtb_wheel $(NODE_DIR)/Vnode_tb $(CFG_DIR)/Vtb_cfg $(CLASS_DIR)/Vtb_class \
-  $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit \
+# files included above. The benches build side by side with two compile jobs each,
+# because the Verilator run of each one is serial and the C++ of most is small.
+BENCH_BINARIES = $(CFG_DIR)/Vtb_cfg $(SHAPER_DIR)/Vtb_shaper $(NODE_DIR)/Vnode_tb $(CLASS_DIR)/Vtb_class \
+  $(WHEEL_DIR)/Vtb_wheel $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit \
+  $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) \
   $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats) \
   $(foreach mode,$(RAM_MODES),$(RAM_BUILD)/$(mode)/Vram_tb)
+BENCH_PARALLEL = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
+build-benches:
+	$(MAKE) --no-print-directory -j $(BENCH_PARALLEL) JOBS=2 $(BENCH_BINARIES)
 
 # The longest top-level tests start first, so that they do not set the end of the run.
 TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_rates shape_committed_refill shape_committed \
