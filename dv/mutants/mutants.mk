@@ -14,7 +14,7 @@ MUTANT_WAIVERS := 2
 # CI summary takes it off the failures as it does for a bench case.
 # The baselines of one bench run as one job on the benches of make test, and build
 # them first when make test has not. Rows with an eqy proof need no baseline.
-# Top-level jobs start first, as they take longest.
+# The proofs start first, then the top-level rows, as they take longest.
 mutants: export MUTANT_BASE_JOBS := $(JOBS)
 mutants:
 	@rm -rf $(MUTANT_BUILD)/base-*
@@ -23,8 +23,9 @@ mutants:
 	    if ((getline line < proof) < 0) print $$8; close(proof) }' $(MUTANT_TABLE) | sort -u \
 	    | awk -F: '{ tests[$$1] = tests[$$1] " " $$0 } END { for (bench in tests) print "base" tests[bench] }' \
 	    | sort -r; \
-	  awk -F'\t' '/^m[0-9]/ && $$8 ~ /^top:/ { print $$1 }' $(MUTANT_TABLE); \
-	  awk -F'\t' '/^m[0-9]/ && $$8 !~ /^top:/ { print $$1 }' $(MUTANT_TABLE); } \
+	  awk -F'\t' '/^m[0-9]/ { proof = "dv/mutants/" $$1 ".eqy"; \
+	    print ((getline line < proof) >= 0 ? 0 : $$8 ~ /^top:/ ? 1 : 2), $$1; close(proof) }' $(MUTANT_TABLE) \
+	    | sort -s -n -k 1,1 | cut -d ' ' -f 2; } \
 	  | xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh | tee $(MUTANT_BUILD)/outcomes.txt
 	@awk -F'\t' -v waivers=$(MUTANT_WAIVERS) ' \
 	  FILENAME ~ /known_failing/ { split($$0, field, " "); known[field[1]] = 1; next } \
