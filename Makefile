@@ -49,13 +49,16 @@ all: lint elab test
 # the top-level bench compiles on every core, and the unit benches build side by side.
 # The tests, the proofs and the mutants then run side by side on those builds, and the
 # coverage report reads the data the tests wrote. Three eighths of the cores go to the
-# top-level tests, a quarter to the mutants and one each to the other targets, so
-# that every run keeps a core to itself and meets its time limit on two cores too.
+# top-level tests, a quarter to the mutants, two to the shaper cases and one each to
+# the other targets, so that every run keeps a core to itself and meets its time
+# limit on two cores too.
 CI_BUILDS := build-top build-benches lint elab
 CI_STAGES := test-top $(UNIT_TESTS) $(filter-out coverage-report,$(SIGNOFF))
-CI_PARALLEL = $(shell echo $$(( $(JOBS) / 2 + 1 > 2 ? $(JOBS) / 2 + 1 : 2 )))
 CI_TOP_PARALLEL = $(shell echo $$(( $(JOBS) * 3 / 8 > 1 ? $(JOBS) * 3 / 8 : 1 )))
 CI_MUTANT_JOBS = $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
+CI_SHAPER_PARALLEL = $(shell echo $$(( $(JOBS) / 4 > 1 ? 2 : 1 )))
+CI_PARALLEL = $(shell echo $$(( $(JOBS) - $(CI_TOP_PARALLEL) - $(CI_MUTANT_JOBS) - $(CI_SHAPER_PARALLEL) + 3 > 2 \
+  ? $(JOBS) - $(CI_TOP_PARALLEL) - $(CI_MUTANT_JOBS) - $(CI_SHAPER_PARALLEL) + 3 : 2 )))
 
 ci:
 	rm -rf $(RESULTS) $(COVERAGE_DATA)
@@ -64,7 +67,7 @@ ci:
 	$(MAKE) --no-print-directory COVERAGE=1 stages STAGES="$(CI_BUILDS)" STAGE_LOGS=$(RESULTS)/builds \
 	  STAGE_PARALLEL=4 || status=1; \
 	$(MAKE) --no-print-directory COVERAGE=1 stages STAGES="$(CI_STAGES)" STAGE_PARALLEL=$(CI_PARALLEL) \
-	  TOP_PARALLEL=$(CI_TOP_PARALLEL) MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
+	  TOP_PARALLEL=$(CI_TOP_PARALLEL) MUTANT_JOBS=$(CI_MUTANT_JOBS) SHAPER_PARALLEL=$(CI_SHAPER_PARALLEL) || status=1; \
 	$(MAKE) --no-print-directory stages STAGES=coverage-report || status=1; \
 	$(MAKE) --no-print-directory times summary || status=1; \
 	exit $$status
@@ -98,7 +101,7 @@ elab:
 STAGE_PARALLEL ?= 1
 STAGE_LOGS ?= $(RESULTS)
 STAGE_TIMES = $(RESULTS)/times.log
-LONG_TESTS := build-top build-benches test-top mutants test-shaper formal-node formal-qm  # started first, longest first
+LONG_TESTS := build-top build-benches test-top test-shaper mutants formal-node formal-qm  # started first, longest first
 timed = /usr/bin/time -a -o $(STAGE_TIMES) -f "$(1) %e %U %S"
 
 test:
