@@ -681,10 +681,12 @@ Flag queue
   an insertion or a list apply write. Until then every flag read merges the
   queued bits when its data is used, so an insertion that read the flags in
   the phase 1 of a stale pop sees the clear at its commit and links the
-  child at the tail. Each squash leaves the phase 1 of its own S7 without a flag
-  write, so the queue drains. A whole-entry write of the same child (an insertion or a list
-  apply) writes the merged bits itself and drops the queued entries that
-  were there in its cycle. An entry added in that same cycle stays.
+  child at the tail. Each squash leaves the phase 1 of its own S7, two slots
+  later, without a flag write, so the queue drains. Stale pops wait for four
+  free entries (see the pick rules), which keeps one entry for a squash in
+  every phase 1. A whole-entry write of the same child (an insertion or a
+  list apply) writes the merged bits itself and drops the queued entries
+  that were there in its cycle. An entry added in that same cycle stays.
 
 List apply
   The list apply of a decision runs in S7. Its view of the parent's three
