@@ -745,8 +745,8 @@ The text was fixed for each of them before the RTL was written.
        Trying the second entry would need its flags at S2, which no flag
        RAM copy can give in that phase, so the slot itself stays lost
        (known issues).
-     - ``test-node`` case ``random_traffic`` for integrity; no case
-       measures the loss
+     - ``test-node`` case ``excess_shaped_groups`` (1,625 of 19,077
+       fallbacks idle, excess at 1.0004 of PIR)
    * - F4
      - The fallback's S2 choice waited for S3's last-packet compare, which
        starts at the 4,096-deep subscriber flag RAM, and for a 512 to 1

@@ -259,8 +259,10 @@ Decision pipeline
     still loses that slot.
   - The fallback tries only the head of the port's excess list. A head
     that is stale or not ready by its bound leaves the slot idle, and S1
-    then takes the excess tier for four slots. No case measures this with
-    shaped excess groups.
+    then takes the excess tier for four slots. In ``excess_shaped_groups``,
+    with two excess groups shaped 4% above their subscribers, 1,625 of
+    19,077 fallbacks of the run were idle, and the excess subscribers still
+    got 1.0004 of their PIR because the port has room to spare.
   - A fallback group on its last packet is not popped by its pick.
   - An exhausted committed head beside a ready second group in the same
     committed list is served, and S3 finds nothing there, as before the

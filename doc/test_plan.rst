@@ -970,7 +970,9 @@ reports one. ``+CASE=<name>`` runs one case.
      - one committed subscriber of port 0 at 30% of the slot rate with CIR
        equal to PIR, beside 32 subscribers of another group of the port
        whose CIR is spent for good, at 55% of the slot rate in sum
-     - each set at 99% of its summed PIR or more
+     - each set at 99% of its summed PIR or more. This case and the four
+       after it print the decisions that S2 took from the excess list and
+       those of them that S3 left idle.
    * - ``excess_shared_group``
      - the same load with the committed subscriber and the 32 excess
        subscribers in one group
@@ -986,6 +988,12 @@ reports one. ``+CASE=<name>`` runs one case.
        without a last packet
      - the committed subscriber at 99% of its offered bytes or more, the
        excess set at 99% of its summed PIR or more
+   * - ``excess_shaped_groups``
+     - the load of ``excess_behind_committed`` with the excess subscribers
+       in two groups of the port, each shaped 4% above the sum of its
+       subscribers with a 1,500 B burst, so the excess head is now and then
+       not ready by its bound
+     - each set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings

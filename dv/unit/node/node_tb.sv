@@ -1636,6 +1636,18 @@ module node_tb;
     end
   end
 
+  // Decisions that S2 took from the port's excess list for an exhausted committed group, and
+  // those of them whose group S3 found not ready.
+  longint fallbacks;
+  longint fallbacks_idle;
+
+  always @(posedge clk) begin
+    if (rst_n && phase_q && dut.u_pipe.s3_valid_q && dut.u_pipe.s3_q.fallback) begin
+      fallbacks++;
+      if (dut.u_pipe.s3_fallback_fail) fallbacks_idle++;
+    end
+  end
+
   function automatic real outcome_share(slot_outcome_e kind, longint earlier[8],
                                         longint slots_before);
     longint slots;
@@ -1914,9 +1926,12 @@ module node_tb;
   // one committed subscriber C on port 0. With shared set, C and the excess subscribers are
   // in group 0, whose own CIR is spent for good when group_spent is set. With sparse set,
   // C is unshaped with a CIR it never spends and gets one 64 B packet every 7 cycles, 29% of
-  // the slot rate, so most of its decisions drain its tier without a last packet.
+  // the slot rate, so most of its decisions drain its tier without a last packet. With
+  // shaped_groups set, the excess subscribers are split over groups 4 and 8, each shaped 4%
+  // above the sum of its subscribers with a 1,500 B burst, so the head of the port's excess
+  // list is now and then not ready by its bound.
   task automatic excess_beside_committed_run(string name, bit shared, bit group_spent,
-                                             bit sparse);
+                                             bit sparse, bit shaped_groups = 1'b0);
     table_status_e status;
     int subs[$];
     longint bytes[2];
@@ -1928,7 +1943,20 @@ module node_tb;
     real carried[2];
     reset_dut();
     subs.push_back(0);
-    for (int s = 0; s < 32; s++) subs.push_back(shared ? 1 + s : 4 * SubsPerGroup + s);
+    for (int s = 0; s < 32; s++) begin
+      if (shared) subs.push_back(1 + s);
+      else if (shaped_groups && s >= 16) subs.push_back(8 * SubsPerGroup + s);
+      else subs.push_back(4 * SubsPerGroup + s);
+    end
+    if (shaped_groups) begin
+      for (int g = 4; g <= 8; g += 4) begin
+        shaped.push_back(group_node(g));
+        pir_on[group_node(g)] = 1'b1;
+        pir_rate[group_node(g)] = 16 * 722 * 104 / 100;
+        pir_burst[group_node(g)] = 1500 * Milli;
+        pir_bucket[group_node(g)] = 1500 * Milli;
+      end
+    end
     if (group_spent) begin
       cir_on[group_node(0)] = 1'b1;
       cir_rate[group_node(0)] = 0;
@@ -1952,6 +1980,8 @@ module node_tb;
       rate_sum[i == 0 ? 0 : 1] += pir_rate[n];
     end
     offered = 0;
+    fallbacks = 0;
+    fallbacks_idle = 0;
     fork
       begin : refill
         forever begin
@@ -1988,6 +2018,8 @@ module node_tb;
     show_outcomes(name, earlier, slots_before);
     $display("node: %s committed %f of its %0s, excess %f of their PIR", name, carried[0],
              sparse ? "offered load" : "PIR", carried[1]);
+    $display("node: %s %0d fallbacks to the excess list, %0d of them idle", name, fallbacks,
+             fallbacks_idle);
     check(carried[0] >= 0.99, "committed subscriber below 99% of its rate");
     check(carried[1] >= 0.99, "excess subscribers below 99% of their summed PIR");
     begin
@@ -2439,6 +2471,9 @@ module node_tb;
     end
     if (selected("excess_behind_sparse")) begin
       excess_beside_committed_run("excess_behind_sparse", 1'b0, 1'b0, 1'b1);
+    end
+    if (selected("excess_shaped_groups")) begin
+      excess_beside_committed_run("excess_shaped_groups", 1'b0, 1'b0, 1'b0, 1'b1);
     end
     if (selected("strict_after_last_pick")) test_strict_after_last_pick();
     if (selected("stale_head_twice")) test_stale_head_twice();
