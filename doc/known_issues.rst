@@ -171,7 +171,7 @@ Configuration and statistics
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
 - The node scheduler holds wheel returns and pause drains while
-  ``batch_hold`` is high, and activations from its 24th cycle
+  ``batch_hold`` is high, and activations from its 28th cycle
   (``test-node`` case ``batch_hold_return``). No top-level test makes a
   wheel return or pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the
@@ -241,7 +241,8 @@ Decision pipeline
   the late pop alone), and the cause is not traced. With the second group
   also preferred while the apply spends a subscriber of the head group, the
   case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
-  the same figures (1.0420 carried).
+  the same figures (1.0420 carried). Since the bench's activations pass
+  through its five-slot intake pipe, both give 1.54% (1.0418 carried).
 - The excess fallback serves the slot that S3 lost behind a committed
   decision in flight, and ``excess_behind_committed`` passes (committed
   1.0001 and excess 1.0003 of their PIR, ``make test-node``). These slots
@@ -277,8 +278,10 @@ Decision pipeline
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
 - A subscriber-map write checks the node scheduler's own state only, so an
-  activation still inside the queue manager is not seen. Refusal for a
-  remaining stale entry is not tested directly.
+  activation still inside the queue manager is not seen.
+- A group-map write is refused while any subscriber of the group's port is
+  parked, in whatever group, so one long pause on a port blocks every group
+  move from it.
 - Class deficits saturate at 2^17 − 1 B. Serving a strict class clears its
   deficit.
 - A class table write waits while a fast-forward decision of its subscriber
@@ -310,11 +313,23 @@ Shaper engine
   record of a node in excess that is sent in every two or three slots is
   then retried in every free service slot of its level, and its CIR return
   waits until a visit falls between two of its decisions.
-- Shaper events take the insertion channel only in slots without an
-  activation or a table command, and nothing bounds how long that can last.
-  While the channel takes no events, returns and shaper table commands wait
-  (the refresh sweep does not), and every such slot adds 2 cycles to the
-  return lateness.
+- A shaper event waits at most three slots for activations and table
+  commands and then takes the next slot, and the activation it passes over
+  waits in the node scheduler's FIFOs. Activations of strict work have a
+  FIFO of their own ahead of the others. When strict activations alone
+  arrive in nearly every slot with returns due, that FIFO holds up to six,
+  so a strict packet can wait about 14 cycles more than when activations
+  went first, and the strict-wait bound can be missed in that case.
+- When activations and shaper events together need more than one slot of
+  the insertion channel per slot (most descriptors make a queue non-empty
+  and returns come at a quarter of the slot rate or more), intake is held
+  for one slot in four and the block takes 150 M descriptors per second,
+  below the throughput target of one per slot. The target's own traffic,
+  with every queue backlogged, raises few activations. Each held slot also
+  moves the admission slot of the descriptors behind it by one slot.
+- Table commands at the node scheduler wait behind activations, so a table
+  command has no bound on its wait while an activation arrives in every
+  slot, as before.
 - The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
   leaves every stored step rate as it is, so software rewrites every rate
   after it.
@@ -465,15 +480,26 @@ Verification gaps
   head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
   pop record loses its node. That case has not been reproduced from reset,
   and the proof has not been run without the hold.
-- The proof of the node list engine (``make formal-node``, task ``prove``)
-  leaves ``flag_queue_room`` out, because no bound on the flag queue that
-  the induction could carry was found. With it, the step at depth 3 starts
-  from a queue with all eight entries taken. The queue holds at most two
-  bits per slot from three sources (a stale pop at three free entries, and
-  squashes that drain only at their own list apply two slots later), so
-  three PIR squashes in a row right after a stale pop, with an insertion in
-  every phase 0, look able to fill it. No run has shown that, and
-  ``a_queue_room`` in ``tu_node_flags`` checks it in every simulation.
+- The flag queue of ``tu_node_flags`` can overflow, so the proof of the node
+  list engine (``make formal-node``, task ``prove``) leaves
+  ``flag_queue_room`` out. The pick makes a stale pop while three entries
+  are free, and a squash for PIR drains its entry only at its own list apply
+  two slots later. With an insertion commit in every phase 0 and a list
+  apply write in every phase 1 but those of squashed decisions, six stale
+  pops in a row leave five entries taken, and squashes in the last of those
+  slots and the two after it find the queue full on the third. The fill
+  sequence (4 parents and 16 children, with two stale children and a live
+  one under each of three parents) shows this from reset. Its harness run in
+  ``make formal-node`` stops on ``flag_queue_room`` and ``a_queue_room`` at
+  cycle 84, and its bounded run (``make formal-node-fill``) fails on
+  ``flag_queue_room`` at step 85. Both are known failing. The proof now
+  carries ``queue_within_room``, which allows in phase 1 six entries more
+  than the decisions at stages 2 and 3 without a flag write, and that bound
+  holds. With the stale pop held to four free entries, the bound is five,
+  ``flag_queue_room`` follows, and the fill sequence peaks at 7 entries. On
+  a copy of ``tu_node_flags`` with that change, the proof closes with
+  ``flag_queue_room`` in 321 s. We have not found the overflow at 2 parents
+  and 4 children.
 - Before this release the bounded check read the sources with
   ``SYNTHESIS`` defined, so it checked only the harness assertions and none
   of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.
