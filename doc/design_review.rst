@@ -216,7 +216,7 @@ Cases found after the design landed, with the change that fixed them.
        takes the port's excess tier for the next four slots. The slot in
        which S3 failed is now served by the excess fallback (F1 to F5
        below).
-     - ``test-node`` case ``excess_behind_committed``, 1.0003 of the excess
+     - ``test-node`` case ``excess_behind_committed``, 1.0001 of the excess
        PIR (0.844 before the fallback)
    * - 20
      - Stale pops are made while the flag queue has three free entries. With
@@ -837,8 +837,8 @@ The text was fixed for each of them before the RTL was written.
        Trying the second entry would need its flags at S2, which no flag
        RAM copy can give in that phase, so the slot itself stays lost
        (known issues).
-     - ``test-node`` case ``excess_shaped_groups`` (1,625 of 19,077
-       fallbacks idle, excess at 1.0004 of PIR)
+     - ``test-node`` case ``excess_shaped_groups`` (1,579 of 18,708
+       fallbacks idle, excess at 1.0006 of PIR)
    * - F4
      - The fallback's S2 choice waited for S3's last-packet compare, which
        starts at the 4,096-deep subscriber flag RAM, and for a 512 to 1

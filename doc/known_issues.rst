@@ -245,25 +245,27 @@ Decision pipeline
   through its five-slot intake pipe, both give 1.54% (1.0418 carried).
 - The excess fallback serves the slot that S3 lost behind a committed
   decision in flight, and ``excess_behind_committed`` passes (committed
-  1.0001 and excess 1.0003 of their PIR, ``make test-node``). These slots
+  1.0000 and excess 1.0001 of their PIR, ``make test-node``). These slots
   are still lost:
 
   - A committed subscriber alone in its group's list whose decisions drain
     its tier without a last packet exhausts the group only once the class
     response is known at S5, so the slot of its pick and the one after it
-    go to the group again. In ``excess_behind_sparse`` (one 64 B packet
-    every 7 cycles) 5.7% of the slots are empty class decisions, and the
-    excess subscribers still get 1.0002 of their PIR because the port has
-    room to spare.
+    can go to the group again. ``excess_behind_sparse`` (one 64 B packet
+    every 7 cycles) passes with the excess subscribers at 1.0003 of their
+    PIR and no empty class decisions, so this loss is shown by reasoning
+    and no case measures it. Before the bench's five-slot intake pipe the
+    same case had 5.7% of its slots as empty class decisions and still
+    passed.
   - The slot of a last-packet pick is recovered only when the pick before
     it predicted it, so a subscriber that sends one packet per wheel return
     still loses that slot.
   - The fallback tries only the head of the port's excess list. A head
     that is stale or not ready by its bound leaves the slot idle, and S1
     then takes the excess tier for four slots. In ``excess_shaped_groups``,
-    with two excess groups shaped 4% above their subscribers, 1,625 of
-    19,077 fallbacks of the run were idle, and the excess subscribers still
-    got 1.0004 of their PIR because the port has room to spare.
+    with two excess groups shaped 4% above their subscribers, 1,579 of
+    18,708 fallbacks of the run were idle, and the excess subscribers still
+    got 1.0006 of their PIR because the port has room to spare.
   - A fallback group on its last packet is not popped by its pick.
   - An exhausted committed head beside a ready second group in the same
     committed list is served, and S3 finds nothing there, as before the
