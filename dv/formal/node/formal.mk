@@ -13,7 +13,7 @@ NODE_HARNESS_RUNS := random stress cir_return fill
 # The harness runs first under Verilator with the shared RAM cell, so every property of the
 # proof is also checked as concurrent SVA, together with the engine's own assertions. The
 # cir_return run lifts the proof's hold on CIR returns, and the fill run is a fixed
-# sequence at 3 parents and 9 children that takes the flag queue to its limit. The two
+# sequence at 4 parents and 16 children that takes the flag queue to its limit. The two
 # builds run side by side. The proof then runs with the RAM models. A run or task listed
 # in dv/tests/known_failing.txt as formal-node-<name> is reported as known failing.
 formal-node:
