@@ -171,7 +171,7 @@ Configuration and statistics
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
 - The node scheduler holds wheel returns and pause drains while
-  ``batch_hold`` is high, and activations from its 24th cycle
+  ``batch_hold`` is high, and activations from its 28th cycle
   (``test-node`` case ``batch_hold_return``). No top-level test makes a
   wheel return or pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the
@@ -241,29 +241,45 @@ Decision pipeline
   the late pop alone), and the cause is not traced. With the second group
   also preferred while the apply spends a subscriber of the head group, the
   case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
-  the same figures (1.0420 carried).
-- ``excess_behind_committed`` (``make test-node``): one subscriber of port 0
-  in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
-  32 subscribers of another group of the port whose CIR is spent for good,
-  at 55% of the slot rate in sum. The committed subscriber gets 1.0001 of
-  its PIR and the excess subscribers 0.844 of theirs, with 0.235 of the
-  slots idle. Every decision of the committed subscriber spends it, so S1
-  keeps finding the port's committed list nonempty while its only work is
-  that decision in flight. S1 now gives the port's excess tier the four
-  slots after S2 or S3 finds nothing to serve in its committed tier, which
-  raised the excess share from none at all, but the slot in which S3 fails
-  is still lost, about one per packet of the committed subscriber. The
-  case was found when the node bench's shaper model lost a CIR return now
-  and then, and the subscribers it left in the excess tier were never
-  served.
+  the same figures (1.0420 carried). Since the bench's activations pass
+  through its five-slot intake pipe, both give 1.54% (1.0418 carried).
+- The excess fallback serves the slot that S3 lost behind a committed
+  decision in flight, and ``excess_behind_committed`` passes (committed
+  1.0001 and excess 1.0003 of their PIR, ``make test-node``). These slots
+  are still lost:
+
+  - A committed subscriber alone in its group's list whose decisions drain
+    its tier without a last packet exhausts the group only once the class
+    response is known at S5, so the slot of its pick and the one after it
+    go to the group again. In ``excess_behind_sparse`` (one 64 B packet
+    every 7 cycles) 5.7% of the slots are empty class decisions, and the
+    excess subscribers still get 1.0002 of their PIR because the port has
+    room to spare.
+  - The slot of a last-packet pick is recovered only when the pick before
+    it predicted it, so a subscriber that sends one packet per wheel return
+    still loses that slot.
+  - The fallback tries only the head of the port's excess list. A head
+    that is stale or not ready by its bound leaves the slot idle, and S1
+    then takes the excess tier for four slots. No case measures this with
+    shaped excess groups.
+  - A fallback group on its last packet is not popped by its pick.
+  - An exhausted committed head beside a ready second group in the same
+    committed list is served, and S3 finds nothing there, as before the
+    fallback.
+
+  The fallback has not been synthesized, and the formal harness of the list
+  engine runs at subscriber level, where the excess view is not built, so
+  the fallback is checked only by the node bench and its assertions.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
 - A subscriber-map write checks the node scheduler's own state only, so an
-  activation still inside the queue manager is not seen. Refusal for a
-  remaining stale entry is not tested directly.
+  activation still inside the queue manager is not seen.
+- A group-map write is refused while any subscriber of the group's port is
+  parked, in whatever group, so one long pause on a port blocks every group
+  move from it.
 - Class deficits saturate at 2^17 − 1 B. Serving a strict class clears its
   deficit.
 - A class table write waits while a fast-forward decision of its subscriber
@@ -295,19 +311,32 @@ Shaper engine
   record of a node in excess that is sent in every two or three slots is
   then retried in every free service slot of its level, and its CIR return
   waits until a visit falls between two of its decisions.
-- Shaper events take the insertion channel only in slots without an
-  activation or a table command, and nothing bounds how long that can last.
-  While the channel takes no events, returns and shaper table commands wait
-  (the refresh sweep does not), and every such slot adds 2 cycles to the
-  return lateness.
+- A shaper event waits at most three slots for activations and table
+  commands and then takes the next slot, and the activation it passes over
+  waits in the node scheduler's FIFOs. Activations of strict work have a
+  FIFO of their own ahead of the others. When strict activations alone
+  arrive in nearly every slot with returns due, that FIFO holds up to six,
+  so a strict packet can wait about 14 cycles more than when activations
+  went first, and the strict-wait bound can be missed in that case.
+- When activations and shaper events together need more than one slot of
+  the insertion channel per slot (most descriptors make a queue non-empty
+  and returns come at a quarter of the slot rate or more), intake is held
+  for one slot in four and the block takes 150 M descriptors per second,
+  below the throughput target of one per slot. The target's own traffic,
+  with every queue backlogged, raises few activations. Each held slot also
+  moves the admission slot of the descriptors behind it by one slot.
+- Table commands at the node scheduler wait behind activations, so a table
+  command has no bound on its wait while an activation arrives in every
+  slot, as before.
 - The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
   leaves every stored step rate as it is, so software rewrites every rate
   after it.
 - The CIR bucket is charged in the excess tier too, and is held at −1 MB
   (less one packet) at worst. A node that has sent far above its CIR returns
   to the committed tier only after that debt is refilled.
-- ``tu_node_list`` is past the 600-line split, with 638 non-blank,
-  non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
+- ``tu_node_list`` has 593 non-blank, non-comment lines ahead of its
+  assertions, after its merged views moved to ``tu_node_view``, and
+  ``tu_shaper_level`` has 583, so both are close to the 600-line split.
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.
