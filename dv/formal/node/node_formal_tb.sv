@@ -8,7 +8,7 @@ module node_formal_tb
     parameter int unsigned PopStages = 4,
     parameter bit CheckService = 1'b1,  // every serving child listed
     parameter bit CheckQueueRoom = 1'b1,  // room in the flag queue for every late bit
-    parameter int unsigned ClearRoom = 3,  // free flag queue entries a stale pop needs
+    parameter int unsigned ClearRoom = 4,  // free flag queue entries a stale pop needs
     parameter bit CirReturnWaits = 1'b1,  // no CIR return beside a decision from the excess list
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
     localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1
