@@ -478,26 +478,6 @@ Verification gaps
   head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
   pop record loses its node. That case has not been reproduced from reset,
   and the proof has not been run without the hold.
-- The flag queue of ``tu_node_flags`` can overflow, so the proof of the node
-  list engine (``make formal-node``, task ``prove``) leaves
-  ``flag_queue_room`` out. The pick makes a stale pop while three entries
-  are free, and a squash for PIR drains its entry only at its own list apply
-  two slots later. With an insertion commit in every phase 0 and a list
-  apply write in every phase 1 but those of squashed decisions, six stale
-  pops in a row leave five entries taken, and squashes in the last of those
-  slots and the two after it find the queue full on the third. The fill
-  sequence (4 parents and 16 children, with two stale children and a live
-  one under each of three parents) shows this from reset. Its harness run in
-  ``make formal-node`` stops on ``flag_queue_room`` and ``a_queue_room`` at
-  cycle 84, and its bounded run (``make formal-node-fill``) fails on
-  ``flag_queue_room`` at step 85. Both are known failing. The proof now
-  carries ``queue_within_room``, which allows in phase 1 six entries more
-  than the decisions at stages 2 and 3 without a flag write, and that bound
-  holds. With the stale pop held to four free entries, the bound is five,
-  ``flag_queue_room`` follows, and the fill sequence peaks at 7 entries. On
-  a copy of ``tu_node_flags`` with that change, the proof closes with
-  ``flag_queue_room`` in 321 s. We have not found the overflow at 2 parents
-  and 4 children.
 - Before this release the bounded check read the sources with
   ``SYNTHESIS`` defined, so it checked only the harness assertions and none
   of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.

@@ -1537,13 +1537,14 @@ hold trivially at 4 children. They let the harness run at smaller sizes,
 where the counterexamples of the induction were searched, and at 1 x 4 and
 2 x 2 the induction closes in under three minutes.
 
-``flag_queue_room`` is left out of the proof, because the engine breaks it
-(Known issues). The proof carries ``queue_within_room`` in its place. A
-squash for PIR takes one queue entry, and its decision, killed, leaves its
-own list apply two slots later without a flag write, which drains one entry.
-Only a stale pop adds an entry beyond that, and only while three entries
-are free. So in phase 1 the entries taken are at most six plus the
-decisions at stages 2 and 3 that will not write a flag word.
+``flag_queue_room`` needs ``queue_within_room`` to carry it through the
+induction, which otherwise starts the step at depth 3 from a queue with all
+eight entries taken. A squash for PIR takes one queue entry, and its
+decision, killed, leaves its own list apply two slots later without a flag
+write, which drains one entry. Only a stale pop adds an entry beyond that,
+and only while four entries are free. In phase 1 the entries taken are
+therefore at most five plus the decisions at stages 2 and 3 that will not
+write a flag word, which leaves one entry for a squash.
 
 .. list-table::
    :header-rows: 1
@@ -1573,7 +1574,7 @@ decisions at stages 2 and 3 that will not write a flag word.
      - the flag queue never drops a late bit, and holds only wheel sets and
        entry clears
    * - ``queue_within_room``
-     - in phase 1 the flag queue holds at most 6 entries more than there are
+     - in phase 1 the flag queue holds at most 5 entries more than there are
        decisions at stages 2 and 3 without a flag write
    * - ``ram_copies_equal``, ``listings_follow_excess``,
        ``insertion_follows_read``, ``quiet_until_swept``
@@ -1603,11 +1604,13 @@ through a fixed sequence from reset (``dv/formal/node/node_fill_tb.sv``).
 Three parents each get a child stale at the head of the strict list, a
 child stale at the head of the committed list and a live child behind both.
 With an insertion commit in every phase 0 and a list apply write in every
-phase 1, the picks then make six stale pops in six slots, and the sends of
-the last three are squashed for PIR. The run must make at least five stale
-pops and three wheel sets with every assertion on. ``make formal-node-fill``
+phase 1, the picks then ask for six stale pops in six slots, and the sends
+of the last three are squashed for PIR. The run must make at least five stale
+pops and three wheel sets with every assertion on. While a stale pop
+needed only three free entries, the sequence made six and the third wheel
+set found the queue full at cycle 84. ``make formal-node-fill``
 runs the same sequence as a bounded run with the RAM models of the proof,
-outside CI, and replays its trace in the Yosys simulator. The sequence ends
+outside CI, and replays a failure in the Yosys simulator. The sequence ends
 with the third squash at cycle 84, so a depth of 90 cycles covers all of it.
 
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
@@ -1668,16 +1671,15 @@ concurrent SVA, which run in every bench that uses the cell.
        lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
    * - ``make formal-node``, ``fill`` run
      - Verilator, fixed sequence at 4 parents and 16 children
-     - fails, the third PIR squash finds the flag queue full at cycle 84
-       (``flag_queue_room``, ``a_queue_room``), known failing
+     - passes, 5 stale pops and 3 wheel sets, at most 7 of the 8 queue
+       entries taken
    * - ``make formal-node``, proof at 2 parents and 4 children
-     - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
-     - proved, 306 s wall and 300 s CPU on a machine at load 10 (limit
+     - k-induction, smtbmc with Bitwuzla, depth 3
+     - proved, 386 s wall and 373 s CPU on a machine at load 7 (limit
        1,500 s)
    * - ``make formal-node-fill``, fill sequence, outside CI
      - BMC, ABC ``bmc3``, depth 90 from reset
-     - fails at step 85 on ``flag_queue_room``, 128 s wall, of which 3 s in
-       ABC, known failing
+     - passes, 127 s wall, of which 3 s in ABC
 
 Coverage of the requirements
 ----------------------------

@@ -98,7 +98,7 @@ which runs these targets:
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `test` | unit benches and the top-level tests, assertions on, from random initial state, on fixed seeds |
 | `formal-qm` | the queue manager's lists and free list with 4 queues: its harness in simulation at 16 descriptors, a bounded check of 10 cycles and a cover run at 16, the k-induction proof at 4, and the free list's own proof at 16 |
-| `formal-node` | the node scheduler's list engine at 2 parents and 4 children: its harness in simulation three times, one of them with CIR returns left free, a fixed sequence at 4 parents and 16 children that fills the flag queue (known failing), and the k-induction proof |
+| `formal-node` | the node scheduler's list engine at 2 parents and 4 children: its harness in simulation three times, one of them with CIR returns left free, a fixed sequence at 4 parents and 16 children that takes the flag queue to its limit, and the k-induction proof |
 | `formal-fifo` | proof of the FIFO cell against a reference queue at depths 1, 3 and 4 |
 | `formal-batch` | proof that a shadow batch is written whole or not at all, with a 40-cycle cover run |
 | `coverage` | line and branch coverage of the RTL over every run of `test`, at least 90% each, reported for each file and each unit, and every cover point hit |
