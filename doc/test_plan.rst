@@ -1028,9 +1028,7 @@ whose activation is repeated in every slot without a real one.
      - one committed subscriber of port 0 at 30% of the slot rate with CIR
        equal to PIR, beside 32 subscribers of another group of the port
        whose CIR is spent for good, at 55% of the slot rate in sum
-     - each set at 99% of its summed PIR or more. This case and the four
-       after it print the decisions that S2 took from the excess list and
-       those of them that S3 left idle.
+     - each set at 99% of its summed PIR or more
    * - ``excess_shared_group``
      - the same load with the committed subscriber and the 32 excess
        subscribers in one group
@@ -1046,12 +1044,6 @@ whose activation is repeated in every slot without a real one.
        without a last packet
      - the committed subscriber at 99% of its offered bytes or more, the
        excess set at 99% of its summed PIR or more
-   * - ``excess_shaped_groups``
-     - the load of ``excess_behind_committed`` with the excess subscribers
-       in two groups of the port, each shaped 4% above the sum of its
-       subscribers with a 1,500 B burst, so the excess head is now and then
-       not ready by its bound
-     - each set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings
@@ -1545,13 +1537,14 @@ hold trivially at 4 children. They let the harness run at smaller sizes,
 where the counterexamples of the induction were searched, and at 1 x 4 and
 2 x 2 the induction closes in under three minutes.
 
-The proof carries ``queue_within_room`` beside ``flag_queue_room``. A
-squash for PIR takes one queue entry, and its decision, killed, leaves its
-own list apply two slots later without a flag write, which drains one entry.
-Only a stale pop adds an entry beyond that, and only while four entries are
-free. So in phase 1 the entries taken are at most five plus the decisions
-at stages 2 and 3 that will not write a flag word, which leaves one entry
-for a squash.
+``flag_queue_room`` needs ``queue_within_room`` to carry it through the
+induction, which otherwise starts the step at depth 3 from a queue with all
+eight entries taken. A squash for PIR takes one queue entry, and its
+decision, killed, leaves its own list apply two slots later without a flag
+write, which drains one entry. Only a stale pop adds an entry beyond that,
+and only while four entries are free. In phase 1 the entries taken are
+therefore at most five plus the decisions at stages 2 and 3 that will not
+write a flag word, which leaves one entry for a squash.
 
 .. list-table::
    :header-rows: 1
@@ -1611,12 +1604,13 @@ through a fixed sequence from reset (``dv/formal/node/node_fill_tb.sv``).
 Three parents each get a child stale at the head of the strict list, a
 child stale at the head of the committed list and a live child behind both.
 With an insertion commit in every phase 0 and a list apply write in every
-phase 1, the picks then make six stale pops in six slots, and the sends of
-the last three are squashed for PIR. The sixth stale pop finds only three
-free entries and is not made. The run must make at least five stale pops
-and three wheel sets with every assertion on. ``make formal-node-fill``
+phase 1, the picks then ask for six stale pops in six slots, and the sends
+of the last three are squashed for PIR. The run must make at least five stale
+pops and three wheel sets with every assertion on. While a stale pop
+needed only three free entries, the sequence made six and the third wheel
+set found the queue full at cycle 84. ``make formal-node-fill``
 runs the same sequence as a bounded run with the RAM models of the proof,
-outside CI, and replays its trace in the Yosys simulator. The sequence ends
+outside CI, and replays a failure in the Yosys simulator. The sequence ends
 with the third squash at cycle 84, so a depth of 90 cycles covers all of it.
 
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
@@ -1677,14 +1671,15 @@ concurrent SVA, which run in every bench that uses the cell.
        lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
    * - ``make formal-node``, ``fill`` run
      - Verilator, fixed sequence at 4 parents and 16 children
-     - passes with 5 stale pops, 3 wheel sets and at most 7 entries taken
+     - passes, 5 stale pops and 3 wheel sets, at most 7 of the 8 queue
+       entries taken
    * - ``make formal-node``, proof at 2 parents and 4 children
-     - k-induction, smtbmc with Bitwuzla, depth 3, with ``flag_queue_room``
-     - proved, 298 s wall and 299 s CPU (limit
+     - k-induction, smtbmc with Bitwuzla, depth 3
+     - proved, 386 s wall and 373 s CPU on a machine at load 7 (limit
        1,500 s)
    * - ``make formal-node-fill``, fill sequence, outside CI
      - BMC, ABC ``bmc3``, depth 90 from reset
-     - passes, 109 s wall and 137 s CPU
+     - passes, 127 s wall, of which 3 s in ABC
 
 Coverage of the requirements
 ----------------------------
