@@ -481,8 +481,10 @@ Tests
        with batch result 1, entry 0, code 2. The packets leave on the new
        ports. Each departure that ends a wait leaves no earlier than the
        model's bucket allows and within the return lateness of four entries
-       due plus 48 cycles of the refill (of the fall of busy, for a return
-       due inside a commit), with 8,192 cycles more after a rate write. In
+       due, the node scheduler's 6 cycles for each of them and for the
+       return, and 48 cycles, counted from the refill (from the fall of busy
+       for a return due inside a commit), with 8,192 cycles more after a
+       rate write. In
        the timed moves a group that surely waited through the command (its
        refill step starts after the command is done, or 16 cycles after the
        ``BATCH_CMD`` write) must be moved. Otherwise result 0 and result 2
@@ -503,15 +505,17 @@ Tests
        queued. For 16,000 cycles nothing else arrives. Then for 100,000
        cycles one beat per slot goes to the class queues of ports 8 to 15
        in an order that visits each of the 16,384 queues once before any
-       queue again, so nearly every slot brings an activation
+       queue again, so nearly every beat brings an activation
      - Every departure that ends a wait, timed from the model's refill, is
        within the return lateness of the interface with n counted from the
        other shaped subscribers due by then and not yet seen back, one step,
-       48 cycles for the pick, and 2 cycles for each beat taken from 32
-       cycles before the due step to the departure. The test also reports
-       how many returns exceed the bound without that last term. Each
-       shaped subscriber within 1% of its PIR over the second phase, at
-       least 500 returns in it, and no shaped queue runs dry
+       48 cycles for the pick, and the node scheduler's 6 cycles for the
+       return and for each return counted. The test also reports how many
+       returns exceed the bound without those 6-cycle terms. At least three
+       beats in four slots over the second phase (the node scheduler may
+       hold intake one slot in four), each shaped subscriber within 1% of
+       its PIR over it, at least 500 returns in it, and no shaped queue
+       runs dry
    * - ``batch_shaper_crowded``
      - Subscribers 512 to 575 (groups 64 to 71, ports 0 to 7) at a 10 Gb/s
        PIR with a 1,500 B burst. With dequeue disabled each gets one
@@ -524,7 +528,8 @@ Tests
      - Result 0 and ``BATCH_STATUS.busy`` low within 1,256 cycles, every
        subscriber's 64 B packet out, each written entry read back as
        written, and each return within the return lateness of 64 returns
-       due, one step, the 800 cycles the interface allows for a crowded
+       due, one step, the node scheduler's 6 cycles for the return and for
+       each return due, the 800 cycles the interface allows for a crowded
        wheel and 48 cycles, from the later of the refill and the fall of
        busy. A written node takes 8,192 cycles and one cycle for each wait
        of the crowd more, from the later of its new refill and the fall of

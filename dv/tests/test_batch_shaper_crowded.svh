@@ -89,6 +89,13 @@ task automatic crowd_round(tu_env env, int lengths[CrowdCount], bit traffic_afte
   end
 endtask
 
+// Return lateness with every wait of the crowd due, the node scheduler's
+// allowance for them, the crowded wheel and the pick.
+function automatic longint crowd_return_bound();
+  return shape_return_lateness(CrowdCount) + 6 * (1 + longint'(CrowdCount)) + CrowdWheelCycles +
+      ShapePickCycles;
+endfunction
+
 // Waits for the 64 B packet of every subscriber of the crowd, judging each
 // return from its refill, or from the fall of busy for a return due inside
 // the commit. A written node may also take the rewrite allowance.
@@ -133,11 +140,10 @@ task automatic crowd_returns(tu_env env, crowd_round_t round, longint busy_fall,
     end
     if (due < 0) continue;
     from = due > busy_fall ? due : busy_fall;
-    limit_cycle = from + shape_return_lateness(CrowdCount) + CrowdWheelCycles + ShapePickCycles;
+    limit_cycle = from + crowd_return_bound();
     if (written[i]) begin
       from = due > write_cycle ? due : write_cycle;
-      limit_cycle = from + 8192 + shape_return_lateness(CrowdCount) + CrowdWheelCycles +
-          records + ShapePickCycles;
+      limit_cycle = from + 8192 + crowd_return_bound() + records;
       if (returned[i] - from > worst_written) worst_written = returned[i] - from;
     end else if (returned[i] - from > worst) worst = returned[i] - from;
     if (returned[i] > limit_cycle)
@@ -148,9 +154,7 @@ task automatic crowd_returns(tu_env env, crowd_round_t round, longint busy_fall,
   $display({"RESULT batch_shaper_crowded_returns worst %0d cycles after the later of the refill ",
             "and the fall of busy (limit %0d), written nodes worst %0d after the later of the ",
             "refill and the commit (limit %0d)"}, worst,
-           shape_return_lateness(CrowdCount) + CrowdWheelCycles + ShapePickCycles, worst_written,
-           8192 + shape_return_lateness(CrowdCount) + CrowdWheelCycles + records +
-               ShapePickCycles);
+           crowd_return_bound(), worst_written, 8192 + crowd_return_bound() + records);
 endtask
 
 task automatic test_batch_shaper_crowded(tu_env env);

@@ -1,14 +1,23 @@
-// Returns of shaped subscribers while every slot brings an activation. Eight
+// Returns of shaped subscribers while nearly every slot brings an activation. Eight
 // subscribers, one on each of ports 0 to 7, are held by their PIR with a
 // 1,500 B burst and 64 B packets, so each spends on almost every packet and
 // comes back a few hundred cycles later. In the second phase one beat per
 // slot goes to a queue of ports 8 to 15 that has not been used for 16,384
-// beats, so nearly every beat takes an empty queue to backlogged.
+// beats, so nearly every beat takes an empty queue to backlogged. The node
+// scheduler may hold intake for one slot in four to let returns in, so the
+// flood must still reach three beats in four slots.
 localparam int ReturnNodes = 8;
 localparam int ReturnPreload = 1200;  // 64 B packets queued per shaped subscriber
 localparam longint ReturnFloodQueues = 16384;  // every class queue of ports 8 to 15
 localparam int ReturnFloodStride = 7919;  // odd, so the beats visit every queue in turn
 localparam longint ReturnActivationLead = 32;  // beat taken to activation, upper bound
+
+// Cycles that activations and table commands at the node scheduler may add
+// to one return, 6 for the return itself, for each return counted due and for
+// each table command of the level.
+function automatic longint return_channel_allowance(int returns_due, int commands);
+  return 6 * (1 + longint'(returns_due) + longint'(commands));
+endfunction
 
 typedef struct {
   longint checked;
@@ -83,7 +92,7 @@ task automatic return_watch(tu_env env, int nodes[ReturnNodes], longint cycles, 
         if (first < 0) first = 0;
         activations = accepted_at[accepted_at.size()-1] - accepted_at[first];
         plain_bound = shape_return_lateness(pending) + ShapePickCycles;
-        stated_bound = plain_bound + 2 * activations;
+        stated_bound = plain_bound + return_channel_allowance(pending, 0);
 
         tally.checked++;
         if (lateness > tally.worst) begin
@@ -97,7 +106,8 @@ task automatic return_watch(tu_env env, int nodes[ReturnNodes], longint cycles, 
           tally.over_stated++;
           env.error($sformatf(
                     "%s left %0d cycles after its refill, limit %0d with %0d returns due and %0d beats taken",
-                    env.model.shaper.node_name(node), lateness, stated_bound, pending, activations));
+                    env.model.shaper.node_name(node), lateness, stated_bound, pending,
+                    activations));
         end
         ended_due[i] = due;
         ended_at[i] = departure;
@@ -116,7 +126,7 @@ endtask
 
 function automatic void return_report(string phase, return_tally_t tally);
   $display({"RESULT shape_return_activations_%s %0d returns, worst %0d cycles after the refill ",
-            "(bound without activations %0d), %0d beyond that bound, %0d beyond the stated bound, ",
+            "(bound without the channel allowance %0d), %0d beyond that bound, %0d beyond the stated bound, ",
             "least slack to it %0d, %.3f beats taken per slot"}, phase, tally.checked, tally.worst,
            tally.worst_plain_bound, tally.over_plain, tally.over_stated, tally.worst_stated_slack,
            2.0 * real'(tally.beats) / real'(tally.cycles));
@@ -161,6 +171,9 @@ task automatic test_shape_return_activations(tu_env env);
   foreach (nodes[i])
     if (env.model.queue_backlog(64 * i) == 0)
       env.error($sformatf("shaped subscriber %0d ran dry during the flood", 8 * i));
+  if (2.0 * real'(flooded.beats) / real'(flooded.cycles) < 0.75)
+    env.error($sformatf("%0d beats over %0d cycles of flood, under three in four slots",
+                        flooded.beats, flooded.cycles));
   if (flooded.checked < MinReturns)
     env.error($sformatf("only %0d returns during the flood, expected %0d or more",
                         flooded.checked, MinReturns));

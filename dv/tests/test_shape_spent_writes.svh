@@ -45,6 +45,12 @@ function automatic void spent_port_check(tu_env env, string name, int port, long
     env.error($sformatf("%s: %0d of %0d packets left on port %0d", name, seen, packets, port));
 endfunction
 
+// Return lateness with the given entries due, each also taking the node
+// scheduler's 6 cycles for activations and table commands, and the pick.
+function automatic longint spent_return_bound(int entries_due);
+  return shape_return_lateness(entries_due) + 6 * (1 + longint'(entries_due)) + ShapePickCycles;
+endfunction
+
 // Offsets of a race trial's TABLE_CMD or BATCH_CMD write from the refill, in
 // cycles. A command takes effect at some point of its first 80 cycles.
 localparam int RaceOffsets[26] = '{
@@ -137,7 +143,7 @@ task automatic spent_race_trial(tu_env env, bit batch, int offset, int group_nod
   same_wait = env.model.shaper.sent_packets[group_node] == sent_mark;
   sent_mark = env.model.shaper.sent_packets[group_node];
   hold_drop = batch && done_cycle > due_cycle ? done_cycle : due_cycle;
-  limit_cycle = hold_drop + shape_return_lateness(entries_due) + ShapePickCycles;
+  limit_cycle = hold_drop + spent_return_bound(entries_due);
   spent_wait_departures(env, group_node, sent_mark, 1, env.cycle + 5000, departure_cycle);
   seen_port = env.model.port_packets(SpentGroup) > port_mark[0] ? SpentGroup :
       env.model.port_packets(SpentGroupPort) > port_mark[1] ? SpentGroupPort : -1;
@@ -240,7 +246,7 @@ task automatic test_shape_spent_writes(tu_env env);
   sent_before = env.model.shaper.sent_packets[subscriber_node];
   for (int n = 0; n < Probes; n++) void'(env.post(queue_id + 1, MinPacketBytes));
   due_cycle = env.model.shaper.pir_positive[subscriber_node];
-  limit_cycle = due_cycle + shape_return_lateness(EntriesDue) + ShapePickCycles;
+  limit_cycle = due_cycle + spent_return_bound(EntriesDue);
   spent_wait_departures(env, subscriber_node, sent_before, 1, limit_cycle + 1000,
                         departure_cycle);
   spent_judge(env, "subscriber_return", departure_cycle, due_cycle, limit_cycle);
@@ -262,7 +268,7 @@ task automatic test_shape_spent_writes(tu_env env);
   port = result == 0 ? SpentGroupPort : SpentGroup;
   port_before = env.model.port_packets(port);
   due_cycle = env.model.shaper.pir_positive[group_node];
-  limit_cycle = due_cycle + shape_return_lateness(EntriesDue) + ShapePickCycles;
+  limit_cycle = due_cycle + spent_return_bound(EntriesDue);
   spent_wait_departures(env, group_node, sent_before, 2, limit_cycle + 1000, departure_cycle);
   spent_judge(env, "group_return", departure_cycle, due_cycle, limit_cycle);
 
@@ -278,7 +284,7 @@ task automatic test_shape_spent_writes(tu_env env);
             Burst);
   change_cycle = env.cycle;
   due_cycle = change_cycle + longint'(shortfall / tu_model_pkg::bytes_per_cycle(FastRate));
-  limit_cycle = due_cycle + 8192 + shape_return_lateness(EntriesDue) + ShapePickCycles;
+  limit_cycle = due_cycle + 8192 + spent_return_bound(EntriesDue);
   spent_wait_departures(env, group_node, sent_before, 3, limit_cycle + 1000, departure_cycle);
   spent_judge(env, "group_raised", departure_cycle, due_cycle, limit_cycle);
   env.drain(20_000);
@@ -308,7 +314,7 @@ task automatic test_shape_spent_writes(tu_env env);
   shape_set(env, subscriber_node, tu_model_pkg::OpenRateBps, SlowRate,
             tu_model_pkg::OpenBurstBytes, Burst);
   due_cycle = change_cycle + longint'(shortfall / tu_model_pkg::bytes_per_cycle(SlowRate));
-  limit_cycle = due_cycle + 8192 + shape_return_lateness(EntriesDue) + ShapePickCycles;
+  limit_cycle = due_cycle + 8192 + spent_return_bound(EntriesDue);
   spent_wait_departures(env, subscriber_node, sent_before, 2, limit_cycle + 1000,
                         departure_cycle);
   spent_judge(env, "subscriber_lowered", departure_cycle, due_cycle, limit_cycle);
@@ -339,7 +345,7 @@ task automatic test_shape_spent_writes(tu_env env);
   sent_before = env.model.shaper.sent_packets[subscriber_node];
   for (int n = 0; n < Probes; n++) void'(env.post(queue_id + 2, MinPacketBytes));
   due_cycle = env.model.shaper.pir_positive[subscriber_node];
-  limit_cycle = due_cycle + shape_return_lateness(EntriesDue) + ShapePickCycles;
+  limit_cycle = due_cycle + spent_return_bound(EntriesDue);
   spent_wait_departures(env, subscriber_node, sent_before, 1, limit_cycle + 1000,
                         departure_cycle);
   spent_judge(env, "batch_subscriber_return", departure_cycle, due_cycle, limit_cycle);
