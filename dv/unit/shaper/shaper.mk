@@ -9,7 +9,7 @@ SHAPER_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cells.f rtl/shaper.f) dv/unit/sh
 # The package has struct fields named queue, which Verilator flags as a C++ word.
 $(SHAPER_DIR)/Vtb_shaper: $(SHAPER_SOURCES) rtl/shaper.f dv/unit/shaper/shaper.mk
 	mkdir -p $(SHAPER_DIR)
-	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_FLAGS) \
+	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(LONG_RUN_BUILD) $(COVERAGE_FLAGS) \
 	  -Wno-SYMRSVDWORD --timescale 1ns/1ps --top-module tb_shaper \
 	  -Mdir $(SHAPER_DIR) -o Vtb_shaper $(SHAPER_SOURCES) > $(SHAPER_DIR)/build.log
 
