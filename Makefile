@@ -51,13 +51,13 @@ all: lint elab test
 # Every bench is built first, with coverage counters, beside lint and elab. The C++ of
 # the top-level bench compiles on every core, and the unit benches build side by side.
 # The tests, the proofs and the mutants then run side by side on those builds, and the
-# coverage report reads the data the tests wrote. Three eighths of the cores go to the
-# top-level tests, a quarter to the mutants, two to the shaper cases and one each to
-# the other targets, so that every run keeps a core to itself and meets its time
-# limit on two cores too.
+# coverage report reads the data the tests wrote. Half the cores go to the top-level
+# tests, a quarter to the mutants, two to the shaper cases and one each to the other
+# targets, so that every run keeps a core to itself and meets its time limit on two
+# cores too.
 CI_BUILDS := build-top build-benches lint elab
 CI_STAGES := test-top $(UNIT_TESTS) $(filter-out coverage-report,$(SIGNOFF))
-CI_TOP_PARALLEL = $(shell echo $$(( $(JOBS) * 3 / 8 > 1 ? $(JOBS) * 3 / 8 : 1 )))
+CI_TOP_PARALLEL = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 CI_MUTANT_JOBS = $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
 CI_SHAPER_PARALLEL = $(shell echo $$(( $(JOBS) / 4 > 1 ? 2 : 1 )))
 CI_PARALLEL = $(shell echo $$(( $(JOBS) - $(CI_TOP_PARALLEL) - $(CI_MUTANT_JOBS) - $(CI_SHAPER_PARALLEL) + 3 > 2 \
@@ -180,7 +180,8 @@ build-benches:
 	$(MAKE) --no-print-directory -j $(BENCH_PARALLEL) JOBS=2 $(BENCH_BINARIES)
 
 # The longest top-level tests start first, so that they do not set the end of the run.
-TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_rates shape_committed_refill shape_committed \
-  admit_throughput
+TOP_LONG_TESTS := shape_idle_wrap meter_idle_wrap shape_committed shape_rates shape_committed_refill \
+  shape_strict_bulk admit_throughput batch_atomic_shaper throughput_shaped shape_sibling_group \
+  shape_sibling_change shape_rate_change
 TOP_TESTS := $(foreach test,$(TOP_LONG_TESTS),$(filter $(test),$(TOP_TESTS))) \
   $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS))
