@@ -370,62 +370,26 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` on a clean clone took 2,824 s (47 minutes) and 9,149 CPU
-  seconds on an 8-core, 24 GiB machine that was also running layouts, proofs
-  and other builds (load 9 to 25). Every target passed except ``mutants``,
-  where ``m40`` survived (it is killed on the present tree). The same 8 cores alone should take about 25 minutes,
-  but that has not been shown, and no run was made on 2 cores. From the CPU
-  seconds, with the time the undecided proof of ``formal-qm`` spends in a
-  solver that ``time`` does not count, we expect about 85 minutes there.
-  In that run ``build-top`` took 1,042 s, ``test-top`` 1,662 s, ``mutants``
-  1,777 s and ``formal-qm`` 1,124 s of wall time (``make times``). On 8
-  cores the end is set by the top-level build, whose longest C++ file (the
-  test program, one coroutine of about 86,000 lines) takes about 400 s
-  alone, and then by the mutants and ``formal-qm``, whose undecided proof
-  runs to its 600 s limit. The stages were also timed one at a time with
-  ``JOBS=2`` on the same loaded machine:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Stage
-       - Wall (s)
-       - CPU (s)
-     * - top-level bench build with coverage (``make COVERAGE=1 JOBS=2 build-top``)
-       - 576
-       - 698
-     * - nine unit bench builds with coverage
-       - 797
-       - 1,345
-     * - 55 top-level tests, each alone (``test-top``)
-       - 2,532
-       - 1,965
-     * - the longest top-level test, ``shape_idle_wrap``
-       - 637
-       - 514
-     * - nine unit bench runs (``test-shaper`` 654 and 625 of them)
-       - 757
-       - 726
-     * - wheel bench build and run (``test-wheel``)
-       - 93
-       - 113
-     * - ``formal-qm``
-       - 758
-       - about 750, of which 600 in the undecided proof
-     * - ``formal-batch`` and ``formal-fifo``
-       - 50
-       - 49
-     * - ``mutants``, the 38 rows run on a unit bench one at a time, with
-         the 9 baselines that built their benches (660 CPU seconds)
-       - 1,505
-       - 1,609
-     * - ``mutants`` row ``m13`` on the top-level bench, with its baseline
-       - 34
-       - 32
-     * - ``mutants`` rows with an eqy proof (``m31`` 271 s of it)
-       - 332
-       - about 330
-
+- ``.ci/run`` has not been run on a clean clone since the build changes of
+  the README (Build and test), on 8 cores or on 2. The last clean-clone run,
+  on the tree before them, took 2,824 s (47 minutes) and 9,149 CPU seconds
+  on 8 cores at a load of 9 to 25, with every target passing except
+  ``mutants`` (``m40`` survived there, and is killed on the present tree).
+  Its end was set by the top-level bench build, whose test program was one
+  C++ function of about 95,000 lines that took about 400 s to compile alone.
+- The stage times in the README were measured one stage at a time with
+  ``JOBS=2`` on the shared 8-core machine at a load of 6 to 13, beside a
+  full-size synthesis and other builds. The totals there (about 27 minutes
+  on 8 cores and 80 on 2) are estimates from those times, not measurements,
+  and ``mutants`` was not timed again. The 8-core estimate leaves little
+  margin under the 30-minute target.
+- Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
+  ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
+  takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
+  one other top-level test. The whole shaper bench took 1,782 CPU seconds in
+  one process, against 625 in the earlier measurement, and the 60 top-level
+  tests 4,022 against 1,965 for 55. On 2 cores the top-level tests alone take
+  about 4,000 s of one core.
 - The queue-manager proof at the 16 descriptors of the requirements takes
   1,852 s (1,807 s CPU), so it runs outside CI in ``make formal-qm-long``.
   CI proves the same properties at 4 descriptors and the free list alone at

@@ -106,15 +106,48 @@ which runs these targets:
 
 `.ci/run` runs `make ci` and ends with one line that sums every target.
 `make ci` first builds every bench once, with coverage counters under
-`build/coverage`, beside `lint` and `elab`. The tests, the formal targets and
-the mutants then run side by side on those builds, with three eighths of the
-cores for the top-level tests, a quarter for the mutants and one for each other
-target, and `coverage` reports over
-the data files the tests wrote (`make coverage` does both on its own). A
-mutant is built in its own copy of the tree exactly as its bench was, and
-every build goes through ccache, so a mutant compiles only the C++ files its
-fault changed. `.ci/run` installs ccache when it is missing. The wall and CPU
-time of every stage are in `build/results/times.log` (`make times`).
+`build/coverage`, beside `lint` and `elab`. The top-level tests are methods of
+one class (`dv/tb/tu_tests_pkg.sv`), so Verilator writes each test as a C++
+function of its own and the top-level bench compiles on every core. The unit
+benches build side by side, two compile jobs each. The benches whose runs
+take seconds (configuration, statistics, port, shared cells) build without C++
+optimization, and the shaper bench, whose longest case runs for about 20
+minutes, builds with `-O2`. The tests, the formal targets and the mutants then
+run side by side on those builds, with half the cores for the top-level tests,
+a quarter for the mutants, two for the shaper cases (each case runs in a
+process of its own) and one for each other target, and `coverage` reports
+over the data files the tests wrote (`make coverage` does both on its own). A mutant is built in its own copy of the tree exactly as its bench was,
+and every build goes through ccache, so a mutant compiles only the C++ files
+its fault changed. `.ci/run` installs ccache when it is missing. The wall and
+CPU time of every stage are in `build/results/times.log` (`make times`).
+
+We timed each stage alone with `JOBS=2` on the shared 8-core machine at a
+load of 6 to 13, so the wall times are longer than on an idle machine:
+
+| Stage | Wall (s) | CPU (s) |
+|---|---|---|
+| `build-top`, the top-level bench with coverage | 228 | 300 |
+| the 14 unit bench binaries with coverage, one at a time | 992 | 1,224 |
+| `lint` | 73 | 43 |
+| `elab` | 33 | 22 |
+| `test-top`, 60 tests two at a time | 2,284 | 4,022 |
+| `test-shaper`, 17 cases in one process, built with `-Os` | 2,137 | 1,782 |
+| `timestamp_wrap` of `test-shaper` alone, built with `-O2` | 1,280 | 1,172 |
+| the other nine unit bench runs (`test-wheel` 53 of them) | 129 | 127 |
+| `formal-node` | 353 | 349 |
+| `formal-qm` | 176 | 193 |
+| `formal-batch` and `formal-fifo` | 62 | 58 |
+| `coverage-report` | 4 | 4 |
+
+`mutants` was not timed again. In the last clean-clone run its rows took
+about 1,300 CPU s on benches already built. A clean run therefore needs about
+9,100 CPU s. On 2 cores the top-level tests take one core for about 4,000 s
+while the other stages share the second, so we expect about 80 minutes. On 8
+cores the builds take about 5 minutes and the tests about 22 more, set by
+`timestamp_wrap` and `shape_idle_wrap`, so we expect about 27 minutes at the
+speeds above and less on an idle machine. Neither total has been measured
+(see the known issues).
+
 `make formal-qm-long` runs the queue manager's k-induction proof at 16
 descriptors, which takes about half an hour, outside CI.
 `make synth` and `make pnr` run the OpenROAD flow outside CI, and `make synth
@@ -156,7 +189,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Meter byte rates at the top, color-blind and color-aware, police and mark, 64 to 9,216 B | within 1% of CIR, PIR − CIR and the rest | within 0.07% for all twelve | `make test-top` (`meter_accuracy`) |
 | Dynamic limit at the top, two queues at alpha 1 and at alpha 1/4, 1,000,000 B buffer | 0.3333 and 0.1667 of the buffer each, within 1% | 0.3330 and 0.1665 | `make test-top` (`admit_dynamic_limit`) |
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
-| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 47 min (2,824 s, 9,149 CPU s) on an 8-core, 24 GiB machine shared with other builds at load 9 to 25, every target passing but `mutants` (m40 survived there, and is killed on the present tree); 2 cores not run, about 85 min expected from the CPU time | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 47 min (2,824 s, 9,149 CPU s) on an 8-core, 24 GiB machine shared with other builds at load 9 to 25, every target passing but `mutants` (m40 survived there, and is killed on the present tree), on the tree before the build changes of Build and test. The present tree has not been run; about 27 min on 8 cores and 80 min on 2 are expected from its stage times | `.ci/run` (`make ci`) |
 
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
