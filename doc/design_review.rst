@@ -214,9 +214,23 @@ Cases found after the design landed, with the change that fixed them.
      - high
      - When S2 or S3 finds nothing to serve in a port's committed tier, S1
        takes the port's excess tier for the next four slots. The slot in
-       which S3 fails is still lost.
-     - ``test-node`` case ``excess_behind_committed``, known failing at 0.844
-       of the excess PIR
+       which S3 failed is now served by the excess fallback (F1 to F5
+       below).
+     - ``test-node`` case ``excess_behind_committed``, 1.0003 of the excess
+       PIR (0.844 before the fallback)
+   * - 20
+     - Stale pops are made while the flag queue has three free entries. With
+       an insertion commit in every phase 0 and list applies in the other
+       phases 1, three squashes for PIR in three slots in a row find the
+       queue filled by five stale pops and the first two squashes, and the
+       third wheel set is dropped. The node stays live while the shaper
+       holds it.
+     - high
+     - A stale pop needs four free entries, which leaves one for a squash in
+       every phase 1.
+     - the directed fill run of the node list harness, which stops on
+       ``a_queue_room`` with three free entries and passes with four (at
+       most 7 entries taken)
 
 Shaped-throughput change
 ------------------------
@@ -690,3 +704,160 @@ the hashed wheel alone.
        longer claim the old lag assertion.
      - ``test-wheel`` cases ``mixed_port`` and ``arm_runs`` with the lag
        assertions
+
+Map writes of waiting nodes and the insertion channel share
+-----------------------------------------------------------
+
+The change that lets a map write move a node that waits on the wheel, and
+that gives shaper events a bounded share of the node scheduler's insertion
+channel, was written into the microarchitecture and interface notes first
+and read by a reviewer who had no part in it. Each fault below was shown
+with a concrete case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - Port 0 keeps an event offered in every slot while other ports bring
+       an activation in three slots of four. Forced events leave up to six
+       activations queued, so a strict activation waits 14 cycles longer
+       and the strict wait of 48 cycles is lost.
+     - high
+     - Activations of strict work get a FIFO of their own, chosen from a
+       second copy of the strict masks, and go ahead of all but a forced
+       event. The case of strict activations alone in nearly every slot is
+       in the known issues.
+     - ``test-node`` case ``strict_behind_returns``
+   * - I2
+     - With most descriptors activating and returns at a quarter of the slot
+       rate, intake is held one slot in four, below one descriptor per
+       slot, and the held slots cannot be seen at the pins.
+     - medium
+     - None in the design, because the channel takes one operation per slot
+       and something must wait. The miss and its condition are in the known
+       issues, and the interface bounds the holds at one slot in any four
+       consecutive slots so that a model can bracket the admission slot.
+     - ``test-node`` case ``returns_behind_activations`` counts the holds
+       and checks their spacing. No test measures the throughput miss
+   * - I3
+     - Group G on the wheel is moved from port 0 to port 1 while its
+       subscriber X is parked on port 0's pause list. X waits for a release
+       of port 0, and the drain then reads port 1.
+     - medium
+     - A group-map write is also refused while the pause list of the
+       group's port holds a subscriber.
+     - ``test-node`` case ``parked_group_move``
+   * - I4
+     - The interface said a spent node has left its list, but a node pushed
+       back from the second place before its list apply, or squashed at S5
+       for its PIR, keeps an entry, and the write is refused.
+     - medium
+     - The interface lists every case in which an entry remains, and the
+       tree-map notes say when the list apply pops or unlinks a spent node.
+     - ``test-node`` case ``spent_map_stale_entry`` (an entry left by a
+       tier move)
+   * - I5
+     - A rate write that returns a waiting node at once puts an event ahead
+       of a due return that the bound does not count, a return due at the
+       start of a batch commit waits for the whole commit, and the text
+       still promised 24 cycles for a lone return.
+     - medium
+     - The activation and table-command term counts 6 cycles for each table
+       command of the level too, a return due in a commit is late by the
+       rest of the commit, and the 24 cycles hold only with no activation or
+       table command waiting.
+     - ``test-node`` cases ``returns_behind_activations`` (every event
+       within four slots) and ``batch_hold_return``
+   * - I6
+     - The shaper notes still put events behind every activation, the batch
+       drain counted nine slots, and the age of an event offered by two
+       levels in turn was not defined.
+     - low
+     - The shaper notes name the forced event, the batch notes count 12
+       slots of activations within the first 28 cycles, and the age belongs
+       to the channel and clears only on a take.
+     - none needed
+
+Excess fallback
+---------------
+
+The excess fallback of the S2 pick (see the node scheduler in the
+microarchitecture notes) was written up before its RTL and read by a
+reviewer who had no part in it, who worked the cases below through the text.
+The text was fixed for each of them before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A committed subscriber below its PIR sends single packets that
+       arrive one at a time, so each decision drains its only queue without
+       a last packet. Exhaustion was taken only from a last packet, so S2
+       kept taking the group and S3 found only the decision in flight, one
+       lost slot or more per packet.
+     - high
+     - A decision whose S3 served the only entry of its list also exhausts
+       the group once its class response (from S5 on) shows the tier
+       drained. The slot of the pick and the one after it are still lost
+       for such a packet, because the drain is not known before S5 (known
+       issues).
+     - ``test-node`` case ``excess_behind_sparse``
+   * - F2
+     - The committed subscriber and the excess subscribers share one group.
+       The excess head is the exhausted group itself, and the held record
+       of its committed subscriber counts as committed work, so the
+       fallback was refused. With the group's own CIR spent, S2 takes it
+       from the excess list to serve its committed subscribers first and
+       S3 finds only the decision in flight.
+     - high
+     - The excess head may be the exhausted committed head itself, and S3
+       then takes its excess list. A group taken from the excess list with
+       its CIR spent serves its excess list while its committed work is
+       exhausted.
+     - ``test-node`` case ``excess_shared_group``
+   * - F3
+     - Two shaped excess groups. The head is briefly not ready by its
+       bound, or is stale, while the second is ready. The fallback tries
+       only the head, so the slot is idle.
+     - medium
+     - A fallback that leaves its slot idle starts S1's four slots of the
+       excess tier, where an ordinary pick passes over or pops the head.
+       Trying the second entry would need its flags at S2, which no flag
+       RAM copy can give in that phase, so the slot itself stays lost
+       (known issues).
+     - ``test-node`` case ``random_traffic`` for integrity; no case
+       measures the loss
+   * - F4
+     - The fallback's S2 choice waited for S3's last-packet compare, which
+       starts at the 4,096-deep subscriber flag RAM, and for a 512 to 1
+       select of summary bits from a phase 0 result. The S3 check did a flag
+       read, a four-term sum and two compares in one phase.
+     - medium
+     - S2 uses only flops and S3's registered view. S3 registers a
+       prediction for the next slot instead of S2 waiting for its compare,
+       and the summary bits are selected from the registered excess head.
+       The S3 check sums in phase 0 and compares registered values in phase
+       1. Not synthesized (known issues).
+     - none
+   * - F5
+     - The text did not say what an empty S3 view means for exhaustion,
+       which tier the fallback's group record carries, whether the check
+       stops the stale-pop clear and pop record of S3's subscriber pick,
+       whether the check's flag word merges the flag queue, or whether a
+       rotation decided at S3 counts for a younger S2.
+     - low
+     - Each is stated in the text.
+     - ``test-node`` cases ``random_traffic`` and ``excess_shared_group``
+       with the engine assertions

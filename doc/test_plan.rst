@@ -466,15 +466,69 @@ Tests
        9,216 B packets of subscriber 56 queued, is moved to port 8, and after
        its return and second spend its PIR is raised to 10 Gb/s. The
        subscriber is then spent with a 64 B packet queued, a move back to
-       group 5 is tried, and its PIR is lowered to 500 Mb/s
-     - Both moves of waiting nodes end with result 0 and the move of the
-       backlogged subscriber with result 2. The packets leave on the new
+       group 5 is tried, and its PIR is lowered to 500 Mb/s. The idle
+       subscriber is spent once more and moved back by a one-entry batch.
+       Group 7 is then opened with 200 packets of 1,500 B queued below it,
+       and a move of it is tried by a single write and by a batch. Last,
+       group 7 is set to 10 Gb/s with 1,500 B packets, so it spends on every
+       packet and waits about 490 cycles, and it is moved between ports 7
+       and 8 26 times by a single write and 26 times by a batch, the
+       ``TABLE_CMD`` or ``BATCH_CMD`` write placed from 96 cycles before to
+       60 cycles after the model's refill
+     - Both moves of waiting nodes and the batch move of the idle waiting
+       subscriber end with result 0. The move of the backlogged subscriber
+       ends with result 2, and those of the listed group with result 2 and
+       with batch result 1, entry 0, code 2. The packets leave on the new
        ports. Each departure that ends a wait leaves no earlier than the
        model's bucket allows and within the return lateness of four entries
-       due plus 48 cycles of the refill, with 8,192 cycles more after a rate
-       write. The wait flag and PIR bucket of table 11 are printed before
-       each move, and after a refusal the move is retried every 1,000 cycles
-       while the node waits
+       due plus 48 cycles of the refill (of the fall of busy, for a return
+       due inside a commit), with 8,192 cycles more after a rate write. In
+       the timed moves a group that surely waited through the command (its
+       refill step starts after the command is done, or 16 cycles after the
+       ``BATCH_CMD`` write) must be moved. Otherwise result 0 and result 2
+       (batch result 1 with code 2) are both allowed, and the next
+       departure must leave on the port that the result names
+   * - ``shape_excess_committed``
+     - Subscriber 72 at CIR = PIR of 30% of the decision slots (40.32 Gb/s
+       with 64 B packets and the 20 B overhead) beside subscribers 73 to 104
+       at the minimum CIR and a PIR of 55% of the slots shared evenly
+       (2.31 Gb/s each), all with 1,500 B bursts, moved into group 9 on
+       port 9 and kept backlogged with 64 B packets for 200,000 cycles
+     - The committed subscriber within 1% of its CIR and each of the 32
+       excess subscribers within 1% of its PIR, with every queue backlogged
+       through the window
+   * - ``shape_return_activations``
+     - Subscribers 0, 8, ... 56 (ports 0 to 7, one on each) at PIRs of 0.6
+       to 1.3 Gb/s with a 1,500 B burst, each with 1,200 packets of 64 B
+       queued. For 16,000 cycles nothing else arrives. Then for 100,000
+       cycles one beat per slot goes to the class queues of ports 8 to 15
+       in an order that visits each of the 16,384 queues once before any
+       queue again, so nearly every slot brings an activation
+     - Every departure that ends a wait, timed from the model's refill, is
+       within the return lateness of the interface with n counted from the
+       other shaped subscribers due by then and not yet seen back, one step,
+       48 cycles for the pick, and 2 cycles for each beat taken from 32
+       cycles before the due step to the departure. The test also reports
+       how many returns exceed the bound without that last term. Each
+       shaped subscriber within 1% of its PIR over the second phase, at
+       least 500 returns in it, and no shaped queue runs dry
+   * - ``batch_shaper_crowded``
+     - Subscribers 512 to 575 (groups 64 to 71, ports 0 to 7) at a 10 Gb/s
+       PIR with a 1,500 B burst. With dequeue disabled each gets one
+       spending packet near 4,000 B and one of 64 B, and dequeue is then
+       enabled. Trial rounds trim each spending packet by its refill time
+       until at least 48 waits end in one 4-step window. Eight shaper
+       entries of waiting subscribers (PIR open, 100 Gb/s, 1 Gb/s, burst
+       doubled, two each) are staged before the last round and committed
+       300 cycles before that window, with random traffic on ports 8 to 15
+     - Result 0 and ``BATCH_STATUS.busy`` low within 1,256 cycles, every
+       subscriber's 64 B packet out, each written entry read back as
+       written, and each return within the return lateness of 64 returns
+       due, one step, the 800 cycles the interface allows for a crowded
+       wheel and 48 cycles, from the later of the refill and the fall of
+       busy. A written node takes 8,192 cycles and one cycle for each wait
+       of the crowd more, from the later of its new refill and the fall of
+       busy. No shaper is overdrawn
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
@@ -879,7 +933,11 @@ and CIR at the commit, answers each ``DecSend`` with ``spend_valid_i`` in
 phase 1 of S6, and sends a ``ShaperPirReturn`` (with the bucket as its bound)
 or ``ShaperCirReturn`` when a spent bucket turns positive. Its S5 check is
 exact. The bench counts the slot outcomes and checks that every slot
-reports one. ``+CASE=<name>`` runs one case.
+reports one. Activations come one per slot through a pipe of five slots
+that stands for the enqueue path, so a slot of intake held by the node
+scheduler leaves a gap five slots later. A case can name a filler queue,
+whose activation is repeated in every slot without a real one.
+``+CASE=<name>`` runs one case.
 
 .. list-table::
    :header-rows: 1
@@ -971,6 +1029,21 @@ reports one. ``+CASE=<name>`` runs one case.
        equal to PIR, beside 32 subscribers of another group of the port
        whose CIR is spent for good, at 55% of the slot rate in sum
      - each set at 99% of its summed PIR or more
+   * - ``excess_shared_group``
+     - the same load with the committed subscriber and the 32 excess
+       subscribers in one group
+     - each set at 99% of its summed PIR or more
+   * - ``excess_shared_spent_group``
+     - the same shared group with its own CIR spent for good, so it serves
+       from the port's excess list and takes its committed subscriber first
+     - each set at 99% of its summed PIR or more
+   * - ``excess_behind_sparse``
+     - the load of ``excess_behind_committed`` with the committed subscriber
+       unshaped, its CIR never spent, and one 64 B packet every 7 cycles
+       (29% of the slot rate), so most of its decisions drain its tier
+       without a last packet
+     - the committed subscriber at 99% of its offered bytes or more, the
+       excess set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings
@@ -990,6 +1063,46 @@ reports one. ``+CASE=<name>`` runs one case.
      - a PIR-limited group returning beside a sibling group with a long
        turn
      - served within 9 sibling packets of each return
+   * - ``spent_map_write``
+     - a subscriber with nothing queued and a group with one subscriber
+       queued, each spent and waiting on the wheel, moved to another group
+       and port
+     - both writes taken, no service while waiting, and the packets after
+       the return leave through the new parent's port
+   * - ``spent_map_same_cycle``
+     - the return of a waiting subscriber, then of a waiting group, offered
+       on each of nine cycles from the map write's request and in the cycle
+       of its commit
+     - subscriber writes taken, group writes taken or refused as the return
+       came after or before them, and service under the parent the answer
+       gives
+   * - ``spent_map_batch``
+     - a batch hold, checks of a waiting subscriber's map entry and of its
+       new group's map entry, the return falling due, then both writes
+     - checks and writes taken, the return held to the end of the hold,
+       service on the new port
+   * - ``spent_map_stale_entry``
+     - a subscriber moved to the excess tier and back, so a stale excess
+       entry stays behind a sibling that a committed subscriber keeps out of
+       service, then spent and idle
+     - the map write refused while the entry stands and taken once it is
+       popped, with the subscriber still waiting
+   * - ``parked_group_move``
+     - a group spent and waiting while a subscriber of its port is parked
+     - the group write refused until the pause falls, then taken, and the
+       group served on its new port
+   * - ``returns_behind_activations``
+     - a filler activation in every slot while 16 PIR-limited subscribers
+       spend and return at a fifth of the slot rate
+     - every offered event taken within 8 cycles, no two intake holds within
+       four slots, at most six activations waiting, at least 99% of the
+       summed PIR carried
+   * - ``strict_behind_returns``
+     - 200 strict packets of an idle subscriber, with a filler activation in
+       every slot, first without returns and then with an event offered in
+       every slot
+     - the worst enqueue-to-commit time grows by at most 6 cycles (one
+       forced event and one held intake slot)
 
 Statistics and configuration benches
 ------------------------------------
@@ -1424,6 +1537,14 @@ hold trivially at 4 children. They let the harness run at smaller sizes,
 where the counterexamples of the induction were searched, and at 1 x 4 and
 2 x 2 the induction closes in under three minutes.
 
+``flag_queue_room`` is left out of the proof, because the engine breaks it
+(Known issues). The proof carries ``queue_within_room`` in its place. A
+squash for PIR takes one queue entry, and its decision, killed, leaves its
+own list apply two slots later without a flag write, which drains one entry.
+Only a stale pop adds an entry beyond that, and only while three entries
+are free. So in phase 1 the entries taken are at most six plus the
+decisions at stages 2 and 3 that will not write a flag word.
+
 .. list-table::
    :header-rows: 1
 
@@ -1451,6 +1572,9 @@ where the counterexamples of the induction were searched, and at 1 x 4 and
    * - ``flag_queue_room``, ``queued_bits_well_formed``
      - the flag queue never drops a late bit, and holds only wheel sets and
        entry clears
+   * - ``queue_within_room``
+     - in phase 1 the flag queue holds at most 6 entries more than there are
+       decisions at stages 2 and 3 without a flag write
    * - ``ram_copies_equal``, ``listings_follow_excess``,
        ``insertion_follows_read``, ``quiet_until_swept``
      - RAM copies agree, committed and excess listings follow ``excess``,
@@ -1468,6 +1592,23 @@ bursts of squashes, which starve the drain of the flag queue), and once
 with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
 Each run must see full and empty lists, held and stale pops, a pop beside a
 deferred link and wheel returns.
+
+The harness builds the list engine as the subscriber level does, so the
+excess view of the group list engine is not in it. That view makes no list
+write and no pop, and the node bench covers it with the engine's assertions
+(``excess_behind_committed`` and the cases after it).
+
+A fourth run, ``fill``, drives the harness at 4 parents and 16 children
+through a fixed sequence from reset (``dv/formal/node/node_fill_tb.sv``).
+Three parents each get a child stale at the head of the strict list, a
+child stale at the head of the committed list and a live child behind both.
+With an insertion commit in every phase 0 and a list apply write in every
+phase 1, the picks then make six stale pops in six slots, and the sends of
+the last three are squashed for PIR. The run must make at least five stale
+pops and three wheel sets with every assertion on. ``make formal-node-fill``
+runs the same sequence as a bounded run with the RAM models of the proof,
+outside CI, and replays its trace in the Yosys simulator. The sequence ends
+with the third squash at cycle 84, so a depth of 90 cycles covers all of it.
 
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
@@ -1525,10 +1666,18 @@ concurrent SVA, which run in every bench that uses the cell.
        pops, 7,998 wheel returns), ``stress`` passes (53,640 full lists,
        15,143 held and 1,666 stale pops), ``cir_return`` passes (55,196 full
        lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
+   * - ``make formal-node``, ``fill`` run
+     - Verilator, fixed sequence at 4 parents and 16 children
+     - fails, the third PIR squash finds the flag queue full at cycle 84
+       (``flag_queue_room``, ``a_queue_room``), known failing
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
-     - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
+     - proved, 306 s wall and 300 s CPU on a machine at load 10 (limit
        1,500 s)
+   * - ``make formal-node-fill``, fill sequence, outside CI
+     - BMC, ABC ``bmc3``, depth 90 from reset
+     - fails at step 85 on ``flag_queue_room``, 128 s wall, of which 3 s in
+       ABC, known failing
 
 Coverage of the requirements
 ----------------------------
