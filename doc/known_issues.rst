@@ -410,8 +410,10 @@ Verification gaps
   ``JOBS=2`` on the shared 8-core machine at a load of 6 to 13, beside a
   full-size synthesis and other builds. The totals there (about 27 minutes
   on 8 cores and 80 on 2) are estimates from those times, not measurements,
-  and ``mutants`` was not timed again. The 8-core estimate leaves little
-  margin under the 30-minute target.
+  and ``mutants`` was not timed again. The three top-level tests added
+  since (``shape_excess_committed``, ``shape_return_activations`` and
+  ``batch_shaper_crowded``) were not in the measured ``test-top``. The 8-core
+  estimate leaves little margin under the 30-minute target.
 - Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
   ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
   takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
