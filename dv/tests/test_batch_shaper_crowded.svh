@@ -151,9 +151,7 @@ task automatic crowd_returns(tu_env env, crowd_round_t round, longint busy_fall,
                           CrowdFirst + i, written[i] ? " (written)" : "", returned[i] - from,
                           from, limit_cycle - from));
   end
-  $display({"RESULT batch_shaper_crowded_returns worst %0d cycles after the later of the refill ",
-            "and the fall of busy (limit %0d), written nodes worst %0d after the later of the ",
-            "refill and the commit (limit %0d)"}, worst,
+  $display("RESULT batch_shaper_crowded_returns worst %0d cycles after the later of the refill and the fall of busy (limit %0d), written nodes worst %0d after the later of the refill and the commit (limit %0d)", worst,
            crowd_return_bound(), worst_written, 8192 + crowd_return_bound() + records);
 endtask
 
@@ -224,8 +222,7 @@ task automatic test_batch_shaper_crowded(tu_env env);
   while (env.cycle < round.densest_start - CrowdCommitLead - 3) @(env.sampled);
   env.batch_commit(result, position, code, slverr);
   commit_cycle = env.model.stats.commit_span.first;
-  $display({"RESULT batch_shaper_crowded_length %0d cycles busy at the last read, %0d to the ",
-            "first free read (bound %0d), result %0d"}, env.batch_busy_last - commit_cycle,
+  $display("RESULT batch_shaper_crowded_length %0d cycles busy at the last read, %0d to the first free read (bound %0d), result %0d", env.batch_busy_last - commit_cycle,
            env.batch_free_first - commit_cycle, bound, result);
   if (slverr || result != 0)
     env.error($sformatf("commit: pslverr %0d result %0d entry %0d code %0d", slverr, result,

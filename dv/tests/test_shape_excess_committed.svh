@@ -18,6 +18,9 @@ task automatic test_shape_excess_committed(tu_env env);
   localparam real MinimumRate = 64.0e3;
   localparam int Burst = 1500;
   localparam longint Window = 200_000;
+  // An excess subscriber held back can come with a full 1,500 B burst, so its
+  // queue is kept deeper than its rate alone needs.
+  localparam real FeedMargin = 4.0;
   shape_feed_q_t feeds;
   real committed_rate;
   real excess_rate;
@@ -43,7 +46,7 @@ task automatic test_shape_excess_committed(tu_env env);
     end
     shape_set(env, env.model.shaper.subscriber_node(subscriber), MinimumRate, excess_rate, Burst,
               Burst);
-    feeds.push_back(shape_feed_of(8 * subscriber, ShapeLen64, excess_rate));
+    feeds.push_back(shape_feed_of(8 * subscriber, ShapeLen64, FeedMargin * excess_rate));
   end
   shape_set(env, env.model.shaper.subscriber_node(ExcessCommitted), committed_rate,
             committed_rate, Burst, Burst);

@@ -125,9 +125,7 @@ task automatic return_watch(tu_env env, int nodes[ReturnNodes], longint cycles, 
 endtask
 
 function automatic void return_report(string phase, return_tally_t tally);
-  $display({"RESULT shape_return_activations_%s %0d returns, worst %0d cycles after the refill ",
-            "(bound without the channel allowance %0d), %0d beyond that bound, %0d beyond the stated bound, ",
-            "least slack to it %0d, %.3f beats taken per slot"}, phase, tally.checked, tally.worst,
+  $display("RESULT shape_return_activations_%s %0d returns, worst %0d cycles after the refill (bound without the channel allowance %0d), %0d beyond that bound, %0d beyond the stated bound, least slack to it %0d, %.3f beats taken per slot", phase, tally.checked, tally.worst,
            tally.worst_plain_bound, tally.over_plain, tally.over_stated, tally.worst_stated_slack,
            2.0 * real'(tally.beats) / real'(tally.cycles));
 endfunction

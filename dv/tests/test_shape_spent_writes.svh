@@ -85,11 +85,18 @@ task automatic spent_race_trial(tu_env env, bit batch, int offset, int group_nod
   bit same_wait;
 
   // SPEND
+  // The first packet after a rate write can leave the bucket just short of a
+  // sure spend, so the trial takes the first departure that does spend it.
   if (env.model.queue_backlog(group_queue) < 4)
     for (int n = 0; n < 6; n++) void'(env.post(group_queue, 1500));
-  sent_mark = env.model.shaper.sent_packets[group_node];
-  spent_wait_departures(env, group_node, sent_mark, 1, env.cycle + 5000, departure_cycle);
-  due_cycle = env.model.shaper.pir_positive[group_node];
+  for (int tries = 0; tries < 4; tries++) begin
+    sent_mark = env.model.shaper.sent_packets[group_node];
+    spent_wait_departures(env, group_node, sent_mark, 1, env.cycle + 5000, departure_cycle);
+    due_cycle = env.model.shaper.pir_positive[group_node];
+    if (departure_cycle >= 0 && env.model.shaper.surely_waiting(group_node, env.cycle + 120) &&
+        due_cycle + longint'(offset) >= env.cycle + 60)
+      break;
+  end
   if (departure_cycle < 0 || !env.model.shaper.surely_waiting(group_node, env.cycle + 120) ||
       due_cycle + longint'(offset) < env.cycle + 60) begin
     env.error($sformatf("%s: the group did not wait long enough for the trial", name));
@@ -147,8 +154,7 @@ task automatic spent_race_trial(tu_env env, bit batch, int offset, int group_nod
   spent_wait_departures(env, group_node, sent_mark, 1, env.cycle + 5000, departure_cycle);
   seen_port = env.model.port_packets(SpentGroup) > port_mark[0] ? SpentGroup :
       env.model.port_packets(SpentGroupPort) > port_mark[1] ? SpentGroupPort : -1;
-  $display({"RESULT shape_spent_writes_%s command %0d, done %0d cycles from the refill, ",
-            "result %0d, must move %0d, next departure on port %0d at %0d (limit %0d%s)"}, name,
+  $display("RESULT shape_spent_writes_%s command %0d, done %0d cycles from the refill, result %0d, must move %0d, next departure on port %0d at %0d (limit %0d%s)", name,
            command_cycle - due_cycle, done_cycle - due_cycle, result, must_move, seen_port,
            departure_cycle - due_cycle, limit_cycle - due_cycle,
            same_wait ? "" : ", a later wait");
