@@ -55,21 +55,38 @@ with the state seed of ``make test-top``.
   node scheduler holds insertions during a commit: 200 commits, 166 written,
   34 refused, none with result 2, and 108 with a return due inside the
   commit (the coverage build of ``make ci``).
-- ``shape_spent_writes``: a map write of a node that waits on the wheel after
-  a PIR spend ends with result 2. Subscriber 40, idle after one 9,216 B packet
-  spent its 1 Gb/s bucket, cannot be moved to group 6, and group 7, spent the
-  same way with two packets of subscriber 56 still queued, cannot be moved to
-  port 8. Just before each write, table 11 read the node as waiting for PIR
-  (in no list) with its PIR bucket at −7,666 B. Each write was refused again
-  at every retry, 1,000 cycles apart, until about 1,920 cycles before the
-  refill. The interface has a node leave every list in the decision that
-  spends its PIR, and refuses a map write only for a backlogged subscriber or
-  a node with a list entry, so both writes should pass. The microarchitecture
-  keeps stale entries of a spent node until its return, which may be what the
-  check sees. The returns themselves were within the bound (16 and 14 cycles
-  after the refill), as were the returns after the rate raise and the rate cut
-  while waiting, and the move of the subscriber while it waited with a packet
-  queued was refused as specified.
+- ``batch_shaper_crowded`` hangs. Subscribers 512 to 575 at a 10 Gb/s PIR
+  with a 1,500 B burst are spent so that all 64 waits end in one 4-step
+  window, and a batch of eight shaper entries of eight of them is committed
+  300 cycles before that window, with random traffic on ports 8 to 15.
+  ``BATCH_STATUS.busy`` then stays high for the whole 100,000 cycles the
+  testbench waits, against a bound of 1,256, and none of the 64 returns is
+  made. On the tree before the intake hold the same happened with only 21
+  waits in the window. This matches the shaper entry's wait for eight free
+  event FIFO entries (design review H4), which returns held by the commit
+  keep full.
+- ``shape_spent_writes`` passes on this tree. The idle subscriber 40 and
+  group 7, each waiting on the wheel after a PIR spend, are moved with
+  result 0 and leave from their new group and port 14 and 20 cycles after
+  the refill, and a one-entry batch moves the waiting idle subscriber with
+  result 0 as well. A move of the backlogged subscriber is refused with
+  result 2, and a move of group 7 while it is listed with result 2 and
+  with batch result 1, code 2. In the moves of group 7 timed against its
+  return, every single write that surely met the group waiting passed, and
+  a write placed 5 cycles after the refill got result 2 with the group then
+  leaving on its old port. On the tree before the node scheduler's rework
+  of the insertion channel the waiting moves ended with result 2 through
+  the whole wait.
+- ``shape_excess_committed`` passes on this tree: the committed subscriber
+  at 1.0001 of its CIR and the 32 excess subscribers at 0.9999 to 1.0004 of
+  their PIR. Before the excess fallback of the S2 pick the excess
+  subscribers got 0.857 to 0.961 of their PIR.
+- ``shape_return_activations`` passes on this tree. Over 100,000 cycles of
+  0.9435 beats per slot, nearly all activations, 2,819 returns of the eight
+  shaped subscribers came at worst 72 cycles after the refill, inside the
+  bound without the 6-cycle terms (96 cycles with 8 returns due), and each
+  subscriber kept 0.9999 to 1.0002 of its PIR. Before the intake hold not
+  one return was made during the flood.
 - ``group_move_waiting`` passes since a descriptor carries the port that
   admitted it. Both moves of group 20 end with result 0, every held packet
   leaves on the new port, and each port then admits exactly its 20,000 B
@@ -172,8 +189,11 @@ Configuration and statistics
   command that starts ends.
 - The node scheduler holds wheel returns and pause drains while
   ``batch_hold`` is high, and activations from its 28th cycle
-  (``test-node`` case ``batch_hold_return``). No top-level test makes a
-  wheel return or pause release fall inside a commit.
+  (``test-node`` case ``batch_hold_return``). At the top level
+  ``batch_shaper_crowded`` makes 64 wheel returns fall due inside one
+  commit, which then never ends (see above), and the batch moves of
+  ``shape_spent_writes`` meet one return each. No top-level test makes a
+  pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the
   pins show it: a subscriber backlogged since before the commit, and nodes
   surely on the wheel or surely back in their lists. Otherwise it allows
@@ -448,6 +468,17 @@ Verification gaps
   head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
   pop record loses its node. That case has not been reproduced from reset,
   and the proof has not been run without the hold.
+- Some terms of the interface's bounds cannot be seen at the pins, so the
+  top-level tests leave them out or bound them from above. The return
+  lateness adds 2 cycles for each refresh of the level, whose rate the
+  interface does not give, and ``shape_return_activations`` counts none. Past
+  29 waits in a 4-step window the interface adds 800 cycles and refers to
+  the microarchitecture notes for the rest (records armed, late pushes and
+  out-of-turn walks), and ``batch_shaper_crowded`` allows the 800 cycles
+  only. A map write of a waiting node may also be refused for a stale entry
+  after a decision refused for its PIR or served from the second place of
+  its list, neither of which the pins show, so ``shape_spent_writes``
+  requires result 0 only of a node that is alone in its parent's lists.
 - Before this release the bounded check read the sources with
   ``SYNTHESIS`` defined, so it checked only the harness assertions and none
   of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.
@@ -460,8 +491,11 @@ Verification gaps
   full wheel at the product size (n = 4,608) is covered by the bound's
   formula only. The wheel bench runs the wheel alone at 4,096 nodes, where
   ``lag_within_bound`` and ``move_within_bound`` check the scanner's lag and
-  every move against 808 cycles beyond the excused ones. No top-level test
-  checks return lateness.
+  every move against 808 cycles beyond the excused ones. At the top level
+  return lateness is checked by the departure that ends each wait, which
+  adds the pick to the bound, in ``shape_return_activations``,
+  ``batch_shaper_crowded``, ``shape_spent_writes`` and the shaping tests
+  before them.
 - The statistics bench runs at 8 and 1,024 queues. The counter index decode
   at the product size and the side of a counter command at the pins are
   checked by the top-level tests.

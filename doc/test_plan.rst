@@ -2177,15 +2177,51 @@ rework and have not been repeated.
        the window (0.0436 per departure, 0.0130 to 0.0773 by quarter)
      - ``make test-top``
    * - ``shape_spent_writes`` moves of a subscriber and of a group that
-       wait on the wheel
-     - result 0 for both
-     - result 2 for both, through 22 retries over the whole wait (fails)
+       wait on the wheel, by single writes and by a batch
+     - result 0 for each
+     - result 0 for each (before the rework of the insertion channel,
+       result 2 through 22 retries over the whole wait)
      - ``make test-top``
    * - ``shape_spent_writes`` departures that end a wait after a map write,
-       after a rate raise and after a rate cut, from the refill (for a rate
-       write, the latest refill that the write allows)
-     - 88, 88, 8,280 and 8,280 cycles
-     - 16, 14, 16 and −68 cycles
+       after a rate raise, after a rate cut and after a batch move, from the
+       refill (for a rate write, the latest refill that the write allows)
+     - 118, 118, 8,310, 8,310 and 118 cycles
+     - 14, 20, 17, −70 and 19 cycles
+     - ``make test-top``
+   * - ``shape_spent_writes`` moves of a listed group, single and batch
+     - result 2, and batch result 1 with code 2
+     - result 2, and batch result 1 with code 2
+     - ``make test-top``
+   * - ``shape_spent_writes`` single moves of group 7 timed from 96 cycles
+       before to 60 cycles after its refill
+     - result 0 while the group surely waits, otherwise 0 or 2 with the
+       next departure on the port the result names
+     - result 0 for the 12 moves done 10 or more cycles before the refill,
+       result 2 once (done 14 cycles after it), every departure on the
+       named port
+     - ``make test-top``
+   * - ``shape_excess_committed`` committed subscriber and the 32 excess
+       subscribers beside it
+     - 1.00 within 1% each
+     - 1.0001, and 0.9999 to 1.0004 (before the excess fallback of the S2
+       pick, 0.857 to 0.961, fails)
+     - ``make test-top``
+   * - ``shape_return_activations`` latest return during the flood, with
+       up to 8 returns due
+     - 150 cycles after the refill (96 without the 6-cycle terms)
+     - 72 cycles over 2,819 returns, at 0.9435 beats per slot (before the
+       intake hold, no return at all during the flood, fails)
+     - ``make test-top``
+   * - ``shape_return_activations`` rates of the eight subscribers over the
+       flood
+     - 1.00 within 1%
+     - 0.9999 to 1.0002
+     - ``make test-top``
+   * - ``batch_shaper_crowded`` waits that end in one 4-step window, and
+       busy time of the commit
+     - 48 or more, and 1,256 cycles
+     - 64 of 64, and busy for the whole 100,000 cycles the testbench waits,
+       with none of the 64 returns made (fails)
      - ``make test-top``
    * - ``reset_on_wheel`` shaper entries at their reset value after a reset
        with 32 subscribers on the wheel, and subscribers silent after it
