@@ -65,7 +65,11 @@ with the state seed of ``make test-top``.
   waits in the window. This matches the shaper entry's wait for eight free
   event FIFO entries (design review H4), which returns held by the commit
   keep full.
-- ``shape_spent_writes`` passes on this tree. The idle subscriber 40 and
+- ``shape_spent_writes`` meets every check of the design on this tree but
+  stays listed, because its first timed move stopped on a fault of the
+  stimulus (the first packet after the 10 Gb/s write did not surely spend
+  group 7). The test now waits for a sure spend, and that version has not
+  been run yet. The idle subscriber 40 and
   group 7, each waiting on the wheel after a PIR spend, are moved with
   result 0 and leave from their new group and port 14 and 20 cycles after
   the refill, and a one-entry batch moves the waiting idle subscriber with

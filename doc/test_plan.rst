@@ -2196,9 +2196,10 @@ rework and have not been repeated.
        before to 60 cycles after its refill
      - result 0 while the group surely waits, otherwise 0 or 2 with the
        next departure on the port the result names
-     - result 0 for the 12 moves done 10 or more cycles before the refill,
+     - result 0 for the 13 moves done 10 or more cycles before the refill,
        result 2 once (done 14 cycles after it), every departure on the
-       named port
+       named port. The first move (96 cycles before) did not run, and the
+       batch moves were not printed, in this run
      - ``make test-top``
    * - ``shape_excess_committed`` committed subscriber and the 32 excess
        subscribers beside it
