@@ -2192,14 +2192,16 @@ rework and have not been repeated.
      - result 2, and batch result 1 with code 2
      - result 2, and batch result 1 with code 2
      - ``make test-top``
-   * - ``shape_spent_writes`` single moves of group 7 timed from 96 cycles
-       before to 60 cycles after its refill
-     - result 0 while the group surely waits, otherwise 0 or 2 with the
-       next departure on the port the result names
-     - result 0 for the 13 moves done 10 or more cycles before the refill,
-       result 2 once (done 14 cycles after it), every departure on the
-       named port. The first move (96 cycles before) did not run, and the
-       batch moves were not printed, in this run
+   * - ``shape_spent_writes`` single and batch moves of group 7 timed from
+       96 cycles before to 60 cycles after its refill
+     - result 0 while the group surely waits, otherwise 0 or 2 (batch 1
+       with code 2) with the next departure on the port the result names
+     - single writes: result 0 for the 13 moves done 10 or more cycles
+       before the refill, result 2 once (done 14 cycles after it). Batches:
+       result 0 for all 25, each busy about 48 cycles. Every departure on
+       the named port, and the returns that ended a trial's wait 15 to 22
+       cycles after the refill. The first move of each kind (96 cycles
+       before) did not run in this run
      - ``make test-top``
    * - ``shape_excess_committed`` committed subscriber and the 32 excess
        subscribers beside it
