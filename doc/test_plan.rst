@@ -2198,10 +2198,10 @@ rework and have not been repeated.
        with code 2) with the next departure on the port the result names
      - single writes: result 0 for the 13 moves done 10 or more cycles
        before the refill, result 2 once (done 14 cycles after it). Batches:
-       result 0 for all 25, each busy about 48 cycles. Every departure on
+       result 0 for all 26, each busy about 48 cycles. Every departure on
        the named port, and the returns that ended a trial's wait 15 to 22
-       cycles after the refill. The first move of each kind (96 cycles
-       before) did not run in this run
+       cycles after the refill. The first single move (96 cycles before)
+       did not run in this run
      - ``make test-top``
    * - ``shape_excess_committed`` committed subscriber and the 32 excess
        subscribers beside it
