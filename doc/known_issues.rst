@@ -65,24 +65,20 @@ with the state seed of ``make test-top``.
   waits in the window. This matches the shaper entry's wait for eight free
   event FIFO entries (design review H4), which returns held by the commit
   keep full.
-- ``shape_spent_writes`` meets every check of the design on this tree but
-  stays listed, because its first timed move stopped on a fault of the
-  stimulus (the first packet after the 10 Gb/s write did not surely spend
-  group 7). The test now waits for a sure spend, and that version has not
-  been run yet. The idle subscriber 40 and
+- ``shape_spent_writes`` passes on this tree. The idle subscriber 40 and
   group 7, each waiting on the wheel after a PIR spend, are moved with
   result 0 and leave from their new group and port 14 and 20 cycles after
   the refill, and a one-entry batch moves the waiting idle subscriber with
   result 0 as well. A move of the backlogged subscriber is refused with
   result 2, and a move of group 7 while it is listed with result 2 and
   with batch result 1, code 2. In the moves of group 7 timed against its
-  return, every single write that surely met the group waiting passed, and
-  a write placed 5 cycles after the refill got result 2 with the group then
-  leaving on its old port. On the tree before the node scheduler's rework
+  return, every single write and batch that surely met the group waiting
+  passed, and the two single writes sent 5 and 11 cycles after the refill
+  got result 2 with the group then leaving on its old port. On the tree before the node scheduler's rework
   of the insertion channel the waiting moves ended with result 2 through
   the whole wait.
 - ``shape_excess_committed`` passes on this tree: the committed subscriber
-  at 1.0001 of its CIR and the 32 excess subscribers at 0.9999 to 1.0004 of
+  at 1.0002 of its CIR and the 32 excess subscribers at 0.9999 to 1.0002 of
   their PIR. Before the excess fallback of the S2 pick the excess
   subscribers got 0.857 to 0.961 of their PIR.
 - ``shape_return_activations`` passes on this tree. Over 100,000 cycles of

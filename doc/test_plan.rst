@@ -2196,17 +2196,17 @@ rework and have not been repeated.
        96 cycles before to 60 cycles after its refill
      - result 0 while the group surely waits, otherwise 0 or 2 (batch 1
        with code 2) with the next departure on the port the result names
-     - single writes: result 0 for the 13 moves done 10 or more cycles
-       before the refill, result 2 once (done 14 cycles after it). Batches:
-       result 0 for all 26, each busy about 48 cycles. Every departure on
-       the named port, and the returns that ended a trial's wait 15 to 22
-       cycles after the refill. The first single move (96 cycles before)
-       did not run in this run
+     - single writes: result 0 for the 14 moves done 10 or more cycles
+       before the refill and for 10 of the 12 after, result 2 for the two
+       sent 5 and 11 cycles after the refill. Batches: result 0 for all 26,
+       each busy about 48 cycles. Every departure on the named port, and
+       the returns that ended a trial's wait 15 to 22 cycles after the
+       refill
      - ``make test-top``
    * - ``shape_excess_committed`` committed subscriber and the 32 excess
        subscribers beside it
      - 1.00 within 1% each
-     - 1.0001, and 0.9999 to 1.0004 (before the excess fallback of the S2
+     - 1.0002, and 0.9999 to 1.0002 (before the excess fallback of the S2
        pick, 0.857 to 0.961, fails)
      - ``make test-top``
    * - ``shape_return_activations`` latest return during the flood, with
