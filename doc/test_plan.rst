@@ -1675,8 +1675,8 @@ concurrent SVA, which run in every bench that uses the cell.
        entries taken
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3
-     - proved, 386 s wall and 373 s CPU on a machine at load 7 (limit
-       1,500 s)
+     - proved, 320 s wall and 324 s CPU in ``make formal-node`` (340 s in
+       all), 386 s wall in a run at load 7 (limit 1,500 s)
    * - ``make formal-node-fill``, fill sequence, outside CI
      - BMC, ABC ``bmc3``, depth 90 from reset
      - passes, 127 s wall, of which 3 s in ABC
