@@ -553,14 +553,19 @@ Rate and burst changes
   A table write settles both buckets at the old rate up to the step of the
   write, caps them at the new bursts and applies the new step rates from that
   step on. A backlogged node keeps sending under the new rate with no gap. A
-  node waiting for PIR is examined at once with the new rate and returns at
-  once if its PIR bucket is positive. Otherwise it stays waiting and is due
-  at its new due step. A write of a node that was waiting, and any wait of
-  it that begins within 8,192 cycles after the write, can return later than
-  the bound above, but no later than 8,192 + 24 + 2 × n cycles after the
-  write or after the due step, whichever is later, with n counted as
-  above, plus one cycle for each record that the level arms onto the wheel
-  in that time.
+  node waiting for PIR is examined with the new rate at the write. If its PIR
+  bucket is then positive, the step of the write becomes its due step.
+  Otherwise it stays waiting and is due at its new due step. A node that was
+  waiting when it was written, and any wait of it that begins within W
+  cycles after the write, returns no later than the bound above allows, or
+  no later than W + 24 + 2 × n cycles after the write, whichever is later.
+  W is 24,600 cycles at subscriber level and 3,100 at group level, n is
+  counted as above, and one cycle is added for each record that the level
+  arms onto the wheel in that time. These figures hold with every waiting
+  node of the level in the wheel slot of the written node (8,192 records at
+  subscriber level). For a shaper entry of a shadow batch the time counts
+  from the fall of ``BATCH_STATUS.busy``, and W is 155,700 cycles at
+  subscriber level and 134,200 at group level.
 
 Rate format
   A rate field holds a 12-bit mantissa M and a 5-bit exponent E. The rate is
@@ -1064,11 +1069,16 @@ Length
   × n + 104 × s cycles after the cycle of the ``BATCH_CMD`` write, for a batch
   of n entries of which s are shaper entries. A commit of eight shaper
   entries therefore takes at most 1,256 cycles, and one of eight other
-  entries at most 424. The strict-priority wait and the throughput of
-  Scheduling are stated for a block without a commit. A descriptor that is
-  in the block, or that arrives, while a commit runs waits in addition for
-  the time ``busy`` is high, and a shaped node whose wheel return falls due
-  inside a commit returns when the hold drops.
+  entries at most 424. The bound holds whatever the shaper holds, including
+  a wheel slot crowded with waiting nodes, a shaper entry for one of them,
+  and shaper events that the node scheduler has not taken. The
+  strict-priority wait and the throughput of Scheduling are stated for a
+  block without a commit. A descriptor that is in the block, or that
+  arrives, while a commit runs waits in addition for the time ``busy`` is
+  high. A shaped node whose return falls due inside a commit returns after
+  ``busy`` falls, within the bounds of Shaping counted from that cycle, and
+  a node that a shaper entry rewrites returns as Rate and burst changes
+  states.
 
 Errors
   Each of these writes completes with ``pslverr_o`` and changes nothing:

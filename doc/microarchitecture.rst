@@ -1132,7 +1132,10 @@ A commit's length is bounded as the interface specification states. The
 bound counts 34 cycles before the first check, at most 24 cycles for the
 request and answer of a check and as many for a write, and 104 more for a
 shaper write, which computes the rate steps and their reciprocals as a
-single shaper command does.
+single shaper command does. While ``batch_hold`` is high a shaper write
+waits for no walk of the wheel and for no room in the event FIFO (Shaper
+engine, Table commands), so the node scheduler's hold of shaper events
+cannot stall it and a crowded wheel slot cannot lengthen it.
 
 Shaped throughput
 -----------------
@@ -1435,8 +1438,9 @@ Wheel
   ``ShaperWheelSlots`` and at least 128, and the figures in this paragraph
   are for the product value. Each slot is a linked list of
   records. A ``tu_ram_1r1w`` word per record (two per node) holds the next
-  record, its valid bit, the full 20-bit due step and the index of the slot
-  the record was placed in. The slot heads sit in a second ``tu_ram_1r1w``
+  record, its valid bit, the full 20-bit due step, the index of the slot
+  the record was placed in and a bit that marks a due step set while the
+  scanner was overdue (below). The slot heads sit in a second ``tu_ram_1r1w``
   of 4,096 records (eight register-file macros per level), and a valid bit
   per slot is kept in flops. The figures below are for the subscriber level
   with 8,192 records, and the group level has 1,024.
@@ -1518,6 +1522,45 @@ Wheel
   two walks of a record that end in a re-push in its reach slot are at
   least 4,030 slots apart, and the lag and lateness bounds below hold.
 
+Overdue scanner
+  The scanner is held while the short-wait list is full, and the list stays
+  full of ready records only while the node scheduler takes no shaper
+  events. The signed 18-bit slot compares are exact only while the scanner
+  is less than 2^17 slots behind ``now``, and a stall of 2^19 steps
+  (4,194,304 cycles) would put it further behind. The scanner therefore
+  keeps an overdue bit. It is set when ``now`` is 2^16 or more slots past
+  the scanner's slot, read as an unsigned 18-bit difference, and cleared
+  when that difference is below 2^15 again. While it is set:
+
+  - the scanner counts as behind whatever its compare with ``now`` gives,
+    and the reach is the fallback slot,
+  - every arm push is placed in the fallback slot as a far record, and it
+    and every expiry mark the record's word,
+  - a walked record that is marked is compared with ``now`` and any other
+    with the scanner's slot, as before,
+  - a record that moves into the short-wait list takes the current step as
+    its due step unless it is marked, because its own due step can lie more
+    than 2^19 steps back, where the list would read it as ahead.
+
+  A re-push while the bit is clear places the record by the usual rules and
+  clears its mark. Before the bit is set, every due step on the wheel is
+  less than 2^16 + 2^14 slots after the scanner's slot, and the scanner only
+  moves towards them, so the compares of those records stay exact however
+  long the stall. A marked record is due at most 2^14 slots after the
+  ``now`` of its push and is walked within one revolution of the scanner,
+  so its compare with ``now`` is exact too. The scheme is therefore exact
+  while the scanner is less than 2^18 slots (2^20 steps, 8,388,608 cycles)
+  behind. The 18-bit difference cannot show a longer stall, so the scanner
+  then stops catching up a whole wrap early, and a record placed before the
+  stall can return up to 2,621,440 cycles late (known issues). The
+  short-wait list has its own overdue rule (Short-wait list).
+
+  After a stall the scanner catches up at one cycle for an empty slot and
+  three for a detach, apart from the moves and far walks that the lag bound
+  below counts, so its lag falls by at least 29 slots in every 32 slots
+  that ``now`` moves on. The lag and lateness assertions are off while the
+  overdue bit is set.
+
 Expiry
   A table write of a waiting node makes each linked record of the node due
   at the command's step. A read expires nothing. The arm and the short-wait
@@ -1542,11 +1585,29 @@ Expiry
   read. The old word names the slot the record sits in, and the scanner
   walks that slot out of turn once its current walk ends, ahead of its own
   slot. The out-of-turn walk moves the record and places every other record
-  of the slot again by the rules above. The record therefore reaches the
-  short-wait list after at most two list walks, its own slot's and the
-  scanner's current one, instead of a revolution. This follows the expiry
-  of the earlier 512-slot wheel, with the slot index kept in the word
-  because a far record does not sit in the slot of its due step.
+  of the slot again by the rules above. This follows the expiry of the
+  earlier 512-slot wheel, with the slot index kept in the word because a
+  far record does not sit in the slot of its due step.
+
+  The wheel keeps two out-of-turn walks waiting. A single table write
+  issues only once the wheel has started both (``busy_o`` low), so its
+  records reach the short-wait list after at most three walks, the
+  scanner's current one and one for each record of the node. A walk reads
+  each record of its list once, and a list holds at most the level's
+  records, so this takes at most 3 × 8,192 record cycles at subscriber
+  level (3 × 1,024 at group level), nine slot cycles and the cycles in
+  which the list holds a move. The interface states it as W. A record that
+  shares its slot with every other record of the level is the worst case,
+  and the walk is not shortened for it, because the word RAM has one read
+  port and a list has one link per record.
+
+  During a shadow batch the level does not wait for ``busy_o`` (Table
+  commands). An expiry whose record needs an out-of-turn walk while both
+  walk entries are taken keeps its masked write of the new due step and
+  queues no walk. The record then moves when the scanner reaches its slot
+  in turn, within one revolution after the commit, which the interface adds
+  to W for shaper entries of a batch. No record is lost, because the word
+  still links it into its slot.
 
 Service ops
   A level has one service op per slot. On the mixed port of the section on
@@ -1664,11 +1725,17 @@ Event FIFO occupancy
   Only visits and table commands push entries, one per op. Decisions and
   refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
   or a table command issues only while the FIFO holds at most 24 entries
-  (eight free). Its entry is counted seven cycles after it issues (E5, the
-  registered push, the FIFO write), and service ops issue in phase 0 only,
-  so at most three earlier entries are still uncounted when one issues. The
-  FIFO therefore never holds more than 28 of its 32 entries, whatever the
-  node scheduler takes, and ``event_queue_never_full`` asserts that bound.
+  (eight free). A table command issues whatever the FIFO holds, but it may
+  return its node only when it issues with those eight entries free.
+  Otherwise it leaves the node waiting with its records expired, and the
+  visit of a record returns it once the FIFO has room. An entry is counted
+  seven cycles after its op issues (E5, the registered push, the FIFO
+  write), and service ops issue in phase 0 only, so at most three earlier
+  entries are still uncounted when one issues. The FIFO therefore never
+  holds more than 28 of its 32 entries, whatever the node scheduler takes,
+  and ``event_queue_never_full`` asserts that bound. A table command never
+  waits for the node scheduler, which holds shaper events while a shadow
+  batch commits.
   The bound does not depend on the return rate or on the drain. A slow drain
   only delays returns and table commands, by the 2 cycles per slot without
   a shaper event that the lateness bound allows. No decision waits for the
@@ -1689,13 +1756,24 @@ Table commands
   raises ``hold_o``, which the top turns into a low ``port_ok``, so the node
   scheduler squashes the decision without parking the node and the decision
   writes nothing. After eight cycles every older decision has written, and
-  the command goes in as a service op, which settles both buckets at the old
-  rate up to its op time, caps them at the new bursts and writes the new
-  configuration. A waiting node whose PIR bucket is then positive returns at
-  once. A linked record cannot leave its slot list, so the command expires
-  it instead (above), and its visit returns the node or arms it again with
-  the new rate. The hold ends with the write. A read is the same op with the
+  the command goes in as the service op of the next phase 0, which settles
+  both buckets at the old rate up to its op time, caps them at the new
+  bursts and writes the new configuration. A waiting node whose PIR bucket
+  is then positive returns at once when the event FIFO has room (above). A
+  linked record cannot leave its slot list, so the command expires it
+  instead (above), and its visit returns the node or arms it again with the
+  new rate. The hold ends with the write. A read is the same op with the
   configuration unchanged and no expiry.
+
+  Outside a shadow batch the command also waits until the wheel has started
+  the walks of the previous expiry (``busy_o``). While ``batch_hold`` is
+  high it waits only until the wheel can take an expiry
+  (``expiry_ready_o``). No decision arms a record then, and a visit arms at
+  most one per slot, so the wheel's write port is free in every other cycle
+  and the two records of the previous expiry are written within six cycles.
+  A shaper entry of a batch therefore never waits for a walk, for the
+  short-wait list or for the node scheduler, and its time is set by the
+  rate steps, the reciprocals, the eight-cycle wait and the op pipeline.
 
 RAMs
 ----
