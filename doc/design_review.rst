@@ -628,18 +628,30 @@ the hashed wheel alone.
        cycles fails. The planned hold of wheel returns during a commit would
        also stop the FIFO from draining, so a shaper entry would never issue.
      - high
-     - None yet. The hold is not built (B1), and the known issues carry both
-       cases.
-     - none
+     - A table command issues whatever the event FIFO holds and returns its
+       node only when the FIFO has room, leaving the return to the visit of
+       the expired record otherwise. Under ``batch_hold`` it waits only until
+       the wheel can take an expiry, and an expiry that finds both
+       out-of-turn walk entries taken queues no walk, so its record moves in
+       turn within a revolution, which the interface adds to W for batch
+       entries. The batch bound is unchanged (S1 to S6 below).
+     - ``test-shaper`` case ``batch_crowded_walk`` (walk held, no event taken,
+       three shaper writes under the hold), ``test-wheel`` case
+       ``batch_expiry``, ``make formal-batch``
    * - H6
      - The node scheduler takes no shaper event for 2^19 steps (4,194,304
        cycles). The scanner's signed 18-bit slot compares and the short-wait
        list's 20-bit step compares then wrap, ``scanner_not_ahead`` fires
        and returns come about 4.2 million cycles late.
      - medium
-     - None yet. The interface needs a limit on the stall, or the entries
-       and the scanner a saturating overdue bit (known issues).
-     - none
+     - The scanner keeps an overdue bit and marks the due steps set while it
+       is set, and the short-wait list keeps an entry ready once it has
+       been ready (Shaper engine, Overdue scanner and Short-wait list).
+       Exact for a stall below 2^20 steps, and a longer one is in the known
+       issues.
+     - ``test-wheel`` case ``long_stall`` (no record taken for 2^19 + 2^15
+       steps), which fires ``scanner_not_ahead`` on the RTL before the
+       change
    * - H7
      - A rate write of a node whose record was in the short-wait list or the
        arm sent the expiry to the wheel too. The wheel wrote and read the
@@ -663,11 +675,13 @@ the hashed wheel alone.
        expired records, although the interface relaxes the bound only
        after writes.
      - medium
-     - Only a table write expires records now. The walk is not changed
-       (known issues), because it needs nearly every record of the level in
-       one slot.
+     - Only a table write expires records now. The walk is not changed,
+       because a list has one link per record. The interface states the
+       bound it meets as W, 24,600 cycles at subscriber level (three walks of
+       the level's records), and the delay a write gives other returns.
      - ``test-shaper`` cases ``wheel_reads`` (reads of a waiting node) and
-       ``rewrite_short_wait``. The crowded slot has no test
+       ``rewrite_short_wait``, ``test-wheel`` case ``crowded_rewrite`` (every
+       record in two slots, the written one last in its list)
    * - H9
      - The shaper bench gave a return due more than 8,192 steps before it was
        made an allowance of four times its lateness, so a return 65,536
@@ -690,3 +704,85 @@ the hashed wheel alone.
        longer claim the old lag assertion.
      - ``test-wheel`` cases ``mixed_port`` and ``arm_runs`` with the lag
        assertions
+
+Batch, stall and crowded-slot change
+------------------------------------
+
+The change that lets shaper table commands under ``batch_hold`` wait for no
+walk and no event room, adds the wheel's overdue bit and states the rewrite
+bound W (fixes of H4, H6 and H8) was written into the documents and given,
+before its RTL, to a reviewer who had no part in it. The text was fixed for
+each case below before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The overdue bit read the lag as an unsigned difference, so a caught-up
+       scanner one slot ahead of ``now`` read as 262,143 slots behind and
+       set the bit. Every wheel wait then went to the fallback slot, about a
+       revolution late.
+     - high
+     - The lag is read with the scanner's lead of up to two slots added, the
+       bit is set only for a lag of 2^16 + 2 to 2^17 and cleared below
+       2^15 + 2, and an assertion checks that it is clear while the scanner
+       is caught up.
+     - ``test-wheel`` cases ``mixed_port`` and ``far_all`` with the lag
+       assertions, and ``overdue_clear_when_caught_up``
+   * - S2
+     - Two rate writes of nodes in a slot of 8,190 waiting records queue four
+       out-of-turn walks, about 32,768 cycles in which the scanner walks none
+       of its own slots, and a node due in another slot meanwhile comes that
+       much later. The lag bound counted each walk as one cycle.
+     - medium
+     - The lag bound counts three cycles plus one per record for each walk,
+       and the interface states that a write of a waiting node can delay
+       other returns of its level by up to 16,400 cycles at subscriber level
+       and 2,060 at group level.
+     - ``test-wheel`` case ``crowded_rewrite`` (the written record's own
+       bound). No case measures the delay of other returns
+   * - S3
+     - A single shaper write after the write of a waiting node in a crowded
+       slot waited about 8,200 cycles for ``busy_o``, and the interface said
+       a command ends in about 80 cycles. W did not say whether it counts
+       from the command or its end.
+     - low
+     - The table 11 text gives that wait, 8,200 cycles at subscriber level
+       and 1,030 at group level plus 2 per return made meanwhile, and W
+       counts from the ``TABLE_CMD`` write.
+     - ``test-wheel`` case ``crowded_rewrite``. The wait of a second single
+       write is not measured
+   * - S4
+     - A marked record pushed 2^16 slots into a stall of 198,608 slots was
+       compared with ``now`` after it, read as 131,000 slots ahead and
+       re-pushed each revolution, although the text called the scheme exact
+       up to 2^18 slots.
+     - low
+     - A marked record that reads more than 2^14 + 1 slots ahead of ``now``
+       is due, because no wait is that long.
+     - ``test-wheel`` case ``long_stall`` at 2^19 + 2^15 steps. No case
+       stalls past 2^17 + 2^16 slots
+   * - S5
+     - With the short-wait list change, a ready CIR record given back to the
+       wheel during a long stall kept its old due step, and its compares
+       wrapped after the overdue bit cleared.
+     - medium
+     - The list gives a ready record back with the current step as its due
+       step, and ``push_due_in_range`` asserts that every push to the wheel
+       is due no more than 4 steps back and 2^16 steps ahead.
+     - the wheel's assertion in every ``test-wheel`` and ``test-shaper``
+       case. No case gives a record back during a stall
+   * - S6
+     - The overdue scanner relies on the short-wait list's own overdue rule,
+       which lands with the list's change. Without it, entries held through a
+       stall of 2^19 steps read as due in the future.
+     - low
+     - The text says that the list's rule lands with its change. Both are
+       needed for H6.
+     - ``test-wheel`` case ``long_stall`` covers the wheel side only

@@ -558,14 +558,18 @@ Rate and burst changes
   Otherwise it stays waiting and is due at its new due step. A node that was
   waiting when it was written, and any wait of it that begins within W
   cycles after the write, returns no later than the bound above allows, or
-  no later than W + 24 + 2 × n cycles after the write, whichever is later.
-  W is 24,600 cycles at subscriber level and 3,100 at group level, n is
-  counted as above, and one cycle is added for each record that the level
-  arms onto the wheel in that time. These figures hold with every waiting
-  node of the level in the wheel slot of the written node (8,192 records at
-  subscriber level). For a shaper entry of a shadow batch the time counts
-  from the fall of ``BATCH_STATUS.busy``, and W is 155,700 cycles at
-  subscriber level and 134,200 at group level.
+  no later than W + 24 + 2 × n cycles after the ``TABLE_CMD`` write,
+  whichever is later. W is 24,600 cycles at subscriber level and 3,100 at
+  group level, and n is counted as above. One cycle is added for each bucket
+  of the level that a charge leaves not positive in that time. These figures
+  hold with every waiting node of the level in the wheel slot of the written
+  node (8,192 records at subscriber level). For a shaper entry of a shadow
+  batch the time counts from the fall of ``BATCH_STATUS.busy``, and W is
+  155,700 cycles at subscriber level and 134,200 at group level.
+
+  A write of a waiting node can also make every other return of its level
+  later, by up to 16,400 cycles at subscriber level and 2,060 at group
+  level, because the wheel walks the slots that hold the written node first.
 
 Rate format
   A rate field holds a 12-bit mantissa M and a 5-bit exponent E. The rate is
@@ -660,7 +664,12 @@ Table 11 entry
 
   A read returns both buckets at the step of the read. A write ignores the
   read-only fields. A command takes effect atomically between two decisions
-  and ends about 80 cycles after it starts.
+  and ends about 80 cycles after it starts. A write at subscriber or group
+  level that follows the write of a waiting node of the same level first
+  waits for the wheel to start walking the slots of that node, which takes
+  up to 8,200 cycles at subscriber level and 1,030 at group level, plus 2
+  cycles for each return of both levels made meanwhile. A write of a shadow
+  batch does not wait for this.
 
 Registers
 ---------

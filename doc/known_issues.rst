@@ -325,22 +325,22 @@ Shaper engine
   review H3). A CIR record of a node charged again after it was armed, a
   capped wait and a visit dropped for a decision all do this, so the bound
   needs n to count ready records rather than returns. No test covers it.
-- A shaper entry of a shadow batch waits for the wheel's current walk and
-  for 8 free event FIFO entries, and neither is in the batch bound of
-  40 + 48 × n + 104 × s cycles (design review H4). A walk can take most of
-  the level's 8,192 records at product size. The planned hold of wheel
-  returns during a commit, which is not built, would also keep the FIFO
-  from draining, so a shaper entry behind it would never issue. No test
-  covers either case.
-- A stall of the node scheduler's event intake for 2^19 steps (4,194,304
-  cycles) wraps the wheel's slot compares and the short-wait list's step
-  compares, so ``scanner_not_ahead`` fires and the returns come about 4.2
-  million cycles late (design review H6). The interface states no limit on
-  the stall. No test covers it.
-- The out-of-turn walk after a rate write takes one cycle per record of the
-  slot and starts when the current walk ends, so a record sharing its slot
-  with more than about 8,100 others misses the rewrite bound of the
-  interface (design review H8). No test covers it.
+- A rate write of a waiting node whose records share their slots with most
+  records of the level returns up to W = 24,600 cycles after the write at
+  subscriber level (3,100 at group level), and up to one revolution more
+  for a shaper entry of a shadow batch whose out-of-turn walk found both
+  walk entries taken. The walks of one write can also make every other
+  return of the level up to 16,400 cycles later (design review H8 and S2).
+  The walk is not shortened, because a slot list has one link per record.
+  No test measures the delay of other returns.
+- A stall of the node scheduler's event intake of 2^20 steps (8,388,608
+  cycles) or more cannot be read by the wheel's overdue bit, and a record
+  placed on the wheel before it can return up to 2,621,440 cycles late
+  (design review H6). No test stalls that long.
+- The overdue scanner needs the short-wait list to give a ready record back
+  to the wheel with the current step as its due step, and to keep an entry
+  ready once it has been ready (design review S5 and S6), which the list's
+  own change brings.
 - The wheel's scanner waits for the read stage while arm pushes come in
   consecutive cycles, which a decision and a service op that both arm a
   wheel record can keep up for many slots. The lag bound counts those

@@ -1528,38 +1528,54 @@ Overdue scanner
   events. The signed 18-bit slot compares are exact only while the scanner
   is less than 2^17 slots behind ``now``, and a stall of 2^19 steps
   (4,194,304 cycles) would put it further behind. The scanner therefore
-  keeps an overdue bit. It is set when ``now`` is 2^16 or more slots past
-  the scanner's slot, read as an unsigned 18-bit difference, and cleared
-  when that difference is below 2^15 again. While it is set:
+  keeps an overdue bit. The scanner leads ``now`` by at most two slots, so
+  the wheel reads its lag as u = (n − s + 2) mod 2^18, which is at least 0
+  whenever the scanner is caught up. The bit is set when u is at least
+  2^16 + 2 and below 2^17, and cleared when u is below 2^15 + 2. A word also
+  holds a mark for a due step that was set while the bit was set. While the
+  bit is set:
 
   - the scanner counts as behind whatever its compare with ``now`` gives,
     and the reach is the fallback slot,
-  - every arm push is placed in the fallback slot as a far record, and it
-    and every expiry mark the record's word,
-  - a walked record that is marked is compared with ``now`` and any other
-    with the scanner's slot, as before,
-  - a record that moves into the short-wait list takes the current step as
-    its due step unless it is marked, because its own due step can lie more
-    than 2^19 steps back, where the list would read it as ahead.
+  - an arm push is marked and placed in the fallback slot, and an expiry
+    marks the record it makes due,
+  - a re-push keeps its mark, and a marked record goes to the fallback slot
+    while others are placed by the usual rules,
+  - a marked record is due when its due step is not after ``now``, or when
+    it reads more than 2^14 + 1 slots ahead of ``now``, which no wait can be,
+    so it has in fact passed by more than 2^17 slots,
+  - an unmarked record is due when its due step is not after the scanner's
+    slot,
+  - a record that moves goes into the short-wait list with the current
+    step as its due step unless it is marked and due by its compare with
+    ``now``, because its own due step can lie more than 2^19 steps back,
+    where the list would read it as ahead.
 
-  A re-push while the bit is clear places the record by the usual rules and
-  clears its mark. Before the bit is set, every due step on the wheel is
-  less than 2^16 + 2^14 slots after the scanner's slot, and the scanner only
-  moves towards them, so the compares of those records stay exact however
-  long the stall. A marked record is due at most 2^14 slots after the
-  ``now`` of its push and is walked within one revolution of the scanner,
-  so its compare with ``now`` is exact too. The scheme is therefore exact
-  while the scanner is less than 2^18 slots (2^20 steps, 8,388,608 cycles)
-  behind. The 18-bit difference cannot show a longer stall, so the scanner
-  then stops catching up a whole wrap early, and a record placed before the
-  stall can return up to 2,621,440 cycles late (known issues). The
-  short-wait list has its own overdue rule (Short-wait list).
+  While the bit is clear every record is compared with the scanner's slot
+  and a re-push clears its mark. An unmarked due step is less than 2^16 +
+  2^14 slots after the scanner's slot when it is placed, and the scanner only
+  moves towards it, so its compare stays exact however long the stall. A
+  marked due step is at most 2^14 + 1 slots after the ``now`` of its push,
+  so its compare with ``now`` is exact until ``now`` is 2^18 − 2^14 − 1
+  slots past that push, and the first marked push comes 2^16 slots into a
+  stall. The wheel relies on every push carrying a due step that is no more
+  than 4 steps before the current step and no more than 2^16 steps after
+  it, which ``push_due_in_range`` asserts. The short-wait list therefore gives a
+  record that is ready back to the wheel with the current step as its due
+  step. The scheme is exact while the scanner is less than 2^18 slots
+  (2^20 steps, 8,388,608 cycles) behind. The lag cannot be read beyond
+  that, so after a longer stall the scanner stops catching up a whole wrap
+  early, and a record placed before the stall can return up to 2^16 + 2^14
+  slots (2,621,440 cycles) late (known issues). The short-wait list has its
+  own overdue rule (Short-wait list), which lands with its change.
 
   After a stall the scanner catches up at one cycle for an empty slot and
   three for a detach, apart from the moves and far walks that the lag bound
   below counts, so its lag falls by at least 29 slots in every 32 slots
   that ``now`` moves on. The lag and lateness assertions are off while the
-  overdue bit is set.
+  overdue bit is set, and ``overdue_clear_when_caught_up`` asserts that the
+  bit is clear whenever the scanner leads ``now`` or is less than 2^16 slots
+  behind.
 
 Expiry
   A table write of a waiting node makes each linked record of the node due
@@ -1596,7 +1612,11 @@ Expiry
   each record of its list once, and a list holds at most the level's
   records, so this takes at most 3 × 8,192 record cycles at subscriber
   level (3 × 1,024 at group level), nine slot cycles and the cycles in
-  which the list holds a move. The interface states it as W. A record that
+  which the list holds a move. The interface states it as W. The scanner
+  walks none of its own slots meanwhile, so the two walks of one write can
+  make every other return of the level later by up to 2 × (3 + 8,192)
+  cycles at subscriber level (2 × (3 + 1,024) at group level), which the
+  interface states too. A record that
   shares its slot with every other record of the level is the worst case,
   and the walk is not shortened for it, because the word RAM has one read
   port and a list has one link per record.
@@ -1702,7 +1722,8 @@ Return lateness
   cycles after slot d begins, plus moves and held cycles that overlap the
   service of returns already counted in n. Here w is at most the number of
   records the level armed onto the wheel since the scanner last caught up,
-  m the late pushes and x the out-of-turn walks in that time. The wheel
+  m the late pushes and x the cycles of the out-of-turn walks in that time,
+  three plus one per record of the slot for each walk. The wheel
   asserts the lag bound every cycle and the lateness of every move against
   its due step.
 

@@ -1209,6 +1209,15 @@ at the step of every check. The bench checks, in every case:
        finds the record on the wheel, being moved or in the short-wait list
      - every return within the bound, and the wheel's assertion that it is
        sent an expiry only for a record on it
+   * - ``batch_crowded_walk``
+     - 64 subscribers at PIR 1 Gb/s with a 1,500 B PBS, each spent by a
+       9,216 B packet, while the bench takes no event, so the event FIFO
+       and the short-wait list fill and the walk is held. One single write of
+       a waiting node queues its walks, then three more waiting nodes are
+       written at 10 Gb/s under ``batch_hold``
+     - every write answered, each write under the hold within 104 cycles,
+       and every return within its bound once events are taken, with the
+       batch entries allowed W of a batch entry from the end of the hold
 
 ``make test-shaper-rates`` runs ``rate_decades`` with the 64 subscribers at
 1 Mb/s and 64 kb/s in turn, for 120 million cycles (about 28 packets at
@@ -1230,12 +1239,14 @@ records and visits the first due record once per visit gap. In the
 closed-loop cases a visited record is pushed again 10 cycles later with a new
 wait. Expiries are sent only while ``busy_o`` is low and only for records
 on the wheel, because the level gives the arm and the list their own.
+``batch_expiry`` sends them as a batch does, as soon as ``expiry_ready_o``
+is high.
 
 The model keeps the place and the unwrapped due step of every record. At
 every move it checks that:
 
 - the record is on the wheel and ``move_due_o`` is its due step, the step of
-  an expiry included,
+  an expiry included, or the current step for a record already overdue,
 - the record is moved no earlier than the slot before its due slot,
 - no record pushed ahead of the scanner is moved while an earlier slot still
   holds one.
@@ -1297,6 +1308,28 @@ records left, the lag and lateness bounds) run in every case.
        entries 0 to 9 and 20 to 29 and 10 due at D + 1 in entries 10 to 19,
        one taken every other cycle
      - no record taken ahead of a ready record due earlier, all 30 taken
+   * - ``crowded_rewrite``
+     - the PIR records of all 4,096 nodes due in one slot and their CIR
+       records in a slot 150 slots later, pushed so that the CIR record of
+       node 0 is the last of its list, a visit in every cycle. That record is
+       expired while the scanner walks the first slot
+     - the record moved within 3 × 8,192 + 32 cycles of the expiry (W less
+       the return path)
+   * - ``long_stall``
+     - 3,000 records due over 200 slots, then no record taken for
+       2^19 + 2^15 steps (4,456,448 cycles) with about 450 arm pushes of
+       waits up to 16,000 steps meanwhile, then a visit every 2 cycles, and
+       after the scanner has caught up 600 closed-loop records
+     - the records due before the stall moved within 2 cycles each, 3 per
+       slot and the 808-cycle lag bound after it, every record moved, and
+       the 600 later records each within 808 cycles of their due slot
+   * - ``batch_expiry``
+     - 2,000 records due together hold the walk on a full list, and both
+       records of eight nodes in eight far slots are expired one after
+       another as a batch does, so the walks of six are dropped
+     - every expiry taken within 8 cycles, and every expired record moved
+       with its new due step within one revolution and the lag bound of the
+       list taking records again
 
 Formal proofs
 -------------
