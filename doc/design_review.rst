@@ -775,7 +775,7 @@ each case below before the RTL was written.
      - medium
      - The list gives a ready record back with the current step as its due
        step, and ``push_due_in_range`` asserts that every push to the wheel
-       is due no more than 4 steps back and 2^16 steps ahead.
+       is due within 2^16 steps of the current step.
      - the wheel's assertion in every ``test-wheel`` and ``test-shaper``
        case. No case gives a record back during a stall
    * - S6

@@ -1558,9 +1558,9 @@ Overdue scanner
   marked due step is at most 2^14 + 1 slots after the ``now`` of its push,
   so its compare with ``now`` is exact until ``now`` is 2^18 − 2^14 − 1
   slots past that push, and the first marked push comes 2^16 slots into a
-  stall. The wheel relies on every push carrying a due step that is no more
-  than 4 steps before the current step and no more than 2^16 steps after
-  it, which ``push_due_in_range`` asserts. The short-wait list therefore gives a
+  stall. The wheel relies on every push carrying a due step no more than
+  2^16 steps before or after the current step, which ``push_due_in_range``
+  asserts. The short-wait list therefore gives a
   record that is ready back to the wheel with the current step as its due
   step. The scheme is exact while the scanner is less than 2^18 slots
   (2^20 steps, 8,388,608 cycles) behind. The lag cannot be read beyond

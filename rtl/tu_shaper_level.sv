@@ -36,6 +36,7 @@ module tu_shaper_level
     output bound_t                  spend_bound_o,
 
     // TABLE
+    input  logic                           batch_i,         // a shadow batch commits
     input  logic                           table_valid_i,
     input  logic                           table_write_i,
     input  logic           [NodeWidth-1:0] table_node_i,
@@ -124,12 +125,13 @@ module tu_shaper_level
     op_kind_e kind;
     node_t    node;
     stamp_t   now;
-    logic     killed;   // a decision met the node in flight, so the op writes nothing
-    logic     blocked;  // decision read while a table command holds the node
-    logic     checked;  // decision reached the S5 check
-    logic     refused;  // this level's check was low
-    logic     passed;   // decision committed
-    logic     failed;   // decision squashed with this level's check low
+    logic     killed;      // a decision met the node in flight, so the op writes nothing
+    logic     blocked;     // decision read while a table command holds the node
+    logic     checked;     // decision reached the S5 check
+    logic     refused;     // this level's check was low
+    logic     passed;      // decision committed
+    logic     failed;      // decision squashed with this level's check low
+    logic     may_return;  // table op issued with room for its event
     bytes_t   charge;
   } op_t;
 
@@ -199,10 +201,17 @@ module tu_shaper_level
   record_t short_record;
   logic short_issue;
   logic wheel_busy;
+  logic wheel_expiry_ready;
 
+  // A table command waits for no room in the event FIFO, which the node scheduler
+  // does not drain during a batch. It returns its node only when it finds room, and
+  // otherwise the visit of an expired record does. A single command waits until the
+  // wheel has started the walks of the previous one, while a batch does not wait for
+  // walks at all, because the walk can be held by a full list behind that same FIFO.
   assign fifo_room = 32'(fifo_count) + FifoReserve <= FifoDepth;
   assign service_slot = !phase_i && init_done && fifo_room;
-  assign table_issue = service_slot && table_pending_q && table_wait_q == '0 && !wheel_busy;
+  assign table_issue = !phase_i && init_done && table_pending_q && table_wait_q == '0
+      && (batch_i ? wheel_expiry_ready : !wheel_busy);
   // A refresh raises no event, so it issues whatever the event queue holds. The sweep
   // period then holds while the node scheduler takes no events.
   assign refresh_issue = !phase_i && init_done && !table_issue && refresh_pending_q;
@@ -218,8 +227,9 @@ module tu_shaper_level
       op_issue.blocked = block_q && table_node_q == dec_node_i;
     end else if (table_issue) begin
       op_issue.valid = 1'b1;
-      op_issue.kind  = OpTable;
-      op_issue.node  = table_node_q;
+      op_issue.kind = OpTable;
+      op_issue.node = table_node_q;
+      op_issue.may_return = fifo_room;
     end else if (refresh_issue) begin
       op_issue.valid = 1'b1;
       op_issue.kind  = OpRefresh;
@@ -517,6 +527,11 @@ module tu_shaper_level
   assign retry = HasWheel && op5.valid && (op5.killed || kill[Stages])
       && op5.kind inside {OpExamPir, OpExamCir};
 
+  // A table op without room for its event is shown no positive bucket, so it keeps the
+  // node waiting and leaves its records expired.
+  logic quiet_table;
+  assign quiet_table = op5.kind == OpTable && !op5.may_return;
+
   tu_shaper_update u_update (
       .write_i       (HasWheel && e5_write),
       .retry_i       (retry),
@@ -525,8 +540,8 @@ module tu_shaper_level
       .exam_pir_i    (op5.kind == OpExamPir),
       .exam_cir_i    (op5.kind == OpExamCir),
       .table_i       (op5.kind == OpTable),
-      .pir_positive_i(pir_positive),
-      .cir_positive_i(cir_positive),
+      .pir_positive_i(pir_positive && !quiet_table),
+      .cir_positive_i(cir_positive && !quiet_table),
       .pir_wait_i    (previous_q.pir_wait),
       .cir_wait_i    (previous_q.cir_wait),
       .pir_linked_i  (previous_q.pir_linked),
@@ -711,12 +726,14 @@ module tu_shaper_level
         .pop_record_o   (short_record),
         .pop_i          (short_issue),
         .stall_i        (!service_slot || table_issue || refresh_issue),
-        .busy_o         (wheel_busy)
+        .busy_o         (wheel_busy),
+        .expiry_ready_o (wheel_expiry_ready)
     );
   end else begin : gen_no_returns
-    assign short_valid  = 1'b0;
+    assign short_valid = 1'b0;
     assign short_record = '0;
-    assign wheel_busy   = 1'b0;
+    assign wheel_busy = 1'b0;
+    assign wheel_expiry_ready = 1'b1;
   end
 
   // Commit records are checked against the pipeline by an assertion only, and a
@@ -790,7 +807,8 @@ module tu_shaper_level
 
     visit_keeps_spent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        e5_write && op5.kind inside {OpExamPir, OpTable} && pir_wait |-> !pir_positive);
+        e5_write && op5.kind inside {OpExamPir, OpTable} && !quiet_table && pir_wait
+        |-> !pir_positive);
 
     wait_is_armed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) e5_write && pir_wait |-> pir_linked);

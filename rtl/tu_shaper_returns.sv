@@ -35,7 +35,8 @@ module tu_shaper_returns
     input  logic                   pop_i,
     input  logic                   stall_i,
 
-    output logic busy_o  // the wheel still handles an expiry
+    output logic busy_o,  // the wheel still handles an expiry
+    output logic expiry_ready_o  // the wheel can take an expiry now
 );
 
   localparam int unsigned ShortSteps = 8;  // a record due sooner goes to the short-wait list
@@ -135,7 +136,8 @@ module tu_shaper_returns
       .move_record_o (move_record),
       .move_due_o    (move_due),
       .move_ready_i  (!push_short && short_room),
-      .busy_o        (busy_o)
+      .busy_o        (busy_o),
+      .expiry_ready_o(expiry_ready_o)
   );
 
 endmodule

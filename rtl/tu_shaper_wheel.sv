@@ -30,7 +30,8 @@ module tu_shaper_wheel
     output logic [ShaperTimeWidth-1:0] move_due_o,
     input  logic                       move_ready_i,
 
-    output logic busy_o  // an expiry is still being written or looked up
+    output logic busy_o,  // an expiry or one of its out-of-turn walks is still pending
+    output logic expiry_ready_o  // an expiry can be taken, and its walk may be dropped
 );
 
   localparam int unsigned SlotWidth = $clog2(WheelSlots);
@@ -40,6 +41,8 @@ module tu_shaper_wheel
   localparam int unsigned ReachMargin = 64;  // slots the scanner may lag before the fallback
   localparam int unsigned FarPerSlot = 32;
   localparam int unsigned FallbackSpan = Records / FarPerSlot;  // slots the fallback steps back
+  localparam int unsigned WaitLog2 = 16;  // no due step is 2^16 steps or more from now
+  localparam int unsigned LeadSlots = 2;  // the scanner leads now by at most two slots
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
   typedef logic [NumberWidth-1:0] number_t;  // slot number, unwrapped
@@ -49,11 +52,16 @@ module tu_shaper_wheel
   localparam number_t Reach = number_t'(WheelSlots - ReachMargin);
   localparam number_t Last = number_t'(WheelSlots - 1);
   localparam number_t FallbackLow = number_t'(WheelSlots - 1 - FallbackSpan);
+  localparam number_t OverdueSet = number_t'((1 << (NumberWidth - 2)) + LeadSlots);
+  localparam number_t OverdueEnd = number_t'(1 << (NumberWidth - 1));
+  localparam number_t OverdueClear = number_t'((1 << (NumberWidth - 3)) + LeadSlots);
+  localparam number_t MarkedAhead = number_t'((1 << (WaitLog2 - StepsLog2)) + 1);
 
   typedef struct packed {
     logic    next_valid;
     record_t next;
     stamp_t  due;
+    logic    marked;  // due step set while the scanner was overdue, compared with now
     slot_t   slot;
   } word_t;
 
@@ -67,6 +75,14 @@ module tu_shaper_wheel
     logic    valid;
     record_t record;
     stamp_t  due;
+    logic    marked;
+  } repush_t;
+
+  typedef struct packed {
+    logic    valid;
+    record_t record;
+    stamp_t  due;
+    logic    marked;
     slot_t   slot;
     logic    forward;  // the old head is the record written in the cycle before
     record_t forward_record;
@@ -96,6 +112,14 @@ module tu_shaper_wheel
   number_t now_slot;
   assign now_slot = number_of(now_i);
 
+  // A marked record is due when its slot is not after now's, or when it reads further
+  // ahead than any wait, which means that its due step passed more than 2^17 slots ago.
+  function automatic logic marked_due(stamp_t due);
+    number_t gap;
+    gap = number_of(due) - now_slot;
+    return $signed(gap) <= 0 || $signed(gap) > $signed(MarkedAhead);
+  endfunction
+
   // STATE
   logic [WheelSlots-1:0] valid_q;  // slot holds a list
   number_t scan_q;
@@ -110,16 +134,18 @@ module tu_shaper_wheel
   logic head_forward_q;
   record_t head_forward_record_q;
   push_t entry_q;
-  push_t repush_q;
+  repush_t repush_q;
   write_t write_q;
   number_t fallback_slot_q;
   logic [$clog2(FarPerSlot)-1:0] fallback_count_q;
+  logic overdue_q;  // the scanner is 2^16 or more slots behind now
 
   // expiry held for the write port, its look-up and the slots to walk out of turn
   logic expire_pir_q;
   logic expire_cir_q;
   logic [NodeWidth-1:0] expire_node_q;
   stamp_t expire_due_q;
+  logic expire_marked_q;
   logic lookup_q;
   logic [1:0] extra_valid_q;
   slot_t extra_slot_q[2];
@@ -139,16 +165,33 @@ module tu_shaper_wheel
   word_t read_word;
   record_t head_read;
 
+  // OVERDUE SCANNER
+  // The lag is read with the scanner's lead added, so a caught-up scanner never reads
+  // as far behind. A stall can take it past 2^17 slots, where the signed compares with
+  // now wrap, so the bit is set at 2^16 and kept until the lag is below 2^15.
+  number_t lag_read;
+  logic overdue_set;
+  logic overdue_clear;
+
+  assign lag_read = now_slot - scan_q + number_t'(LeadSlots);
+  assign overdue_set = lag_read >= OverdueSet && lag_read < OverdueEnd;
+  assign overdue_clear = lag_read < OverdueClear;
+
   // CURRENT WORD
   // A word read from the RAM takes a waiting expiry, and any copy takes one arriving now.
-  logic walking;
-  logic available;
-  word_t word;
+  logic   walking;
+  logic   available;
+  word_t  word;
   stamp_t word_due;
-  logic to_list;
-  logic record_done;
-  logic repush_free;
-  logic repush_enter;
+  logic   word_marked;
+  logic   marked_now;
+  logic   due_by_scan;
+  logic   due_by_now;
+  logic   due_listed_now;  // moved with the current step as its due step
+  logic   to_list;
+  logic   record_done;
+  logic   repush_free;
+  logic   repush_enter;
 
   assign walking = scan_state_q == ScanWalk;
   assign available = walking && (fresh_q || have_q);
@@ -156,18 +199,26 @@ module tu_shaper_wheel
 
   always_comb begin
     word_due = word.due;
+    word_marked = word.marked;
     if ((fresh_q && waiting(current_q)) || arriving(current_q)) begin
       word_due = arriving(current_q) ? expire_due_i : expire_due_q;
+      word_marked = arriving(current_q) ? overdue_q : expire_marked_q;
     end
   end
 
-  assign to_list = available && not_after(number_of(word_due), scan_q);
+  assign marked_now = overdue_q && word_marked;
+  assign due_by_scan = not_after(number_of(word_due), scan_q);
+  assign due_by_now = not_after(number_of(word_due), now_slot);
+  assign to_list = available && (marked_now ? marked_due(word_due) : due_by_scan);
   assign repush_free = !repush_q.valid || repush_enter;
   assign record_done = available && (to_list ? move_ready_i : repush_free);
 
+  // An unmarked record moved while overdue, or a marked one whose step has wrapped, can
+  // be due more than 2^19 steps ago, so it is listed as due now.
   assign move_valid_o = to_list;
   assign move_record_o = current_q;
-  assign move_due_o = word_due;
+  assign due_listed_now = overdue_q && !(marked_now && due_by_now);
+  assign move_due_o = due_listed_now ? now_i : word_due;
 
   // READ STAGE
   // An arm push always goes in, as the arm cannot wait. A re-push or a detach goes in
@@ -179,6 +230,7 @@ module tu_shaper_wheel
   slot_t detach_slot;
   record_t op_record;
   stamp_t op_due;
+  logic op_marked;
   number_t op_number;
   logic op_late;
   logic fallback;
@@ -202,16 +254,22 @@ module tu_shaper_wheel
   assign detach = scan_state_q == ScanIdle && !extra_wants && own_wants && read_free;
   assign detach_slot = detach_extra ? extra_slot_q[0] : slot_t'(scan_q);
 
+  // While the scanner is overdue an arm push is marked, a re-push keeps its mark, and a
+  // marked record goes to the fallback slot, as its due step is set against now.
   always_comb begin
     op_record = entry_enter ? entry_q.record : repush_q.record;
     op_due = entry_enter ? entry_q.due : repush_q.due;
-    if (arriving(op_record)) op_due = expire_due_i;
+    op_marked = overdue_q && (entry_enter || repush_q.marked);
+    if (arriving(op_record)) begin
+      op_due = expire_due_i;
+      op_marked = overdue_q;
+    end
     op_number = number_of(op_due);
-    op_late = not_after(op_number, scan_q);
-    fallback = $signed((now_slot + Reach) - (scan_q + Last)) > 0;
+    op_late = !op_marked && not_after(op_number, scan_q);
+    fallback = overdue_q || $signed((now_slot + Reach) - (scan_q + Last)) > 0;
     fallback_stale = $signed(fallback_slot_q - (scan_q + FallbackLow)) < 0;
     reach = fallback ? fallback_slot_q : now_slot + Reach;
-    op_far = $signed(op_number - reach) > 0;
+    op_far = op_marked || $signed(op_number - reach) > 0;
     if (op_late) op_target = scan_q;
     else if (op_far) op_target = reach;
     else op_target = op_number;
@@ -278,6 +336,7 @@ module tu_shaper_wheel
     write_word.next_valid = valid_q[write_q.slot];
     write_word.next = head_next;
     write_word.due = write_due;
+    write_word.marked = arriving(write_q.record) ? overdue_q : write_q.marked;
     write_word.slot = write_q.slot;
   end
 
@@ -287,8 +346,10 @@ module tu_shaper_wheel
   always_comb begin
     expire_word = '0;
     expire_word.due = expire_due_q;
+    expire_word.marked = expire_marked_q;
     expire_mask = '0;
     expire_mask.due = '1;
+    expire_mask.marked = 1'b1;
   end
 
   tu_ram_1r1w #(
@@ -324,17 +385,21 @@ module tu_shaper_wheel
   assign write_targets_scan = write_q.valid && write_q.slot == slot_t'(scan_q);
   assign advance = scan_state_q == ScanIdle && !extra_wants && !own_wants && !op_targets_scan
       && !write_targets_scan && (!repush_q.valid || repush_enter)
-      && not_after(
+      && (overdue_q || not_after(
       scan_q, now_slot
-  );
+  ));
   assign walk_issued = walk_read && !expire_write;
 
-  // The look-up of an expired record's slot, from the word read with its write.
+  // The look-up of an expired record's slot, from the word read with its write. With
+  // both walk entries taken the walk is dropped, as a batch does not wait for them, and
+  // the record moves when the scanner reaches its slot in turn.
   logic  lookup_walk;
+  logic  extra_full;
   slot_t lookup_slot;
 
   assign lookup_slot = read_word.slot;
   assign lookup_walk = lookup_q && lookup_slot != slot_t'(scan_q) && valid_q[lookup_slot];
+  assign extra_full  = extra_valid_q[1] && !detach_extra;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,10 +420,12 @@ module tu_shaper_wheel
       write_q <= '0;
       fallback_slot_q <= '0;
       fallback_count_q <= '0;
+      overdue_q <= 1'b0;
       expire_pir_q <= 1'b0;
       expire_cir_q <= 1'b0;
       expire_node_q <= '0;
       expire_due_q <= '0;
+      expire_marked_q <= 1'b0;
       lookup_q <= 1'b0;
       extra_valid_q <= '0;
       extra_slot_q <= '{default: '0};
@@ -368,19 +435,29 @@ module tu_shaper_wheel
       entry_q.record <= push_record_i;
       entry_q.due <= push_due_i;
 
-      if (repush_enter) repush_q.valid <= 1'b0;
-      else if (arriving(repush_q.record)) repush_q.due <= expire_due_i;
+      if (repush_enter) begin
+        repush_q.valid <= 1'b0;
+      end else if (arriving(repush_q.record)) begin
+        repush_q.due <= expire_due_i;
+        repush_q.marked <= overdue_q;
+      end
       if (available && !to_list && record_done) begin
         repush_q.valid  <= 1'b1;
         repush_q.record <= current_q;
         repush_q.due    <= word_due;
+        repush_q.marked <= word_marked;
       end
+
+      // OVERDUE BIT
+      if (overdue_clear) overdue_q <= 1'b0;
+      else if (overdue_set) overdue_q <= 1'b1;
 
       // WRITE STAGE
       write_q.valid <= op_enter;
       if (op_enter) begin
         write_q.record <= op_record;
         write_q.due <= op_due;
+        write_q.marked <= op_marked;
         write_q.slot <= op_slot;
         write_q.forward <= write_q.valid && write_q.slot == op_slot;
         write_q.forward_record <= write_q.record;
@@ -444,10 +521,11 @@ module tu_shaper_wheel
               have_q <= 1'b0;
             end
           end else if (available) begin
-            hold_q     <= word;
-            hold_q.due <= word_due;
-            have_q     <= 1'b1;
-            fresh_q    <= 1'b0;
+            hold_q        <= word;
+            hold_q.due    <= word_due;
+            hold_q.marked <= word_marked;
+            have_q        <= 1'b1;
+            fresh_q       <= 1'b0;
           end else begin
             fresh_q <= walk_issued;
           end
@@ -471,13 +549,14 @@ module tu_shaper_wheel
         else expire_pir_q <= 1'b0;
       end
       if (expire_valid_i) begin
-        expire_pir_q  <= expire_pir_i && !found({1'b0, expire_node_i});
-        expire_cir_q  <= expire_cir_i && !found({1'b1, expire_node_i});
+        expire_pir_q <= expire_pir_i && !found({1'b0, expire_node_i});
+        expire_cir_q <= expire_cir_i && !found({1'b1, expire_node_i});
         expire_node_q <= expire_node_i;
-        expire_due_q  <= expire_due_i;
+        expire_due_q <= expire_due_i;
+        expire_marked_q <= overdue_q;
       end
 
-      if (lookup_walk) begin
+      if (lookup_walk && !extra_full) begin
         if (!extra_valid_q[0] || (detach_extra && !extra_valid_q[1])) begin
           extra_valid_q[0] <= 1'b1;
           extra_slot_q[0]  <= lookup_slot;
@@ -490,6 +569,7 @@ module tu_shaper_wheel
   end
 
   assign busy_o = expiry_waiting || lookup_q || extra_valid_q != '0;
+  assign expiry_ready_o = !expiry_waiting && !lookup_q;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -553,9 +633,19 @@ module tu_shaper_wheel
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       expire_valid_i |-> !expiry_waiting && !lookup_q);
 
-  extra_walks_fit :
+  // Every push is due within 2^16 steps of now either way, so a due step compared with
+  // the scanner or with now never wraps.
+  localparam int WaitSpan = 1 << WaitLog2;
+  int push_gap;
+
+  assign push_gap = int'($signed(push_due_i - now_i));
+
+  push_due_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_walk |-> !extra_valid_q[1] || detach_extra);
+      push_valid_i |-> push_gap >= -WaitSpan && push_gap <= WaitSpan);
+
+  overdue_clear_when_caught_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overdue_clear |=> !overdue_q);
 
   // A far record placed by the reach is walked again no sooner than 4,031 slots on.
   far_record_placed_ahead :
@@ -569,8 +659,12 @@ module tu_shaper_wheel
 
   // The scanner stays within one slot of the step count while the short-wait list has
   // room, so a record is moved before its due step.
+  int scan_lead;
+
+  assign scan_lead = int'($signed(scan_q - now_slot));
+
   scanner_not_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(scan_q - now_slot) <= 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !overdue_q |-> scan_lead <= 1);
 
   // LAG BOUND
   // While behind, the cycles that are not excused are far walks and the three cycles of
@@ -581,7 +675,7 @@ module tu_shaper_wheel
   int unsigned excused_q;
   longint lag_cycles;
 
-  assign behind = not_after(scan_q, now_slot);
+  assign behind = overdue_q || not_after(scan_q, now_slot);
   assign far_walk = available && !to_list && record_done && !extra_walk_q
       && !fallback_placed_q[current_q];
 
@@ -604,10 +698,11 @@ module tu_shaper_wheel
 
   lag_within_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      behind |-> lag_cycles <= longint'(LagLimitCycles) + longint'(excused_q));
+      behind && !overdue_q |-> lag_cycles <= longint'(LagLimitCycles) + longint'(excused_q));
 
   move_within_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) to_list && move_ready_i && number_of(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      to_list && move_ready_i && !overdue_q && number_of(
       word_due
   ) == scan_q |-> lag_cycles <= longint'(LagLimitCycles) + longint'(excused_q));
 `endif

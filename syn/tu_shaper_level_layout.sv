@@ -36,6 +36,7 @@ module tu_shaper_level_layout
     output bound_t spend_bound_o,
 
     // TABLE
+    input logic batch_i,
     input logic table_valid_i,
     input logic table_write_i,
     input logic [NodeWidth-1:0] table_node_i,
@@ -78,6 +79,7 @@ module tu_shaper_level_layout
       .spend_pir_o(spend_pir_o),
       .spend_cir_o(spend_cir_o),
       .spend_bound_o(spend_bound_o),
+      .batch_i(batch_i),
       .table_valid_i(table_valid_i),
       .table_write_i(table_write_i),
       .table_node_i(table_node_i),

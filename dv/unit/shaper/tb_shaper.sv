@@ -36,7 +36,12 @@ module tb_shaper;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
-  localparam int RewriteCycles = 8192;  // return allowance after a table command of a waiting node
+  // Return allowance W after a table write of a waiting node, and its addition for a
+  // shaper entry of a shadow batch, counted from the end of the commit.
+  localparam int RewriteSubscriberCycles = 24_600;
+  localparam int RewriteGroupCycles = 3_100;
+  localparam int RewriteBatchCycles = 131_100;
+  localparam int BatchWriteCycles = 104;  // a shaper write inside a commit
   // Steps of stall and table counts kept for the allowance, 8,388,608 cycles. A return
   // due longer ago than that gets no allowance.
   localparam int LogSteps = 1 << 20;
@@ -48,6 +53,7 @@ module tb_shaper;
   localparam int unsigned SeedExactCheck = 32'h5a9e_0004;
   localparam int unsigned SeedFineRefill = 32'h5a9e_0005;
   localparam int unsigned SeedEventQueue = 32'h5a9e_0006;
+  localparam int unsigned SeedBatchWalk = 32'h5a9e_0007;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -180,6 +186,10 @@ module tb_shaper;
   longint checks_compared;
   longint refusals;
 
+  function automatic longint rewrite_cycles(int node);
+    return node < Subscribers ? RewriteSubscriberCycles : RewriteGroupCycles;
+  endfunction
+
   function automatic longint step_of(longint at_cycle);
     return at_cycle / StepCycles;
   endfunction
@@ -281,7 +291,7 @@ module tb_shaper;
       pir_due[n] = 0;
       slack_cycles[n] = 0;
       stale_until[n] = 0;
-      last_table_cycle[n] = -RewriteCycles;
+      last_table_cycle[n] = -RewriteBatchCycles;
       cir_due[n] = 0;
       sent_bytes[n] = 0;
       first_spend_step[n] = -1;
@@ -311,7 +321,7 @@ module tb_shaper;
     if (waiting[node]) return;
     waiting[node] = 1'b1;
     pir_due[node] = due_of(pir[node], stamp[node]);
-    slack_cycles[node] = cycle < stale_until[node] ? RewriteCycles : 0;
+    slack_cycles[node] = cycle < stale_until[node] ? rewrite_cycles(node) : 0;
     if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
     waits_now++;
     if (waits_now > waits_most) waits_most = waits_now;
@@ -461,7 +471,7 @@ module tb_shaper;
         end else begin
           lateness = cycle - cir_due[node] * StepCycles;
           bound = return_bound(cir_due[node], node) +
-              (last_table_cycle[node] + RewriteCycles > cycle ? RewriteCycles : 0);
+              (last_table_cycle[node] + rewrite_cycles(node) > cycle ? rewrite_cycles(node) : 0);
           if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
           if (!waiting[node] && lateness > bound) begin
             error($sformatf(
@@ -529,6 +539,8 @@ module tb_shaper;
   bit waiting_at_answer;  // the model's wait when the last table command answered
   bit table_busy;
   int table_node;
+  longint table_started;
+  longint table_limit;  // cycles a command may take before it counts as hung, 0 for no limit
   bit spend_expected;
   shaper_spend_t spend_model;
 
@@ -755,7 +767,14 @@ module tb_shaper;
     table_req.data = TableDataWidth'(entry);
     @(negedge clk);
     table_req_valid = 1'b0;
-    while (!table_rsp_valid) @(negedge clk);
+    table_started = cycle;
+    while (!table_rsp_valid) begin
+      if (table_limit != 0 && cycle - table_started > table_limit) begin
+        error($sformatf("table command of node %0d not answered in %0d cycles", index, table_limit));
+        break;
+      end
+      @(negedge clk);
+    end
     waiting_at_answer = index < Waiters && waiting[index];
     status = table_rsp.status;
     answer = shaper_entry_t'(table_rsp.data[$bits(shaper_entry_t)-1:0]);
@@ -845,18 +864,15 @@ module tb_shaper;
     pir_field[node] = entry.pir;
     check_readback(node, answer, at_step);
 
-    // A waiting node is examined at once. One that stays waiting, and any wait that
-    // begins within one revolution, may come back as late as one revolution after
-    // the write.
-    if (node < Waiters) stale_until[node] = answer_cycle + RewriteCycles;
+    // A waiting node is examined at once and is due at the write when its bucket is
+    // positive. It, and any wait that begins within W cycles, may come back as late as
+    // W after the write.
+    if (node < Waiters) stale_until[node] = answer_cycle + rewrite_cycles(node);
     last_table_cycle[node] = answer_cycle;
     if (node < Waiters && waiting[node]) begin
-      if (pir_at(node, at_step) > 0) begin
-        pir_due[node] = at_step;
-      end else begin
-        pir_due[node] = due_of(pir[node], at_step);
-        slack_cycles[node] = RewriteCycles;
-      end
+      if (pir_at(node, at_step) > 0) pir_due[node] = at_step;
+      else pir_due[node] = due_of(pir[node], at_step);
+      slack_cycles[node] = rewrite_cycles(node);
     end
     if (node < Waiters && excess[node]) cir_due[node] = due_of(cir[node], at_step);
   endtask
@@ -883,6 +899,7 @@ module tb_shaper;
     table_req = '0;
     table_busy = 1'b0;
     table_node = -1;
+    table_limit = 0;
     traffic_on = 1'b0;
     length_min = 64;
     length_max = 64;
@@ -1499,7 +1516,7 @@ module tb_shaper;
     end
     if (!waiting[1]) error("the 64 kb/s node is not waiting");
     configure(1, rate_field(100.0e9), rate_field(10.0e9), 1500, 1500, TableOk);
-    returned_by = cycle + RewriteCycles + 200;
+    returned_by = cycle + rewrite_cycles(1) + 200;
     while (waiting[1] && cycle < returned_by) @(negedge clk);
     if (waiting[1]) error("a node on the wheel did not come back after its rate was raised");
     drain();
@@ -1576,6 +1593,82 @@ module tb_shaper;
            60, write_cycles, latest));
   endtask
 
+  // Every subscriber waits, the node scheduler takes no event, so the event FIFO and
+  // the short-wait list fill and the wheel's walk is held on a word. A single write of a
+  // waiting node queues an out-of-turn walk. Under the batch hold three more waiting
+  // nodes are written, as the entries of one commit, and each must end within the
+  // shaper write time of a commit. Once the hold drops every node must return within
+  // the rewrite allowance of a batch entry counted from the end of the hold.
+  task automatic case_batch_crowded_walk();
+    localparam int Written = 4;
+    int written[Written];
+    longint hold_start;
+    longint hold_end;
+    longint longest;
+    int found;
+    int fifo_most;
+    bit held_seen;
+    start(64, SeedBatchWalk);
+    for (int s = 0; s < Subscribers; s++) configure(s, '0, rate_field(1.0e9), 1 << 20, 1500, TableOk);
+    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b1;
+    length_choice = '{9216};
+    ready_percent = 0;
+    traffic_on = 1'b1;
+    while (waits_now < Subscribers && cycle < 200_000) @(negedge clk);
+    traffic_on = 1'b0;
+    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
+    drain();
+
+    // wait for the returns to fill the FIFO and the list and hold the walk
+    fifo_most = 0;
+    held_seen = 1'b0;
+    while (!held_seen && cycle < 400_000) begin
+      @(negedge clk);
+      if (int'(dut.u_subscriber.fifo_count) > fifo_most) fifo_most = int'(dut.u_subscriber.fifo_count);
+      held_seen = fifo_most >= 24 && dut.u_subscriber.gen_returns.u_returns.u_wheel.move_valid_o
+          && !dut.u_subscriber.gen_returns.u_returns.u_wheel.move_ready_i;
+    end
+    if (!held_seen) error("the walk was never held by a full short-wait list");
+    repeat (200) @(negedge clk);
+
+    // the highest-numbered waiting nodes, whose records the walk has not reached
+    found = 0;
+    for (int s = Subscribers - 1; s >= 0 && found < Written; s--) begin
+      if (waiting[s]) begin
+        written[found] = s;
+        found++;
+      end
+    end
+    if (found < Written) error($sformatf("only %0d waiting nodes to write", found));
+    table_limit = 4 * BatchWriteCycles;
+    configure(written[0], '0, rate_field(10.0e9), 1 << 20, 1500, TableOk);
+
+    control.batch_hold = 1'b1;
+    hold_start = cycle;
+    longest = 0;
+    for (int k = 1; k < found; k++) begin
+      longint took;
+      configure(written[k], '0, rate_field(10.0e9), 1 << 20, 1500, TableOk);
+      took = cycle - table_started - 6;
+      if (took > longest) longest = took;
+    end
+    if (longest > BatchWriteCycles) begin
+      error($sformatf("a shaper write under the batch hold took %0d cycles", longest));
+    end
+    control.batch_hold = 1'b0;
+    hold_end = cycle;
+    table_limit = 0;
+    for (int k = 1; k < found; k++) begin
+      slack_cycles[written[k]] = RewriteBatchCycles + rewrite_cycles(written[k]) + (hold_end - hold_start);
+    end
+
+    ready_percent = 100;
+    settle(400_000);
+    finish("batch_crowded_walk", $sformatf(
+           "event FIFO at %0d, longest shaper write under the hold %0d cycles, latest return %0d cycles",
+           fifo_most, longest, max_lateness));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("CASE=%s", only_case)) only_case = "";
@@ -1601,6 +1694,7 @@ module tb_shaper;
       if (selected("rate_change")) case_rate_change();
       if (selected("timestamp_wrap")) case_timestamp_wrap();
       if (selected("rewrite_short_wait")) case_rewrite_short_wait();
+      if (selected("batch_crowded_walk")) case_batch_crowded_walk();
       if (passed + failed == 0) begin
         $display("shaper: no case named %s", only_case);
         failed++;

@@ -13,7 +13,9 @@ module tb_wheel;
   localparam int unsigned VisitDelay = 10;  // visit to the next push of the same record
   localparam int unsigned LagLimitCycles = 808;  // lag bound plus one step of resolution
   localparam int unsigned DefaultSeed = 32'h7768_6c21;
-  localparam longint WatchdogCycles = 64'd8_000_000;
+  localparam longint WatchdogCycles = 64'd8_000_000;  // per case
+  localparam longint RewriteWalkCycles = 3 * Records + 32;  // three walks and their slot cycles
+  localparam longint OverdueSlots = 1 << 16;  // lag at which the scanner turns overdue
 
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
 
@@ -34,6 +36,7 @@ module tb_wheel;
   stamp_t move_due;
   logic move_ready = 1'b0;
   logic busy;
+  logic expiry_ready;
 
   always #1.25 clk = ~clk;
 
@@ -55,7 +58,8 @@ module tb_wheel;
       .move_record_o (move_record),
       .move_due_o    (move_due),
       .move_ready_i  (move_ready),
-      .busy_o        (busy)
+      .busy_o        (busy),
+      .expiry_ready_o(expiry_ready)
   );
 
   // The short-wait list, driven on its own by short_list_order
@@ -124,6 +128,15 @@ module tb_wheel;
   pending_t pending[$];
   longint last_push;
   longint last_expiry;
+  longint case_start_cycle;
+  longint moved_at[Records];  // cycle of the latest move of each record
+  bit stall_push;  // pushes made now are exempt from the order and lateness checks
+  int unsigned overdue_cycles;  // cycles with the scanner's overdue bit set
+  int unsigned dropped_walks;  // out-of-turn walks dropped with both entries taken
+  int forced_node;  // node whose records are expired once the wheel takes an expiry
+  bit forced_pir;
+  bit forced_cir;
+  bit forced_batch;  // the forced expiry waits only for expiry_ready, as in a batch
 
   // STIMULUS KNOBS
   bit closed_loop;  // a visited record is pushed again
@@ -196,6 +209,8 @@ module tb_wheel;
     run_length = 0;
     run_left = 0;
     lateness_limit = -1;
+    forced_node = -1;
+    forced_batch = 1'b0;
   endtask
 
   // PUSH, MOVE AND EXPIRY
@@ -209,7 +224,7 @@ module tb_wheel;
     push_due = wrapped(due);
     where[record] = OnWheel;
     due_of[record] = due;
-    late_push[record] = slot_of(due) <= slot_of(now_step) + 1;
+    late_push[record] = stall_push || slot_of(due) <= slot_of(now_step) + 1;
     if (!late_push[record]) slot_count[slot_of(due)]++;
     last_push = cycle_count;
     pushes++;
@@ -229,7 +244,8 @@ module tb_wheel;
     end
     due = due_of[record];
     slot = slot_of(due);
-    if (move_due !== wrapped(due)) begin
+    // A record due long ago may come with the current step as its due step.
+    if (move_due !== wrapped(due) && !(due < now_step && move_due === wrapped(now_step))) begin
       fail($sformatf("record %0d moved with due %0d, expected %0d", record, move_due, wrapped(due)));
     end
     if (slot > slot_of(now_step) + 1) begin
@@ -250,6 +266,7 @@ module tb_wheel;
     end
     where[record] = Listed;
     short_list.push_back('{record: record, due: due});
+    moved_at[record] = cycle_count;
     moves++;
   endtask
 
@@ -325,6 +342,10 @@ module tb_wheel;
       end
       if (pir || cir) drive_expiry(node, pir, cir);
     end
+    if (forced_node >= 0 && (forced_batch ? expiry_ready : !busy) && !expire_valid) begin
+      drive_expiry(forced_node, forced_pir, forced_cir);
+      forced_node = -1;
+    end
 
     move_ready = short_list.size() < ShortEntries && $urandom_range(99) >= hold_percent;
   endtask
@@ -355,9 +376,11 @@ module tb_wheel;
     #1;
     if (rst_n && move_valid && move_ready) take_move();
     if (rst_n && move_valid && !move_ready) held++;
+    if (rst_n && u_dut.overdue_q) overdue_cycles++;
+    if (rst_n && u_dut.lookup_walk && u_dut.extra_full) dropped_walks++;
     @(posedge clk);
     cycle_count++;
-    if (cycle_count > WatchdogCycles) begin
+    if (cycle_count - case_start_cycle > WatchdogCycles) begin
       $display("watchdog: no end after %0d cycles", WatchdogCycles);
       failed++;
       $display("wheel: %0d passed, %0d failed", passed, failed);
@@ -415,9 +438,14 @@ module tb_wheel;
     pushes = 0;
     expiries = 0;
     held = 0;
+    overdue_cycles = 0;
+    dropped_walks = 0;
     worst_slot_lateness = -1_000_000;
     worst_step_margin = 1_000_000;
     quiet_knobs();
+    stall_push = 1'b0;
+    case_start_cycle = cycle_count;
+    for (int r = 0; r < Records; r++) moved_at[r] = -1;
     apply_reset(3);
   endtask
 
@@ -629,6 +657,160 @@ module tb_wheel;
     finish_case("random");
   endtask
 
+  // WHEEL TERMS OF THE INTERFACE
+  // A rate write of a record at the far end of a crowded slot while the scanner walks
+  // another crowded slot. Slot A holds the PIR records of every node and slot B the
+  // CIR records, and the CIR record of node 0, pushed first, is the last one in B's
+  // list. It must move within three walks of the level's records after the expiry.
+  task automatic test_crowded_rewrite();
+    longint due_a;
+    longint due_b;
+    longint expired_at;
+    longint taken;
+    start_case();
+    visit_gap = 1;
+    push_gap = 1;
+    due_a = now_step + 1_600;
+    due_b = due_a + 600;
+    for (int unsigned r = Entries; r < Records; r++) queue_push(r, r - Entries, due_b);
+    for (int unsigned r = 0; r < Entries; r++) queue_push(r, Entries + r, due_a);
+    while (now_step < due_a - SlotSteps || moves < 100) step();
+    if (where[Entries] != OnWheel) fail("the rewritten record left the wheel early");
+    forced_node = 0;
+    forced_pir  = 1'b0;
+    forced_cir  = 1'b1;
+    while (forced_node >= 0) step();
+    expired_at = last_expiry;
+    while (where[Entries] == OnWheel && cycle_count - expired_at < 4 * RewriteWalkCycles) step();
+    taken = moved_at[Entries] - expired_at;
+    if (where[Entries] == OnWheel || taken > RewriteWalkCycles) begin
+      fail($sformatf("the rewritten record moved %0d cycles after its expiry, bound %0d",
+                     where[Entries] == OnWheel ? -1 : taken, RewriteWalkCycles));
+    end
+    $display("crowded_rewrite: record moved %0d cycles after its expiry", taken);
+    drain(200_000);
+    finish_case("crowded_rewrite");
+  endtask
+
+  // The short-wait list takes no record for 2^19 + 2^15 steps, with arm pushes during
+  // the stall. The 3,000 records due before
+  // the stall must all move within two cycles each, three per slot they span and the
+  // lag bound after it ends, and the wheel must then keep the lag bound again.
+  task automatic test_long_stall();
+    longint stall_steps;
+    longint released_at;
+    longint latest;
+    start_case();
+    visit_gap = 2;
+    for (int unsigned r = 0; r < 3000; r++) queue_push(r, r, now_step + 40 + longint'(r % 800));
+    run(3_200);
+    stall_steps = (longint'(1) << 19) + (longint'(1) << 15);
+    hold_percent = 100;
+    stall_push = 1'b1;
+    visit_gap = 1 << 30;
+    for (longint c = 0; c < stall_steps * StepCycles; c++) begin
+      if (c % 9_973 == 0 && c / 9_973 < 400) begin
+        queue_push(4096 + int'(c / 9_973), cycle_count, -2 - longint'($urandom_range(16_000, 8)));
+      end
+      step();
+    end
+    visit_gap = 2;
+    hold_percent = 0;
+    released_at = cycle_count;
+    while (cycle_count - released_at < 20_000) begin
+      bit left = 1'b0;
+      for (int unsigned r = 0; r < 3000 && !left; r++) left = where[r] == OnWheel;
+      if (!left) break;
+      step();
+    end
+    latest = 0;
+    for (int unsigned r = 0; r < 3000; r++) begin
+      if (where[r] == OnWheel) fail($sformatf("record %0d due before the stall never moved", r));
+      else if (moved_at[r] - released_at > latest) latest = moved_at[r] - released_at;
+    end
+    if (latest > 2 * 3000 + 3 * 200 + LagLimitCycles) begin
+      fail($sformatf("records due before the stall moved up to %0d cycles after it", latest));
+    end
+    if (overdue_cycles == 0) fail("the scanner never turned overdue");
+    $display("long_stall: records due before the stall moved within %0d cycles of its end, overdue for %0d cycles",
+             latest, overdue_cycles);
+    stall_push = 1'b0;
+    drain(600_000);
+    run(250_000);
+    closed_loop = 1'b1;
+    set_waits(5000, 600, 100, 3000);
+    for (int unsigned r = 5000; r < 5600; r++) queue_push(r, cycle_count + 3 * (r - 5000), -1);
+    lateness_limit = LagLimitCycles;
+    run(60_000);
+    drain(200_000);
+    finish_case("long_stall");
+  endtask
+
+  // Expiries of a shadow batch while the list holds the walk on a word. Eight nodes
+  // with both records in eight different far slots are expired one after another, each
+  // as soon as the wheel can take one, so the two out-of-turn walk entries fill up and
+  // later walks are dropped. Every expiry must be taken within a few cycles, and every
+  // expired record must move with its new due step within one revolution and the lag
+  // bound after the list takes records again.
+  task automatic test_batch_expiry();
+    localparam int Nodes = 8;
+    longint asked;
+    longint slowest;
+    longint released_at;
+    longint latest;
+    start_case();
+    visit_gap = 2;
+    push_gap = 1;
+    for (int unsigned r = 0; r < 2000; r++) queue_push(r, r, now_step + 200 + longint'(r % 8));
+    for (int n = 0; n < Nodes; n++) begin
+      for (int unsigned k = 0; k < 40; k++) begin
+        int unsigned node = 2048 + 64 * n + k;
+        queue_push(node, 2000 + 80 * n + 2 * k, now_step + 3_000 + 400 * n);
+        queue_push(Entries + node, 2001 + 80 * n + 2 * k, now_step + 5_000 + 400 * n);
+      end
+    end
+    while (moves < 40) step();
+    hold_percent = 100;
+    visit_gap = 1 << 30;
+    run(200);
+    if (!(move_valid && !move_ready)) fail("the walk is not held");
+    slowest = 0;
+    for (int n = 0; n < Nodes; n++) begin
+      forced_node = 2048 + 64 * n + 7;
+      forced_pir = 1'b1;
+      forced_cir = 1'b1;
+      forced_batch = 1'b1;
+      asked = cycle_count;
+      while (forced_node >= 0 && cycle_count - asked < 1_000) step();
+      if (forced_node >= 0) fail($sformatf("expiry %0d not taken in 1,000 cycles", n));
+      if (last_expiry - asked > slowest) slowest = last_expiry - asked;
+      run(24);
+    end
+    forced_node = -1;
+    if (slowest > 8) fail($sformatf("an expiry waited %0d cycles for the wheel", slowest));
+    if (dropped_walks == 0) fail("no out-of-turn walk was dropped");
+    run(2_000);
+    hold_percent = 0;
+    visit_gap = 2;
+    released_at = cycle_count;
+    run(140_000);
+    latest = 0;
+    for (int n = 0; n < Nodes; n++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        int unsigned record = kind * Entries + 2048 + 64 * n + 7;
+        if (where[record] == OnWheel) fail($sformatf("expired record %0d never moved", record));
+        else if (moved_at[record] - released_at > latest) latest = moved_at[record] - released_at;
+      end
+    end
+    if (latest > 4096 * SlotSteps * StepCycles + LagLimitCycles) begin
+      fail($sformatf("an expired record moved %0d cycles after the hold ended", latest));
+    end
+    $display("batch_expiry: slowest expiry %0d cycles, %0d walks dropped, expired records moved within %0d cycles of the hold",
+             slowest, dropped_walks, latest);
+    drain(200_000);
+    finish_case("batch_expiry");
+  endtask
+
   // MAIN
   function automatic bit selected(string name);
     if (chosen_case == name) case_found = 1'b1;
@@ -719,6 +901,9 @@ module tb_wheel;
     if (selected("arm_runs")) test_arm_runs();
     if (selected("random")) test_random();
     if (selected("short_list_order")) test_short_list_order();
+    if (selected("crowded_rewrite")) test_crowded_rewrite();
+    if (selected("long_stall")) test_long_stall();
+    if (selected("batch_expiry")) test_batch_expiry();
 
     if (chosen_case != "" && !case_found) begin
       $display("FAIL no case named %s", chosen_case);
