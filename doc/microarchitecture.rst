@@ -1529,9 +1529,10 @@ Overdue scanner
   is less than 2^17 slots behind ``now``, and a stall of 2^19 steps
   (4,194,304 cycles) would put it further behind. The scanner therefore
   keeps an overdue bit. The scanner leads ``now`` by at most two slots, so
-  the wheel reads its lag as u = (n − s + 2) mod 2^18, which is at least 0
-  whenever the scanner is caught up. The bit is set when u is at least
-  2^16 + 2 and below 2^17, and cleared when u is below 2^15 + 2. A word also
+  the wheel reads its lag as u = (n − s + 2) mod 2^18, and a scanner that
+  leads reads as a small lag, never as a large one. The bit is set when u
+  is at least 2^16 + 2 and below 2^17, and cleared when u is below
+  2^15 + 2. A word also
   holds a mark for a due step that was set while the bit was set. While the
   bit is set:
 
@@ -1560,9 +1561,8 @@ Overdue scanner
   slots past that push, and the first marked push comes 2^16 slots into a
   stall. The wheel relies on every push carrying a due step no more than
   2^16 steps before or after the current step, which ``push_due_in_range``
-  asserts. The short-wait list therefore gives a
-  record that is ready back to the wheel with the current step as its due
-  step. The scheme is exact while the scanner is less than 2^18 slots
+  asserts. The short-wait list therefore gives a record that is ready back
+  to the wheel with the current step as its due step. The scheme is exact while the scanner is less than 2^18 slots
   (2^20 steps, 8,388,608 cycles) behind. The lag cannot be read beyond
   that, so after a longer stall the scanner stops catching up a whole wrap
   early, and a record placed before the stall can return up to 2^16 + 2^14
@@ -1574,8 +1574,8 @@ Overdue scanner
   below counts, so its lag falls by at least 29 slots in every 32 slots
   that ``now`` moves on. The lag and lateness assertions are off while the
   overdue bit is set, and ``overdue_clear_when_caught_up`` asserts that the
-  bit is clear whenever the scanner leads ``now`` or is less than 2^16 slots
-  behind.
+  bit clears once u is below 2^15 + 2, which covers every cycle in which the
+  scanner leads ``now``.
 
 Expiry
   A table write of a waiting node makes each linked record of the node due
@@ -1587,10 +1587,10 @@ Expiry
   of these, because its word of any other record is stale or was never
   written since reset, and its slot index would start an out-of-turn walk
   of an unrelated slot. ``expiry_of_record_on_wheel`` asserts that every
-  record the wheel is sent is on it. The wheel keeps one expiry (a node and its two record
-  flags), and the level issues no table command while the wheel reports it
-  busy (``busy_o``), which leaves refreshes and short-list entries free to
-  issue. In the cycle the expiry arrives, every copy of its records in the
+  record the wheel is sent is on it. The wheel keeps one expiry (a node and
+  its two record flags). Outside a shadow batch the level issues no table
+  command while the wheel reports it busy (``busy_o``), which leaves
+  refreshes and short-list entries free to issue. In the cycle the expiry arrives, every copy of its records in the
   wheel's registers and push stages takes the new due step, and so does the
   scanner's current word while the expiry waits. A record found that way is
   done, because its copy is either moved or written back by its own push.
@@ -1616,10 +1616,10 @@ Expiry
   walks none of its own slots meanwhile, so the two walks of one write can
   make every other return of the level later by up to 2 × (3 + 8,192)
   cycles at subscriber level (2 × (3 + 1,024) at group level), which the
-  interface states too. A record that
-  shares its slot with every other record of the level is the worst case,
-  and the walk is not shortened for it, because the word RAM has one read
-  port and a list has one link per record.
+  interface states too. A record that shares its slot with every other
+  record of the level is the worst case, and the walk is not shortened for
+  it, because the word RAM has one read port and a list has one link per
+  record.
 
   During a shadow batch the level does not wait for ``busy_o`` (Table
   commands). An expiry whose record needs an out-of-turn walk while both

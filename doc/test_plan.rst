@@ -1108,8 +1108,10 @@ at the step of every check. The bench checks, in every case:
 - every ``spend_o`` against the model after the charge,
 - every return no earlier than the model's due step and within
   24 + 2 × n cycles of it plus the stated allowances (slots with an event
-  not taken, table commands, one refresh per 128 cycles, 8,192 cycles
-  after a table command of the node). The counts behind the allowances are
+  not taken, table commands, one refresh per 128 cycles, and W after a
+  table write of the node, 24,600 cycles at subscriber level and 3,100 at
+  group level, with 131,100 more for a write under ``batch_hold`` counted
+  from its end). The counts behind the allowances are
   kept for 2^20 steps, and a return due longer ago than that fails,
 - every table read against the model at the step three cycles before the
   answer.
@@ -1196,7 +1198,7 @@ at the step of every check. The bench checks, in every case:
      - a backlogged subscriber moved from 50 to 20 Mb/s, and a 64 kb/s
        subscriber on the wheel raised to 10 Gb/s
      - 20 Mb/s within 1% after the change, the waiting subscriber back within
-       8,392 cycles of the write
+       24,800 cycles of the write (W of the subscriber level and 200)
    * - ``timestamp_wrap``
      - a 1 Mb/s subscriber spent and then idle for three wraps of the 20-bit
        step count (25 million cycles)
