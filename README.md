@@ -136,6 +136,9 @@ shaping measurements that are too long for CI on the top-level build, and
 | Shaper rate, 100 Gb/s to 10 Mb/s by decade, shaper alone | within 1% | worst 0.006% | `make test-shaper` (`rate_decades`) |
 | Shaper rate, 1 Mb/s and 64 kb/s, 32 subscribers each, shaper alone | within 1% | 0.99983 and 0.99987 | `make test-shaper-rates` |
 | Shaper wheel return, every subscriber due in one tick, 64 subscribers | 24 + 2 × n cycles after the due step, n returns due ahead | 13 cycles at most | `make test-shaper` (`full_wheel`) |
+| Rate write of a waiting record last in a slot of 4,096, while the scanner walks another slot of 4,096, wheel alone | moved within 24,608 cycles (three walks of 8,192 records) | 8,099 cycles | `make test-wheel` (`crowded_rewrite`) |
+| Shaper write under the batch hold, with the walk held by a full short-wait list and no event taken | 104 cycles | 64 cycles | `make test-shaper` (`batch_crowded_walk`) |
+| Records due before a stall of 2^19 + 2^15 steps with no record taken, wheel alone | moved within 6,000 + 600 + 808 cycles of its end | 4,496 cycles | `make test-wheel` (`long_stall`) |
 | Shaping at the top, one case per mechanism from 1 Mb/s to 100 Gb/s | within 1% | 11 of 11 within 1% (0.9998 to 1.0001), 100 Gb/s with 64 B packets and a 1,500 B burst at 1.0000 | `make test-top` (`shape_rates`) |
 | Shaping at the top, 72 cases from 100 Mb/s to 100 Gb/s at every level, `TICK` 64 | within 1% | 72 of 72 (0.9976 to 1.0053) | `make test-shaping` (`shape_range_fast`) |
 | The same 72 cases at `TICK` 8 | within 1% | 71 of 72; 1 Gb/s subscriber with 64 B and a 1,500 B burst at 0.9726 | `make test-shaping` (`shape_range_fast_short_tick`) |
