@@ -1723,9 +1723,15 @@ Return lateness
   service of returns already counted in n. Here w is at most the number of
   records the level armed onto the wheel since the scanner last caught up,
   m the late pushes and x the cycles of the out-of-turn walks in that time,
-  three plus one per record of the slot for each walk. The wheel
-  asserts the lag bound every cycle and the lateness of every move against
-  its due step.
+  three plus one per record of the slot for each walk. The wheel asserts the
+  lag bound every cycle and the lateness of every move against its due step.
+
+  A record is armed onto the wheel by a charge that leaves its bucket not
+  positive, by a visit that finds its bucket not positive or by the list
+  giving it back, and a late push is one of these, so w + 3m is at most four
+  cycles for each of them. A model counts the first kind from the charges,
+  and the interface states x as at most 16,400 cycles at subscriber level
+  (2,060 at group level) for each table write of a waiting node.
 
   A record due earlier than every entry of a full short-wait list still
   waits on the wheel until an entry issues. The list would have to give up
