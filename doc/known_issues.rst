@@ -171,7 +171,7 @@ Configuration and statistics
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
 - The node scheduler holds wheel returns and pause drains while
-  ``batch_hold`` is high, and activations from its 24th cycle
+  ``batch_hold`` is high, and activations from its 28th cycle
   (``test-node`` case ``batch_hold_return``). No top-level test makes a
   wheel return or pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the
@@ -241,29 +241,49 @@ Decision pipeline
   the late pop alone), and the cause is not traced. With the second group
   also preferred while the apply spends a subscriber of the head group, the
   case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
-  the same figures (1.0420 carried).
-- ``excess_behind_committed`` (``make test-node``): one subscriber of port 0
-  in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
-  32 subscribers of another group of the port whose CIR is spent for good,
-  at 55% of the slot rate in sum. The committed subscriber gets 1.0001 of
-  its PIR and the excess subscribers 0.844 of theirs, with 0.235 of the
-  slots idle. Every decision of the committed subscriber spends it, so S1
-  keeps finding the port's committed list nonempty while its only work is
-  that decision in flight. S1 now gives the port's excess tier the four
-  slots after S2 or S3 finds nothing to serve in its committed tier, which
-  raised the excess share from none at all, but the slot in which S3 fails
-  is still lost, about one per packet of the committed subscriber. The
-  case was found when the node bench's shaper model lost a CIR return now
-  and then, and the subscribers it left in the excess tier were never
-  served.
+  the same figures (1.0420 carried). Since the bench's activations pass
+  through its five-slot intake pipe, both give 1.54% (1.0418 carried).
+- The excess fallback serves the slot that S3 lost behind a committed
+  decision in flight, and ``excess_behind_committed`` passes (committed
+  1.0000 and excess 1.0001 of their PIR, ``make test-node``). These slots
+  are still lost:
+
+  - A committed subscriber alone in its group's list whose decisions drain
+    its tier without a last packet exhausts the group only once the class
+    response is known at S5, so the slot of its pick and the one after it
+    can go to the group again. ``excess_behind_sparse`` (one 64 B packet
+    every 7 cycles) passes with the excess subscribers at 1.0003 of their
+    PIR and no empty class decisions, so this loss is shown by reasoning
+    and no case measures it. Before the bench's five-slot intake pipe the
+    same case had 5.7% of its slots as empty class decisions and still
+    passed.
+  - The slot of a last-packet pick is recovered only when the pick before
+    it predicted it, so a subscriber that sends one packet per wheel return
+    still loses that slot.
+  - The fallback tries only the head of the port's excess list. A head
+    that is stale or not ready by its bound leaves the slot idle, and S1
+    then takes the excess tier for four slots. In ``excess_shaped_groups``,
+    with two excess groups shaped 4% above their subscribers, 1,579 of
+    18,708 fallbacks of the run were idle, and the excess subscribers still
+    got 1.0006 of their PIR because the port has room to spare.
+  - A fallback group on its last packet is not popped by its pick.
+  - An exhausted committed head beside a ready second group in the same
+    committed list is served, and S3 finds nothing there, as before the
+    fallback.
+
+  The fallback has not been synthesized, and the formal harness of the list
+  engine runs at subscriber level, where the excess view is not built, so
+  the fallback is checked only by the node bench and its assertions.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
 - A subscriber-map write checks the node scheduler's own state only, so an
-  activation still inside the queue manager is not seen. Refusal for a
-  remaining stale entry is not tested directly.
+  activation still inside the queue manager is not seen.
+- A group-map write is refused while any subscriber of the group's port is
+  parked, in whatever group, so one long pause on a port blocks every group
+  move from it.
 - Class deficits saturate at 2^17 − 1 B. Serving a strict class clears its
   deficit.
 - A class table write waits while a fast-forward decision of its subscriber
@@ -295,19 +315,32 @@ Shaper engine
   record of a node in excess that is sent in every two or three slots is
   then retried in every free service slot of its level, and its CIR return
   waits until a visit falls between two of its decisions.
-- Shaper events take the insertion channel only in slots without an
-  activation or a table command, and nothing bounds how long that can last.
-  While the channel takes no events, returns and shaper table commands wait
-  (the refresh sweep does not), and every such slot adds 2 cycles to the
-  return lateness.
+- A shaper event waits at most three slots for activations and table
+  commands and then takes the next slot, and the activation it passes over
+  waits in the node scheduler's FIFOs. Activations of strict work have a
+  FIFO of their own ahead of the others. When strict activations alone
+  arrive in nearly every slot with returns due, that FIFO holds up to six,
+  so a strict packet can wait about 14 cycles more than when activations
+  went first, and the strict-wait bound can be missed in that case.
+- When activations and shaper events together need more than one slot of
+  the insertion channel per slot (most descriptors make a queue non-empty
+  and returns come at a quarter of the slot rate or more), intake is held
+  for one slot in four and the block takes 150 M descriptors per second,
+  below the throughput target of one per slot. The target's own traffic,
+  with every queue backlogged, raises few activations. Each held slot also
+  moves the admission slot of the descriptors behind it by one slot.
+- Table commands at the node scheduler wait behind activations, so a table
+  command has no bound on its wait while an activation arrives in every
+  slot, as before.
 - The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
   leaves every stored step rate as it is, so software rewrites every rate
   after it.
 - The CIR bucket is charged in the excess tier too, and is held at −1 MB
   (less one packet) at worst. A node that has sent far above its CIR returns
   to the committed tier only after that debt is refilled.
-- ``tu_node_list`` is past the 600-line split, with 638 non-blank,
-  non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
+- ``tu_node_list`` has 593 non-blank, non-comment lines ahead of its
+  assertions, after its merged views moved to ``tu_node_view``, and
+  ``tu_shaper_level`` has 583, so both are close to the 600-line split.
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.
@@ -370,62 +403,28 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` on a clean clone took 2,824 s (47 minutes) and 9,149 CPU
-  seconds on an 8-core, 24 GiB machine that was also running layouts, proofs
-  and other builds (load 9 to 25). Every target passed except ``mutants``,
-  where ``m40`` survived (it is killed on the present tree). The same 8 cores alone should take about 25 minutes,
-  but that has not been shown, and no run was made on 2 cores. From the CPU
-  seconds, with the time the undecided proof of ``formal-qm`` spends in a
-  solver that ``time`` does not count, we expect about 85 minutes there.
-  In that run ``build-top`` took 1,042 s, ``test-top`` 1,662 s, ``mutants``
-  1,777 s and ``formal-qm`` 1,124 s of wall time (``make times``). On 8
-  cores the end is set by the top-level build, whose longest C++ file (the
-  test program, one coroutine of about 86,000 lines) takes about 400 s
-  alone, and then by the mutants and ``formal-qm``, whose undecided proof
-  runs to its 600 s limit. The stages were also timed one at a time with
-  ``JOBS=2`` on the same loaded machine:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Stage
-       - Wall (s)
-       - CPU (s)
-     * - top-level bench build with coverage (``make COVERAGE=1 JOBS=2 build-top``)
-       - 576
-       - 698
-     * - nine unit bench builds with coverage
-       - 797
-       - 1,345
-     * - 55 top-level tests, each alone (``test-top``)
-       - 2,532
-       - 1,965
-     * - the longest top-level test, ``shape_idle_wrap``
-       - 637
-       - 514
-     * - nine unit bench runs (``test-shaper`` 654 and 625 of them)
-       - 757
-       - 726
-     * - wheel bench build and run (``test-wheel``)
-       - 93
-       - 113
-     * - ``formal-qm``
-       - 758
-       - about 750, of which 600 in the undecided proof
-     * - ``formal-batch`` and ``formal-fifo``
-       - 50
-       - 49
-     * - ``mutants``, the 38 rows run on a unit bench one at a time, with
-         the 9 baselines that built their benches (660 CPU seconds)
-       - 1,505
-       - 1,609
-     * - ``mutants`` row ``m13`` on the top-level bench, with its baseline
-       - 34
-       - 32
-     * - ``mutants`` rows with an eqy proof (``m31`` 271 s of it)
-       - 332
-       - about 330
-
+- ``.ci/run`` has not been run on a clean clone since the build changes of
+  the README (Build and test), on 8 cores or on 2. The last clean-clone run,
+  on the tree before them, took 2,824 s (47 minutes) and 9,149 CPU seconds
+  on 8 cores at a load of 9 to 25, with every target passing except
+  ``mutants`` (``m40`` survived there, and is killed on the present tree).
+  Its end was set by the top-level bench build, whose test program was one
+  C++ function of about 95,000 lines that took about 400 s to compile alone.
+- The stage times in the README were measured one stage at a time with
+  ``JOBS=2`` on the shared 8-core machine at a load of 6 to 13, beside a
+  full-size synthesis and other builds. The totals there (about 27 minutes
+  on 8 cores and 80 on 2) are estimates from those times, not measurements,
+  and ``mutants`` was not timed again. The three top-level tests added
+  since (``shape_excess_committed``, ``shape_return_activations`` and
+  ``batch_shaper_crowded``) were not in the measured ``test-top``. The 8-core
+  estimate leaves little margin under the 30-minute target.
+- Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
+  ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
+  takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
+  one other top-level test. The whole shaper bench took 1,782 CPU seconds in
+  one process, against 625 in the earlier measurement, and the 60 top-level
+  tests 4,022 against 1,965 for 55. On 2 cores the top-level tests alone take
+  about 4,000 s of one core.
 - The queue-manager proof at the 16 descriptors of the requirements takes
   1,852 s (1,807 s CPU), so it runs outside CI in ``make formal-qm-long``.
   CI proves the same properties at 4 descriptors and the free list alone at
@@ -449,15 +448,6 @@ Verification gaps
   head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
   pop record loses its node. That case has not been reproduced from reset,
   and the proof has not been run without the hold.
-- The proof of the node list engine (``make formal-node``, task ``prove``)
-  leaves ``flag_queue_room`` out, because no bound on the flag queue that
-  the induction could carry was found. With it, the step at depth 3 starts
-  from a queue with all eight entries taken. The queue holds at most two
-  bits per slot from three sources (a stale pop at three free entries, and
-  squashes that drain only at their own list apply two slots later), so
-  three PIR squashes in a row right after a stale pop, with an insertion in
-  every phase 0, look able to fill it. No run has shown that, and
-  ``a_queue_room`` in ``tu_node_flags`` checks it in every simulation.
 - Before this release the bounded check read the sources with
   ``SYNTHESIS`` defined, so it checked only the harness assertions and none
   of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.
