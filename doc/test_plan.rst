@@ -530,10 +530,11 @@ Tests
        written, and each return within the return lateness of 64 returns
        due, one step, the node scheduler's 6 cycles for the return and for
        each return due, the 800 cycles the interface allows for a crowded
-       wheel and 48 cycles, from the later of the refill and the fall of
-       busy. A written node takes 8,192 cycles and one cycle for each wait
-       of the crowd more, from the later of its new refill and the fall of
-       busy. No shaper is overdrawn
+       wheel, 48 cycles and the 16,400 cycles by which a write of a waiting
+       node can delay the other returns of its level, from the later of the
+       refill and the fall of busy. A written node may instead return up to
+       155,700 + 24 + 2 × 64 cycles after the fall of busy, plus one cycle
+       for each wait of the crowd. No shaper is overdrawn
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent

@@ -16,6 +16,8 @@ localparam longint CrowdTarget = 48;  // waits that must end in one window
 localparam int CrowdRounds = 4;
 localparam longint CrowdWheelCycles = 800;  // added at subscriber level past 29 waits per window
 localparam longint CrowdCommitLead = 300;  // BATCH_CMD write ahead of the common refill
+localparam longint CrowdBatchRewrite = 155_700;  // W of a subscriber shaper entry in a batch
+localparam longint CrowdOtherDelay = 16_400;  // a write can delay the other returns of its level
 
 typedef struct {
   longint departure[CrowdCount];
@@ -98,13 +100,14 @@ endfunction
 
 // Waits for the 64 B packet of every subscriber of the crowd, judging each
 // return from its refill, or from the fall of busy for a return due inside
-// the commit. A written node may also take the rewrite allowance.
+// the commit. A written node may also take the rewrite allowance of a batch
+// entry, and the write may delay the other returns of the level.
 task automatic crowd_returns(tu_env env, crowd_round_t round, longint busy_fall,
                              bit written[CrowdCount], longint write_cycle,
                              longint written_due[CrowdCount]);
   longint sent_mark[CrowdCount];
   longint returned[CrowdCount];
-  longint limit = env.cycle + 40_000;
+  longint limit = env.cycle + CrowdBatchRewrite + 10_000;
   longint worst = 0;
   longint worst_written = 0;
   longint records = 0;
@@ -140,10 +143,11 @@ task automatic crowd_returns(tu_env env, crowd_round_t round, longint busy_fall,
     end
     if (due < 0) continue;
     from = due > busy_fall ? due : busy_fall;
-    limit_cycle = from + crowd_return_bound();
+    limit_cycle = from + crowd_return_bound() + CrowdOtherDelay;
     if (written[i]) begin
-      from = due > write_cycle ? due : write_cycle;
-      limit_cycle = from + 8192 + crowd_return_bound() + records;
+      longint rewrite_limit = write_cycle + CrowdBatchRewrite + 24 + 2 * longint'(CrowdCount) +
+          records;
+      if (rewrite_limit > limit_cycle) limit_cycle = rewrite_limit;
       if (returned[i] - from > worst_written) worst_written = returned[i] - from;
     end else if (returned[i] - from > worst) worst = returned[i] - from;
     if (returned[i] > limit_cycle)
@@ -151,8 +155,9 @@ task automatic crowd_returns(tu_env env, crowd_round_t round, longint busy_fall,
                           CrowdFirst + i, written[i] ? " (written)" : "", returned[i] - from,
                           from, limit_cycle - from));
   end
-  $display("RESULT batch_shaper_crowded_returns worst %0d cycles after the later of the refill and the fall of busy (limit %0d), written nodes worst %0d after the later of the refill and the commit (limit %0d)", worst,
-           crowd_return_bound(), worst_written, 8192 + crowd_return_bound() + records);
+  $display("RESULT batch_shaper_crowded_returns worst %0d cycles after the later of the refill and the fall of busy (limit %0d), written nodes worst %0d (limit %0d from the fall of busy)", worst,
+           crowd_return_bound() + CrowdOtherDelay, worst_written,
+           CrowdBatchRewrite + 24 + 2 * longint'(CrowdCount) + records);
 endtask
 
 task automatic test_batch_shaper_crowded(tu_env env);
