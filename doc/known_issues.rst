@@ -55,16 +55,16 @@ with the state seed of ``make test-top``.
   node scheduler holds insertions during a commit: 200 commits, 166 written,
   34 refused, none with result 2, and 108 with a return due inside the
   commit (the coverage build of ``make ci``).
-- ``batch_shaper_crowded`` hangs. Subscribers 512 to 575 at a 10 Gb/s PIR
-  with a 1,500 B burst are spent so that all 64 waits end in one 4-step
-  window, and a batch of eight shaper entries of eight of them is committed
-  300 cycles before that window, with random traffic on ports 8 to 15.
-  ``BATCH_STATUS.busy`` then stays high for the whole 100,000 cycles the
-  testbench waits, against a bound of 1,256, and none of the 64 returns is
-  made. On the tree before the intake hold the same happened with only 21
-  waits in the window. This matches the shaper entry's wait for eight free
-  event FIFO entries (design review H4), which returns held by the commit
-  keep full.
+- ``batch_shaper_crowded`` passes since shaper entries of a batch wait for
+  no wheel walk or event room. Subscribers 512 to 575 at a 10 Gb/s PIR with
+  a 1,500 B burst are spent so that all 64 waits end in one 4-step window,
+  and a batch of eight shaper entries of eight of them is committed 300
+  cycles before that window under random traffic on ports 8 to 15.
+  ``BATCH_STATUS.busy`` falls after 543 cycles (bound 1,256), the other
+  returns come at worst 290 cycles after the later of their refill and the
+  fall of busy, and the written nodes at worst 216. Before that change the
+  commit never ended and none of the 64 returns was made, also with only 21
+  waits in the window.
 - ``shape_spent_writes`` passes on this tree. The idle subscriber 40 and
   group 7, each waiting on the wheel after a PIR spend, are moved with
   result 0 and leave from their new group and port 14 and 20 cycles after
@@ -191,7 +191,7 @@ Configuration and statistics
   ``batch_hold`` is high, and activations from its 28th cycle
   (``test-node`` case ``batch_hold_return``). At the top level
   ``batch_shaper_crowded`` makes 64 wheel returns fall due inside one
-  commit, which then never ends (see above), and the batch moves of
+  commit, and the batch moves of
   ``shape_spent_writes`` meet one return each. No top-level test makes a
   pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the
@@ -475,7 +475,8 @@ Verification gaps
   29 waits in a 4-step window the interface adds 800 cycles and refers to
   the microarchitecture notes for the rest (records armed, late pushes and
   out-of-turn walks), and ``batch_shaper_crowded`` allows the 800 cycles
-  only. A map write of a waiting node may also be refused for a stale entry
+  only, with the 16,400 cycles by which a write of a waiting node may delay
+  the other returns of its level. A map write of a waiting node may also be refused for a stale entry
   after a decision refused for its PIR or served from the second place of
   its list, neither of which the pins show, so ``shape_spent_writes``
   requires result 0 only of a node that is alone in its parent's lists.

@@ -483,8 +483,9 @@ Tests
        model's bucket allows and within the return lateness of four entries
        due, the node scheduler's 6 cycles for each of them and for the
        return, and 48 cycles, counted from the refill (from the fall of busy
-       for a return due inside a commit), with 8,192 cycles more after a
-       rate write. In
+       for a return due inside a commit). After a rate write the departure
+       may instead come up to W + 24 + 2 × 4 + 48 cycles after the write
+       began, with W 24,600 cycles at subscriber and 3,100 at group level. In
        the timed moves a group that surely waited through the command (its
        refill step starts after the command is done, or 16 cycles after the
        ``BATCH_CMD`` write) must be moved. Otherwise result 0 and result 2
@@ -2221,8 +2222,10 @@ rework and have not been repeated.
    * - ``shape_spent_writes`` departures that end a wait after a map write,
        after a rate raise, after a rate cut and after a batch move, from the
        refill (for a rate write, the latest refill that the write allows)
-     - 118, 118, 8,310, 8,310 and 118 cycles
-     - 14, 20, 17, −70 and 19 cycles
+     - 118, 118, 161, 118 and 118 cycles after the refill (for the rate
+       writes the later of the return bound and W + 24 + 2 × 4 + 48 cycles
+       after the write began)
+     - 14, 20, 17, −70 and 19 cycles after the refill
      - ``make test-top``
    * - ``shape_spent_writes`` moves of a listed group, single and batch
      - result 2, and batch result 1 with code 2
@@ -2259,8 +2262,15 @@ rework and have not been repeated.
    * - ``batch_shaper_crowded`` waits that end in one 4-step window, and
        busy time of the commit
      - 48 or more, and 1,256 cycles
-     - 64 of 64, and busy for the whole 100,000 cycles the testbench waits,
-       with none of the 64 returns made (fails)
+     - 64 of 64, and 543 cycles (before shaper entries of a batch stopped
+       waiting for the wheel walk and event room, busy for the whole 100,000
+       cycles the testbench waits, with none of the 64 returns made)
+     - ``make test-top``
+   * - ``batch_shaper_crowded`` latest return after the later of the refill
+       and the fall of busy, for the other subscribers and for the written
+       ones
+     - 17,798 cycles, and 155,916 cycles from the fall of busy
+     - 290 and 216 cycles
      - ``make test-top``
    * - ``reset_on_wheel`` shaper entries at their reset value after a reset
        with 32 subscribers on the wheel, and subscribers silent after it

@@ -51,6 +51,20 @@ function automatic longint spent_return_bound(int entries_due);
   return shape_return_lateness(entries_due) + 6 * (1 + longint'(entries_due)) + ShapePickCycles;
 endfunction
 
+// Latest departure of a node written while it waits: within the return
+// bound of its due step, or W + 24 + 2 x n cycles after the TABLE_CMD write
+// with W of its level, whichever is later, and the pick.
+localparam longint SubscriberRewriteCycles = 24_600;
+localparam longint GroupRewriteCycles = 3100;
+
+function automatic longint spent_rewrite_limit(longint due_cycle, longint command_cycle,
+                                               longint rewrite_cycles, int entries_due);
+  longint by_due = due_cycle + spent_return_bound(entries_due);
+  longint by_write = command_cycle + rewrite_cycles + 24 + 2 * longint'(entries_due) +
+      ShapePickCycles;
+  return by_due > by_write ? by_due : by_write;
+endfunction
+
 // Offsets of a race trial's TABLE_CMD or BATCH_CMD write from the refill, in
 // cycles. A command takes effect at some point of its first 80 cycles.
 localparam int RaceOffsets[26] = '{
@@ -219,6 +233,7 @@ task automatic test_shape_spent_writes(tu_env env);
   longint departure_cycle;
   real shortfall;
   int target;
+  longint write_start;
   int position;
   int code;
   bit slverr;
@@ -281,16 +296,17 @@ task automatic test_shape_spent_writes(tu_env env);
   // GROUP RATE RAISED WHILE IT WAITS
   // The second packet spent the group again. At the new rate the shortfall
   // refills in about 3,000 cycles, and a node written while it waits may
-  // return up to 8,192 cycles later than the bound.
+  // return up to the rewrite allowance of its level later than the bound.
   env.wait_cycles(200);
   if (!env.model.shaper.surely_waiting(group_node, env.cycle + 600))
     env.error("the group does not wait on the wheel before its rate change");
   shortfall = -env.model.shaper.pir_now(group_node, env.cycle);
+  write_start = env.cycle;
   shape_set(env, group_node, tu_model_pkg::OpenRateBps, FastRate, tu_model_pkg::OpenBurstBytes,
             Burst);
   change_cycle = env.cycle;
   due_cycle = change_cycle + longint'(shortfall / tu_model_pkg::bytes_per_cycle(FastRate));
-  limit_cycle = due_cycle + 8192 + spent_return_bound(EntriesDue);
+  limit_cycle = spent_rewrite_limit(due_cycle, write_start, GroupRewriteCycles, EntriesDue);
   spent_wait_departures(env, group_node, sent_before, 3, limit_cycle + 1000, departure_cycle);
   spent_judge(env, "group_raised", departure_cycle, due_cycle, limit_cycle);
   env.drain(20_000);
@@ -320,7 +336,7 @@ task automatic test_shape_spent_writes(tu_env env);
   shape_set(env, subscriber_node, tu_model_pkg::OpenRateBps, SlowRate,
             tu_model_pkg::OpenBurstBytes, Burst);
   due_cycle = change_cycle + longint'(shortfall / tu_model_pkg::bytes_per_cycle(SlowRate));
-  limit_cycle = due_cycle + 8192 + spent_return_bound(EntriesDue);
+  limit_cycle = spent_rewrite_limit(due_cycle, change_cycle, SubscriberRewriteCycles, EntriesDue);
   spent_wait_departures(env, subscriber_node, sent_before, 2, limit_cycle + 1000,
                         departure_cycle);
   spent_judge(env, "subscriber_lowered", departure_cycle, due_cycle, limit_cycle);
