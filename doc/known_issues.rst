@@ -65,6 +65,17 @@ with the state seed of ``make test-top``.
   waits in the window. This matches the shaper entry's wait for eight free
   event FIFO entries (design review H4), which returns held by the commit
   keep full.
+- ``throughput_shaped`` fails since shaper events get a bounded share of
+  the node scheduler's insertion channel. Its enqueue rate is just under its
+  limit of 0.999 per 2 cycles (printed as 0.999) and the dequeue rate is
+  1.000, with 0.0458 spends per departure (``make test-top``, the test run
+  with ``shape_spent_writes`` on the merged tree). Nearly every beat of its
+  trains makes a queue non-empty, so a return is often passed over in three
+  slots and taken ahead of a waiting activation, and with three or more
+  activations waiting the node scheduler holds intake for one slot. The
+  test gave 1.000 before the change. A higher threshold for the hold, with
+  deeper activation FIFOs, would hold intake less often, and has not been
+  tried.
 - ``shape_spent_writes`` passes on this tree. The idle subscriber 40 and
   group 7, each waiting on the wheel after a PIR spend, are moved with
   result 0 and leave from their new group and port 14 and 20 cycles after

@@ -2208,8 +2208,10 @@ rework and have not been repeated.
    * - ``throughput_shaped``, every subscriber at 41.0 Mb/s with a 1,500 B
        burst
      - 1 enqueue and 1 dequeue per 2 cycles
-     - 1.000 and 1.000, with 6,983 departures that left a bucket spent in
-       the window (0.0436 per departure, 0.0130 to 0.0773 by quarter)
+     - 0.999 (under the limit of 0.999, fails) and 1.000, with 7,323
+       departures that left a bucket spent in the window (0.0458 per
+       departure, 0.0131 to 0.0838 by quarter). Before the event share of
+       the insertion channel, 1.000 and 1.000
      - ``make test-top``
    * - ``shape_spent_writes`` moves of a subscriber and of a group that
        wait on the wheel, by single writes and by a batch
