@@ -274,6 +274,15 @@ Decision pipeline
   The fallback has not been synthesized, and the formal harness of the list
   engine runs at subscriber level, where the excess view is not built, so
   the fallback is checked only by the node bench and its assertions.
+- ``throughput_shaped`` failed in a ``make test-top`` run without coverage
+  on the tree that merged the excess fallback with the insertion channel
+  changes. The enqueue rate was below 0.999 per 2 cycles (printed as
+  0.999) and the dequeue rate 1.000, with no other error. The same RTL
+  passed the test in a coverage build, whose random initial state differs,
+  at 1.000 and 1.000. Every subscriber of the test has CIR equal to PIR and
+  every group is open, so no excess list holds work and the fallback is
+  never taken there. The node bench cases with only committed work printed
+  the same figures with and without the fallback. The cause is not traced.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
