@@ -279,10 +279,14 @@ Decision pipeline
   changes. The enqueue rate was below 0.999 per 2 cycles (printed as
   0.999) and the dequeue rate 1.000, with no other error. The same RTL
   passed the test in a coverage build, whose random initial state differs,
-  at 1.000 and 1.000. Every subscriber of the test has CIR equal to PIR and
-  every group is open, so no excess list holds work and the fallback is
-  never taken there. The node bench cases with only committed work printed
-  the same figures with and without the fallback. The cause is not traced.
+  at 1.000 and 1.000. The binary of ``make test-top`` run alone with state
+  seeds 4099, 4100 and 4101 failed, passed and failed, each time with the
+  enqueue rate printed as 0.999 and the dequeue rate as 1.000, so the
+  enqueue rate sits at the test's limit. Every subscriber of the test has
+  CIR equal to PIR and every group is open, so no excess list holds work
+  and the fallback is never taken there. The node bench cases with only
+  committed work printed the same figures with and without the fallback.
+  The cause is not traced.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
