@@ -317,7 +317,8 @@ Decision pipeline
   CIR equal to PIR and every group is open, so no excess list holds work
   and the fallback is never taken there. The node bench cases with only
   committed work printed the same figures with and without the fallback.
-  The cause is not traced.
+  The intake holds of the insertion channel's event share are the likely
+  cause (see ``throughput_shaped`` under the failing tests).
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
