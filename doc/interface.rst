@@ -530,17 +530,32 @@ Tiers and returns
   that does.
 
 Return lateness
-  A return is late by at most 24 + 2 × n cycles after the start of its due
-  step, where n counts the returns of both levels due at or before that
-  step and not yet made. The bound holds when the node scheduler accepts a
-  shaper event in every slot. Each slot in which it takes an activation or a
-  table command instead, each table command of the level and each refresh
-  of the level adds 2 cycles. The bound also needs the waits of a level to
-  be spread, with at most 29 of them ending in any 4-step window and none
-  longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at
-  subscriber level and 128 at group level, plus the cycles that the
-  microarchitecture notes list under Shaper engine, Return lateness. A
-  return is never before its due step. A node due back within 8 steps of
+  A PIR return is late by at most 24 + 2 × n cycles after the start of its
+  due step. Here n counts the returns of both levels due at or before that
+  step and not yet made, and counts once more each node of the same level
+  that waits for PIR at that step with its due step more than 32,768 steps
+  after the start of its wait. The bound holds when the node scheduler
+  accepts a shaper event in every slot. Each slot in which it takes an
+  activation or a table command instead, each table command of the level
+  and each refresh of the level adds 2 cycles. A table write of a node of
+  the level adds 2 cycles more for each of its buckets that is spent (PIR
+  waiting, CIR in the excess tier). The bound also needs the waits of a
+  level to be spread, with at most 29 of them ending in any 4-step window
+  and none longer than 16,128 steps. Otherwise the wheel can add up to 800
+  cycles at subscriber level and 128 at group level, plus the cycles that
+  the microarchitecture notes list under Shaper engine, Return lateness.
+
+  A CIR return is made only while no PIR return of its level is ready, so
+  it is late by at most 24 + 2 × (n + m + e) cycles, plus the same
+  additions. Here n is counted as above, m counts the PIR returns of its
+  level made after its due step and before it, and e counts the other nodes
+  of its level in the excess tier at its due step. This holds for a node
+  with no packet queued below it from its due step until the return. A
+  decision through a node in the excess tier that meets the examination of
+  its CIR bucket makes the shaper examine it again later, so a node that
+  keeps sending can stay in the excess tier until it stops.
+
+  A return is never before its due step. A node due back within 8 steps of
   its spend, with nothing else due, is therefore back within 24 cycles of
   its bucket turning positive.
 
