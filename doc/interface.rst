@@ -545,15 +545,15 @@ Return lateness
   cycles at subscriber level and 128 at group level, plus the cycles that
   the microarchitecture notes list under Shaper engine, Return lateness.
 
-  A CIR return is made only while no PIR return of its level is ready, so
-  it is late by at most 24 + 2 × (n + m + e) cycles, plus the same
-  additions. Here n is counted as above, m counts the PIR returns of its
-  level made after its due step and before it, and e counts the other nodes
-  of its level in the excess tier at its due step. This holds for a node
-  with no packet queued below it from its due step until the return. A
-  decision through a node in the excess tier that meets the examination of
-  its CIR bucket makes the shaper examine it again later, so a node that
-  keeps sending can stay in the excess tier until it stops.
+  A CIR return gives way to the PIR returns of its level, so it is late by
+  at most 24 + 2 × (n + p + e) cycles, plus the same additions. Here n is
+  counted as above, p counts the PIR returns of its level due after its due
+  step and no later than the step in which it is made, and e counts the
+  other nodes of its level whose CIR bucket is spent at its due step. This
+  holds for a node with no packet queued below it from its due step until
+  the return. A decision through a node in the excess tier that meets the
+  examination of its CIR bucket makes the shaper examine it again later, so
+  a node that keeps sending can stay in the excess tier until it stops.
 
   A return is never before its due step. A node due back within 8 steps of
   its spend, with nothing else due, is therefore back within 24 cycles of

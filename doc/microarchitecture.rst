@@ -1412,48 +1412,66 @@ Short-wait list
   A record due less than 8 steps after the current step goes into the
   ``tu_shaper_short`` list of its level, 32 entries of record and due step
   (``ShaperShortEntries``). Every cycle the list compares each due step with
-  the op time of the next service op. An entry is ready when its due step is
-  at or before that time, or more than 8 steps after it. No record in the
-  list is due that far ahead, so such a due step has in fact passed by more
-  than half the wrap of the step count (2^19 steps), which a long stall of
-  the event intake can cause. An entry that has been ready stays ready until
-  it is taken, whatever its compare gives later. These two rules are the
-  list's overdue bit, and they need no state beyond the ready flags that the
-  age order keeps anyway.
+  the op time of the next service op and registers the result as the
+  entry's ready flag. An entry is ready when its due step is at or before
+  that time, or more than 8 steps after it. No record in the list is due
+  that far ahead, so such a due step has in fact passed by more than half
+  the wrap of the step count (2^19 steps), which a long stall of the event
+  intake can cause. An entry that has been ready stays ready until it is
+  taken, whatever its compare gives later. These two rules are the list's
+  overdue bit, and they need no state beyond the ready flags. A push whose
+  due step has passed sets its ready flag as it is written, so a late push
+  can be taken in the next cycle.
 
-  Ready PIR records are offered ahead of ready CIR records. The node of a
-  PIR record is in no list and takes no charge, so its visit returns the
-  node unless the wait was capped or a table write changed the rate. The
-  node of a CIR record can still be sent in the excess tier, and its visit
-  often finds the bucket not positive again. Offering PIR records first
-  keeps those visits off the path of the PIR returns. Within each kind,
-  ready entries are offered in the order in which they became ready, and
-  entries that became ready in the same cycle by index. An age matrix of
-  one bit per pair of entries keeps that order. When an entry turns ready,
-  its row and column are written so that it is younger than every entry
-  already ready. The pick reads only flops when an entry of the kind it
-  takes was ready in the cycle before, and the compares of the cycle decide
-  otherwise. A record that entered the list before its due step therefore
-  leaves in due order within its kind. A late push that is already ready
-  on entry goes behind the entries ready before it.
+  The pick reads only the ready flags and the age matrix, never the
+  compares of its own cycle. The step count changes at the start of a
+  phase-1 cycle (``now_changes_in_phase_one``), so the flags of the entries
+  that a new step makes ready are registered in time for the service op of
+  the next phase 0. Ready PIR records are taken ahead of ready CIR records.
+  The node of a PIR record is in no list and takes no charge, so its visit
+  returns the node unless the wait was capped or a table write changed the
+  rate. The node of a CIR record can still be sent in the excess tier, and
+  its visit often finds the bucket not positive again. Taking PIR records
+  first keeps those visits off the path of the PIR returns. Within each
+  kind, ready entries are taken in the order in which they became ready,
+  and entries that became ready in the same cycle by index. An age matrix
+  of one bit per pair of entries keeps that order. When an entry turns
+  ready, its row and column are written so that it is younger than every
+  entry already ready. A record that entered the list before its due step
+  therefore leaves in due order within its kind. A late push goes behind
+  the entries ready before it.
 
   The list takes an arm push and a move from the wheel in the same cycle,
   into its lowest and its highest free entry, so an arm push holds a move
-  only while the list has a single free entry. When the list is full, a
-  push can take the place of an entry that is not ready and is due later
-  than the push. An arm push of a PIR record can also take the place of a
-  ready CIR record. The entry given up goes back to the wheel through the
-  arm's push port of the wheel, as a late push into the scanner's slot
-  when its due slot has been reached, and the scanner walks it again after
-  its current walk. An arm push is placed at once, because the arm cannot
-  wait, and its record goes to the wheel when no entry can be given up. A
-  move takes a place in the cycle after the one in which it was offered and
-  held, so that the choice reads only flops, and only in a cycle in which
-  the arm sends nothing to the wheel. A move replaces only a later due
-  step, and the arm's own records are not offered by the arm again, so the
-  exchanges end. A record due at D therefore never waits on the wheel
-  behind entries of the list that are due later. For the wheel, a record
-  given back counts as a record armed onto it.
+  only while the list has a single free entry. A full list exchanges
+  entries as follows, and a record that it gives up goes into a one-record
+  give-back register of ``tu_shaper_returns``. The register sends it to the
+  wheel through the arm's push port in the next cycle in which the arm
+  sends nothing to the wheel, as a late push into the scanner's slot when
+  its due slot has been reached. The scanner walks it again after its
+  current walk.
+
+  - An arm push takes the place of an entry that is not ready and is due
+    later than the push, or, for a PIR record, of any CIR entry, while the
+    give-back register is empty. Otherwise its record goes to the wheel,
+    because the arm cannot wait.
+  - A move takes the place of an entry that is not ready and is due later
+    than the move, of any kind for a PIR record and a CIR entry for a CIR
+    record. The entry is chosen in the cycle in which the move is first
+    offered and held, so that the choice reads only flops, and the exchange
+    is made in the next cycle.
+  - A move that finds no such entry is taken into the give-back register
+    itself, so the walk goes on to the records behind it in its slot.
+  - A move waits only while the give-back register is full and does not
+    empty in that cycle.
+
+  Exchanges replace a later due step with an earlier one, apart from a PIR
+  arm push over a CIR entry, which each arm push makes at most once, so
+  they end. A record due at D therefore never waits on the wheel behind
+  records of its slot or entries of the list that are due later. A record
+  given back is a late push for the wheel, and the scanner walks its slot
+  again, so a full list costs scanner cycles that the wheel's lag bound
+  excuses. The give-back register is reset.
 
   Service ops issue in this order: a table command, a refresh (one every
   64 slots at subscriber and group level, kept pending when it cannot
@@ -1663,19 +1681,20 @@ Return lateness
   its spend are. They read the node before its record can reach the list,
   and ``pir_visit_not_dropped`` asserts that no PIR visit is dropped.
 
-  A CIR record is visited only when no PIR record of its level is ready,
-  and then behind the CIR records that turned ready before it, at most one
-  for each other node of the level in the excess tier. Its return therefore
-  also waits for the PIR returns of its level made after its due step. A
-  CIR visit that a decision through its node meets is dropped, and the
-  record is armed again at once as the youngest, so a node that keeps being
-  sent in the excess tier can stay there until a visit falls between two
-  of its decisions. ``tu_shaper_short`` asserts that a ready PIR entry
-  issues within two cycles per PIR entry ready ahead of it, and a ready CIR
-  entry within two cycles per entry ready ahead of it or taken while it
-  waits, plus the slots lost to table commands, refreshes and a full event
-  queue. The shaper bench checks the end-to-end bound of each kind at every
-  return.
+  A CIR record is visited only in a slot in which no PIR record of its
+  level is ready, and then behind the CIR records that turned ready before
+  it. Those belong to other nodes of the level whose CIR bucket is spent,
+  listed or waiting for PIR, at most one record each. Its return therefore
+  also waits for the PIR returns of its level due after its own due step
+  and before its visit. A CIR visit that a decision through its node meets
+  is dropped, and the record is armed again at once as the youngest, so a
+  node that keeps being sent in the excess tier can stay there until a
+  visit falls between two of its decisions (known issues).
+  ``tu_shaper_short`` asserts that a ready PIR entry is taken within two
+  cycles per PIR entry ready ahead of it, and a ready CIR entry within two
+  cycles per entry ready ahead of it or taken while it waits, plus the
+  slots lost to table commands, refreshes and a full event queue. The
+  shaper bench checks the end-to-end bound of each kind at every return.
 
   The scanner is behind while s ≤ n. We call a cycle of that time excused
   when the scanner moves a record, is held by ``move_ready``, waits for the
@@ -1702,9 +1721,11 @@ Return lateness
   its due step.
 
   A record due earlier than an entry of a full short-wait list that is not
-  ready takes the place of that entry. It still waits on the wheel when
-  every entry is ready or due no later than itself, which takes more than
-  31 records due by its own step, and it then moves in at the next visit.
+  ready takes the place of that entry, and records ahead of it in the walk
+  that find no place are given back, so it does not wait behind them. It
+  still waits when every entry is ready or due no later than itself, and
+  it then moves in after the next visit, on its walk or on the scanner's
+  next walk of its slot.
 
 Events
   Each op's events go into the level's 32-entry FIFO (``ShaperEventDepth``,
