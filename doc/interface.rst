@@ -537,9 +537,11 @@ Return lateness
   after the start of its wait. The bound holds when the node scheduler
   accepts a shaper event in every slot. Each slot in which it takes an
   activation or a table command instead, each table command of the level
-  and each refresh of the level adds 2 cycles. A table write of a node of
-  the level adds 2 cycles more for each of its buckets that is spent (PIR
-  waiting, CIR in the excess tier). The bound also needs the waits of a
+  and each refresh of the level adds 2 cycles. The refresh sweep of a level
+  takes one service slot in every 128 cycles, so refreshes add at most
+  2 × (⌊t / 128⌋ + 1) cycles to a return made t cycles after the start of
+  its due step. A table write of a node of the level adds 2 cycles more for
+  each of its buckets that is spent (PIR waiting, CIR in the excess tier). The bound also needs the waits of a
   level to be spread, with at most 29 of them ending in any 4-step window
   and none longer than 16,128 steps. Otherwise the wheel can add up to 800
   cycles at subscriber level and 128 at group level, plus the cycles that

@@ -280,8 +280,10 @@ Shaper engine
   with the squash of the decision ahead selecting the answer) have not been
   timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
   multiply and a compare in one cycle), the 32-entry compare and age pick of
-  ``tu_shaper_short`` and the wheel walk, which drives the word RAM's read
-  address from its own read data in one cycle.
+  ``tu_shaper_short``, its exchange of a move, which takes the due step read
+  from the wheel's word RAM through 32 compares to the move handshake in
+  one cycle, and the wheel walk, which drives the word RAM's read address
+  from its own read data in one cycle.
 - A shaper table command holds its node for about 14 cycles. Decisions
   through it are refused at port level in that time, which squashes the
   younger decisions of the whole port.
@@ -293,8 +295,13 @@ Shaper engine
 - A refresh or wheel visit is dropped while a decision touches the node, and
   a dropped visit is armed again at once in the short-wait list. The CIR
   record of a node in excess that is sent in every two or three slots is
-  then retried in every free service slot of its level, and its CIR return
-  waits until a visit falls between two of its decisions.
+  then retried in every free CIR slot of its level, and its CIR return
+  waits until a visit falls between two of its decisions. The interface
+  states this and bounds CIR returns only for a node with no packet queued
+  below it. The fix would be to return the node from the decision's own
+  charge, which already gives the CIR bucket to the node scheduler, and
+  needs the node scheduler's list apply to move a node back to the
+  committed tier (short-wait list review L3).
 - Shaper events take the insertion channel only in slots without an
   activation or a table command, and nothing bounds how long that can last.
   While the channel takes no events, returns and shaper table commands wait
@@ -311,20 +318,20 @@ Shaper engine
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.
-- A record due earlier than every entry of a full short-wait list waits on
-  the wheel until an entry issues, so its return can be late with n = 0
-  (32 records due at the last step of a slot, then a spend of one step).
-  The walk compares slots, so records due later in the same slot fill the
-  list ahead of it (design review H2: X due at D behind 32 records due at
-  D + 1 to D + 3, about 80 cycles). Arm pushes also take the list ahead of
-  moves, and no term of the return bound counts the cycles in which they
-  hold a move. The list would have to give up its latest entry that is not
-  ready. No test covers these cases.
-- A visit that finds its bucket not positive takes a service slot and
-  returns nothing, and the return bound's n does not count it (design
-  review H3). A CIR record of a node charged again after it was armed, a
-  capped wait and a visit dropped for a decision all do this, so the bound
-  needs n to count ready records rather than returns. No test covers it.
+- A full short-wait list gives up an entry due later than a push and gives
+  back a move that finds none, so a record no longer waits behind later
+  records of its slot or of the list. Every record given up or given back
+  goes to the wheel as a late push, and the scanner walks its slot again,
+  so a list that stays full of records due in the next few steps makes the
+  scanner walk the same records several times. The wheel's lag bound
+  excuses those cycles. A move also waits while the arm sends a record to
+  the wheel in every cycle and the give-back register is full, which takes
+  an arm push to the wheel in both phases of every slot.
+- A CIR return gives way to the PIR returns of its level, so its bound
+  grows with the PIR returns due after it (the interface's p). A PIR return
+  still waits for one visit of each node of its level that waits longer
+  than 32,768 steps, and for the visits that a table write of a spent node
+  starts, which the interface counts.
 - A shaper entry of a shadow batch waits for the wheel's current walk and
   for 8 free event FIFO entries, and neither is in the batch bound of
   40 + 48 × n + 104 × s cycles (design review H4). A walk can take most of
@@ -333,9 +340,10 @@ Shaper engine
   from draining, so a shaper entry behind it would never issue. No test
   covers either case.
 - A stall of the node scheduler's event intake for 2^19 steps (4,194,304
-  cycles) wraps the wheel's slot compares and the short-wait list's step
-  compares, so ``scanner_not_ahead`` fires and the returns come about 4.2
-  million cycles late (design review H6). The interface states no limit on
+  cycles) wraps the wheel's slot compares, so ``scanner_not_ahead`` fires
+  and the returns come about 4.2 million cycles late (design review H6).
+  The short-wait list keeps a ready entry ready and reads a due step more
+  than 8 steps ahead as passed, so its own compares no longer wrap. The interface states no limit on
   the stall. No test covers it.
 - The out-of-turn walk after a rate write takes one cycle per record of the
   slot and starts when the current walk ends, so a record sharing its slot

@@ -1457,13 +1457,13 @@ Short-wait list
     because the arm cannot wait.
   - A move takes the place of an entry that is not ready and is due later
     than the move, of any kind for a PIR record and a CIR entry for a CIR
-    record. The entry is chosen in the cycle in which the move is first
-    offered and held, so that the choice reads only flops, and the exchange
-    is made in the next cycle.
+    record.
   - A move that finds no such entry is taken into the give-back register
     itself, so the walk goes on to the records behind it in its slot.
-  - A move waits only while the give-back register is full and does not
-    empty in that cycle.
+  - Either is done in the cycle in which the move is offered, so a walk
+    still moves one record per cycle. A move waits only while the
+    give-back register is full and does not empty in that cycle, or the
+    arm gives up an entry in that cycle.
 
   Exchanges replace a later due step with an earlier one, apart from a PIR
   arm push over a CIR entry, which each arm push makes at most once, so

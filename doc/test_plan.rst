@@ -1209,6 +1209,18 @@ at the step of every check. The bench checks, in every case:
        finds the record on the wheel, being moved or in the short-wait list
      - every return within the bound, and the wheel's assertion that it is
        sent an expiry only for a record on it
+   * - ``not_positive_visits``
+     - 24 subscribers with a 10 Gb/s CIR and an open PIR each charged once,
+       with the length that makes its CIR record due at one step D, and once
+       more, so that all 24 visits at D find the CIR bucket not positive,
+       then a subscriber at 10 Gb/s PIR charged so that it is due at D + 1
+     - the PIR return due at D + 1 within the bound, in which the 24 visits
+       are not returns
+
+A PIR return is checked against 24 + 2 × n cycles after its due step, with
+the allowances of the interface, and a CIR return against 24 + 2 × (n + p +
+e). The CIR bound is not checked for a node that sent a packet from its due
+step on, which the interface leaves unbounded.
 
 ``make test-shaper-rates`` runs ``rate_decades`` with the 64 subscribers at
 1 Mb/s and 64 kb/s in turn, for 120 million cycles (about 28 packets at
@@ -1297,6 +1309,41 @@ records left, the lag and lateness bounds) run in every case.
        entries 0 to 9 and 20 to 29 and 10 due at D + 1 in entries 10 to 19,
        one taken every other cycle
      - no record taken ahead of a ready record due earlier, all 30 taken
+   * - ``short_overdue``
+     - ``tu_shaper_short`` alone, a ready record not taken while the step
+       count moves on by 2^19 + 1,000 steps, then a push due 2^19 + 500
+       steps ago and one due 3 steps ahead
+     - the first two offered at once, the third only at its due step
+   * - ``full_list_ahead``
+     - ``tu_shaper_returns``, X due at D on the wheel while the arm fills the
+       list with 32 records due at D + 1 to D + 3
+     - every record taken within 2 + 2 × k cycles of its due step
+   * - ``walk_behind_held``
+     - 28 records due at D − 1, then X due at D armed first and 28 records
+       due at D + 3 after it into slot d
+     - as above
+   * - ``arm_into_full_list``
+     - the arm fills the list with 32 records due 7 steps ahead and then
+       pushes one due a step ahead
+     - as above
+   * - ``arm_run_moves``
+     - eight records due at D on the wheel, and 40 arm pushes due at D + 3 in
+       consecutive cycles from 6 cycles before the scanner takes their slot
+     - as above
+   * - ``pir_over_cir``
+     - the list full of 32 ready CIR records that are not taken, then a PIR
+       record armed with a one-step wait
+     - the PIR record within 2 + 2 × k cycles of its due step with k
+       counting only PIR records, every CIR record taken in the end
+
+The last five cases drive ``tu_shaper_returns`` (the arm, the list and the
+wheel) with records that the arm is told are due at once, so their stamp is
+the due step. The bench takes a ready record in every odd cycle, as the
+level's service slots do, while the step count changes in even cycles. k
+counts the records due no later than the record's own due step that were
+taken after that step began, which is the interface's n. Each of these five
+cases and ``short_overdue`` fails on the RTL before the short-wait list
+change.
 
 Formal proofs
 -------------
