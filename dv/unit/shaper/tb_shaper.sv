@@ -36,6 +36,7 @@ module tb_shaper;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
+  localparam int CappedWaitSteps = 32768;  // a longer PIR wait can cost a visit that returns nothing
   localparam int RewriteCycles = 8192;  // return allowance after a table command of a waiting node
   // Steps of stall and table counts kept for the allowance, 8,388,608 cycles. A return
   // due longer ago than that gets no allowance.
@@ -162,6 +163,7 @@ module tb_shaper;
   bit waiting[Nodes];  // PIR spent, no PirReturn yet
   bit excess[Nodes];  // CIR spent, no CirReturn yet
   longint pir_due[Nodes];  // first step of a positive PIR bucket while waiting
+  longint wait_start_step[Nodes];
   longint slack_cycles[Nodes];  // a table write can leave an older record on the wheel
   longint stale_until[Nodes];
   longint last_table_cycle[Nodes];
@@ -316,6 +318,7 @@ module tb_shaper;
       $display("trace %0d: wait at step %0d, waiting %0d", cycle, at_step, waiting[node]);
     if (waiting[node]) return;
     waiting[node] = 1'b1;
+    wait_start_step[node] = at_step;
     pir_due[node] = due_of(pir[node], stamp[node]);
     slack_cycles[node] = cycle < stale_until[node] ? RewriteCycles : 0;
     if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
@@ -383,12 +386,16 @@ module tb_shaper;
     return counted + 2 * (elapsed / 128 + 1);
   endfunction
 
-  // Returns of both levels due at or before a step and not yet made when it began.
+  // Returns of both levels due at or before a step and not yet made when it began, and
+  // once more each node of the same level whose PIR wait is long enough to be capped.
   function automatic longint returns_due_by(longint due_step, int self);
     longint count;
     count = 0;
     for (int n = 0; n < Waiters; n++) begin
       if (n == self) continue;
+      if (waiting[n] && (n < Subscribers) == (self < Subscribers) &&
+          pir_due[n] - wait_start_step[n] > CappedWaitSteps)
+        count++;
       if (waiting[n] && pir_due[n] <= due_step) count++;
       if (excess[n] && cir_due[n] <= due_step && !(waiting[n] && pir_due[n] <= due_step)) count++;
     end
@@ -940,6 +947,8 @@ module tb_shaper;
     // A waiting node is examined at once. One that stays waiting, and any wait that
     // begins within one revolution, may come back as late as one revolution after
     // the write.
+    // A write of a spent node expires its records, and each visit can return nothing.
+    if (node < Waiters) table_commands += longint'(waiting[node]) + longint'(excess[node]);
     if (node < Waiters) stale_until[node] = answer_cycle + RewriteCycles;
     last_table_cycle[node] = answer_cycle;
     if (node < Waiters && waiting[node]) begin
