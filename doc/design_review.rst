@@ -214,9 +214,23 @@ Cases found after the design landed, with the change that fixed them.
      - high
      - When S2 or S3 finds nothing to serve in a port's committed tier, S1
        takes the port's excess tier for the next four slots. The slot in
-       which S3 fails is still lost.
-     - ``test-node`` case ``excess_behind_committed``, known failing at 0.844
-       of the excess PIR
+       which S3 failed is now served by the excess fallback (F1 to F5
+       below).
+     - ``test-node`` case ``excess_behind_committed``, 1.0001 of the excess
+       PIR (0.844 before the fallback)
+   * - 20
+     - Stale pops are made while the flag queue has three free entries. With
+       an insertion commit in every phase 0 and list applies in the other
+       phases 1, three squashes for PIR in three slots in a row find the
+       queue filled by five stale pops and the first two squashes, and the
+       third wheel set is dropped. The node stays live while the shaper
+       holds it.
+     - high
+     - A stale pop needs four free entries, which leaves one for a squash in
+       every phase 1.
+     - the directed fill run of the node list harness, which stops on
+       ``a_queue_room`` with three free entries and passes with four (at
+       most 7 entries taken)
 
 Shaped-throughput change
 ------------------------
@@ -635,20 +649,31 @@ the hashed wheel alone.
        cycles fails. The planned hold of wheel returns during a commit would
        also stop the FIFO from draining, so a shaper entry would never issue.
      - high
-     - None yet. The hold is not built (B1), and the known issues carry both
-       cases.
-     - none
+     - A table command issues whatever the event FIFO holds and returns its
+       node only when the FIFO has room, leaving the return to the visit of
+       the expired record otherwise. Under ``batch_hold`` it waits only until
+       the wheel can take an expiry, and an expiry that finds both
+       out-of-turn walk entries taken queues no walk, so its record moves in
+       turn within a revolution, which the interface adds to W for batch
+       entries. The batch bound is unchanged (S1 to S6 below).
+     - ``test-shaper`` case ``batch_crowded_walk`` (walk held, no event taken,
+       three shaper writes under the hold), ``test-wheel`` case
+       ``batch_expiry``, ``make formal-batch``
    * - H6
      - The node scheduler takes no shaper event for 2^19 steps (4,194,304
        cycles). The scanner's signed 18-bit slot compares and the short-wait
        list's 20-bit step compares then wrap, ``scanner_not_ahead`` fires
        and returns come about 4.2 million cycles late.
      - medium
-     - The short-wait list keeps an entry ready once it has been ready and
-       reads a due step more than 8 steps ahead as passed. The wheel side is
-       open (known issues).
-     - ``test-wheel`` case ``short_overdue``, which fails on the list
-       before the change. The wheel side has no test
+     - The scanner keeps an overdue bit and marks the due steps set while it
+       is set, and the short-wait list keeps an entry ready once it has
+       been ready and reads a due step more than 8 steps ahead as passed
+       (Shaper engine, Overdue scanner and Short-wait list). Exact for a
+       stall below 2^20 steps, and a longer one is in the known issues.
+     - ``test-wheel`` cases ``long_stall`` (no record taken for 2^19 + 2^15
+       steps), which fires ``scanner_not_ahead`` on the RTL before the
+       change, and ``short_overdue``, which fails on the list before its
+       change
    * - H7
      - A rate write of a node whose record was in the short-wait list or the
        arm sent the expiry to the wheel too. The wheel wrote and read the
@@ -672,11 +697,13 @@ the hashed wheel alone.
        expired records, although the interface relaxes the bound only
        after writes.
      - medium
-     - Only a table write expires records now. The walk is not changed
-       (known issues), because it needs nearly every record of the level in
-       one slot.
+     - Only a table write expires records now. The walk is not changed,
+       because a list has one link per record. The interface states the
+       bound it meets as W, 24,600 cycles at subscriber level (three walks of
+       the level's records), and the delay a write gives other returns.
      - ``test-shaper`` cases ``wheel_reads`` (reads of a waiting node) and
-       ``rewrite_short_wait``. The crowded slot has no test
+       ``rewrite_short_wait``, ``test-wheel`` case ``crowded_rewrite`` (every
+       record in two slots, the written one last in its list)
    * - H9
      - The shaper bench gave a return due more than 8,192 steps before it was
        made an allowance of four times its lateness, so a return 65,536
@@ -782,3 +809,242 @@ the behavior, before the RTL was written.
      - ``test-wheel`` case ``pir_over_cir``, in which the CIR record given
        up comes back to a list that holds the PIR record, and
        ``arm_into_full_list``
+
+Map writes of waiting nodes and the insertion channel share
+-----------------------------------------------------------
+
+The change that lets a map write move a node that waits on the wheel, and
+that gives shaper events a bounded share of the node scheduler's insertion
+channel, was written into the microarchitecture and interface notes first
+and read by a reviewer who had no part in it. Each fault below was shown
+with a concrete case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - Port 0 keeps an event offered in every slot while other ports bring
+       an activation in three slots of four. Forced events leave up to six
+       activations queued, so a strict activation waits 14 cycles longer
+       and the strict wait of 48 cycles is lost.
+     - high
+     - Activations of strict work get a FIFO of their own, chosen from a
+       second copy of the strict masks, and go ahead of all but a forced
+       event. The case of strict activations alone in nearly every slot is
+       in the known issues.
+     - ``test-node`` case ``strict_behind_returns``
+   * - I2
+     - With most descriptors activating and returns at a quarter of the slot
+       rate, intake is held one slot in four, below one descriptor per
+       slot, and the held slots cannot be seen at the pins.
+     - medium
+     - None in the design, because the channel takes one operation per slot
+       and something must wait. The miss and its condition are in the known
+       issues, and the interface bounds the holds at one slot in any four
+       consecutive slots so that a model can bracket the admission slot.
+     - ``test-node`` case ``returns_behind_activations`` counts the holds
+       and checks their spacing. No test measures the throughput miss
+   * - I3
+     - Group G on the wheel is moved from port 0 to port 1 while its
+       subscriber X is parked on port 0's pause list. X waits for a release
+       of port 0, and the drain then reads port 1.
+     - medium
+     - A group-map write is also refused while the pause list of the
+       group's port holds a subscriber.
+     - ``test-node`` case ``parked_group_move``
+   * - I4
+     - The interface said a spent node has left its list, but a node pushed
+       back from the second place before its list apply, or squashed at S5
+       for its PIR, keeps an entry, and the write is refused.
+     - medium
+     - The interface lists every case in which an entry remains, and the
+       tree-map notes say when the list apply pops or unlinks a spent node.
+     - ``test-node`` case ``spent_map_stale_entry`` (an entry left by a
+       tier move)
+   * - I5
+     - A rate write that returns a waiting node at once puts an event ahead
+       of a due return that the bound does not count, a return due at the
+       start of a batch commit waits for the whole commit, and the text
+       still promised 24 cycles for a lone return.
+     - medium
+     - The activation and table-command term counts 6 cycles for each table
+       command of the level too, a return due in a commit is late by the
+       rest of the commit, and the 24 cycles hold only with no activation or
+       table command waiting.
+     - ``test-node`` cases ``returns_behind_activations`` (every event
+       within four slots) and ``batch_hold_return``
+   * - I6
+     - The shaper notes still put events behind every activation, the batch
+       drain counted nine slots, and the age of an event offered by two
+       levels in turn was not defined.
+     - low
+     - The shaper notes name the forced event, the batch notes count 12
+       slots of activations within the first 28 cycles, and the age belongs
+       to the channel and clears only on a take.
+     - none needed
+
+Excess fallback
+---------------
+
+The excess fallback of the S2 pick (see the node scheduler in the
+microarchitecture notes) was written up before its RTL and read by a
+reviewer who had no part in it, who worked the cases below through the text.
+The text was fixed for each of them before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A committed subscriber below its PIR sends single packets that
+       arrive one at a time, so each decision drains its only queue without
+       a last packet. Exhaustion was taken only from a last packet, so S2
+       kept taking the group and S3 found only the decision in flight, one
+       lost slot or more per packet.
+     - high
+     - A decision whose S3 served the only entry of its list also exhausts
+       the group once its class response (from S5 on) shows the tier
+       drained. The slot of the pick and the one after it are still lost
+       for such a packet, because the drain is not known before S5 (known
+       issues).
+     - ``test-node`` case ``excess_behind_sparse``
+   * - F2
+     - The committed subscriber and the excess subscribers share one group.
+       The excess head is the exhausted group itself, and the held record
+       of its committed subscriber counts as committed work, so the
+       fallback was refused. With the group's own CIR spent, S2 takes it
+       from the excess list to serve its committed subscribers first and
+       S3 finds only the decision in flight.
+     - high
+     - The excess head may be the exhausted committed head itself, and S3
+       then takes its excess list. A group taken from the excess list with
+       its CIR spent serves its excess list while its committed work is
+       exhausted.
+     - ``test-node`` case ``excess_shared_group``
+   * - F3
+     - Two shaped excess groups. The head is briefly not ready by its
+       bound, or is stale, while the second is ready. The fallback tries
+       only the head, so the slot is idle.
+     - medium
+     - A fallback that leaves its slot idle starts S1's four slots of the
+       excess tier, where an ordinary pick passes over or pops the head.
+       Trying the second entry would need its flags at S2, which no flag
+       RAM copy can give in that phase, so the slot itself stays lost
+       (known issues).
+     - ``test-node`` case ``excess_shaped_groups`` (1,579 of 18,708
+       fallbacks idle, excess at 1.0006 of PIR)
+   * - F4
+     - The fallback's S2 choice waited for S3's last-packet compare, which
+       starts at the 4,096-deep subscriber flag RAM, and for a 512 to 1
+       select of summary bits from a phase 0 result. The S3 check did a flag
+       read, a four-term sum and two compares in one phase.
+     - medium
+     - S2 uses only flops and S3's registered view. S3 registers a
+       prediction for the next slot instead of S2 waiting for its compare,
+       and the summary bits are selected from the registered excess head.
+       The S3 check sums in phase 0 and compares registered values in phase
+       1. Not synthesized (known issues).
+     - none
+   * - F5
+     - The text did not say what an empty S3 view means for exhaustion,
+       which tier the fallback's group record carries, whether the check
+       stops the stale-pop clear and pop record of S3's subscriber pick,
+       whether the check's flag word merges the flag queue, or whether a
+       rotation decided at S3 counts for a younger S2.
+     - low
+     - Each is stated in the text.
+     - ``test-node`` cases ``random_traffic`` and ``excess_shared_group``
+       with the engine assertions
+
+Batch, stall and crowded-slot change
+------------------------------------
+
+The change that lets shaper table commands under ``batch_hold`` wait for no
+walk and no event room, adds the wheel's overdue bit and states the rewrite
+bound W (fixes of H4, H6 and H8) was written into the documents and given,
+before its RTL, to a reviewer who had no part in it. The text was fixed for
+each case below before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The overdue bit read the lag as an unsigned difference, so a caught-up
+       scanner one slot ahead of ``now`` read as 262,143 slots behind and
+       set the bit. Every wheel wait then went to the fallback slot, about a
+       revolution late.
+     - high
+     - The lag is read with the scanner's lead of up to two slots added, the
+       bit is set only for a lag of 2^16 + 2 to 2^17 and cleared below
+       2^15 + 2, and an assertion checks that it is clear while the scanner
+       is caught up.
+     - ``test-wheel`` cases ``mixed_port`` and ``far_all`` with the lag
+       assertions, and ``overdue_clear_when_caught_up``
+   * - S2
+     - Two rate writes of nodes in a slot of 8,190 waiting records queue four
+       out-of-turn walks, about 32,768 cycles in which the scanner walks none
+       of its own slots, and a node due in another slot meanwhile comes that
+       much later. The lag bound counted each walk as one cycle.
+     - medium
+     - The lag bound counts three cycles plus one per record for each walk,
+       and the interface states that a write of a waiting node can delay
+       other returns of its level by up to 16,400 cycles at subscriber level
+       and 2,060 at group level.
+     - ``test-wheel`` case ``crowded_rewrite`` (the written record's own
+       bound). No case measures the delay of other returns
+   * - S3
+     - A single shaper write after the write of a waiting node in a crowded
+       slot waited about 8,200 cycles for ``busy_o``, and the interface said
+       a command ends in about 80 cycles. W did not say whether it counts
+       from the command or its end.
+     - low
+     - The table 11 text gives that wait, 8,200 cycles at subscriber level
+       and 1,030 at group level plus 2 per return made meanwhile, and W
+       counts from the ``TABLE_CMD`` write.
+     - ``test-wheel`` case ``crowded_rewrite``. The wait of a second single
+       write is not measured
+   * - S4
+     - A marked record pushed 2^16 slots into a stall of 198,608 slots was
+       compared with ``now`` after it, read as 131,000 slots ahead and
+       re-pushed each revolution, although the text called the scheme exact
+       up to 2^18 slots.
+     - low
+     - A marked record that reads more than 2^14 + 1 slots ahead of ``now``
+       is due, because no wait is that long.
+     - ``test-wheel`` case ``long_stall`` at 2^19 + 2^15 steps. No case
+       stalls past 2^17 + 2^16 slots
+   * - S5
+     - With the short-wait list change, a ready CIR record given back to the
+       wheel during a long stall kept its old due step, and its compares
+       wrapped after the overdue bit cleared.
+     - medium
+     - The list gives a ready record back with the current step as its due
+       step, and ``push_due_in_range`` asserts that every push to the wheel
+       is due within 2^16 steps of the current step.
+     - the wheel's assertion in every ``test-wheel`` and ``test-shaper``
+       case. No case gives a record back during a stall
+   * - S6
+     - The overdue scanner relies on the short-wait list's own overdue rule,
+       which lands with the list's change. Without it, entries held through a
+       stall of 2^19 steps read as due in the future.
+     - low
+     - The text says that the list's rule lands with its change. Both are
+       needed for H6.
+     - ``test-wheel`` case ``long_stall`` covers the wheel side only

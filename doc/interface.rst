@@ -313,7 +313,9 @@ Order of updates
   the output bus in different cycles of a slot and never wait for each
   other. A descriptor taken in cycle n with an empty intake FIFO is admitted
   in the slot that starts 7 or 8 cycles after n, and each descriptor still
-  in the FIFO ahead of it adds one slot. A dropped descriptor leaves as a
+  in the FIFO ahead of it and each slot held by the node scheduler adds one
+  slot. The node scheduler holds at most one slot in any four consecutive
+  slots (see Intake holds). A dropped descriptor leaves as a
   discard on ``deq_valid_o`` exactly five cycles after the start of its
   admission slot. Near a boundary byte under dequeue
   traffic the exact outcome therefore depends on the cycle of the dequeue,
@@ -322,8 +324,14 @@ Order of updates
   or counted twice whatever the timing.
 
 Intake holds
-  Descriptors in the intake FIFO leave it one per slot. Only
-  ``batch_hold`` stops them, for as long as it is high. A descriptor that
+  Descriptors in the intake FIFO leave it one per slot. ``batch_hold``
+  stops them for as long as it is high. The node scheduler also stops them
+  for a single slot when activations queue up behind shaper returns, which
+  happens only while nearly every descriptor makes a queue non-empty and
+  shaped nodes return. There is at most one such slot in any four
+  consecutive slots, so intake keeps at least three descriptors in four
+  slots (150 M/s). A
+  descriptor that
   left the FIFO before ``batch_hold`` rose reads every profile, meter,
   threshold and WRED entry it uses within the cycle of the rise and the two
   cycles after it. A batch whose writes take effect after those three cycles
@@ -534,18 +542,21 @@ Return lateness
   due step. Here n counts the returns of both levels due at or before that
   step and not yet made, and counts once more each node of the same level
   that waits for PIR at that step with its due step more than 32,768 steps
-  after the start of its wait. The bound holds when the node scheduler
-  accepts a shaper event in every slot. Each slot in which it takes an
-  activation or a table command instead, each table command of the level
-  and each refresh of the level adds 2 cycles. The refresh sweep of a level
-  takes one service slot in every 128 cycles, so refreshes add at most
+  after the start of its wait. Activations and table commands at the node
+  scheduler add at most 6 cycles for the return itself, for each return
+  that the bound counts and for each table command of the level. A return
+  that falls due while a shadow-batch commit runs is late in addition by
+  the rest of the commit. Each table command of the level and each refresh
+  of the level adds 2 cycles. The refresh sweep of a level takes one
+  service slot in every 128 cycles, so refreshes add at most
   2 × (⌊t / 128⌋ + 1) cycles to a return made t cycles after the start of
   its due step. A table write of a node of the level adds 2 cycles more for
-  each of its buckets that is spent (PIR waiting, CIR in the excess tier). The bound also needs the waits of a
-  level to be spread, with at most 29 of them ending in any 4-step window
-  and none longer than 16,128 steps. Otherwise the wheel can add up to 800
-  cycles at subscriber level and 128 at group level, plus the cycles that
-  the microarchitecture notes list under Shaper engine, Return lateness.
+  each of its buckets that is spent (PIR waiting, CIR in the excess tier).
+  The bound also needs the waits of a level to be spread, with at most 29
+  of them ending in any 4-step window and none longer than 16,128 steps.
+  Otherwise the wheel can add up to 800 cycles at subscriber level and 128
+  at group level, plus the cycles that the microarchitecture notes list
+  under Shaper engine, Return lateness.
 
   A CIR return gives way to the PIR returns of its level, so it is late by
   at most 24 + 2 × (n + p + e) cycles, plus the same additions. Here n is
@@ -558,8 +569,9 @@ Return lateness
   a node that keeps sending can stay in the excess tier until it stops.
 
   A return is never before its due step. A node due back within 8 steps of
-  its spend, with nothing else due, is therefore back within 24 cycles of
-  its bucket turning positive.
+  its spend, with nothing else due and no activation or table command
+  waiting, is therefore back within 24 cycles of its bucket turning
+  positive.
 
 Bound
   ``ShaperPirReturn`` and the spend result of a decision carry the PIR
@@ -570,14 +582,23 @@ Rate and burst changes
   A table write settles both buckets at the old rate up to the step of the
   write, caps them at the new bursts and applies the new step rates from that
   step on. A backlogged node keeps sending under the new rate with no gap. A
-  node waiting for PIR is examined at once with the new rate and returns at
-  once if its PIR bucket is positive. Otherwise it stays waiting and is due
-  at its new due step. A write of a node that was waiting, and any wait of
-  it that begins within 8,192 cycles after the write, can return later than
-  the bound above, but no later than 8,192 + 24 + 2 × n cycles after the
-  write or after the due step, whichever is later, with n counted as
-  above, plus one cycle for each record that the level arms onto the wheel
-  in that time.
+  node waiting for PIR is examined with the new rate at the write. If its PIR
+  bucket is then positive, the step of the write becomes its due step.
+  Otherwise it stays waiting and is due at its new due step. A node that was
+  waiting when it was written, and any wait of it that begins within W
+  cycles after the write, returns no later than the bound above allows, or
+  no later than W + 24 + 2 × n cycles after the ``TABLE_CMD`` write,
+  whichever is later. W is 24,600 cycles at subscriber level and 3,100 at
+  group level, and n is counted as above. One cycle is added for each bucket
+  of the level that a charge leaves not positive in that time. These figures
+  hold with every waiting node of the level in the wheel slot of the written
+  node (8,192 records at subscriber level). For a shaper entry of a shadow
+  batch the time counts from the fall of ``BATCH_STATUS.busy``, and W is
+  155,700 cycles at subscriber level and 134,200 at group level.
+
+  A write of a waiting node can also make every other return of its level
+  later, by up to 16,400 cycles at subscriber level and 2,060 at group
+  level, because the wheel walks the slots that hold the written node first.
 
 Rate format
   A rate field holds a 12-bit mantissa M and a 5-bit exponent E. The rate is
@@ -672,7 +693,12 @@ Table 11 entry
 
   A read returns both buckets at the step of the read. A write ignores the
   read-only fields. A command takes effect atomically between two decisions
-  and ends about 80 cycles after it starts.
+  and ends about 80 cycles after it starts. A write at subscriber or group
+  level that follows the write of a waiting node of the same level first
+  waits for the wheel to start walking the slots of that node, which takes
+  up to 8,200 cycles at subscriber level and 1,030 at group level, plus 2
+  cycles for each return of both levels made meanwhile. A write of a shadow
+  batch does not wait for this.
 
 Registers
 ---------
@@ -924,7 +950,27 @@ number of meters, which can happen only in a build with fewer than 4,096
 meters. A subscriber-map write for a subscriber that is backlogged or still
 has an entry in any list of its group, and a group-map write for a group that
 has an entry in any list of its port, end with result 2 and change nothing.
-Software retries them once the node has drained and been passed over. Writes
+Software retries them once the node has drained and been passed over.
+
+A group-map write is also refused with result 2 while any subscriber of the
+group's port, in whatever group, has work only in classes paused on that
+port, from the first decision that finds it so until a pause falls.
+
+A node that waits on the shaper's wheel is not busy for these rules by
+itself. A map write of it passes when the node has no entry in any list of
+its parent, for a subscriber when nothing is queued for it as well, and for
+a group whatever its subscribers hold. A node spent by its own charge
+usually leaves its list in that decision. An entry remains, and the write
+is refused with result 2 until the entry reaches the head of its list and
+is dropped, when the node was served from the second place of its list and
+another node was put ahead of it before the charge was applied, when its
+decision was refused for its PIR, when it also had strict work beside bulk
+work, or when it moved between the committed and excess tiers after it was
+last served from the list it left. A node written while it waits returns
+from the wheel into the lists of its new group, or for a group under its
+new port, and so does every activation after the write.
+
+Writes
 to the other tables take effect between decisions whatever the traffic. The
 shadow batch checks every entry against these rules before it writes any of
 them.
@@ -1070,22 +1116,27 @@ Checks and writes
   - Table commands and other batch commands are refused.
 
   The tree-map checks are those of a single write (see Registers). A
-  group-map entry depends on list membership only. A subscriber that
-  waits on the shaper's wheel or is parked by a pause has no list entry, so
-  the group-map entry of a group whose backlogged subscribers all wait or
-  are parked passes its check and its write, although the group holds
-  descriptors.
+  group-map entry depends on the group's own list entries and on the
+  subscribers of its port that wait for a paused class. A subscriber that
+  waits on the shaper's wheel has no list entry, so the group-map entry of
+  a group whose backlogged subscribers all wait on the wheel passes its
+  check and its write, although the group holds descriptors.
 
 Length
   Once initialization has ended, ``BATCH_STATUS.busy`` falls at most 40 + 48
   × n + 104 × s cycles after the cycle of the ``BATCH_CMD`` write, for a batch
   of n entries of which s are shaper entries. A commit of eight shaper
   entries therefore takes at most 1,256 cycles, and one of eight other
-  entries at most 424. The strict-priority wait and the throughput of
-  Scheduling are stated for a block without a commit. A descriptor that is
-  in the block, or that arrives, while a commit runs waits in addition for
-  the time ``busy`` is high, and a shaped node whose wheel return falls due
-  inside a commit returns when the hold drops.
+  entries at most 424. The bound holds whatever the shaper holds, including
+  a wheel slot crowded with waiting nodes, a shaper entry for one of them,
+  and shaper events that the node scheduler has not taken. The
+  strict-priority wait and the throughput of Scheduling are stated for a
+  block without a commit. A descriptor that is in the block, or that
+  arrives, while a commit runs waits in addition for the time ``busy`` is
+  high. A shaped node whose return falls due inside a commit returns after
+  ``busy`` falls, within the bounds of Shaping counted from that cycle, and
+  a node that a shaper entry rewrites returns as Rate and burst changes
+  states.
 
 Errors
   Each of these writes completes with ``pslverr_o`` and changes nothing:

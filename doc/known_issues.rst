@@ -55,21 +55,38 @@ with the state seed of ``make test-top``.
   node scheduler holds insertions during a commit: 200 commits, 166 written,
   34 refused, none with result 2, and 108 with a return due inside the
   commit (the coverage build of ``make ci``).
-- ``shape_spent_writes``: a map write of a node that waits on the wheel after
-  a PIR spend ends with result 2. Subscriber 40, idle after one 9,216 B packet
-  spent its 1 Gb/s bucket, cannot be moved to group 6, and group 7, spent the
-  same way with two packets of subscriber 56 still queued, cannot be moved to
-  port 8. Just before each write, table 11 read the node as waiting for PIR
-  (in no list) with its PIR bucket at −7,666 B. Each write was refused again
-  at every retry, 1,000 cycles apart, until about 1,920 cycles before the
-  refill. The interface has a node leave every list in the decision that
-  spends its PIR, and refuses a map write only for a backlogged subscriber or
-  a node with a list entry, so both writes should pass. The microarchitecture
-  keeps stale entries of a spent node until its return, which may be what the
-  check sees. The returns themselves were within the bound (16 and 14 cycles
-  after the refill), as were the returns after the rate raise and the rate cut
-  while waiting, and the move of the subscriber while it waited with a packet
-  queued was refused as specified.
+- ``batch_shaper_crowded`` hangs. Subscribers 512 to 575 at a 10 Gb/s PIR
+  with a 1,500 B burst are spent so that all 64 waits end in one 4-step
+  window, and a batch of eight shaper entries of eight of them is committed
+  300 cycles before that window, with random traffic on ports 8 to 15.
+  ``BATCH_STATUS.busy`` then stays high for the whole 100,000 cycles the
+  testbench waits, against a bound of 1,256, and none of the 64 returns is
+  made. On the tree before the intake hold the same happened with only 21
+  waits in the window. This matches the shaper entry's wait for eight free
+  event FIFO entries (design review H4), which returns held by the commit
+  keep full.
+- ``shape_spent_writes`` passes on this tree. The idle subscriber 40 and
+  group 7, each waiting on the wheel after a PIR spend, are moved with
+  result 0 and leave from their new group and port 14 and 20 cycles after
+  the refill, and a one-entry batch moves the waiting idle subscriber with
+  result 0 as well. A move of the backlogged subscriber is refused with
+  result 2, and a move of group 7 while it is listed with result 2 and
+  with batch result 1, code 2. In the moves of group 7 timed against its
+  return, every single write that surely met the group waiting passed, and
+  a write placed 5 cycles after the refill got result 2 with the group then
+  leaving on its old port. On the tree before the node scheduler's rework
+  of the insertion channel the waiting moves ended with result 2 through
+  the whole wait.
+- ``shape_excess_committed`` passes on this tree: the committed subscriber
+  at 1.0001 of its CIR and the 32 excess subscribers at 0.9999 to 1.0004 of
+  their PIR. Before the excess fallback of the S2 pick the excess
+  subscribers got 0.857 to 0.961 of their PIR.
+- ``shape_return_activations`` passes on this tree. Over 100,000 cycles of
+  0.9435 beats per slot, nearly all activations, 2,819 returns of the eight
+  shaped subscribers came at worst 72 cycles after the refill, inside the
+  bound without the 6-cycle terms (96 cycles with 8 returns due), and each
+  subscriber kept 0.9999 to 1.0002 of its PIR. Before the intake hold not
+  one return was made during the flood.
 - ``group_move_waiting`` passes since a descriptor carries the port that
   admitted it. Both moves of group 20 end with result 0, every held packet
   leaves on the new port, and each port then admits exactly its 20,000 B
@@ -171,9 +188,12 @@ Configuration and statistics
   accepts has an owner in the build (``BuiltTables`` in ``tu_tm``), so every
   command that starts ends.
 - The node scheduler holds wheel returns and pause drains while
-  ``batch_hold`` is high, and activations from its 24th cycle
-  (``test-node`` case ``batch_hold_return``). No top-level test makes a
-  wheel return or pause release fall inside a commit.
+  ``batch_hold`` is high, and activations from its 28th cycle
+  (``test-node`` case ``batch_hold_return``). At the top level
+  ``batch_shaper_crowded`` makes 64 wheel returns fall due inside one
+  commit, which then never ends (see above), and the batch moves of
+  ``shape_spent_writes`` meet one return each. No top-level test makes a
+  pause release fall inside a commit.
 - The reference model decides a tree-map check of a commit only where the
   pins show it: a subscriber backlogged since before the commit, and nodes
   surely on the wheel or surely back in their lists. Otherwise it allows
@@ -241,29 +261,49 @@ Decision pipeline
   the late pop alone), and the cause is not traced. With the second group
   also preferred while the apply spends a subscriber of the head group, the
   case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
-  the same figures (1.0420 carried).
-- ``excess_behind_committed`` (``make test-node``): one subscriber of port 0
-  in the committed tier at 30% of the slot rate, with CIR equal to PIR, and
-  32 subscribers of another group of the port whose CIR is spent for good,
-  at 55% of the slot rate in sum. The committed subscriber gets 1.0001 of
-  its PIR and the excess subscribers 0.844 of theirs, with 0.235 of the
-  slots idle. Every decision of the committed subscriber spends it, so S1
-  keeps finding the port's committed list nonempty while its only work is
-  that decision in flight. S1 now gives the port's excess tier the four
-  slots after S2 or S3 finds nothing to serve in its committed tier, which
-  raised the excess share from none at all, but the slot in which S3 fails
-  is still lost, about one per packet of the committed subscriber. The
-  case was found when the node bench's shaper model lost a CIR return now
-  and then, and the subscribers it left in the excess tier were never
-  served.
+  the same figures (1.0420 carried). Since the bench's activations pass
+  through its five-slot intake pipe, both give 1.54% (1.0418 carried).
+- The excess fallback serves the slot that S3 lost behind a committed
+  decision in flight, and ``excess_behind_committed`` passes (committed
+  1.0000 and excess 1.0001 of their PIR, ``make test-node``). These slots
+  are still lost:
+
+  - A committed subscriber alone in its group's list whose decisions drain
+    its tier without a last packet exhausts the group only once the class
+    response is known at S5, so the slot of its pick and the one after it
+    can go to the group again. ``excess_behind_sparse`` (one 64 B packet
+    every 7 cycles) passes with the excess subscribers at 1.0003 of their
+    PIR and no empty class decisions, so this loss is shown by reasoning
+    and no case measures it. Before the bench's five-slot intake pipe the
+    same case had 5.7% of its slots as empty class decisions and still
+    passed.
+  - The slot of a last-packet pick is recovered only when the pick before
+    it predicted it, so a subscriber that sends one packet per wheel return
+    still loses that slot.
+  - The fallback tries only the head of the port's excess list. A head
+    that is stale or not ready by its bound leaves the slot idle, and S1
+    then takes the excess tier for four slots. In ``excess_shaped_groups``,
+    with two excess groups shaped 4% above their subscribers, 1,579 of
+    18,708 fallbacks of the run were idle, and the excess subscribers still
+    got 1.0006 of their PIR because the port has room to spare.
+  - A fallback group on its last packet is not popped by its pick.
+  - An exhausted committed head beside a ready second group in the same
+    committed list is served, and S3 finds nothing there, as before the
+    fallback.
+
+  The fallback has not been synthesized, and the formal harness of the list
+  engine runs at subscriber level, where the excess view is not built, so
+  the fallback is checked only by the node bench and its assertions.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
 - A subscriber-map write checks the node scheduler's own state only, so an
-  activation still inside the queue manager is not seen. Refusal for a
-  remaining stale entry is not tested directly.
+  activation still inside the queue manager is not seen.
+- A group-map write is refused while any subscriber of the group's port is
+  parked, in whatever group, so one long pause on a port blocks every group
+  move from it.
 - Class deficits saturate at 2^17 − 1 B. Serving a strict class clears its
   deficit.
 - A class table write waits while a fast-forward decision of its subscriber
@@ -302,19 +342,32 @@ Shaper engine
   charge, which already gives the CIR bucket to the node scheduler, and
   needs the node scheduler's list apply to move a node back to the
   committed tier (short-wait list review L3).
-- Shaper events take the insertion channel only in slots without an
-  activation or a table command, and nothing bounds how long that can last.
-  While the channel takes no events, returns and shaper table commands wait
-  (the refresh sweep does not), and every such slot adds 2 cycles to the
-  return lateness.
+- A shaper event waits at most three slots for activations and table
+  commands and then takes the next slot, and the activation it passes over
+  waits in the node scheduler's FIFOs. Activations of strict work have a
+  FIFO of their own ahead of the others. When strict activations alone
+  arrive in nearly every slot with returns due, that FIFO holds up to six,
+  so a strict packet can wait about 14 cycles more than when activations
+  went first, and the strict-wait bound can be missed in that case.
+- When activations and shaper events together need more than one slot of
+  the insertion channel per slot (most descriptors make a queue non-empty
+  and returns come at a quarter of the slot rate or more), intake is held
+  for one slot in four and the block takes 150 M descriptors per second,
+  below the throughput target of one per slot. The target's own traffic,
+  with every queue backlogged, raises few activations. Each held slot also
+  moves the admission slot of the descriptors behind it by one slot.
+- Table commands at the node scheduler wait behind activations, so a table
+  command has no bound on its wait while an activation arrives in every
+  slot, as before.
 - The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
   leaves every stored step rate as it is, so software rewrites every rate
   after it.
 - The CIR bucket is charged in the excess tier too, and is held at −1 MB
   (less one packet) at worst. A node that has sent far above its CIR returns
   to the committed tier only after that debt is refilled.
-- ``tu_node_list`` is past the 600-line split, with 638 non-blank,
-  non-comment lines ahead of its assertions. ``tu_shaper_level`` has 583.
+- ``tu_node_list`` has 593 non-blank, non-comment lines ahead of its
+  assertions, after its merged views moved to ``tu_node_view``, and
+  ``tu_shaper_level`` has 583, so both are close to the 600-line split.
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.
@@ -332,23 +385,18 @@ Shaper engine
   still waits for one visit of each node of its level that waits longer
   than 32,768 steps, and for the visits that a table write of a spent node
   starts, which the interface counts.
-- A shaper entry of a shadow batch waits for the wheel's current walk and
-  for 8 free event FIFO entries, and neither is in the batch bound of
-  40 + 48 × n + 104 × s cycles (design review H4). A walk can take most of
-  the level's 8,192 records at product size. The planned hold of wheel
-  returns during a commit, which is not built, would also keep the FIFO
-  from draining, so a shaper entry behind it would never issue. No test
-  covers either case.
-- A stall of the node scheduler's event intake for 2^19 steps (4,194,304
-  cycles) wraps the wheel's slot compares, so ``scanner_not_ahead`` fires
-  and the returns come about 4.2 million cycles late (design review H6).
-  The short-wait list keeps a ready entry ready and reads a due step more
-  than 8 steps ahead as passed, so its own compares no longer wrap. The interface states no limit on
-  the stall. No test covers it.
-- The out-of-turn walk after a rate write takes one cycle per record of the
-  slot and starts when the current walk ends, so a record sharing its slot
-  with more than about 8,100 others misses the rewrite bound of the
-  interface (design review H8). No test covers it.
+- A rate write of a waiting node whose records share their slots with most
+  records of the level returns up to W = 24,600 cycles after the write at
+  subscriber level (3,100 at group level), and up to one revolution more
+  for a shaper entry of a shadow batch whose out-of-turn walk found both
+  walk entries taken. The walks of one write can also make every other
+  return of the level up to 16,400 cycles later (design review H8 and S2).
+  The walk is not shortened, because a slot list has one link per record.
+  No test measures the delay of other returns.
+- A stall of the node scheduler's event intake of 2^20 steps (8,388,608
+  cycles) or more cannot be read by the wheel's overdue bit, and a record
+  placed on the wheel before it can return up to 2,621,440 cycles late
+  (design review H6). No test stalls that long.
 - The wheel's scanner waits for the read stage while arm pushes come in
   consecutive cycles, which a decision and a service op that both arm a
   wheel record can keep up for many slots. The lag bound counts those
@@ -378,62 +426,28 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` on a clean clone took 2,824 s (47 minutes) and 9,149 CPU
-  seconds on an 8-core, 24 GiB machine that was also running layouts, proofs
-  and other builds (load 9 to 25). Every target passed except ``mutants``,
-  where ``m40`` survived (it is killed on the present tree). The same 8 cores alone should take about 25 minutes,
-  but that has not been shown, and no run was made on 2 cores. From the CPU
-  seconds, with the time the undecided proof of ``formal-qm`` spends in a
-  solver that ``time`` does not count, we expect about 85 minutes there.
-  In that run ``build-top`` took 1,042 s, ``test-top`` 1,662 s, ``mutants``
-  1,777 s and ``formal-qm`` 1,124 s of wall time (``make times``). On 8
-  cores the end is set by the top-level build, whose longest C++ file (the
-  test program, one coroutine of about 86,000 lines) takes about 400 s
-  alone, and then by the mutants and ``formal-qm``, whose undecided proof
-  runs to its 600 s limit. The stages were also timed one at a time with
-  ``JOBS=2`` on the same loaded machine:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Stage
-       - Wall (s)
-       - CPU (s)
-     * - top-level bench build with coverage (``make COVERAGE=1 JOBS=2 build-top``)
-       - 576
-       - 698
-     * - nine unit bench builds with coverage
-       - 797
-       - 1,345
-     * - 55 top-level tests, each alone (``test-top``)
-       - 2,532
-       - 1,965
-     * - the longest top-level test, ``shape_idle_wrap``
-       - 637
-       - 514
-     * - nine unit bench runs (``test-shaper`` 654 and 625 of them)
-       - 757
-       - 726
-     * - wheel bench build and run (``test-wheel``)
-       - 93
-       - 113
-     * - ``formal-qm``
-       - 758
-       - about 750, of which 600 in the undecided proof
-     * - ``formal-batch`` and ``formal-fifo``
-       - 50
-       - 49
-     * - ``mutants``, the 38 rows run on a unit bench one at a time, with
-         the 9 baselines that built their benches (660 CPU seconds)
-       - 1,505
-       - 1,609
-     * - ``mutants`` row ``m13`` on the top-level bench, with its baseline
-       - 34
-       - 32
-     * - ``mutants`` rows with an eqy proof (``m31`` 271 s of it)
-       - 332
-       - about 330
-
+- ``.ci/run`` has not been run on a clean clone since the build changes of
+  the README (Build and test), on 8 cores or on 2. The last clean-clone run,
+  on the tree before them, took 2,824 s (47 minutes) and 9,149 CPU seconds
+  on 8 cores at a load of 9 to 25, with every target passing except
+  ``mutants`` (``m40`` survived there, and is killed on the present tree).
+  Its end was set by the top-level bench build, whose test program was one
+  C++ function of about 95,000 lines that took about 400 s to compile alone.
+- The stage times in the README were measured one stage at a time with
+  ``JOBS=2`` on the shared 8-core machine at a load of 6 to 13, beside a
+  full-size synthesis and other builds. The totals there (about 27 minutes
+  on 8 cores and 80 on 2) are estimates from those times, not measurements,
+  and ``mutants`` was not timed again. The three top-level tests added
+  since (``shape_excess_committed``, ``shape_return_activations`` and
+  ``batch_shaper_crowded``) were not in the measured ``test-top``. The 8-core
+  estimate leaves little margin under the 30-minute target.
+- Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
+  ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
+  takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
+  one other top-level test. The whole shaper bench took 1,782 CPU seconds in
+  one process, against 625 in the earlier measurement, and the 60 top-level
+  tests 4,022 against 1,965 for 55. On 2 cores the top-level tests alone take
+  about 4,000 s of one core.
 - The queue-manager proof at the 16 descriptors of the requirements takes
   1,852 s (1,807 s CPU), so it runs outside CI in ``make formal-qm-long``.
   CI proves the same properties at 4 descriptors and the free list alone at
@@ -457,15 +471,17 @@ Verification gaps
   head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
   pop record loses its node. That case has not been reproduced from reset,
   and the proof has not been run without the hold.
-- The proof of the node list engine (``make formal-node``, task ``prove``)
-  leaves ``flag_queue_room`` out, because no bound on the flag queue that
-  the induction could carry was found. With it, the step at depth 3 starts
-  from a queue with all eight entries taken. The queue holds at most two
-  bits per slot from three sources (a stale pop at three free entries, and
-  squashes that drain only at their own list apply two slots later), so
-  three PIR squashes in a row right after a stale pop, with an insertion in
-  every phase 0, look able to fill it. No run has shown that, and
-  ``a_queue_room`` in ``tu_node_flags`` checks it in every simulation.
+- Some terms of the interface's bounds cannot be seen at the pins, so the
+  top-level tests leave them out or bound them from above. The return
+  lateness adds 2 cycles for each refresh of the level, whose rate the
+  interface does not give, and ``shape_return_activations`` counts none. Past
+  29 waits in a 4-step window the interface adds 800 cycles and refers to
+  the microarchitecture notes for the rest (records armed, late pushes and
+  out-of-turn walks), and ``batch_shaper_crowded`` allows the 800 cycles
+  only. A map write of a waiting node may also be refused for a stale entry
+  after a decision refused for its PIR or served from the second place of
+  its list, neither of which the pins show, so ``shape_spent_writes``
+  requires result 0 only of a node that is alone in its parent's lists.
 - Before this release the bounded check read the sources with
   ``SYNTHESIS`` defined, so it checked only the harness assertions and none
   of the ownership and free-list checks of ``tu_qm`` and ``tu_qm_free``.
@@ -478,8 +494,11 @@ Verification gaps
   full wheel at the product size (n = 4,608) is covered by the bound's
   formula only. The wheel bench runs the wheel alone at 4,096 nodes, where
   ``lag_within_bound`` and ``move_within_bound`` check the scanner's lag and
-  every move against 808 cycles beyond the excused ones. No top-level test
-  checks return lateness.
+  every move against 808 cycles beyond the excused ones. At the top level
+  return lateness is checked by the departure that ends each wait, which
+  adds the pick to the bound, in ``shape_return_activations``,
+  ``batch_shaper_crowded``, ``shape_spent_writes`` and the shaping tests
+  before them.
 - The statistics bench runs at 8 and 1,024 queues. The counter index decode
   at the product size and the side of a counter command at the pins are
   checked by the top-level tests.

@@ -37,11 +37,13 @@ Units
      - S1 to S3, S5 commit, S6 and S7 apply, node lists and node DRR, with
        the stage registers, S1 and the commit in ``tu_node_pipe``, the S2 and
        S3 choice in ``tu_node_choose``, the list engine of a level in
-       ``tu_node_list`` with its list apply in ``tu_node_apply``, insertion
+       ``tu_node_list`` with its list apply in ``tu_node_apply`` and its
+       merged list views in ``tu_node_view``, insertion
        links in ``tu_node_link``, child RAMs in ``tu_node_child_ram`` and
        flag RAMs in ``tu_node_flags``, the pause lists in ``tu_node_pause``,
-       and the insertion channel, table commands and tree map in
-       ``tu_node_insert``
+       the insertion channel, table commands and tree map in
+       ``tu_node_insert``, and the channel's order and activation FIFOs in
+       ``tu_node_channel``
    * - ``tu_port``
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_shaper``
@@ -84,7 +86,8 @@ Enqueue path
      - Work
    * - E1 intake
      - admit
-     - pop one beat from the intake FIFO (not while ``batch_hold`` is high),
+     - pop one beat from the intake FIFO (not while ``batch_hold`` or the
+       node scheduler's ``activation_hold_o`` is high),
        check length and queue, read the queue profile, step the LFSR, send
        ``map_req`` to the node scheduler
    * - E2 meter
@@ -389,6 +392,11 @@ State and RAM ports
        - 1
        - intake (phase 0), insertion (phase 1)
        - table write (phase 0)
+     * - Strict bit and class mask, a second copy
+       - 4,096 × 9
+       - 1
+       - activation arrival (either phase)
+       - configuration write of the insertion (phase 0)
      * - Parked tiers and pause-list membership
        - 4,096 × 3
        - 1
@@ -404,7 +412,9 @@ State and RAM ports
   RAMs at 16 ports and 512 groups (lists 16 × 114, because child numbers are
   kept at subscriber width in both engines, flags 512 × 26). Arrays
   of up to 4,096 bits, such as the port lists, map to flops inside the RAM
-  wrapper. The nonempty bits per tier of each port (read by S1) and of each
+  wrapper. The group flags' third copy is also read in phase 1, at the head
+  of the excess view of the S2 port (see excess fallback below). The
+  nonempty bits per tier of each port (read by S1) and of each
   group (read by S2 for the group it takes), the group-to-port map and the
   heads and tails of the 16 pause lists are plain flops, and all of them are
   reset. Every RAM, the wheel and membership bits included, is cleared by
@@ -552,9 +562,13 @@ Pick rules
   revive of the same child in the phase 0 of the pick is seen by the pick,
   because the flag RAMs return a write made in the cycle of the read, and
   the head is then live and not popped. The
-  pick makes a stale pop only while the queue has three free entries, which
+  pick makes a stale pop only while the queue has four free entries, which
   keeps room for the wheel sets of squashes. Otherwise it serves the second
-  entry and leaves the head.
+  entry and leaves the head. A squash is written back only in the phase 1
+  of its own S7, two slots later, so with insertions in every phase 0 and
+  list applies in the other phases 1, three squashes can be waiting for
+  their drains when a stale pop is made, and three free entries were one
+  too few.
 
 Pops in flight
   A pick does not write the list RAM, whose write ports belong to the
@@ -667,10 +681,12 @@ Flag queue
   an insertion or a list apply write. Until then every flag read merges the
   queued bits when its data is used, so an insertion that read the flags in
   the phase 1 of a stale pop sees the clear at its commit and links the
-  child at the tail. Each squash leaves the phase 1 of its own S7 without a flag
-  write, so the queue drains. A whole-entry write of the same child (an insertion or a list
-  apply) writes the merged bits itself and drops the queued entries that
-  were there in its cycle. An entry added in that same cycle stays.
+  child at the tail. Each squash leaves the phase 1 of its own S7, two slots
+  later, without a flag write, so the queue drains. Stale pops wait for four
+  free entries (see the pick rules), which keeps one entry for a squash in
+  every phase 1. A whole-entry write of the same child (an insertion or a
+  list apply) writes the merged bits itself and drops the queued entries
+  that were there in its cycle. An entry added in that same cycle stays.
 
 List apply
   The list apply of a decision runs in S7. Its view of the parent's three
@@ -786,18 +802,191 @@ Port tiers
   list would never be served. When S2 finds no group or S3 finds no
   subscriber to serve in a port's committed tier, S1 therefore takes the
   port's excess tier, if it has work, for the next four slots, the time
-  those decisions need to reach their list applies.
+  those decisions need to reach their list applies. The slots in which S1
+  has already taken the committed tier are served from the excess list by
+  the fallback below.
+
+Excess fallback
+  When S3 takes the only subscriber in a group's committed list, on its last
+  packet or with its last queued packet, the group keeps its place in its
+  port's committed list until the list apply of that decision. Every S2 pick
+  of it until then leads S3 to a list that holds only the decision in
+  flight. S2 therefore serves the port's excess list in place of such a
+  group.
+
+  Each decision carries two bits from its S3 pick: ``sole``, set when S3
+  served the head of a list with no second entry, and ``last``, set when
+  that pick was also a last packet by its bound. S3 also registers a
+  prediction for the next slot when it serves such a sole head with a bound
+  that leaves room for exactly one more decision (``B − F − 2 × MinCharge ≤
+  0``). The committed work of a group is taken as exhausted when one of these
+  holds:
+
+  - a decision from S4 to S7 through the group, in its committed subscriber
+    list, has ``sole`` and ``last`` set, or has ``sole`` set and its class
+    response (from S5 on) drained the tier;
+  - the decision at S3 in the same slot is in the group's committed list,
+    and S3's view of that list is empty (S3 then pops the group or finds
+    nothing), or holds one entry, which is the subscriber predicted by the
+    S3 pick of the slot before.
+
+  Both conditions come from flops and from S3's registered view, so S2 has
+  them early in phase 1. In a committed tier, an empty view or an exhausted
+  head group with no ready second group gives way to the head of the port's
+  excess view. An exhausted head beside a ready second group is taken by the
+  pick rules as before. Giving way to the second group there raised the
+  stale-head slots of ``spend_mixed_groups`` in the node bench from 0.53% to
+  1.20% with the same load carried, because that group is often exhausted
+  too. S2 takes the excess head when that view is nonempty, the group
+  has no rotation or pop in flight in the excess tier (an
+  ``ActGroupRotate`` decided by a fallback at S3 counts), and the summary
+  bits of its subscriber lists show excess work. They must also show no
+  committed work, unless the excess head is the exhausted committed head
+  itself, whose committed work is known to be in flight. The subscriber tier
+  is then excess, so no flags of the group are needed at S2. In an excess
+  tier, a group whose own CIR is spent serves its committed subscribers
+  first, unless its committed work is exhausted and it has excess work, in
+  which case S3 takes its excess list.
+
+  A fallback decision carries the excess tier as its port tier and the
+  ``fallback`` bit. The group list's record of that slot keeps the parent and
+  tier of the committed view and has its pop bit clear, so no merge applies
+  it to the excess list. S3 makes no late group pop for a fallback decision,
+  because that pop would be made on a record of the wrong list.
+
+  The group list engine forms the excess view of the S2 port in phase 0,
+  beside the view of S2's tier, from the same list word and with the same
+  merges of the deferred write and the pops in flight, and registers its
+  head. The summary bits of that head are selected from the registered head
+  in phase 1. The third copy of the group flags, which the list apply reads
+  only in phase 0, is read at the head in phase 1, and its word is ready in
+  phase 0 of S3 with the flag queue's pending bits merged, as in every flag
+  read. In phase 0 of S3 the decisions from S4 to S7 through the group are
+  summed from flops, and the sum, the bound and the flag bits are
+  registered. Phase 1 has only the compares:
+
+  - a group that is live in the excess tier with a positive deficit is
+    served when its bound less the sum is positive and the strict rule for a
+    last packet holds;
+  - a live group whose deficit is not positive is rotated
+    (``ActGroupRotate``), since the flags decide that in phase 0;
+  - any other group leaves the slot idle.
+
+  An insertion of the group that commits in that phase 0 writes its flags
+  after the read, so the insertion's flag word replaces the word read.
+
+  The result is one more input of the AND that gives S3's decision its
+  valid, so it also stops the side effects of S3's subscriber pick in that
+  slot (the stale-pop clear, the pop record and the late group pop). A
+  fallback that leaves its slot idle starts S1's four slots of the excess
+  tier, as a failure in the committed tier does, so a stale or not-ready
+  excess head is soon popped or passed over by an ordinary excess pick. A
+  fallback group on its last packet is not popped by the pick, so the next
+  pick of the excess list can find it not ready by its bound until its list
+  apply.
+
+Insertion order
+  The channel takes one operation per slot, in phase 1, in this order:
+
+  #. a shaper event that has been passed over in three slots,
+  #. an activation of strict work,
+  #. another activation,
+  #. a table command,
+  #. a shaper event,
+  #. a pause drain.
+
+  The age of the offered event belongs to the channel. It counts the slots
+  in which an event was offered and another operation was taken, it clears
+  when an event is taken, and it does not count while ``batch_hold`` holds
+  events. The shaper holds an offered event until it is taken and changes
+  its turn between levels only on a take, so every offered event is taken
+  within four slots, and two events go ahead of activations at least four
+  slots apart.
+
+  Activations wait in two eight-entry FIFOs. The subscriber's strict mask
+  and strict bit are kept a second time in a RAM of 4,096 × 9 bits, written
+  with the configuration RAM and read when an activation arrives. One cycle
+  later the activation goes into the strict FIFO when its class is strict
+  for the subscriber, and into the other FIFO otherwise. The op reads the
+  configuration again, so the FIFO choice only orders the work. A strict
+  activation waits at most for the strict activations ahead of it and one
+  forced event, so a strict packet's wait grows by at most 4 cycles while
+  strict activations are sparse.
+
+  An event taken ahead of a waiting activation adds one entry to the
+  backlog, which clears in the next slot that brings no activation. When
+  such an event is taken with three or more activations waiting in the two
+  FIFOs together, the channel raises ``activation_hold_o`` for the next
+  cycle, which is phase 0 of the next slot. Admission pops no beat into E1
+  in that phase, so the activations of the queue manager have a gap about
+  five slots later. A hold follows only an event taken ahead of an
+  activation, so two holds are at least four slots apart and intake keeps
+  three slots in four. Holds come only while activations and events
+  together need more than one slot of the channel per slot. The
+  throughput target's traffic to backlogged queues raises few activations.
+
+  The FIFO depth covers the worst case, with an activation in every slot and
+  an event offered in every slot. Worked slot by slot with the gap four to
+  eight slots after the hold, the FIFOs together never hold more than six
+  activations. ``a_activation_fifo`` checks that no activation meets a full
+  FIFO.
+
+  Table commands keep their place behind activations. They take no slot
+  ahead of a waiting activation, so they give intake no hold.
 
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
-  shaper event and no pause drain, and from the 24th cycle of the hold no
+  shaper event and no pause drain, and from the 28th cycle of the hold no
   activation, so no node is linked into a list that a tree-map check has
   read. Table commands still pass. The held events wait in the shaper's
   event queues and the pause lists, and the activations in the channel's
-  four-entry FIFO, and all of them go in order once the hold drops. The
-  activations of enqueues that were in flight when the hold rose are taken
-  in its first 24 cycles, ahead of the first check at 32 cycles, because
-  intake is held from the first cycle.
+  FIFOs, and all of them go in order once the hold drops. The activations
+  of enqueues that were in flight when the hold rose are taken in its first
+  28 cycles, ahead of the first check at 32 cycles, because intake is held
+  from the first cycle and events are not taken. The FIFOs hold at most six
+  activations when the hold rises, about five more reach them, and the
+  units see the hold up to one cycle late, so one forced event can still
+  come first. That is 12 slots (24 cycles). An activation taken in the 28th
+  cycle has its group-level commit three cycles later, before the first
+  check reads a flag.
+
+Tree-map checks
+  A subscriber-map write is refused with code 2 while the subscriber has an
+  entry in any list, is listed in any tier, is parked or is on a pause list.
+  A group-map write is refused while the group has an entry in any list of
+  its port, or while the pause list of its port holds a subscriber. The
+  wheel flag does not count, and a group's own subscriber lists do not count
+  either.
+
+  The list apply that spends a node pops it from its list when it is the
+  head, and unlinks it when it is still the second entry. An entry remains
+  in four cases: the node was pushed further back before its list apply,
+  it was squashed at S5 for its PIR (the squash leaves its entry as a stale
+  head), it also had strict work beside bulk work, or it moved between the
+  committed and excess tiers through the insertion channel and left a stale
+  entry in the other list. The write is refused until that entry reaches
+  the head of its list and is popped.
+
+  The pause condition is kept per port because a parked subscriber sits on
+  the pause list of the port it was parked under. A group moved away from
+  that port would leave the subscriber waiting for a release of the old
+  port's pause, and the drain would then read the new port.
+
+  The decisions still in flight through a node when it is spent do not need
+  a check of their own. A held pick keeps the child's entry set until its
+  list apply, so a node whose restore could push it back into the old
+  parent's list is refused. A younger decision that was not held is
+  squashed at S5 for the PIR of the spent node, or is an empty class
+  decision, whose list apply writes only the child's flags and the old
+  parent's lists and links nothing while the wheel flag is set. The
+  earliest wheel return commits at least three cycles after the last of
+  these list applies.
+
+  The next insertion of the node reads the new map, so its wheel return or
+  an activation links it under the new parent, and a group return links the
+  group into the lists of its new port. The write is taken in the phase 0
+  that commits its op, and an op taken in the phase 1 that follows reads the
+  map RAM after it.
 
 Slot outcome
   Every slot carries an outcome token from S1 to S7, next to the decision
@@ -1072,7 +1261,8 @@ The drain bound follows from the pipelines. The units sample
 slot before the hold took effect leaves S6 six slots later, and its apply
 writes land in that last slot. A beat popped into E1 in that slot leaves E5
 five slots later. That gives 2 + 12 = 14 cycles. The 32 cycles we wait also
-cover nine slots of the node scheduler's insertion channel, so the
+cover the 14 slots in which the node scheduler's insertion channel still
+takes activations, so the
 activations queued before the hold are in the lists before a tree-map entry
 is checked.
 
@@ -1132,7 +1322,10 @@ A commit's length is bounded as the interface specification states. The
 bound counts 34 cycles before the first check, at most 24 cycles for the
 request and answer of a check and as many for a write, and 104 more for a
 shaper write, which computes the rate steps and their reciprocals as a
-single shaper command does.
+single shaper command does. While ``batch_hold`` is high a shaper write
+waits for no walk of the wheel and for no room in the event FIFO (Shaper
+engine, Table commands), so the node scheduler's hold of shaper events
+cannot stall it and a crowded wheel slot cannot lengthen it.
 
 Shaped throughput
 -----------------
@@ -1448,8 +1641,11 @@ Short-wait list
   give-back register of ``tu_shaper_returns``. The register sends it to the
   wheel through the arm's push port in the next cycle in which the arm
   sends nothing to the wheel, as a late push into the scanner's slot when
-  its due slot has been reached. The scanner walks it again after its
-  current walk.
+  its due slot has been reached. A record given back after its due step
+  goes with the current step as its due step, because after a long stall
+  its own due step can lie more than half a wrap back, where the wheel
+  would read it as ahead. The scanner walks it again after its current
+  walk.
 
   - An arm push takes the place of an entry that is not ready and is due
     later than the push, or, for a PIR record, of any CIR entry, while the
@@ -1486,8 +1682,9 @@ Wheel
   ``ShaperWheelSlots`` and at least 128, and the figures in this paragraph
   are for the product value. Each slot is a linked list of
   records. A ``tu_ram_1r1w`` word per record (two per node) holds the next
-  record, its valid bit, the full 20-bit due step and the index of the slot
-  the record was placed in. The slot heads sit in a second ``tu_ram_1r1w``
+  record, its valid bit, the full 20-bit due step, the index of the slot
+  the record was placed in and a bit that marks a due step set while the
+  scanner was overdue (below). The slot heads sit in a second ``tu_ram_1r1w``
   of 4,096 records (eight register-file macros per level), and a valid bit
   per slot is kept in flops. The figures below are for the subscriber level
   with 8,192 records, and the group level has 1,024.
@@ -1569,6 +1766,61 @@ Wheel
   two walks of a record that end in a re-push in its reach slot are at
   least 4,030 slots apart, and the lag and lateness bounds below hold.
 
+Overdue scanner
+  The scanner is held while the short-wait list is full, and the list stays
+  full of ready records only while the node scheduler takes no shaper
+  events. The signed 18-bit slot compares are exact only while the scanner
+  is less than 2^17 slots behind ``now``, and a stall of 2^19 steps
+  (4,194,304 cycles) would put it further behind. The scanner therefore
+  keeps an overdue bit. The scanner leads ``now`` by at most two slots, so
+  the wheel reads its lag as u = (n − s + 2) mod 2^18, and a scanner that
+  leads reads as a small lag, never as a large one. The bit is set when u
+  is at least 2^16 + 2 and below 2^17, and cleared when u is below
+  2^15 + 2. A word also
+  holds a mark for a due step that was set while the bit was set. While the
+  bit is set:
+
+  - the scanner counts as behind whatever its compare with ``now`` gives,
+    and the reach is the fallback slot,
+  - an arm push is marked and placed in the fallback slot, and an expiry
+    marks the record it makes due,
+  - a re-push keeps its mark, and a marked record goes to the fallback slot
+    while others are placed by the usual rules,
+  - a marked record is due when its due step is not after ``now``, or when
+    it reads more than 2^14 + 1 slots ahead of ``now``, which no wait can be,
+    so it has in fact passed by more than 2^17 slots,
+  - an unmarked record is due when its due step is not after the scanner's
+    slot,
+  - a record that moves goes into the short-wait list with the current
+    step as its due step unless it is marked and due by its compare with
+    ``now``, because its own due step can lie more than 2^19 steps back,
+    where the list would read it as ahead.
+
+  While the bit is clear every record is compared with the scanner's slot
+  and a re-push clears its mark. An unmarked due step is less than 2^16 +
+  2^14 slots after the scanner's slot when it is placed, and the scanner only
+  moves towards it, so its compare stays exact however long the stall. A
+  marked due step is at most 2^14 + 1 slots after the ``now`` of its push,
+  so its compare with ``now`` is exact until ``now`` is 2^18 − 2^14 − 1
+  slots past that push, and the first marked push comes 2^16 slots into a
+  stall. The wheel relies on every push carrying a due step no more than
+  2^16 steps before or after the current step, which ``push_due_in_range``
+  asserts. The short-wait list therefore gives a record that is ready back
+  to the wheel with the current step as its due step. The scheme is exact while the scanner is less than 2^18 slots
+  (2^20 steps, 8,388,608 cycles) behind. The lag cannot be read beyond
+  that, so after a longer stall the scanner stops catching up a whole wrap
+  early, and a record placed before the stall can return up to 2^16 + 2^14
+  slots (2,621,440 cycles) late (known issues). The short-wait list has its
+  own overdue rule (Short-wait list), which lands with its change.
+
+  After a stall the scanner catches up at one cycle for an empty slot and
+  three for a detach, apart from the moves and far walks that the lag bound
+  below counts, so its lag falls by at least 29 slots in every 32 slots
+  that ``now`` moves on. The lag and lateness assertions are off while the
+  overdue bit is set, and ``overdue_clear_when_caught_up`` asserts that the
+  bit clears once u is below 2^15 + 2, which covers every cycle in which the
+  scanner leads ``now``.
+
 Expiry
   A table write of a waiting node makes each linked record of the node due
   at the command's step. A read expires nothing. The arm and the short-wait
@@ -1579,10 +1831,10 @@ Expiry
   of these, because its word of any other record is stale or was never
   written since reset, and its slot index would start an out-of-turn walk
   of an unrelated slot. ``expiry_of_record_on_wheel`` asserts that every
-  record the wheel is sent is on it. The wheel keeps one expiry (a node and its two record
-  flags), and the level issues no table command while the wheel reports it
-  busy (``busy_o``), which leaves refreshes and short-list entries free to
-  issue. In the cycle the expiry arrives, every copy of its records in the
+  record the wheel is sent is on it. The wheel keeps one expiry (a node and
+  its two record flags). Outside a shadow batch the level issues no table
+  command while the wheel reports it busy (``busy_o``), which leaves
+  refreshes and short-list entries free to issue. In the cycle the expiry arrives, every copy of its records in the
   wheel's registers and push stages takes the new due step, and so does the
   scanner's current word while the expiry waits. A record found that way is
   done, because its copy is either moved or written back by its own push.
@@ -1593,11 +1845,33 @@ Expiry
   read. The old word names the slot the record sits in, and the scanner
   walks that slot out of turn once its current walk ends, ahead of its own
   slot. The out-of-turn walk moves the record and places every other record
-  of the slot again by the rules above. The record therefore reaches the
-  short-wait list after at most two list walks, its own slot's and the
-  scanner's current one, instead of a revolution. This follows the expiry
-  of the earlier 512-slot wheel, with the slot index kept in the word
-  because a far record does not sit in the slot of its due step.
+  of the slot again by the rules above. This follows the expiry of the
+  earlier 512-slot wheel, with the slot index kept in the word because a
+  far record does not sit in the slot of its due step.
+
+  The wheel keeps two out-of-turn walks waiting. A single table write
+  issues only once the wheel has started both (``busy_o`` low), so its
+  records reach the short-wait list after at most three walks, the
+  scanner's current one and one for each record of the node. A walk reads
+  each record of its list once, and a list holds at most the level's
+  records, so this takes at most 3 × 8,192 record cycles at subscriber
+  level (3 × 1,024 at group level), nine slot cycles and the cycles in
+  which the list holds a move. The interface states it as W. The scanner
+  walks none of its own slots meanwhile, so the two walks of one write can
+  make every other return of the level later by up to 2 × (3 + 8,192)
+  cycles at subscriber level (2 × (3 + 1,024) at group level), which the
+  interface states too. A record that shares its slot with every other
+  record of the level is the worst case, and the walk is not shortened for
+  it, because the word RAM has one read port and a list has one link per
+  record.
+
+  During a shadow batch the level does not wait for ``busy_o`` (Table
+  commands). An expiry whose record needs an out-of-turn walk while both
+  walk entries are taken keeps its masked write of the new due step and
+  queues no walk. The record then moves when the scanner reaches its slot
+  in turn, within one revolution after the commit, which the interface adds
+  to W for shaper entries of a batch. No record is lost, because the word
+  still links it into its slot.
 
 Service ops
   A level has one service op per slot. On the mixed port of the section on
@@ -1663,9 +1937,11 @@ Return lateness
   cycles, where n counts the returns of both levels due at or before that
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
-  refresh of the level, adds 2 cycles. A node spent with a short wait and
-  nothing else due is therefore offered back within 24 cycles, inside the
-  32 cycles that the shaped throughput rules need.
+  refresh of the level, adds 2 cycles. The node scheduler passes over an
+  offered event in at most three slots in a row outside a shadow batch. A
+  node spent with a short wait and nothing else due is therefore offered
+  back within 24 cycles, inside the 32 cycles that the shaped throughput
+  rules need.
 
   A PIR record waits in the list only behind the PIR records that were
   ready before it turned ready. Each of them is visited once ahead of it,
@@ -1716,9 +1992,16 @@ Return lateness
   cycles after slot d begins, plus moves and held cycles that overlap the
   service of returns already counted in n. Here w is at most the number of
   records the level armed onto the wheel since the scanner last caught up,
-  m the late pushes and x the out-of-turn walks in that time. The wheel
-  asserts the lag bound every cycle and the lateness of every move against
-  its due step.
+  m the late pushes and x the cycles of the out-of-turn walks in that time,
+  three plus one per record of the slot for each walk. The wheel asserts the
+  lag bound every cycle and the lateness of every move against its due step.
+
+  A record is armed onto the wheel by a charge that leaves its bucket not
+  positive, by a visit that finds its bucket not positive or by the list
+  giving it back, and a late push is one of these, so w + 3m is at most four
+  cycles for each of them. A model counts the first kind from the charges,
+  and the interface states x as at most 16,400 cycles at subscriber level
+  (2,060 at group level) for each table write of a waiting node.
 
   A record due earlier than an entry of a full short-wait list that is not
   ready takes the place of that entry, and records ahead of it in the walk
@@ -1734,18 +2017,26 @@ Events
   whose CIR bucket is positive sends ``ShaperCirReturn`` ahead of
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
-  activations and table commands. A return costs one event, so the mixed
-  port of the section on shaped throughput needs about 0.71 events per slot.
+  activations and table commands, except that an event passed over in three
+  slots takes the next one (Node scheduler, Insertion order). A return costs
+  one event, so the mixed port of the section on shaped throughput needs
+  about 0.71 events per slot.
 
 Event FIFO occupancy
   Only visits and table commands push entries, one per op. Decisions and
   refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
   or a table command issues only while the FIFO holds at most 24 entries
-  (eight free). Its entry is counted seven cycles after it issues (E5, the
-  registered push, the FIFO write), and service ops issue in phase 0 only,
-  so at most three earlier entries are still uncounted when one issues. The
-  FIFO therefore never holds more than 28 of its 32 entries, whatever the
-  node scheduler takes, and ``event_queue_never_full`` asserts that bound.
+  (eight free). A table command issues whatever the FIFO holds, but it may
+  return its node only when it issues with those eight entries free.
+  Otherwise it leaves the node waiting with its records expired, and the
+  visit of a record returns it once the FIFO has room. An entry is counted
+  seven cycles after its op issues (E5, the registered push, the FIFO
+  write), and service ops issue in phase 0 only, so at most three earlier
+  entries are still uncounted when one issues. The FIFO therefore never
+  holds more than 28 of its 32 entries, whatever the node scheduler takes,
+  and ``event_queue_never_full`` asserts that bound. A table command never
+  waits for the node scheduler, which holds shaper events while a shadow
+  batch commits.
   The bound does not depend on the return rate or on the drain. A slow drain
   only delays returns and table commands, by the 2 cycles per slot without
   a shaper event that the lateness bound allows. No decision waits for the
@@ -1766,13 +2057,24 @@ Table commands
   raises ``hold_o``, which the top turns into a low ``port_ok``, so the node
   scheduler squashes the decision without parking the node and the decision
   writes nothing. After eight cycles every older decision has written, and
-  the command goes in as a service op, which settles both buckets at the old
-  rate up to its op time, caps them at the new bursts and writes the new
-  configuration. A waiting node whose PIR bucket is then positive returns at
-  once. A linked record cannot leave its slot list, so the command expires
-  it instead (above), and its visit returns the node or arms it again with
-  the new rate. The hold ends with the write. A read is the same op with the
+  the command goes in as the service op of the next phase 0, which settles
+  both buckets at the old rate up to its op time, caps them at the new
+  bursts and writes the new configuration. A waiting node whose PIR bucket
+  is then positive returns at once when the event FIFO has room (above). A
+  linked record cannot leave its slot list, so the command expires it
+  instead (above), and its visit returns the node or arms it again with the
+  new rate. The hold ends with the write. A read is the same op with the
   configuration unchanged and no expiry.
+
+  Outside a shadow batch the command also waits until the wheel has started
+  the walks of the previous expiry (``busy_o``). While ``batch_hold`` is
+  high it waits only until the wheel can take an expiry
+  (``expiry_ready_o``). No decision arms a record then, and a visit arms at
+  most one per slot, so the wheel's write port is free in every other cycle
+  and the two records of the previous expiry are written within six cycles.
+  A shaper entry of a batch therefore never waits for a walk, for the
+  short-wait list or for the node scheduler, and its time is set by the
+  rate steps, the reciprocals, the eight-cycle wait and the op pipeline.
 
 RAMs
 ----
@@ -1973,6 +2275,21 @@ replaced, so its figure for the present wheel is not known. The S4 loop, timed a
 class-state RAM through the class pick to the link RAM's enable
 (``1_synth_s4_loop.rpt``), misses by 67 ps, against +197 ps from the sum of
 the unit segments. Recovery and removal are not in these figures.
+
+The excess fallback (see the node scheduler) adds to the pick, and has not
+been synthesized. Its excess view is a second copy of the group list's
+merges in phase 0, beside the first, ending in a register and a flag RAM
+address in phase 1, so it does not lengthen the forwarding path above. In
+phase 1 of S2 the choice between the committed view and the fallback is
+made from flops (the exhausted conditions, the excess head and its summary
+bits, a 512 to 1 select from flops) and from the second group's compare
+that the choice already waits for. It adds one leg to the mux of S2's
+group, which addresses the subscriber list RAM. The S3 check sums four
+flight entries from flops in phase 0 while the flag word is already out of
+the RAM, and compares registered values in phase 1. Its result is a fourth
+input of an existing AND. When an insertion of the same group commits in
+that phase 0, the word comes from the insertion's link logic, which already
+ends at the flag RAM's write data in that phase.
 
 Layout size
 -----------

@@ -466,15 +466,74 @@ Tests
        9,216 B packets of subscriber 56 queued, is moved to port 8, and after
        its return and second spend its PIR is raised to 10 Gb/s. The
        subscriber is then spent with a 64 B packet queued, a move back to
-       group 5 is tried, and its PIR is lowered to 500 Mb/s
-     - Both moves of waiting nodes end with result 0 and the move of the
-       backlogged subscriber with result 2. The packets leave on the new
+       group 5 is tried, and its PIR is lowered to 500 Mb/s. The idle
+       subscriber is spent once more and moved back by a one-entry batch.
+       Group 7 is then opened with 200 packets of 1,500 B queued below it,
+       and a move of it is tried by a single write and by a batch. Last,
+       group 7 is set to 10 Gb/s with 1,500 B packets, so it spends on every
+       packet and waits about 490 cycles, and it is moved between ports 7
+       and 8 26 times by a single write and 26 times by a batch, the
+       ``TABLE_CMD`` or ``BATCH_CMD`` write placed from 96 cycles before to
+       60 cycles after the model's refill
+     - Both moves of waiting nodes and the batch move of the idle waiting
+       subscriber end with result 0. The move of the backlogged subscriber
+       ends with result 2, and those of the listed group with result 2 and
+       with batch result 1, entry 0, code 2. The packets leave on the new
        ports. Each departure that ends a wait leaves no earlier than the
        model's bucket allows and within the return lateness of four entries
-       due plus 48 cycles of the refill, with 8,192 cycles more after a rate
-       write. The wait flag and PIR bucket of table 11 are printed before
-       each move, and after a refusal the move is retried every 1,000 cycles
-       while the node waits
+       due, the node scheduler's 6 cycles for each of them and for the
+       return, and 48 cycles, counted from the refill (from the fall of busy
+       for a return due inside a commit), with 8,192 cycles more after a
+       rate write. In
+       the timed moves a group that surely waited through the command (its
+       refill step starts after the command is done, or 16 cycles after the
+       ``BATCH_CMD`` write) must be moved. Otherwise result 0 and result 2
+       (batch result 1 with code 2) are both allowed, and the next
+       departure must leave on the port that the result names
+   * - ``shape_excess_committed``
+     - Subscriber 72 at CIR = PIR of 30% of the decision slots (40.32 Gb/s
+       with 64 B packets and the 20 B overhead) beside subscribers 73 to 104
+       at the minimum CIR and a PIR of 55% of the slots shared evenly
+       (2.31 Gb/s each), all with 1,500 B bursts, moved into group 9 on
+       port 9 and kept backlogged with 64 B packets for 200,000 cycles
+     - The committed subscriber within 1% of its CIR and each of the 32
+       excess subscribers within 1% of its PIR, with every queue backlogged
+       through the window
+   * - ``shape_return_activations``
+     - Subscribers 0, 8, ... 56 (ports 0 to 7, one on each) at PIRs of 0.6
+       to 1.3 Gb/s with a 1,500 B burst, each with 1,200 packets of 64 B
+       queued. For 16,000 cycles nothing else arrives. Then for 100,000
+       cycles one beat per slot goes to the class queues of ports 8 to 15
+       in an order that visits each of the 16,384 queues once before any
+       queue again, so nearly every beat brings an activation
+     - Every departure that ends a wait, timed from the model's refill, is
+       within the return lateness of the interface with n counted from the
+       other shaped subscribers due by then and not yet seen back, one step,
+       48 cycles for the pick, and the node scheduler's 6 cycles for the
+       return and for each return counted. The test also reports how many
+       returns exceed the bound without those 6-cycle terms. At least three
+       beats in four slots over the second phase (the node scheduler may
+       hold intake one slot in four), each shaped subscriber within 1% of
+       its PIR over it, at least 500 returns in it, and no shaped queue
+       runs dry
+   * - ``batch_shaper_crowded``
+     - Subscribers 512 to 575 (groups 64 to 71, ports 0 to 7) at a 10 Gb/s
+       PIR with a 1,500 B burst. With dequeue disabled each gets one
+       spending packet near 4,000 B and one of 64 B, and dequeue is then
+       enabled. Trial rounds trim each spending packet by its refill time
+       until at least 48 waits end in one 4-step window. Eight shaper
+       entries of waiting subscribers (PIR open, 100 Gb/s, 1 Gb/s, burst
+       doubled, two each) are staged before the last round and committed
+       300 cycles before that window, with random traffic on ports 8 to 15
+     - Result 0 and ``BATCH_STATUS.busy`` low within 1,256 cycles, every
+       subscriber's 64 B packet out, each written entry read back as
+       written, and each return within the return lateness of 64 returns
+       due, one step, the node scheduler's 6 cycles for the return and for
+       each return due, the 800 cycles the interface allows for a crowded
+       wheel and 48 cycles, from the later of the refill and the fall of
+       busy. A written node takes 8,192 cycles and one cycle for each wait
+       of the crowd more, from the later of its new refill and the fall of
+       busy. No shaper is overdrawn
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
@@ -879,7 +938,11 @@ and CIR at the commit, answers each ``DecSend`` with ``spend_valid_i`` in
 phase 1 of S6, and sends a ``ShaperPirReturn`` (with the bucket as its bound)
 or ``ShaperCirReturn`` when a spent bucket turns positive. Its S5 check is
 exact. The bench counts the slot outcomes and checks that every slot
-reports one. ``+CASE=<name>`` runs one case.
+reports one. Activations come one per slot through a pipe of five slots
+that stands for the enqueue path, so a slot of intake held by the node
+scheduler leaves a gap five slots later. A case can name a filler queue,
+whose activation is repeated in every slot without a real one.
+``+CASE=<name>`` runs one case.
 
 .. list-table::
    :header-rows: 1
@@ -971,6 +1034,21 @@ reports one. ``+CASE=<name>`` runs one case.
        equal to PIR, beside 32 subscribers of another group of the port
        whose CIR is spent for good, at 55% of the slot rate in sum
      - each set at 99% of its summed PIR or more
+   * - ``excess_shared_group``
+     - the same load with the committed subscriber and the 32 excess
+       subscribers in one group
+     - each set at 99% of its summed PIR or more
+   * - ``excess_shared_spent_group``
+     - the same shared group with its own CIR spent for good, so it serves
+       from the port's excess list and takes its committed subscriber first
+     - each set at 99% of its summed PIR or more
+   * - ``excess_behind_sparse``
+     - the load of ``excess_behind_committed`` with the committed subscriber
+       unshaped, its CIR never spent, and one 64 B packet every 7 cycles
+       (29% of the slot rate), so most of its decisions drain its tier
+       without a last packet
+     - the committed subscriber at 99% of its offered bytes or more, the
+       excess set at 99% of its summed PIR or more
    * - ``strict_after_last_pick``
      - a strict packet for a subscriber between its last-packet pick and
        its list apply, four times, beside eight unshaped siblings
@@ -990,6 +1068,46 @@ reports one. ``+CASE=<name>`` runs one case.
      - a PIR-limited group returning beside a sibling group with a long
        turn
      - served within 9 sibling packets of each return
+   * - ``spent_map_write``
+     - a subscriber with nothing queued and a group with one subscriber
+       queued, each spent and waiting on the wheel, moved to another group
+       and port
+     - both writes taken, no service while waiting, and the packets after
+       the return leave through the new parent's port
+   * - ``spent_map_same_cycle``
+     - the return of a waiting subscriber, then of a waiting group, offered
+       on each of nine cycles from the map write's request and in the cycle
+       of its commit
+     - subscriber writes taken, group writes taken or refused as the return
+       came after or before them, and service under the parent the answer
+       gives
+   * - ``spent_map_batch``
+     - a batch hold, checks of a waiting subscriber's map entry and of its
+       new group's map entry, the return falling due, then both writes
+     - checks and writes taken, the return held to the end of the hold,
+       service on the new port
+   * - ``spent_map_stale_entry``
+     - a subscriber moved to the excess tier and back, so a stale excess
+       entry stays behind a sibling that a committed subscriber keeps out of
+       service, then spent and idle
+     - the map write refused while the entry stands and taken once it is
+       popped, with the subscriber still waiting
+   * - ``parked_group_move``
+     - a group spent and waiting while a subscriber of its port is parked
+     - the group write refused until the pause falls, then taken, and the
+       group served on its new port
+   * - ``returns_behind_activations``
+     - a filler activation in every slot while 16 PIR-limited subscribers
+       spend and return at a fifth of the slot rate
+     - every offered event taken within 8 cycles, no two intake holds within
+       four slots, at most six activations waiting, at least 99% of the
+       summed PIR carried
+   * - ``strict_behind_returns``
+     - 200 strict packets of an idle subscriber, with a filler activation in
+       every slot, first without returns and then with an event offered in
+       every slot
+     - the worst enqueue-to-commit time grows by at most 6 cycles (one
+       forced event and one held intake slot)
 
 Statistics and configuration benches
 ------------------------------------
@@ -1108,8 +1226,10 @@ at the step of every check. The bench checks, in every case:
 - every ``spend_o`` against the model after the charge,
 - every return no earlier than the model's due step and within
   24 + 2 × n cycles of it plus the stated allowances (slots with an event
-  not taken, table commands, one refresh per 128 cycles, 8,192 cycles
-  after a table command of the node). The counts behind the allowances are
+  not taken, table commands, one refresh per 128 cycles, and W after a
+  table write of the node, 24,600 cycles at subscriber level and 3,100 at
+  group level, with 131,100 more for a write under ``batch_hold`` counted
+  from its end). The counts behind the allowances are
   kept for 2^20 steps, and a return due longer ago than that fails,
 - every table read against the model at the step three cycles before the
   answer.
@@ -1196,7 +1316,7 @@ at the step of every check. The bench checks, in every case:
      - a backlogged subscriber moved from 50 to 20 Mb/s, and a 64 kb/s
        subscriber on the wheel raised to 10 Gb/s
      - 20 Mb/s within 1% after the change, the waiting subscriber back within
-       8,392 cycles of the write
+       24,800 cycles of the write (W of the subscriber level and 200)
    * - ``timestamp_wrap``
      - a 1 Mb/s subscriber spent and then idle for three wraps of the 20-bit
        step count (25 million cycles)
@@ -1216,6 +1336,15 @@ at the step of every check. The bench checks, in every case:
        then a subscriber at 10 Gb/s PIR charged so that it is due at D + 1
      - the PIR return due at D + 1 within the bound, in which the 24 visits
        are not returns
+   * - ``batch_crowded_walk``
+     - 64 subscribers at PIR 1 Gb/s with a 1,500 B PBS, each spent by a
+       9,216 B packet, while the bench takes no event, so the event FIFO
+       and the short-wait list fill and the walk is held. One single write of
+       a waiting node queues its walks, then three more waiting nodes are
+       written at 10 Gb/s under ``batch_hold``
+     - every write answered, each write under the hold within 104 cycles,
+       and every return within its bound once events are taken, with the
+       batch entries allowed W of a batch entry from the end of the hold
 
 A PIR return is checked against 24 + 2 × n cycles after its due step, with
 the allowances of the interface, and a CIR return against 24 + 2 × (n + p +
@@ -1242,12 +1371,14 @@ records and visits the first due record once per visit gap. In the
 closed-loop cases a visited record is pushed again 10 cycles later with a new
 wait. Expiries are sent only while ``busy_o`` is low and only for records
 on the wheel, because the level gives the arm and the list their own.
+``batch_expiry`` sends them as a batch does, as soon as ``expiry_ready_o``
+is high.
 
 The model keeps the place and the unwrapped due step of every record. At
 every move it checks that:
 
 - the record is on the wheel and ``move_due_o`` is its due step, the step of
-  an expiry included,
+  an expiry included, or the current step for a record already overdue,
 - the record is moved no earlier than the slot before its due slot,
 - no record pushed ahead of the scanner is moved while an earlier slot still
   holds one.
@@ -1335,15 +1466,37 @@ records left, the lag and lateness bounds) run in every case.
        record armed with a one-step wait
      - the PIR record within 2 + 2 × k cycles of its due step with k
        counting only PIR records, every CIR record taken in the end
+   * - ``crowded_rewrite``
+     - the PIR records of all 4,096 nodes due in one slot and their CIR
+       records in a slot 150 slots later, pushed so that the CIR record of
+       node 0 is the last of its list, a visit in every cycle. That record is
+       expired while the scanner walks the first slot
+     - the record moved within 3 × 8,192 + 32 cycles of the expiry (W less
+       the return path)
+   * - ``long_stall``
+     - 3,000 records due over 200 slots, then no record taken for
+       2^19 + 2^15 steps (4,456,448 cycles) with about 450 arm pushes of
+       waits up to 16,000 steps meanwhile, then a visit every 2 cycles, and
+       after the scanner has caught up 600 closed-loop records
+     - the records due before the stall moved within 2 cycles each, 3 per
+       slot and the 808-cycle lag bound after it, every record moved, and
+       the 600 later records each within 808 cycles of their due slot
+   * - ``batch_expiry``
+     - 2,000 records due together hold the walk on a full list, and both
+       records of eight nodes in eight far slots are expired one after
+       another as a batch does, so the walks of six are dropped
+     - every expiry taken within 8 cycles, and every expired record moved
+       with its new due step within one revolution and the lag bound of the
+       list taking records again
 
-The last five cases drive ``tu_shaper_returns`` (the arm, the list and the
-wheel) with records that the arm is told are due at once, so their stamp is
-the due step. The bench takes a ready record in every odd cycle, as the
-level's service slots do, while the step count changes in even cycles. k
-counts the records due no later than the record's own due step that were
-taken after that step began, which is the interface's n. Each of these five
-cases and ``short_overdue`` fails on the RTL before the short-wait list
-change.
+The cases from ``full_list_ahead`` to ``pir_over_cir`` drive
+``tu_shaper_returns`` (the arm, the list and the wheel) with records that
+the arm is told are due at once, so their stamp is the due step. The bench
+takes a ready record in every odd cycle, as the level's service slots do,
+while the step count changes in even cycles. k counts the records due no
+later than the record's own due step that were taken after that step
+began, which is the interface's n. Each of these five cases and
+``short_overdue`` fails on the RTL before the short-wait list change.
 
 Formal proofs
 -------------
@@ -1471,6 +1624,15 @@ hold trivially at 4 children. They let the harness run at smaller sizes,
 where the counterexamples of the induction were searched, and at 1 x 4 and
 2 x 2 the induction closes in under three minutes.
 
+``flag_queue_room`` needs ``queue_within_room`` to carry it through the
+induction, which otherwise starts the step at depth 3 from a queue with all
+eight entries taken. A squash for PIR takes one queue entry, and its
+decision, killed, leaves its own list apply two slots later without a flag
+write, which drains one entry. Only a stale pop adds an entry beyond that,
+and only while four entries are free. In phase 1 the entries taken are
+therefore at most five plus the decisions at stages 2 and 3 that will not
+write a flag word, which leaves one entry for a squash.
+
 .. list-table::
    :header-rows: 1
 
@@ -1498,6 +1660,9 @@ where the counterexamples of the induction were searched, and at 1 x 4 and
    * - ``flag_queue_room``, ``queued_bits_well_formed``
      - the flag queue never drops a late bit, and holds only wheel sets and
        entry clears
+   * - ``queue_within_room``
+     - in phase 1 the flag queue holds at most 5 entries more than there are
+       decisions at stages 2 and 3 without a flag write
    * - ``ram_copies_equal``, ``listings_follow_excess``,
        ``insertion_follows_read``, ``quiet_until_swept``
      - RAM copies agree, committed and excess listings follow ``excess``,
@@ -1515,6 +1680,25 @@ bursts of squashes, which starve the drain of the flag queue), and once
 with ``+stress +free_cir_returns``, which lifts the hold on CIR returns.
 Each run must see full and empty lists, held and stale pops, a pop beside a
 deferred link and wheel returns.
+
+The harness builds the list engine as the subscriber level does, so the
+excess view of the group list engine is not in it. That view makes no list
+write and no pop, and the node bench covers it with the engine's assertions
+(``excess_behind_committed`` and the cases after it).
+
+A fourth run, ``fill``, drives the harness at 4 parents and 16 children
+through a fixed sequence from reset (``dv/formal/node/node_fill_tb.sv``).
+Three parents each get a child stale at the head of the strict list, a
+child stale at the head of the committed list and a live child behind both.
+With an insertion commit in every phase 0 and a list apply write in every
+phase 1, the picks then ask for six stale pops in six slots, and the sends
+of the last three are squashed for PIR. The run must make at least five stale
+pops and three wheel sets with every assertion on. While a stale pop
+needed only three free entries, the sequence made six and the third wheel
+set found the queue full at cycle 84. ``make formal-node-fill``
+runs the same sequence as a bounded run with the RAM models of the proof,
+outside CI, and replays a failure in the Yosys simulator. The sequence ends
+with the third squash at cycle 84, so a depth of 90 cycles covers all of it.
 
 The FIFO harness (``dv/formal/fifo/fifo_formal_tb.sv``) keeps a reference
 queue of the same depth beside ``tu_fifo`` with 4-bit data and a free reset.
@@ -1572,10 +1756,17 @@ concurrent SVA, which run in every bench that uses the cell.
        pops, 7,998 wheel returns), ``stress`` passes (53,640 full lists,
        15,143 held and 1,666 stale pops), ``cir_return`` passes (55,196 full
        lists, 15,083 held and 1,721 stale pops, 13,151 wheel returns)
+   * - ``make formal-node``, ``fill`` run
+     - Verilator, fixed sequence at 4 parents and 16 children
+     - passes, 5 stale pops and 3 wheel sets, at most 7 of the 8 queue
+       entries taken
    * - ``make formal-node``, proof at 2 parents and 4 children
-     - k-induction, smtbmc with Bitwuzla, depth 3, without ``flag_queue_room``
-     - proved, 472 s wall and 280 s CPU on a machine at load 15 (limit
-       1,500 s)
+     - k-induction, smtbmc with Bitwuzla, depth 3
+     - proved, 320 s wall and 324 s CPU in ``make formal-node`` (340 s in
+       all), 386 s wall in a run at load 7 (limit 1,500 s)
+   * - ``make formal-node-fill``, fill sequence, outside CI
+     - BMC, ABC ``bmc3``, depth 90 from reset
+     - passes, 127 s wall, of which 3 s in ABC
 
 Coverage of the requirements
 ----------------------------
@@ -2068,15 +2259,51 @@ rework and have not been repeated.
        the window (0.0436 per departure, 0.0130 to 0.0773 by quarter)
      - ``make test-top``
    * - ``shape_spent_writes`` moves of a subscriber and of a group that
-       wait on the wheel
-     - result 0 for both
-     - result 2 for both, through 22 retries over the whole wait (fails)
+       wait on the wheel, by single writes and by a batch
+     - result 0 for each
+     - result 0 for each (before the rework of the insertion channel,
+       result 2 through 22 retries over the whole wait)
      - ``make test-top``
    * - ``shape_spent_writes`` departures that end a wait after a map write,
-       after a rate raise and after a rate cut, from the refill (for a rate
-       write, the latest refill that the write allows)
-     - 88, 88, 8,280 and 8,280 cycles
-     - 16, 14, 16 and −68 cycles
+       after a rate raise, after a rate cut and after a batch move, from the
+       refill (for a rate write, the latest refill that the write allows)
+     - 118, 118, 8,310, 8,310 and 118 cycles
+     - 14, 20, 17, −70 and 19 cycles
+     - ``make test-top``
+   * - ``shape_spent_writes`` moves of a listed group, single and batch
+     - result 2, and batch result 1 with code 2
+     - result 2, and batch result 1 with code 2
+     - ``make test-top``
+   * - ``shape_spent_writes`` single moves of group 7 timed from 96 cycles
+       before to 60 cycles after its refill
+     - result 0 while the group surely waits, otherwise 0 or 2 with the
+       next departure on the port the result names
+     - result 0 for the 12 moves done 10 or more cycles before the refill,
+       result 2 once (done 14 cycles after it), every departure on the
+       named port
+     - ``make test-top``
+   * - ``shape_excess_committed`` committed subscriber and the 32 excess
+       subscribers beside it
+     - 1.00 within 1% each
+     - 1.0001, and 0.9999 to 1.0004 (before the excess fallback of the S2
+       pick, 0.857 to 0.961, fails)
+     - ``make test-top``
+   * - ``shape_return_activations`` latest return during the flood, with
+       up to 8 returns due
+     - 150 cycles after the refill (96 without the 6-cycle terms)
+     - 72 cycles over 2,819 returns, at 0.9435 beats per slot (before the
+       intake hold, no return at all during the flood, fails)
+     - ``make test-top``
+   * - ``shape_return_activations`` rates of the eight subscribers over the
+       flood
+     - 1.00 within 1%
+     - 0.9999 to 1.0002
+     - ``make test-top``
+   * - ``batch_shaper_crowded`` waits that end in one 4-step window, and
+       busy time of the commit
+     - 48 or more, and 1,256 cycles
+     - 64 of 64, and busy for the whole 100,000 cycles the testbench waits,
+       with none of the 64 returns made (fails)
      - ``make test-top``
    * - ``reset_on_wheel`` shaper entries at their reset value after a reset
        with 32 subscribers on the wheel, and subscribers silent after it

@@ -209,11 +209,16 @@ module tu_shaper_short
   end
 
   // GIVE-BACK
+  // A record given back after its due step goes with the current step, because its own
+  // due step can lie more than half a wrap back after a long stall, where the wheel
+  // would read it as ahead.
   index_t back_index;
+  stamp_t back_due;
   assign back_index = arm_evict ? arm_victim : move_victim;
   assign back_valid_o = arm_evict || move_exchange || move_bounce;
   assign back_record_o = move_bounce ? move_record_i : record_q[back_index];
-  assign back_due_o = move_bounce ? move_due_i : expired[back_index] ? expire_due_i : due_q[back_index];
+  assign back_due = move_bounce ? move_due_i : expired[back_index] ? expire_due_i : due_q[back_index];
+  assign back_due_o = due_passed(back_due, now_i) ? now_i : back_due;
 
   // STATE
   // An entry written this cycle is ready at once when its due step has passed.
