@@ -849,8 +849,9 @@ with a concrete case.
        issues, and the interface bounds the holds at one slot in any four
        consecutive slots so that a model can bracket the admission slot.
      - ``test-node`` case ``returns_behind_activations`` counts the holds
-       and checks their spacing. Top test ``throughput_shaped`` shows the
-       miss and fails (enqueue just under 0.999 per 2 cycles)
+       and checks their spacing. Top test ``throughput_shaped`` fell just
+       under 0.999 per 2 cycles with the hold at three waiting activations
+       and passes at 1.000 with the hold at four
    * - I3
      - Group G on the wheel is moved from port 0 to port 1 while its
        subscriber X is parked on port 0's pause list. X waits for a release

@@ -555,8 +555,12 @@ Return lateness
   The bound also needs the waits of a level to be spread, with at most 29
   of them ending in any 4-step window and none longer than 16,128 steps.
   Otherwise the wheel can add up to 800 cycles at subscriber level and 128
-  at group level, plus the cycles that the microarchitecture notes list
-  under Shaper engine, Return lateness.
+  at group level, plus 4 cycles for each bucket of the level that a charge
+  or a visit leaves not positive while the wheel is behind its step count,
+  and up to 16,400 cycles at subscriber level (2,060 at group level) for
+  each table write of a waiting node of the level in the W of Rate and
+  burst changes before the due step. The bound holds for a stall of the
+  shaper's event intake shorter than 2^20 steps (8,388,608 cycles).
 
   A CIR return gives way to the PIR returns of its level, so it is late by
   at most 24 + 2 × (n + p + e) cycles, plus the same additions. Here n is

@@ -65,17 +65,16 @@ with the state seed of ``make test-top``.
   fall of busy, and the written nodes at worst 216. Before that change the
   commit never ended and none of the 64 returns was made, also with only 21
   waits in the window.
-- ``throughput_shaped`` fails since shaper events get a bounded share of
-  the node scheduler's insertion channel. Its enqueue rate is just under its
-  limit of 0.999 per 2 cycles (printed as 0.999) and the dequeue rate is
-  1.000, with 0.0458 spends per departure (``make test-top``, the test run
-  with ``shape_spent_writes`` on the merged tree). Nearly every beat of its
-  trains makes a queue non-empty, so a return is often passed over in three
-  slots and taken ahead of a waiting activation, and with three or more
-  activations waiting the node scheduler holds intake for one slot. The
-  test gave 1.000 before the change. A higher threshold for the hold, with
-  deeper activation FIFOs, would hold intake less often, and has not been
-  tried.
+- ``throughput_shaped`` failed while the node scheduler held intake after
+  a forced event with three activations waiting: its enqueue rate was just
+  under its limit of 0.999 per 2 cycles with state seeds 4099 and 4101.
+  Nearly every beat of its trains makes a queue non-empty, so returns are
+  often taken ahead of waiting activations. With the hold at four waiting
+  it passes at 1.000 and 1.000 (``make test-top``, state seed 4099, build
+  without coverage), as do ``throughput``, ``strict_wait``,
+  ``shape_strict_wait``, ``batch_length``, ``batch_group_returns``,
+  ``shape_return_activations`` and ``batch_shaper_crowded``. Other state
+  seeds were not run, so its margin is not known.
 - ``shape_spent_writes`` passes on this tree. The idle subscriber 40 and
   group 7, each waiting on the wheel after a PIR spend, are moved with
   result 0 and leave from their new group and port 14 and 20 cycles after
@@ -305,20 +304,6 @@ Decision pipeline
   The fallback has not been synthesized, and the formal harness of the list
   engine runs at subscriber level, where the excess view is not built, so
   the fallback is checked only by the node bench and its assertions.
-- ``throughput_shaped`` failed in a ``make test-top`` run without coverage
-  on the tree that merged the excess fallback with the insertion channel
-  changes. The enqueue rate was below 0.999 per 2 cycles (printed as
-  0.999) and the dequeue rate 1.000, with no other error. The same RTL
-  passed the test in a coverage build, whose random initial state differs,
-  at 1.000 and 1.000. The binary of ``make test-top`` run alone with state
-  seeds 4099, 4100 and 4101 failed, passed and failed, each time with the
-  enqueue rate printed as 0.999 and the dequeue rate as 1.000, so the
-  enqueue rate sits at the test's limit. Every subscriber of the test has
-  CIR equal to PIR and every group is open, so no excess list holds work
-  and the fallback is never taken there. The node bench cases with only
-  committed work printed the same figures with and without the fallback.
-  The intake holds of the insertion channel's event share are the likely
-  cause (see ``throughput_shaped`` under the failing tests).
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.
 - Without a credit hold while strict work waits, stale or paused entries in a
@@ -340,6 +325,12 @@ Decision pipeline
 
 Shaper engine
 
+- One term of the interface's return bound cannot be counted at the pins:
+  the wheel's 4 cycles for each bucket left not positive while the wheel
+  is behind its step count, because the pins do not show when it is
+  behind. ``shape_return_activations`` and ``batch_shaper_crowded`` allow
+  the crowded wheel only its 800 cycles and pass with that, but no test
+  checks the full term.
 - The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
   16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
   with the squash of the decision ahead selecting the answer) have not been

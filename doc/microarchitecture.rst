@@ -915,7 +915,7 @@ Insertion order
 
   An event taken ahead of a waiting activation adds one entry to the
   backlog, which clears in the next slot that brings no activation. When
-  such an event is taken with three or more activations waiting in the two
+  such an event is taken with four or more activations waiting in the two
   FIFOs together, the channel raises ``activation_hold_o`` for the next
   cycle, which is phase 0 of the next slot. Admission pops no beat into E1
   in that phase, so the activations of the queue manager have a gap about
@@ -927,8 +927,10 @@ Insertion order
 
   The FIFO depth covers the worst case, with an activation in every slot and
   an event offered in every slot. Worked slot by slot with the gap four to
-  eight slots after the hold, the FIFOs together never hold more than six
-  activations. ``a_activation_fifo`` checks that no activation meets a full
+  eight slots after the hold, the FIFOs together hold at most one more
+  activation than the threshold of the hold, seven with the threshold of
+  four. With a threshold of three, ``throughput_shaped`` held intake often
+  enough to bring its enqueue rate under one per slot. ``a_activation_fifo`` checks that no activation meets a full
   FIFO.
 
   Table commands keep their place behind activations. They take no slot
@@ -943,10 +945,10 @@ Batch hold
   FIFOs, and all of them go in order once the hold drops. The activations
   of enqueues that were in flight when the hold rose are taken in its first
   28 cycles, ahead of the first check at 32 cycles, because intake is held
-  from the first cycle and events are not taken. The FIFOs hold at most six
+  from the first cycle and events are not taken. The FIFOs hold at most seven
   activations when the hold rises, about five more reach them, and the
   units see the hold up to one cycle late, so one forced event can still
-  come first. That is 12 slots (24 cycles). An activation taken in the 28th
+  come first. That is 13 slots (26 cycles). An activation taken in the 28th
   cycle has its group-level commit three cycles later, before the first
   check reads a flag.
 

@@ -158,11 +158,11 @@ module tu_node_channel
   // EVENT SHARE
   // The age of the offered event counts the slots in which another op was taken. At three
   // the event takes the next slot ahead of activations and table commands. An event taken
-  // ahead of a waiting activation leaves it one slot behind. With three or more waiting,
+  // ahead of a waiting activation leaves it one slot behind. With four or more waiting,
   // intake is held for the next phase 0 so that the enqueue path leaves a gap, which keeps
   // the FIFOs short while activations come in every slot.
   localparam int unsigned EventWaitSlots = 3;
-  localparam int unsigned HoldWaiting = 3;
+  localparam int unsigned HoldWaiting = 4;
 
   logic [1:0] event_age_q;
   logic event_due;
