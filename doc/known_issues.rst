@@ -396,12 +396,12 @@ Shaper engine
   excuses those cycles. A move also waits while the arm sends a record to
   the wheel in every cycle and the give-back register is full, which takes
   an arm push to the wheel in both phases of every slot.
-- The shaper bench case ``batch_crowded_walk`` fails on the tree with the
-  short-wait list's give-back: a move that finds the list full now goes
-  back to the wheel, so its stimulus never sees the walk held and it
-  reports that, while its writes and returns pass their checks. Its
-  stimulus would have to hold the give-back register as well, for example
-  with an arm push to the wheel in every cycle.
+- The shaper bench case ``batch_crowded_walk`` no longer holds the walk,
+  because a move that finds the short-wait list full now goes back to the
+  wheel. Its stimulus waits instead for a full event FIFO and a full list
+  while the walk offers moves, and passes (FIFO at 28, longest write under
+  the hold 64 cycles, ``make test-shaper CASE=batch_crowded_walk``). A
+  walk held by a full give-back register is not made by any case.
 - A CIR return gives way to the PIR returns of its level, so its bound
   grows with the PIR returns due after it (the interface's p). A PIR return
   still waits for one visit of each node of its level that waits longer

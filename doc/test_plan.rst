@@ -1341,7 +1341,7 @@ at the step of every check. The bench checks, in every case:
    * - ``batch_crowded_walk``
      - 64 subscribers at PIR 1 Gb/s with a 1,500 B PBS, each spent by a
        9,216 B packet, while the bench takes no event, so the event FIFO
-       and the short-wait list fill and the walk is held. One single write of
+       and the short-wait list fill while the walk offers moves. One single write of
        a waiting node queues its walks, then three more waiting nodes are
        written at 10 Gb/s under ``batch_hold``
      - every write answered, each write under the hold within 104 cycles,

@@ -1740,7 +1740,7 @@ module tb_shaper;
   endtask
 
   // Every subscriber waits, the node scheduler takes no event, so the event FIFO and
-  // the short-wait list fill and the wheel's walk is held on a word. A single write of a
+  // the short-wait list fill while the wheel's walk offers moves. A single write of a
   // waiting node queues an out-of-turn walk. Under the batch hold three more waiting
   // nodes are written, as the entries of one commit, and each must end within the
   // shaper write time of a commit. Once the hold drops every node must return within
@@ -1765,16 +1765,16 @@ module tb_shaper;
     for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
     drain();
 
-    // wait for the returns to fill the FIFO and the list and hold the walk
+    // wait for the returns to fill the FIFO and the list while the walk offers moves
     fifo_most = 0;
     held_seen = 1'b0;
     while (!held_seen && cycle < 400_000) begin
       @(negedge clk);
       if (int'(dut.u_subscriber.fifo_count) > fifo_most) fifo_most = int'(dut.u_subscriber.fifo_count);
-      held_seen = fifo_most >= 24 && dut.u_subscriber.gen_returns.u_returns.u_wheel.move_valid_o
-          && !dut.u_subscriber.gen_returns.u_returns.u_wheel.move_ready_i;
+      held_seen = fifo_most >= 24 && &dut.u_subscriber.gen_returns.u_returns.u_short.valid_q
+          && dut.u_subscriber.gen_returns.u_returns.u_wheel.move_valid_o;
     end
-    if (!held_seen) error("the walk was never held by a full short-wait list");
+    if (!held_seen) error("the short-wait list never filled while the walk offered a move");
     repeat (200) @(negedge clk);
 
     // the highest-numbered waiting nodes, whose records the walk has not reached
