@@ -105,18 +105,19 @@ with the state seed of ``make test-top``.
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
 - Timing at 400 MHz fails before placement. The full product top (``make
-  synth``), synthesized from the tree with the reworked node scheduler and
-  the 512-slot hashed shaper wheel, gave 622,638 cells, 1,369,145 um2, 128
-  SRAM and 3,123 register-file macros, and a worst slack of −2,035 ps to
-  flops and −1,249 ps to macro pins. The flop paths run from the group
-  list's apply record into the in-flight charge sums of the node pick, and
-  the macro paths from the subscriber flag RAM into the hashed wheel's word
-  write, each in one cycle (see the timing notes of the microarchitecture).
-  Neither is fixed. The adders of the first path have since been moved
-  beside the list's forwarding, which by estimate leaves about 850 ps to
-  find in the forwarding itself. That change has not been synthesized. The S4 loop at product size misses by 67 ps. The
-  4,096-slot wheel that replaced the hashed one and the node scheduler
-  changes merged after that run have not been synthesized at full size.
+  synth``), synthesized from the tree with the early charge sums of the
+  node pick and the 4,096-slot wheel, gave 643,675 cells, 1,377,032 um2,
+  128 SRAM and 3,143 register-file macros, and a worst slack of −994.8 ps
+  to flops and −796.7 ps to macro pins (−2,035 ps and −1,249 ps in the run
+  before). Every one of the twenty worst endpoints starts at the group
+  list's apply record and runs through its forwarding into the pick's view,
+  to the second group's in-flight charge or to the read addresses of the
+  group list's link and flag RAMs (see the timing notes of the
+  microarchitecture). The forwarding has not been cut. The S4 loop at
+  product size meets timing by 133.6 ps. The excess fallback, the
+  insertion channel's event share and strict FIFO, the short-wait list
+  rework and the wheel's overdue scanner came after that run and have not
+  been synthesized.
 - Two layout runs have been made. ``tu_cfg_layout`` (``make pnr
   UNIT=tu_cfg_layout``) routed with no DRC violation and no negative slack
   at either corner. ``tu_port_layout`` (``make pnr UNIT=tu_port_layout``)

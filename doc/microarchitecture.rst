@@ -2235,8 +2235,10 @@ the queue-row RAM to ``row_o``, 1,347 ps from ``row_i`` to ``link_req_o``
 pin, which sum to 2,253 ps against the 2,450 ps the macro allows, or +197 ps
 before placement.
 
-The whole top synthesized with the reworked node scheduler and the 512-slot
-hashed wheel (``make synth``) fails before placement. These are its ten worst
+The whole top synthesized with the early charge sums of the pick and the
+4,096-slot wheel (``make synth``), the tree before the excess fallback, the
+insertion channel share and the short-wait list rework, fails before
+placement by less than half of the previous run. These are its ten worst
 endpoints in each group:
 
 .. list-table::
@@ -2247,36 +2249,32 @@ endpoints in each group:
      - End points
      - Slack (ps)
    * - flops
-     - ``u_node_sched.u_group_list.record_apply[23]``
-     - ``u_node_sched.u_pipe.u_choose.group_second_charge_q`` bits 11 to 17
-       (seven endpoints)
-     - −1,789 to −2,035
-   * - flops
-     - the same
-     - ``u_node_sched.u_pipe.u_choose.group_head_charge_q`` bits 15 to 17
-     - −1,817 to −1,831
+     - ``u_node_sched.u_group_list.record_apply[15]``
+     - ``u_node_sched.u_pipe.u_choose.group_second_charge_q`` bits 0, 1,
+       2, 8, 9, 11, 12, 14, 16 and 17
+     - −981.7 to −994.8
    * - macros
-     - ``u_node_sched.u_subscriber_list.u_flags`` flag RAM, tile row 12,
-       ``rdata_out[27]``
-     - ``wdata_in[20]`` of ten tiles (rows 0 and 10 to 18) of the word RAM
-       ``u_shaper.u_subscriber.gen_returns.u_returns.u_wheel.u_words``
-     - −1,249
+     - the same
+     - read addresses of the group list's pick link RAMs (three copies) and
+       of its flag RAM copies 0 and 1, and the read enable of flag copy 0
+     - −759.0 to −796.7
 
-The first path runs from the group list's apply record through the list's
-forwarding of the apply into the pick and the sum of the lengths in flight
-of the head and second group, about 4,500 ps of logic in one cycle. The
-second runs from the subscriber flags through the decision into the shaper's
-arm and the wheel's word write in the same cycle. Since that run the pick
-forms the in-flight sums for every node the early view can take, beside the
-forwarding, and selects one by node number (see bounds at the pick), which
-takes the adders off the first path. We estimate the rest at about 3,300
-ps, nearly all of it the forwarding of the apply record into the early
-view, which still has to be cut. The change has not been synthesized. The
-second path ends in the hashed wheel, which the 4,096-slot wheel has since
-replaced, so its figure for the present wheel is not known. The S4 loop, timed at product size as one path from the
-class-state RAM through the class pick to the link RAM's enable
-(``1_synth_s4_loop.rpt``), misses by 67 ps, against +197 ps from the sum of
-the unit segments. Recovery and removal are not in these figures.
+Both groups start at the group list's apply record and run through the
+list's forwarding of the apply into the pick's early view. The flop paths
+then select the second group's in-flight charge sum by node number, and
+the macro paths form the read address of the next link and flag read from
+the same view. The early charge sums took the adders off the path and
+halved the miss (−2,035 ps before), but the worst path still takes
+3,454 ps, about 40 levels of OR and AND-OR gates with buffered fan-out,
+nearly all of them in the forwarding and the view, so it does not fit a
+cycle. It has to be cut with a register, for example
+by forwarding the apply record of the previous slot from flops instead of
+from the record in the cycle of its apply. The subscriber flag path into
+the old wheel's word write is gone with that wheel, and no path into the
+present wheel is among the worst. The S4 loop, timed at product size as
+one path from the class-state RAM through the class pick to the link RAM's
+enable (``1_synth_s4_loop.rpt``), now meets timing by 133.6 ps. Recovery
+and removal are not in these figures.
 
 The excess fallback (see the node scheduler) adds to the pick, and has not
 been synthesized. Its excess view is a second copy of the group list's

@@ -210,26 +210,27 @@ Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
 at its reduced size (see the microarchitecture notes). Slack is to flop and to
 macro data pins after the synthesis buffers are replaced by the flow's
-pre-placement buffering. The full product top was synthesized four times.
-The latest run is of the tree with the reworked node scheduler and the
-512-slot hashed shaper wheel that came before the present 4,096-slot wheel,
-and took 2 hours 7 minutes in Yosys and 30 minutes in the timing hook, with a
-peak of 5.3 GB. The flow's own post-synthesis metrics step was stopped after
-the hook had written its reports. The 4,096-slot wheel and the node scheduler changes that
-followed it have not been synthesized at full size.
+pre-placement buffering. The full product top was synthesized five times.
+The latest run is of the tree with the early charge sums of the node pick
+and the 4,096-slot shaper wheel, before the excess fallback, the insertion
+channel's event share and the short-wait list rework, and took 2 hours 34
+minutes in Yosys and 21 minutes in the timing hook, with a peak of 5.5 GB.
 
-The latest run fails timing by 2,035 ps to flops and 1,249 ps to macro pins.
-Every one of the ten worst flop endpoints starts at the list apply record of
-the group list (`u_node_sched.u_group_list.record_apply`) and ends at the
-in-flight charge of the head or second group in the pick
-(`u_pipe.u_choose.group_head_charge_q`, `group_second_charge_q`). Every one of
-the ten worst macro endpoints starts at the subscriber flag RAM of the node
-scheduler and ends at the write data of the hashed wheel's word RAM in the
-subscriber shaper level. The S4 loop from the class-state RAM to the link RAM
-misses by 67 ps. The earlier runs had no failing data path.
+The latest run fails timing by 994.8 ps to flops and 796.7 ps to macro
+pins, against 2,035 ps and 1,249 ps in the run before. Every one of the ten
+worst endpoints of both groups starts at the list apply record of the group
+list (`u_node_sched.u_group_list.record_apply`). The flop paths end at the
+second group's in-flight charge in the pick
+(`u_pipe.u_choose.group_second_charge_q`), and the macro paths at the read
+addresses of the group list's link and flag RAMs. The forwarding of the
+apply record into the pick's view is what remains to be cut (see the timing
+notes of the microarchitecture). The S4 loop from the class-state RAM to the
+link RAM now meets timing by 133.6 ps. The runs before the node scheduler
+rework had no failing data path.
 
 | Top | Cells | Area (um2) | Macros | Slack to flops | Slack to macros | Make target |
 |---|---|---|---|---|---|---|
+| `tu_tm`, early charge sums, 4,096-slot wheel | 643,675 | 1,377,032 | 3,271 | −994.8 ps | −796.7 ps | `make synth` |
 | `tu_tm`, reworked node scheduler, 512-slot hashed wheel | 622,638 | 1,369,145 | 3,251 | −2,035.0 ps | −1,248.6 ps | `make synth` |
 | `tu_tm`, before the rework of the node scheduler and shaper | 530,913 | 1,317,730 | 3,106 | +134.9 ps | +81.2 ps | `make synth` |
 | `tu_tm`, every unit, before the node lists moved into RAM | 630,157 | 1,329,116 | 3,105 | +97.4 ps | +104.0 ps | `make synth` |
