@@ -15,6 +15,13 @@ These tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
+- ``batch_quantum_down`` fails on this tree. The share of its two
+  siblings before the batch is 0.9876 against 1.00 within 1%, and the share
+  after the batch that lowers one quantum is 2.9955 (``make test-top``,
+  both in the coverage build of ``make ci`` and in the build without
+  coverage). It passed before the excess fallback of the S2 pick and the
+  insertion channel's event share were merged, and which of them moves the
+  share has not been traced.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
