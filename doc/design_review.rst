@@ -659,10 +659,10 @@ the hashed wheel alone.
        and returns come about 4.2 million cycles late.
      - medium
      - The scanner keeps an overdue bit and marks the due steps set while it
-       is set, and the short-wait list keeps an entry ready once it has
-       been ready (Shaper engine, Overdue scanner and Short-wait list).
-       Exact for a stall below 2^20 steps, and a longer one is in the known
-       issues.
+       is set (Shaper engine, Overdue scanner). Exact for a stall below 2^20
+       steps, and a longer one is in the known issues. The short-wait list
+       side, an entry kept ready once it has been ready, is not built and
+       is in the known issues.
      - ``test-wheel`` case ``long_stall`` (no record taken for 2^19 + 2^15
        steps), which fires ``scanner_not_ahead`` on the RTL before the
        change

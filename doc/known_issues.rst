@@ -423,10 +423,12 @@ Shaper engine
   cycles) or more cannot be read by the wheel's overdue bit, and a record
   placed on the wheel before it can return up to 2,621,440 cycles late
   (design review H6). No test stalls that long.
-- The overdue scanner needs the short-wait list to give a ready record back
-  to the wheel with the current step as its due step, and to keep an entry
-  ready once it has been ready (design review S5 and S6), which the list's
-  own change brings.
+- The short-wait list side of design review H6 is not built. Its 20-bit
+  step compares still wrap after a stall of the event intake of 2^19 steps
+  (4,194,304 cycles), so an entry held through such a stall reads as due
+  far in the future and returns about 4.2 million cycles late (design
+  review S6). The wheel's overdue scanner covers only the records still on
+  the wheel. ``long_stall`` in the wheel bench covers the wheel side only.
 - The wheel's scanner waits for the read stage while arm pushes come in
   consecutive cycles, which a decision and a service op that both arm a
   wheel record can keep up for many slots. The lag bound counts those

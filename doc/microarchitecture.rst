@@ -1753,13 +1753,15 @@ Overdue scanner
   slots past that push, and the first marked push comes 2^16 slots into a
   stall. The wheel relies on every push carrying a due step no more than
   2^16 steps before or after the current step, which ``push_due_in_range``
-  asserts. The short-wait list therefore gives a record that is ready back
-  to the wheel with the current step as its due step. The scheme is exact while the scanner is less than 2^18 slots
+  asserts, so a record given back to the wheel after its due step must
+  carry the current step. The scheme is exact while the scanner is less
+  than 2^18 slots
   (2^20 steps, 8,388,608 cycles) behind. The lag cannot be read beyond
   that, so after a longer stall the scanner stops catching up a whole wrap
   early, and a record placed before the stall can return up to 2^16 + 2^14
-  slots (2,621,440 cycles) late (known issues). The short-wait list has its
-  own overdue rule (Short-wait list), which lands with its change.
+  slots (2,621,440 cycles) late (known issues). The short-wait list has no
+  overdue rule yet, so its entries still wrap after a stall of 2^19 steps
+  (known issues).
 
   After a stall the scanner catches up at one cycle for an empty slot and
   three for a detach, apart from the moves and far walks that the lag bound
