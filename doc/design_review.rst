@@ -946,8 +946,9 @@ each case below before the RTL was written.
        wheel during a long stall kept its old due step, and its compares
        wrapped after the overdue bit cleared.
      - medium
-     - The list gives a ready record back with the current step as its due
-       step, and ``push_due_in_range`` asserts that every push to the wheel
+     - The list change that gives records back is not in this release. A
+       record given back must carry the current step as its due step, and
+       ``push_due_in_range`` asserts that every push to the wheel
        is due within 2^16 steps of the current step.
      - the wheel's assertion in every ``test-wheel`` and ``test-shaper``
        case. No case gives a record back during a stall
