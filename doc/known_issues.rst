@@ -21,7 +21,11 @@ with the state seed of ``make test-top``.
   both in the coverage build of ``make ci`` and in the build without
   coverage). It passed before the excess fallback of the S2 pick and the
   insertion channel's event share were merged, and which of them moves the
-  share has not been traced.
+  share has not been traced. The window ends when one sibling has sent
+  3,000,000 B, about 108 of its 27,648 B quanta, so a window edge that
+  falls one quantum apart for the two siblings moves the share by about
+  0.9%. Whether the changes moved that edge or the service has not been
+  found.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
