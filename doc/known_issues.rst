@@ -462,13 +462,12 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` has not been run on a clean clone since the build changes of
-  the README (Build and test), on 8 cores or on 2. The last clean-clone run,
-  on the tree before them, took 2,824 s (47 minutes) and 9,149 CPU seconds
-  on 8 cores at a load of 9 to 25, with every target passing except
-  ``mutants`` (``m40`` survived there, and is killed on the present tree).
-  Its end was set by the top-level bench build, whose test program was one
-  C++ function of about 95,000 lines that took about 400 s to compile alone.
+- ``.ci/run`` on a clean clone of the tree before its last documentation
+  commits took 1,647 s (27.4 minutes) and 9,253 CPU seconds on the 8-core,
+  24 GiB machine with nothing else running, and passed 339 of 339 checks
+  (top-level tests 1,042 s, shaper cases 1,178 s, mutants 889 s). The
+  2-core case has not been run, so the 100-minute limit there is an
+  estimate only, from the CPU seconds (about 80 minutes).
 - The stage times in the README were measured one stage at a time with
   ``JOBS=2`` on the shared 8-core machine at a load of 6 to 13, beside a
   full-size synthesis and other builds. The totals there (about 27 minutes
