@@ -601,6 +601,53 @@ module tb_port;
     finish_test("credit_saturation", errors_at_start);
   endtask
 
+  // One credit value per port, checked against the lengths next to it and against
+  // the length with each bit of the credit flipped.
+  task automatic check_credit_edges(longint credits[MaxPorts]);
+    apply_reset(2);
+    step();
+    for (int p = 0; p < MaxPorts; p++) begin
+      longint remaining = credits[p];
+      while (remaining > 0) begin
+        int unsigned bytes = remaining > 65535 ? 65535 : int'(remaining);
+        return_credit(p, bytes);
+        remaining -= longint'(bytes);
+      end
+    end
+    for (int p = 0; p < MaxPorts; p++) begin
+      if (model_credit[p] != credits[p]) fail($sformatf("credit of port %0d not set", p));
+    end
+
+    for (int p = 0; p < MaxPorts; p++) begin
+      length_t low = length_t'(credits[p]);
+      length_t lengths[$] = '{
+          low - 1'b1,
+          low,
+          low + 1'b1,
+          '0,
+          1,
+          length_t'(Cfg.MaxPacketBytes),
+          '1
+      };
+      for (int b = 0; b < LengthWidth; b++) lengths.push_back(low ^ (length_t'(1) << b));
+      foreach (lengths[i]) begin
+        credit_check.port   = port_t'(p);
+        credit_check.length = lengths[i];
+        step();
+      end
+    end
+  endtask
+
+  task automatic test_credit_edges();
+    int unsigned errors_at_start = errors;
+    quiet_knobs();
+    check_credit_edges('{0, 1, 2, 3, 64, 1000, 4095, 4096, 8191, 8192, 9215, 9216, 9217, 16383,
+                       16384, 16385});
+    check_credit_edges('{5461, 10922, 16382, 12345, 7, 300, 1500, 21845, 65539, 524288, CreditMax,
+                       32767, 32768, 65535, 65536, 15360});
+    finish_test("credit_edges", errors_at_start);
+  endtask
+
   task automatic test_credit_hold();
     int unsigned errors_at_start = errors;
     quiet_knobs();
@@ -782,6 +829,7 @@ module tb_port;
     if (selected("reset_values")) test_reset_values();
     if (selected("credit_random")) test_credit_random();
     if (selected("credit_saturation")) test_credit_saturation();
+    if (selected("credit_edges")) test_credit_edges();
     if (selected("credit_hold")) test_credit_hold();
     if (selected("hold_random")) test_hold_random();
     if (selected("pause_masking")) test_pause_masking();
