@@ -135,10 +135,16 @@ with the state seed of ``make test-top``.
   routed with no DRC violation but misses setup at the slow corner by 221
   ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gives
   that S5 credit check 500 ps between its input and output budgets, and it
-  takes 720 ps. Either the split of the S5 path among the class scheduler,
-  the node scheduler and the port changes, which needs the node
-  scheduler's run to confirm its side, or the check is cut by a register.
-  Neither was done. The whole layout top comes to about 357,000 cells
+  took 720 ps. The check has since been rebuilt so that every port compares
+  its own credit with the length and the port number selects one result (see
+  the timing notes of the microarchitecture), which cuts the path from 20 to
+  14 generic gate levels as written. After Yosys's own ABC pass, which maps
+  for area, it is 20 levels against 18 before, and the flow's ABC run does
+  not see the unit budgets either, so the gain may not survive synthesis.
+  The layout run has not been repeated. If it still misses, the check needs
+  a register, for example the node scheduler's ``credit_ok_q`` moved into
+  the port so that the compare ends at a flop, which changes both units and
+  the S5 budgets. The whole layout top comes to about 357,000 cells
   by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
   most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
   lays out the units one at a time at the layout sizes (see the layout notes

@@ -291,7 +291,10 @@ Descriptor read
 
 Credit
   The port unit compares ``credit_check_o.length`` with the port's credit in
-  the same cycle. ``credit_charge_valid_o`` in phase 1 of S5 deducts the length
+  the same cycle. It compares the length with the credit of all 16 ports at
+  once and lets ``credit_check_o.port`` pick one of the results, so the
+  compare never waits for the port number. Credit of 16,384 B or more covers
+  any length. ``credit_charge_valid_o`` in phase 1 of S5 deducts the length
   at commit, so the next check already sees it. ``credit_hold_valid_o`` with
   the same timing holds a port that was squashed for credit. Credit is counted
   in descriptor length only, and the overhead adjustment is never part of it.
@@ -2104,6 +2107,35 @@ The slot phase, the control register and the pause levels come straight from
 flops and get 300 ps. Minimum delays keep their defaults in every run. The
 S5 split is a first allocation that the unit runs must confirm.
 
+The port's part of the S5 credit check has 500 ps. In the first layout run of
+``tu_port_layout`` it took 720 ps, when the port number selected one of the 16
+credits of 20 bits and the selected credit was then compared with the length,
+so the port bits fanned out to every credit bit. Each port now compares its
+own credit with the length, and the port number selects one of the 16 results.
+From the length the path is one gate for the bit flags, four AND-OR merges and
+a 16 to 1 select of one bit, seven or eight cells by reading, and from the port
+number it is only the select. ``make port-levels`` counts the input cone of
+``credit_ok_o`` in ``tu_port`` alone, with the credit flops cut, in generic
+gates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - As written
+     - After Yosys's ABC pass
+   * - port select, then a 20-bit compare
+     - 20
+     - 18
+   * - 16 compares, then a one-bit select
+     - 14
+     - 20
+
+Yosys's own ABC pass maps for area. The flow's ABC run gets the clock period
+as its only delay target and does not see the unit budgets, so it can lengthen
+this path in the same way. The layout run has not been repeated on the new
+check.
+
 The stock final report gives the slack over both corners together, so a hook
 after it (``syn/final_report.tcl``) writes the worst setup and hold slack of
 each corner, the cell count and the unrouted nets. ``syn/flow_report.py``
@@ -2256,7 +2288,7 @@ run.
      - 9,800
      - none
    * - ``tu_port_layout``
-     - 11,500
+     - 12,800
      - none
    * - ``tu_qm_layout``
      - 17,100
@@ -2310,10 +2342,11 @@ nothing to read and one multiplexer bit per data bit to write. Multiplexer
 chains wider than 1,024 bits, which ``proc`` builds for an indexed write into
 a flop array, count 0.4 per bit.
 
-On the current tree the same weights give 11,500 cells for ``tu_port``,
-30,900 for ``tu_qm`` and 51,200 for ``tu_class_sched`` at product size,
-against 11,412, 29,809 and 51,397 from their syntheses. Those syntheses ran on
-older trees, so we allow about 10% either way.
+The same weights gave 11,500 cells for ``tu_port`` before its credit check
+compared every port at once (12,800 since), and give 30,900 for ``tu_qm`` and
+51,200 for ``tu_class_sched`` at product size, against 11,412, 29,809 and
+51,397 from their syntheses. Those syntheses ran on older trees, so we allow
+about 10% either way.
 
 Sizes
 ~~~~~

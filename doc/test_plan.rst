@@ -1453,6 +1453,67 @@ records left, the lag and lateness bounds) run in every case.
        with its new due step within one revolution and the lag bound of the
        list taking records again
 
+Port bench
+----------
+
+``make test-port`` runs ``dv/unit/port/tb_port.sv`` against ``tu_port`` at
+product size with a fixed seed, and ``CASE=<name>`` runs one case after a
+reset. A cycle model of the credits, holds, pause register, port table and
+output bus follows the pins. Before every clock edge the bench compares
+``credit_ok_o`` for the port and length on ``credit_check_i``, every
+``port_ready_o``, ``pause_o``, ``credit_overflow_o`` and any table answer
+with the model, and every beat on the output bus with the descriptor it
+expects, which must leave within 3 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Pass condition
+   * - ``reset_values``
+     - a read of every port entry after reset and of two indices past the
+       last port
+     - reset entries, result 1 for the bad indices
+   * - ``credit_random``
+     - returns in 60% of cycles, charges of covered lengths in 70% of phase 1
+       cycles
+     - every output equal to the model
+   * - ``credit_saturation``
+     - one port filled to the 20-bit maximum, a charge in the cycle of a
+       saturating return, a return and a charge of one port in one cycle
+     - the saturated credit less the charge, and the overflow flag
+   * - ``credit_edges``
+     - two rounds of 16 credit values from 0 to 2^20 − 1, one per port, each
+       checked against the lengths one below and one above it, its own low
+       14 bits with each bit flipped, 0, 1, 9,216 and 16,383
+     - ``credit_ok_o`` equal to the model for every pair
+   * - ``credit_hold``
+     - holds ended by credit, by a pause of the held class with its enable
+       on and off, by a strict arrival, and a hold with a strict arrival in
+       the same cycle
+     - ``port_ready_o`` low exactly while the model holds the port
+   * - ``hold_random``
+     - random holds, returns, charges, pauses and strict arrivals
+     - every output equal to the model
+   * - ``pause_masking``
+     - pause inputs toggled in 40% of cycles, port-table writes in 20%
+     - ``pause_o`` sampled at the slot boundary and masked by the enables
+   * - ``port_table``
+     - port enable cleared and set, reads, bad indices and a write to another
+       table
+     - a disabled port never ready, no answer for the other table
+   * - ``output_merge``
+     - dequeues and discards in every slot, in the same and in opposite
+       phases, then in half the slots
+     - every descriptor out once, oldest first, at least 1,000 beats
+   * - ``random_mix``
+     - all of the above at once for 20,000 cycles
+     - every output equal to the model
+   * - ``reset_in_traffic``
+     - four resets under traffic, with traffic in the first cycle after each
+     - every output equal to the model, nothing out during reset
+
 Formal proofs
 -------------
 

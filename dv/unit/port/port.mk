@@ -4,7 +4,7 @@ JOBS ?= 4
 PORT_DIR := $(BUILD)/cfgport/port
 PORT_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/port.f) dv/unit/port/tb_port.sv
 
-.PHONY: test-port
+.PHONY: test-port port-levels
 
 # The package has struct fields named queue, which Verilator flags as a C++ word.
 $(PORT_DIR)/Vtb_port: $(PORT_SOURCES) rtl/port.f dv/unit/port/port.mk
@@ -23,3 +23,17 @@ test-port: $(PORT_DIR)/Vtb_port
 	  echo "port: 0 passed, 1 failed"; exit 1; \
 	fi; \
 	tail -n 1 $(PORT_DIR)/result.log | grep -q ', 0 failed$$'
+
+# Logic levels of the S5 credit check in tu_port alone, in generic gates without
+# technology mapping: the input cone of credit_ok_o with the credit flops cut, first
+# as written and then after Yosys's own ABC pass, which maps for area.
+PORT_LEVELS_SCRIPT = read_slang -D SYNTHESIS --top tu_port rtl/tu_pkg.sv $(shell cat rtl/port.f); \
+  hierarchy -top tu_port; proc; flatten; opt; select -set cone w:credit_ok_o %ci*:-\$$adff; \
+  delete * @cone %d; expose -input w:credit_q; synth -top tu_port $(1); ltp -noff
+
+port-levels:
+	mkdir -p $(PORT_DIR)
+	TMPDIR=/tmp yosys -q -l $(PORT_DIR)/levels.log -p "$(call PORT_LEVELS_SCRIPT,-noabc)"
+	TMPDIR=/tmp yosys -q -l $(PORT_DIR)/levels_abc.log -p "$(call PORT_LEVELS_SCRIPT,)"
+	@echo "as written: $$(grep -o 'length=[0-9]*' $(PORT_DIR)/levels.log)"
+	@echo "after ABC: $$(grep -o 'length=[0-9]*' $(PORT_DIR)/levels_abc.log)"
