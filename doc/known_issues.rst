@@ -141,12 +141,13 @@ with the state seed of ``make test-top``.
   14 generic gate levels as written. After Yosys's own ABC pass, which maps
   for area, it is 20 levels against 18 before, and the flow's ABC run does
   not see the unit budgets either, so the gain may not survive synthesis.
-  The layout run has not been repeated. If it still misses, the check needs
-  a register, for example the node scheduler's ``credit_ok_q`` moved into
-  the port so that the compare ends at a flop, which changes both units and
-  the S5 budgets. The whole layout top comes to about 357,000 cells
-  by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
-  most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
+  The layout run has not been repeated. If it still misses, either the
+  split moves, because the node scheduler's 700 ps after ``credit_ok_i``
+  hold only the phase enable and setup of ``credit_ok_q``, or that flop moves
+  into the port so that the compare ends at a flop. Both change the S5
+  budgets, and the second changes both units. The whole layout top comes
+  to about 357,000 cells by a word-level estimate (``make layout-stat
+  UNIT=tu_tm_layout``), because most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
   lays out the units one at a time at the layout sizes (see the layout notes
   of the microarchitecture). By the same estimate two runs are over the
   40,000 cells that route in about an hour: the node scheduler (about
