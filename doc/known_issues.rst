@@ -135,21 +135,18 @@ with the state seed of ``make test-top``.
   routed with no DRC violation but misses setup at the slow corner by 221
   ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gives
   that S5 credit check 500 ps between its input and output budgets, and it
-  took 720 ps. The check has since been rebuilt so that every port compares
-  its own credit with the length and the port number selects one result (see
-  the timing notes of the microarchitecture), which cuts the path from 20 to
-  14 generic gate levels as written. After Yosys's own ABC pass, which maps
-  for area, it is 20 levels against 18 before, and the flow's ABC run does
-  not see the unit budgets either, so the gain may not survive synthesis.
-  The layout run has not been repeated. If it still misses, either the
-  split moves, because the node scheduler's 700 ps after ``credit_ok_i``
-  hold only the phase enable and setup of ``credit_ok_q``, or that flop moves
-  into the port so that the compare ends at a flop. Both change the S5
-  budgets, and the second changes both units. The whole layout top comes
-  to about 357,000 cells by a word-level estimate (``make layout-stat
-  UNIT=tu_tm_layout``), because most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
-  lays out the units one at a time at the layout sizes (see the layout notes
-  of the microarchitecture). By the same estimate two runs are over the
+  took 720 ps. A rearranged check is not expected to keep its gain through
+  ABC (see the timing notes of the microarchitecture), so the check is to
+  end at a flop in the port, with ``credit_ok_i`` read by the node scheduler
+  in phase 1. That register, its budgets in the SDC and the node scheduler's
+  side of it are described but not built. The RTL still compares in phase 0
+  into the node scheduler's ``credit_ok_q``, every port's credit against the
+  length before the port select, and the layout run has not been repeated.
+  The whole layout top comes to about 357,000 cells by a word-level estimate
+  (``make layout-stat UNIT=tu_tm_layout``), because most of its logic does
+  not shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at
+  a time at the layout sizes (see the layout notes of the
+  microarchitecture). By the same estimate two runs are over the
   40,000 cells that route in about an hour: the node scheduler (about
   83,600) and, by about 10%, the subscriber shaper level (about 44,400 with
   the wheel at 128 slots, ``make layout-stat

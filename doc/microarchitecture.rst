@@ -211,8 +211,8 @@ Decision pipeline
        ``s4_valid_o`` and ``s4_rsp_o`` are held through both cycles of S5
    * - S5 commit
      - node, port
-     - ``credit_check_o`` in phase 0 against ``credit_ok_i`` (combinational),
-       shaper check, commit or squash in phase 1
+     - ``credit_check_o`` in phase 0, ``credit_ok_i`` from the port's flop
+       and the shaper check in phase 1, commit or squash in phase 1
    * - S6 apply
      - every unit
      - ``commit_valid_o`` in phase 0, ``apply_rsp_valid_o`` of the queue
@@ -290,12 +290,13 @@ Descriptor read
   bytes to the port that counted them.
 
 Credit
-  The port unit compares ``credit_check_o.length`` with the port's credit in
-  the same cycle. It compares the length with the credit of all 16 ports at
-  once and lets ``credit_check_o.port`` pick one of the results, so the
-  compare never waits for the port number. Credit of 16,384 B or more covers
-  any length. ``credit_charge_valid_o`` in phase 1 of S5 deducts the length
-  at commit, so the next check already sees it. ``credit_hold_valid_o`` with
+  The port unit compares ``credit_check_o.length`` with the credit of port
+  ``credit_check_o.port`` in phase 0 of S5 and registers the result at the
+  end of phase 0. ``credit_ok_i`` therefore comes from a flop in phase 1,
+  where the node scheduler commits or squashes with it. In phase 0 it still
+  holds the result of the previous slot, which is not used.
+  ``credit_charge_valid_o`` in phase 1 of S5 deducts the length at commit, so
+  the next check already sees it. ``credit_hold_valid_o`` with
   the same timing holds a port that was squashed for credit. Credit is counted
   in descriptor length only, and the overhead adjustment is never part of it.
 
@@ -2099,42 +2100,29 @@ reasons and cover two paths:
 
 - the S4 loop, split at 700 ps after the queue-row RAM and 2,100 ps after the
   class pick, which the synthesis segments below fit,
-- the S5 credit and shaper checks, from the class scheduler's flops through the
-  node scheduler's decode and the port or shaper check back to the node
-  scheduler, split at 300, 1,300 and 1,800 ps.
+- the S5 shaper check, from the class scheduler's flops through the node
+  scheduler's decode and the shaper check back to the node scheduler, split
+  at 300, 1,300 and 1,800 ps, and the S5 credit check, which keeps the first
+  two splits and ends at a flop in the port.
 
-The slot phase, the control register and the pause levels come straight from
-flops and get 300 ps. Minimum delays keep their defaults in every run. The
-S5 split is a first allocation that the unit runs must confirm.
+The slot phase, the control register, the pause levels and the port's
+``credit_ok_o`` come straight from flops and get 300 ps. Minimum delays keep
+their defaults in every run. The S5 split is a first allocation that the unit
+runs must confirm.
 
-The port's part of the S5 credit check has 500 ps. In the first layout run of
-``tu_port_layout`` it took 720 ps, when the port number selected one of the 16
-credits of 20 bits and the selected credit was then compared with the length,
-so the port bits fanned out to every credit bit. Each port now compares its
-own credit with the length, and the port number selects one of the 16 results.
-From the length the path is one gate for the bit flags, four AND-OR merges and
-a 16 to 1 select of one bit, seven or eight cells by reading, and from the port
-number it is only the select. ``make port-levels`` counts the input cone of
-``credit_ok_o`` in ``tu_port`` alone, with the credit flops cut, in generic
-gates:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - As written
-     - After Yosys's ABC pass
-   * - port select, then a 20-bit compare
-     - 20
-     - 18
-   * - 16 compares, then a one-bit select
-     - 14
-     - 20
-
-Yosys's own ABC pass maps for area. The flow's ABC run gets the clock period
-as its only delay target and does not see the unit budgets, so it can lengthen
-this path in the same way. The layout run has not been repeated on the new
-check.
+The port's credit check first ended in the node scheduler, with 500 ps
+between its budgets, and took 720 ps in the first layout run of
+``tu_port_layout``. Rearranging it is not expected to help, because ABC sees
+the credit flops, the port number and the length arrive together and has only
+the clock period as a target. A 14-bit compare takes about nine generic gate
+levels and a 16 to 1 select four more, in either order. Comparing every port's
+credit with the length before the select counted 14 levels as written but 20
+after Yosys's own ABC pass, against 18 for the select and compare (``make
+port-levels``). The check
+therefore ends at a flop in the port, and its path from ``credit_check_i`` at
+1,300 ps has the rest of the cycle less setup. ``credit_ok_i`` reaches the
+node scheduler from that flop at 300 ps, when its squash logic already waits
+for ``s4_rsp_i``.
 
 The stock final report gives the slack over both corners together, so a hook
 after it (``syn/final_report.tcl``) writes the worst setup and hold slack of
