@@ -960,3 +960,58 @@ each case below before the RTL was written.
      - The text says that the list's rule lands with its change. Both are
        needed for H6.
      - ``test-wheel`` case ``long_stall`` covers the wheel side only
+
+S5 credit register
+------------------
+
+The change that ends the S5 credit check at a flop in the port (see the
+credit step of the decision pipeline and the timing notes of the
+microarchitecture) was written up before its RTL and read by one reviewer who
+had no part in it. The reviewer found every decision's credit result the same
+in the same cycle as before, and these faults in the text, which was fixed
+for each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The S5 row put the shaper check in phase 1. A node scheduler built
+       from it would take the shaper result of the service operation that
+       read one cycle after the decision, and could not meet the 1,300 ps
+       of its squash outputs with a result that arrives at 1,800 ps.
+     - low
+     - The row says that both results are captured at the end of phase 0,
+       the credit result in the port and the shaper result in the node
+       scheduler.
+     - text only. The shaper check is built that way and is covered by
+       ``test-node`` and the top-level shaping tests
+   * - C2
+     - The port's side of ``credit_ok_o`` had no budget. Left at 700 ps or
+       at the default, the port run allows 1,800 or 1,500 ps after the
+       clock, while the node scheduler's run starts ``credit_ok_i`` at
+       300 ps, so a joined path could miss by about 900 ps with both runs
+       passing.
+     - low
+     - The flop drives ``credit_ok_o`` with no logic after it, the port's
+       run gives the pin an output delay of 2,200 ps, and the node
+       scheduler's run takes ``credit_ok_i`` at 300 ps.
+     - ``make pnr UNIT=tu_port_layout`` and ``make pnr
+       UNIT=tu_node_sched_layout`` with those budgets, not run
+   * - C3
+     - The port bench and the node bench's port model expected a
+       combinational ``credit_ok``. With the flop, ``credit_edges`` fails
+       for a length of 9,217 and then 9,216 on a port with 9,216 B, and a
+       node bench that answers in phase 1 takes in a credit return that the
+       port does not see.
+     - low
+     - The port bench checks ``credit_ok_o`` against the model's check of
+       the phase 0 inputs and credit, and the node bench's port model
+       answers in phase 1 with that result.
+     - ``test-port`` cases ``credit_edges``, ``credit_random`` and
+       ``random_mix``, and ``test-node``

@@ -138,23 +138,25 @@ with the state seed of ``make test-top``.
   took 720 ps. A rearranged check is not expected to keep its gain through
   ABC (see the timing notes of the microarchitecture), so the check is to
   end at a flop in the port, with ``credit_ok_i`` read by the node scheduler
-  in phase 1. That register, its budgets in the SDC and the node scheduler's
-  side of it are described but not built. The RTL still compares in phase 0
-  into the node scheduler's ``credit_ok_q``, every port's credit against the
-  length before the port select, and the layout run has not been repeated.
-  The whole layout top comes to about 357,000 cells by a word-level estimate
-  (``make layout-stat UNIT=tu_tm_layout``), because most of its logic does
-  not shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at
-  a time at the layout sizes (see the layout notes of the
-  microarchitecture). By the same estimate two runs are over the
-  40,000 cells that route in about an hour: the node scheduler (about
-  83,600) and, by about 10%, the subscriber shaper level (about 44,400 with
-  the wheel at 128 slots, ``make layout-stat
-  UNIT=tu_shaper_subscriber_layout``). Most of that level is its bucket
-  datapath, and its wheel words (64 × 39 bits, about 6,700 cells) stay in
-  flops under the 4,096-bit flop limit. The shaper's logic outside its three levels (about
-  7,000 cells) is in no run. ``netlist-smoke`` and ``netlist-reset`` have not
-  been run, because no netlist of a layout top exists yet.
+  in phase 1. That register, its budgets in the SDC (2,200 ps output delay
+  on ``credit_ok_o``, ``credit_ok_i`` at 300 ps), the node scheduler's side
+  of it and the retimed credit checks of the port and node benches are
+  described but not built. The RTL still compares in phase 0 into the node
+  scheduler's ``credit_ok_q``, every port's credit against the length before
+  the port select, and the layout run has not been repeated. The whole
+  layout top comes to about 357,000 cells by a word-level estimate (``make
+  layout-stat UNIT=tu_tm_layout``), because most of its logic does not
+  shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a
+  time at the layout sizes (see the layout notes of the microarchitecture).
+  By the same estimate two runs are over the 40,000 cells that route in
+  about an hour: the node scheduler (about 83,600) and, by about 10%, the
+  subscriber shaper level (about 44,400 with the wheel at 128 slots, ``make
+  layout-stat UNIT=tu_shaper_subscriber_layout``). Most of that level is its
+  bucket datapath, and its wheel words (64 × 39 bits, about 6,700 cells)
+  stay in flops under the 4,096-bit flop limit. The shaper's logic outside
+  its three levels (about 7,000 cells) is in no run. ``netlist-smoke`` and
+  ``netlist-reset`` have not been run, because no netlist of a layout top
+  exists yet.
 - The sizes of the node scheduler are fixed by constants rather than
   configuration fields, so the layout runs cannot shrink them. The fields it
   needs are named in the layout notes of the microarchitecture (``NumPorts``

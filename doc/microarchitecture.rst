@@ -211,8 +211,9 @@ Decision pipeline
        ``s4_valid_o`` and ``s4_rsp_o`` are held through both cycles of S5
    * - S5 commit
      - node, port
-     - ``credit_check_o`` in phase 0, ``credit_ok_i`` from the port's flop
-       and the shaper check in phase 1, commit or squash in phase 1
+     - ``credit_check_o`` and the shaper check in phase 0, both results
+       captured at the end of phase 0 (the credit result in the port, the
+       shaper result in the node scheduler), commit or squash in phase 1
    * - S6 apply
      - every unit
      - ``commit_valid_o`` in phase 0, ``apply_rsp_valid_o`` of the queue
@@ -2096,33 +2097,36 @@ A unit laid out alone keeps these delays on the ports that a flop drives or
 captures on the far side. A port on a path that crosses units without a flop
 gets a budget instead, so that its input delay is the period less the output
 delay of the port that drives it. The budgets sit in the SDC with their
-reasons and cover two paths:
+reasons and cover these paths:
 
 - the S4 loop, split at 700 ps after the queue-row RAM and 2,100 ps after the
   class pick, which the synthesis segments below fit,
 - the S5 shaper check, from the class scheduler's flops through the node
   scheduler's decode and the shaper check back to the node scheduler, split
-  at 300, 1,300 and 1,800 ps, and the S5 credit check, which keeps the first
-  two splits and ends at a flop in the port.
+  at 300, 1,300 and 1,800 ps,
+- the S5 credit check, which keeps the first two splits and ends at a flop in
+  the port. That flop drives ``credit_ok_o`` with no logic after it, and the
+  node scheduler's phase 1 logic continues the path, so the port's run gives
+  ``credit_ok_o`` an output delay of 2,200 ps and the node scheduler's run
+  takes ``credit_ok_i`` at 300 ps.
 
-The slot phase, the control register, the pause levels and the port's
-``credit_ok_o`` come straight from flops and get 300 ps. Minimum delays keep
-their defaults in every run. The S5 split is a first allocation that the unit
-runs must confirm.
+The slot phase, the control register and the pause levels come straight from
+flops and get 300 ps. Minimum delays keep their defaults in every run. The S5
+split is a first allocation that the unit runs must confirm.
 
-The port's credit check first ended in the node scheduler, with 500 ps
-between its budgets, and took 720 ps in the first layout run of
-``tu_port_layout``. Rearranging it is not expected to help, because ABC sees
-the credit flops, the port number and the length arrive together and has only
-the clock period as a target. A 14-bit compare takes about nine generic gate
-levels and a 16 to 1 select four more, in either order. Comparing every port's
-credit with the length before the select counted 14 levels as written but 20
-after Yosys's own ABC pass, against 18 for the select and compare (``make
-port-levels``). The check
-therefore ends at a flop in the port, and its path from ``credit_check_i`` at
-1,300 ps has the rest of the cycle less setup. ``credit_ok_i`` reaches the
-node scheduler from that flop at 300 ps, when its squash logic already waits
-for ``s4_rsp_i``.
+The port's credit check first ended in the node scheduler, with 500 ps between
+its budgets, and took 720 ps in the first layout run of ``tu_port_layout``.
+Rearranging it is not expected to help, because ABC sees the credit flops, the
+port number and the length arrive together and has only the clock period as a
+target. A 14-bit compare takes about nine generic gate levels and a 16 to 1
+select four more, in either order. Comparing every port's credit with the
+length before the select counted 14 levels as written but 20 after Yosys's own
+ABC pass, against 18 for the select and compare (``make port-levels``). The
+check therefore ends at a flop in the port, and its path from
+``credit_check_i`` at 1,300 ps has the rest of the cycle less setup.
+``credit_ok_i`` reaches the node scheduler from that flop at 300 ps, when its
+squash logic already waits for ``s4_rsp_i``, so the node scheduler's side
+keeps the 1,000 ps it had.
 
 The stock final report gives the slack over both corners together, so a hook
 after it (``syn/final_report.tcl``) writes the worst setup and hold slack of

@@ -1460,10 +1460,12 @@ Port bench
 product size with a fixed seed, and ``CASE=<name>`` runs one case after a
 reset. A cycle model of the credits, holds, pause register, port table and
 output bus follows the pins. Before every clock edge the bench compares
-``credit_ok_o`` for the port and length on ``credit_check_i``, every
-``port_ready_o``, ``pause_o``, ``credit_overflow_o`` and any table answer
-with the model, and every beat on the output bus with the descriptor it
-expects, which must leave within 3 cycles.
+``credit_ok_o`` with the model's check of the port and length that were on
+``credit_check_i`` in the last phase 0, against the credit as it stood in
+that cycle. It also compares every ``port_ready_o``, ``pause_o``,
+``credit_overflow_o`` and any table answer with the model, and every beat on
+the output bus with the descriptor it expects, which must leave within 3
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1486,7 +1488,8 @@ expects, which must leave within 3 cycles.
    * - ``credit_edges``
      - two rounds of 16 credit values from 0 to 2^20 − 1, one per port, each
        checked against the lengths one below and one above it, its own low
-       14 bits with each bit flipped, 0, 1, 9,216 and 16,383
+       14 bits with each bit flipped, 0, 1, 9,216 and 16,383, each length
+       driven in phase 0 and its result read in phase 1
      - ``credit_ok_o`` equal to the model for every pair
    * - ``credit_hold``
      - holds ended by credit, by a pause of the held class with its enable
