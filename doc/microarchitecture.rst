@@ -2121,8 +2121,8 @@ port number and the length arrive together and has only the clock period as a
 target. A 14-bit compare takes about nine generic gate levels and a 16 to 1
 select four more, in either order. Comparing every port's credit with the
 length before the select counted 14 levels as written but 20 after Yosys's own
-ABC pass, against 18 for the select and compare (``make port-levels``). The
-check therefore ends at a flop in the port, and its path from
+ABC pass, against 18 for the select and compare (``make port-levels`` on each
+form). The check therefore ends at a flop in the port, and its path from
 ``credit_check_i`` at 1,300 ps has the rest of the cycle less setup.
 ``credit_ok_i`` reaches the node scheduler from that flop at 300 ps, when its
 squash logic already waits for ``s4_rsp_i``, so the node scheduler's side
