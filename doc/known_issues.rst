@@ -132,18 +132,12 @@ with the state seed of ``make test-top``.
 - Two layout runs have been made. ``tu_cfg_layout`` (``make pnr
   UNIT=tu_cfg_layout``) routed with no DRC violation and no negative slack
   at either corner. ``tu_port_layout`` (``make pnr UNIT=tu_port_layout``)
-  routed with no DRC violation but misses setup at the slow corner by 221
-  ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gives
+  routed with no DRC violation but missed setup at the slow corner by 221
+  ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gave
   that S5 credit check 500 ps between its input and output budgets, and it
-  took 720 ps. A rearranged check is not expected to keep its gain through
-  ABC (see the timing notes of the microarchitecture), so the check is to
-  end at a flop in the port, with ``credit_ok_i`` read by the node scheduler
-  in phase 1. That register, its budgets in the SDC (2,200 ps output delay
-  on ``credit_ok_o``, ``credit_ok_i`` at 300 ps), the node scheduler's side
-  of it and the retimed credit checks of the port and node benches are
-  described but not built. The RTL still compares in phase 0 into the node
-  scheduler's ``credit_ok_q``, every port's credit against the length before
-  the port select, and the layout run has not been repeated. The whole
+  took 720 ps. The check now ends at a flop in the port, with 1,200 ps less
+  setup after its input budget (see the timing notes of the
+  microarchitecture), and the layout run has not been repeated. The whole
   layout top comes to about 357,000 cells by a word-level estimate (``make
   layout-stat UNIT=tu_tm_layout``), because most of its logic does not
   shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a

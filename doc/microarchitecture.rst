@@ -2114,19 +2114,22 @@ The slot phase, the control register and the pause levels come straight from
 flops and get 300 ps. Minimum delays keep their defaults in every run. The S5
 split is a first allocation that the unit runs must confirm.
 
-The port's credit check first ended in the node scheduler, with 500 ps between
-its budgets, and took 720 ps in the first layout run of ``tu_port_layout``.
-Rearranging it is not expected to help, because ABC sees the credit flops, the
-port number and the length arrive together and has only the clock period as a
-target. A 14-bit compare takes about nine generic gate levels and a 16 to 1
-select four more, in either order. Comparing every port's credit with the
-length before the select counted 14 levels as written but 20 after Yosys's own
-ABC pass, against 18 for the select and compare (``make port-levels`` on each
-form). The check therefore ends at a flop in the port, and its path from
-``credit_check_i`` at 1,300 ps has the rest of the cycle less setup.
-``credit_ok_i`` reaches the node scheduler from that flop at 300 ps, when its
-squash logic already waits for ``s4_rsp_i``, so the node scheduler's side
-keeps the 1,000 ps it had.
+The port's credit check first ended in the node scheduler, with 500 ps
+between its budgets, and took 720 ps in the first layout run of
+``tu_port_layout``. Rearranging it is not expected to help, because ABC sees
+the credit flops, the port number and the length arrive together and has only
+the clock period as a target. A 14-bit compare takes about nine generic gate
+levels and a 16 to 1 select four more, in either order, and comparing every
+port's credit with the length before the select counted 14 levels as written
+but 20 after Yosys's own ABC pass, against 18 for the select and compare
+(``make port-levels`` on each form). The check therefore ends at a flop in
+the port. Its path, the port select and a
+20-bit compare, counts 20 levels as written and 18 after Yosys's ABC pass
+(``make port-levels``), and from ``credit_check_i`` at 1,300 ps it has the
+rest of the cycle less setup, against the 720 ps that the same logic took in
+the layout run. ``credit_ok_i`` reaches the node scheduler from that flop at
+300 ps, when its squash logic already waits for ``s4_rsp_i``, so the node
+scheduler's side keeps the 1,000 ps it had.
 
 The stock final report gives the slack over both corners together, so a hook
 after it (``syn/final_report.tcl``) writes the worst setup and hold slack of
@@ -2280,7 +2283,7 @@ run.
      - 9,800
      - none
    * - ``tu_port_layout``
-     - 12,800
+     - 11,500
      - none
    * - ``tu_qm_layout``
      - 17,100
@@ -2334,11 +2337,10 @@ nothing to read and one multiplexer bit per data bit to write. Multiplexer
 chains wider than 1,024 bits, which ``proc`` builds for an indexed write into
 a flop array, count 0.4 per bit.
 
-The same weights gave 11,500 cells for ``tu_port`` before its credit check
-compared every port at once (12,800 since), and give 30,900 for ``tu_qm`` and
-51,200 for ``tu_class_sched`` at product size, against 11,412, 29,809 and
-51,397 from their syntheses. Those syntheses ran on older trees, so we allow
-about 10% either way.
+On the current tree the same weights give 11,500 cells for ``tu_port``,
+30,900 for ``tu_qm`` and 51,200 for ``tu_class_sched`` at product size,
+against 11,412, 29,809 and 51,397 from their syntheses. Those syntheses ran on
+older trees, so we allow about 10% either way.
 
 Sizes
 ~~~~~

@@ -393,7 +393,6 @@ module tu_node_pipe
 
   // S5 COMMIT
   logic s5_send;
-  logic credit_ok_q;
   shaper_ok_t shaper_ok_q;
 
   assign s5_send = s5_valid_q && s4_valid_i && s4_rsp_i.kind == DecSend;
@@ -416,7 +415,7 @@ module tu_node_pipe
 
   assign shaper_check_valid_o = !phase_i && s5_send;
 
-  assign fail_port = !credit_ok_q || !shaper_ok_q.port_ok;
+  assign fail_port = !credit_ok_i || !shaper_ok_q.port_ok;
   assign fail_group = !shaper_ok_q.group_ok;
   assign fail_subscriber = !shaper_ok_q.subscriber_ok;
   assign squash = phase_i && s5_send && (fail_port || fail_group || fail_subscriber);
@@ -427,15 +426,13 @@ module tu_node_pipe
   assign credit_charge_valid_o = phase_i && s5_send && !squash;
   // A bulk packet is not held while strict work waits at its port, since the hold would
   // end at a strict arrival that has already happened.
-  assign credit_hold_valid_o = squash && !credit_ok_q
+  assign credit_hold_valid_o = squash && !credit_ok_i
       && (s5_q.tier == TierStrict || !port_strict[s5_q.port]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_ok_q <= 1'b0;
       shaper_ok_q <= '0;
     end else if (!phase_i) begin
-      credit_ok_q <= credit_ok_i;
       shaper_ok_q <= shaper_ok_i;
     end
   end
@@ -609,7 +606,7 @@ module tu_node_pipe
 
   a_no_commit_without_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_charge_valid_o |-> credit_ok_q && shaper_ok_q.subscriber_ok
+      credit_charge_valid_o |-> credit_ok_i && shaper_ok_q.subscriber_ok
       && shaper_ok_q.group_ok && shaper_ok_q.port_ok);
 
   // The spend of a decision comes in phase 1 of its S6, and only for a packet sent.

@@ -57,35 +57,6 @@ module tu_port
   typedef logic [CreditWidth-1:0] credit_t;
 
   localparam credit_t CreditMax = '1;
-  localparam int unsigned CompareLevels = $clog2(LengthWidth + 1);
-  localparam int unsigned CompareWidth = 1 << CompareLevels;
-
-  // Credit at or above a length, built as a tree that merges the greater and
-  // equal flags of neighbor groups, four levels for 16 bits, instead of a
-  // subtraction. Credit above the length range covers any length and enters as
-  // one more bit.
-  function automatic logic covers(credit_t credit, length_t length);
-    logic above;
-    logic [CompareWidth-1:0] credit_bits;
-    logic [CompareWidth-1:0] length_bits;
-    logic [CompareWidth-1:0] greater;
-    logic [CompareWidth-1:0] equal;
-
-    above = credit[CreditWidth-1:LengthWidth] != '0;
-    credit_bits = CompareWidth'({above, credit[LengthWidth-1:0]});
-    length_bits = CompareWidth'(length);
-    greater = credit_bits & ~length_bits;
-    equal = ~(credit_bits ^ length_bits);
-    greater[0] = credit_bits[0] || !length_bits[0];
-
-    for (int level = 0; level < CompareLevels; level++) begin
-      for (int low = 0; low < CompareWidth; low += 2 << level) begin
-        greater[low] = greater[low+(1<<level)] || (equal[low+(1<<level)] && greater[low]);
-        equal[low]   = equal[low+(1<<level)] && equal[low];
-      end
-    end
-    return greater[0];
-  endfunction
 
   // RUN STATE
   // Credit returns are taken from the first cycle the synchronized reset is high.
@@ -230,17 +201,19 @@ module tu_port
   assign credit_overflow_o = overflow_q;
 
   // CREDIT CHECK
-  // Each port compares its own credit with the length, and the port number picks
-  // one of the 16 results. The port and the length both arrive late in phase 0,
-  // while the credit comes from flops, so only the compare tree and a one-bit
-  // select follow them.
-  logic [MaxPorts-1:0] credit_covers;
+  // The result is registered at the end of phase 0, and the node scheduler commits
+  // or squashes with it in phase 1.
+  logic credit_ok_q;
 
-  for (genvar p = 0; p < MaxPorts; p++) begin : gen_check
-    assign credit_covers[p] = covers(credit_q[p], credit_check_i.length);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_ok_q <= 1'b0;
+    end else if (!phase_i) begin
+      credit_ok_q <= credit_q[credit_check_i.port] >= CreditWidth'(credit_check_i.length);
+    end
   end
 
-  assign credit_ok_o = credit_covers[credit_check_i.port];
+  assign credit_ok_o = credit_ok_q;
 
   // CREDIT HOLD
   logic [MaxPorts-1:0] hold_q;
@@ -374,10 +347,6 @@ module tu_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_rsp_valid_o |-> $past(
       command_apply
   ));
-
-  credit_check_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_ok_o == (credit_q[credit_check_i.port] >= CreditWidth'(credit_check_i.length)));
 
   charge_within_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -32,8 +32,10 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # drives it, so the unit runs together time the whole path.
 #   S4 loop: queue-row RAM to row_o by 700 ps, class pick by 2,100 ps, then the link
 #   RAM address and setup, which the synthesis segments (610, 1,347 and 296 ps) fit.
-#   S5 checks: class flops to the node scheduler by 300 ps, its decode by 1,300 ps,
-#   the credit or shaper check by 1,800 ps, and 700 ps to capture in the node scheduler.
+#   S5 checks: class flops to the node scheduler by 300 ps and its decode by 1,300 ps.
+#   The shaper check answers by 1,800 ps and leaves 700 ps to capture in the node
+#   scheduler. The credit check ends at a flop in the port, whose output reaches the
+#   node scheduler by 300 ps, so the port's output delay is the period less 300 ps.
 #   Early inputs: the slot phase, the control register and the pause levels come
 #   straight from flops and arrive by 300 ps.
 set unit_budgets {
@@ -49,16 +51,16 @@ set unit_budgets {
     input {phase_i pause_i} 300
   }
   tu_node_sched_layout {
-    input {s4_rsp_i s4_valid_i phase_i control_i pause_i} 300
+    input {s4_rsp_i s4_valid_i phase_i control_i pause_i credit_ok_i} 300
     output {s3_req_o s3_valid_o s4_kill_o s5_squash_o} 1200
     output {credit_check_o credit_charge_valid_o credit_hold_valid_o credit_hold_o} 1200
     output {shaper_check_o shaper_check_valid_o} 1200
-    input {credit_ok_i shaper_ok_i} 1800
+    input {shaper_ok_i} 1800
     output {table_rsp_o table_rsp_valid_o commit_valid_o shaper_event_ready_o} 1500
   }
   tu_port_layout {
     input {credit_check_i credit_charge_valid_i credit_hold_valid_i credit_hold_i} 1300
-    output {credit_ok_o} 700
+    output {credit_ok_o} 2200
   }
   tu_shaper_layout {
     input {s3_req_i s3_valid_i check_i check_valid_i s5_squash_i} 1300

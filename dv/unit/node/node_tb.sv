@@ -458,12 +458,16 @@ module node_tb;
 
   // PORT CREDIT
   always_comb begin
-    credit_ok  = credit[int'(credit_check.port)%PortCount] >= longint'(credit_check.length);
     port_ready = '0;
     for (int p = 0; p < PortCount; p++) port_ready[p] = credit[p] > 0 && !hold[p];
   end
 
+  // The port registers its check at the end of phase 0, from the credit before this edge.
   always @(posedge clk) begin
+    if (!rst_n) credit_ok <= 1'b0;
+    else if (!phase_q) begin
+      credit_ok <= credit[int'(credit_check.port)%PortCount] >= longint'(credit_check.length);
+    end
     if (rst_n) begin
       if (credit_charge_valid) credit[credit_check.port] -= longint'(credit_check.length);
       for (int p = 0; p < PortCount; p++) begin

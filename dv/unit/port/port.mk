@@ -25,11 +25,11 @@ test-port: $(PORT_DIR)/Vtb_port
 	tail -n 1 $(PORT_DIR)/result.log | grep -q ', 0 failed$$'
 
 # Logic levels of the S5 credit check in tu_port alone, in generic gates without
-# technology mapping: the input cone of credit_ok_o with the credit flops cut, first
-# as written and then after Yosys's own ABC pass, which maps for area.
+# technology mapping: the input cone of credit_ok_q with every flop cut, first as
+# written and then after Yosys's own ABC pass, which maps for area.
 PORT_LEVELS_SCRIPT = read_slang -D SYNTHESIS --top tu_port rtl/tu_pkg.sv $(shell cat rtl/port.f); \
-  hierarchy -top tu_port; proc; flatten; opt; select -set cone w:credit_ok_o %ci*:-\$$adff; \
-  delete * @cone %d; expose -input w:credit_q; synth -top tu_port $(1); ltp -noff
+  hierarchy -top tu_port; proc; flatten; opt; expose -evert-dff; \
+  select -set cone o:credit_ok_q %ci*; delete * @cone %d; synth -top tu_port $(1); ltp -noff
 
 port-levels:
 	mkdir -p $(PORT_DIR)

@@ -89,6 +89,7 @@ module tb_port;
   bit model_phase;
   longint model_credit[MaxPorts];
   bit [MaxPorts-1:0] model_overflow;
+  bit model_ok;
   bit [MaxPorts-1:0] model_hold;
   int unsigned model_hold_length[MaxPorts];
   int unsigned model_hold_class[MaxPorts];
@@ -150,6 +151,7 @@ module tb_port;
     model_running = 0;
     model_phase = 0;
     model_overflow = '0;
+    model_ok = 0;
     model_hold = '0;
     model_pause = '0;
     table_pending = 0;
@@ -168,21 +170,12 @@ module tb_port;
   // CHECKS BEFORE THE EDGE
   task automatic check_outputs();
     bit [MaxPorts-1:0][ClassSlots-1:0] pause_expected;
-    bit ok_expected;
 
     if (!rst_n) model_reset();
     if (credit_ready !== rst_n) fail("credit_ready_o");
     if (init_done !== rst_n) fail("init_done_o");
 
-    ok_expected = model_credit[credit_check.port] >= longint'(credit_check.length);
-    if (credit_ok !== ok_expected) begin
-      fail($sformatf(
-           "credit_ok_o port %0d credit %0d length %0d",
-           credit_check.port,
-           model_credit[credit_check.port],
-           credit_check.length
-           ));
-    end
+    if (credit_ok !== model_ok) fail($sformatf("credit_ok_o is %b", credit_ok));
 
     for (int p = 0; p < MaxPorts; p++) begin
       if (port_ready[p] !== expected_ready(p)) begin
@@ -273,6 +266,11 @@ module tb_port;
 
     pause_now = expected_pause();
     take = credit_valid;
+
+    // Credit check, registered at the end of phase 0
+    if (!model_phase) begin
+      model_ok = model_credit[credit_check.port] >= longint'(credit_check.length);
+    end
 
     // Credit
     for (int p = 0; p < MaxPorts; p++) begin
@@ -630,9 +628,12 @@ module tb_port;
           '1
       };
       for (int b = 0; b < LengthWidth; b++) lengths.push_back(low ^ (length_t'(1) << b));
+      // Each length is driven in phase 0 and its result checked in phase 1.
       foreach (lengths[i]) begin
+        wait_phase(1'b0);
         credit_check.port   = port_t'(p);
         credit_check.length = lengths[i];
+        step();
         step();
       end
     end
