@@ -491,11 +491,13 @@ Bounds at the pick
   them from: the head and second of the list read and of the deferred
   write's lists, the deferred and inserted children, and the next entry of
   every pop record. A sum is formed for each of these in parallel with the
-  merges, and the view's head and second then select theirs by node number.
-  Equal nodes have equal sums, so a view that matches more than one of them
-  still selects one value. After the merges this leaves one equality compare
-  and an AND-OR select in place of the compares and adders over the flight
-  stages.
+  merges. The view carries, beside each of its head, second and tail, a
+  one-hot mark of the node it was taken from, through the same merges, and
+  the head and second select their sums by that mark. After the merges this
+  leaves one AND-OR select in place of the compares and adders over the
+  flight stages. An emptied view whose head was the tail of the word marks
+  no node and selects a sum of zero, which the pick does not use because
+  the view is empty.
 
 Pick rules
   S3 takes, in this order of preference (S2 the same with groups, port lists
@@ -604,19 +606,35 @@ Pops in flight
   that follows the flight from the pick to S7 (four entries for subscribers,
   five for groups), whatever happens to the decision.
   To merge a record that is not included into a view of its list, the view is
-  popped when its head is still ``node``: the second entry becomes the head,
-  and ``next`` becomes the second unless the old second was the tail. When
-  the head is another node the record is dropped, so two picks that pass
-  over the same stale head pop it once, and a live node behind it is never
-  popped by the second pick (two picks in a row see the list with the first
-  pop merged).
+  popped: the second entry becomes the head, and ``next`` becomes the second
+  unless the old second was the tail. Such a record always finds its own
+  node at the head of that view (see below), so the merge does not compare
+  the record with the view. Two picks in a row see the list with the first
+  pop merged, so two picks that pass over the same stale head pop it once,
+  and a live node behind it is never popped by the second pick.
+
+  Because every record pops the head, the merge of ``k`` records on a list
+  is a selection and not a chain. Which records are on the list, and their
+  order, come from flops. After the pops the head is the old second entry
+  when ``k`` is 1 and the ``next`` of the second youngest record otherwise,
+  and the second entry is the ``next`` of the youngest. Only the tests for
+  the end of the list wait for the word. The old second entry and the
+  ``next`` of every record but the youngest are compared with the tail side
+  by side, and give whether the view keeps a second entry and whether it is
+  empty. An emptied view keeps the fields that single pops in turn would
+  leave, which are the old head and second after one pop and the tail after
+  more.
 
   The list RAM (``tu_node_ram``) returns a write made in the cycle of the
   read, so a reader's word holds every write up to its read. The writes that
   land after the read and before the use are merged explicitly. The pick and
-  the list apply read in phase 1 of the slot before and merge the deferred
-  insertion write of phase 0. The insertion reads in phase 0 and merges the
-  list apply of phase 1 before its deferred write in the next phase 0.
+  the list apply read in phase 1 of the slot before. A list that the
+  deferred insertion write of phase 0 links is taken from that write, which
+  has merged the records of the list, and any other list is the word read
+  with its records merged. The two are formed side by side and one is
+  chosen, so the records are never merged twice in a row. The insertion
+  reads in phase 0 and merges the list apply of phase 1 before its deferred
+  write in the next phase 0.
 
   Every list write merges the records of the tiers it writes, and sets
   ``included`` on each of them at the end of that cycle. The insertion's
@@ -646,10 +664,16 @@ Pops in flight
   The insertion's deferred write merges the records older than its commit
   slot, then links the child, then merges the record of the pick in the
   commit slot, because that pick saw the child appended in its own view. A
-  push is placed after all the records.
-
-  The merge is a chain of up to four compares at subscriber level and five
-  at group level in front of the flag RAM addresses. It has not been timed.
+  push is placed after all the records. The older records are merged in
+  phase 1 of the commit slot, where the insertion's word arrives, and the
+  register that holds the word for the deferred write takes the merged
+  lists. These records are the ones in flight in that phase 1 except the one
+  at its list apply. When that list apply works on the insertion's parent,
+  the register takes the list apply's new word instead, and every record of
+  the parent is then included. A late group pop made in that phase 1 is
+  never on a list that the deferred write links (see late group pop), so the
+  register needs no merge of it. The deferred write in phase 0 then has only
+  the link and the youngest record left.
 
 Late group pop
   A group whose last subscriber in a tier is popped held at S3 has no work
@@ -1024,8 +1048,8 @@ Assertions
   - a served child is live, is not on the wheel and has a bound above zero,
     and a popped head is live for a held pop and not live for a stale one;
   - every record that no write has merged finds its node at the head of the
-    view it is merged into, in the deferred insertion write and the list
-    apply;
+    view it is merged into, in the deferred insertion write, the list apply
+    and the pick, which the merge relies on;
   - a held child is not the head, second entry or tail of its list at its
     list apply, and the list apply links no child into a list where it
     already has an entry;
@@ -2188,19 +2212,53 @@ the same view. The early charge sums took the adders off the path and
 halved the miss (−2,035 ps before), but the worst path still takes
 3,454 ps, about 40 levels of OR and AND-OR gates with buffered fan-out,
 nearly all of them in the forwarding and the view, so it does not fit a
-cycle. It has to be cut with a register, for example
-by forwarding the apply record of the previous slot from flops instead of
-from the record in the cycle of its apply. The subscriber flag path into
+cycle. The subscriber flag path into
 the old wheel's word write is gone with that wheel, and no path into the
 present wheel is among the worst. The S4 loop, timed at product size as
 one path from the class-state RAM through the class pick to the link RAM's
 enable (``1_synth_s4_loop.rpt``), now meets timing by 133.6 ps. Recovery
 and removal are not in these figures.
 
+The path ran through two chains of merges in phase 0, one after the other.
+The deferred insertion write merged up to five records into the
+insertion's word, and the pick's view then merged the same records again
+into the result, each record comparing its node with the head left by the
+one before. We have since cut it in the RTL in three places, and the tree
+has not been synthesized again:
+
+- The deferred write's merge of the older records moved to phase 1 of the
+  commit slot, ending in the register that holds the insertion's lists, so
+  in phase 0 the deferred write has only its link and the youngest record
+  left (see pops in flight).
+- Every view selects its head and second by the number of records on its
+  list, and only the tests against the tail wait for the word. A view takes
+  a list either from the deferred write or from the word read, never one
+  after the other.
+- The pick's sums are selected by the one-hot mark of the node that the
+  view's head and second came from, so no equality compare follows the
+  view.
+
+The paths from the apply record now end in the view's registers, the flag
+and link RAM addresses and the sum registers within phase 0, and the
+longest runs to ``group_second_charge_q``. By our count of the RTL it has
+20 levels: the record's parent compare and its order among the records of
+the list (5), the AND of the tail tests into the second-valid and nonempty
+bits (4), the buffered select of the second entry and its mark (3), the
+choice between the deferred write and the word (1), the insertion's append
+with its buffered condition (3), and the AND-OR select of the sum with the
+buffered mark (4). At the old path's 86 ps per level that is about
+1,720 ps, against the 1,900 ps that a cycle leaves after RAM setup and
+clock margin. The tail tests start from the list RAM's output and its
+bypass mux (5 levels to the AND), in parallel with the record's 5. The
+addresses of the flag and link RAMs leave before the sum select, 4 levels
+shorter. The count is by reading and must be confirmed by the next
+synthesis of the node scheduler.
+
 The excess fallback (see the node scheduler) adds to the pick, and has not
-been synthesized. Its excess view is a second copy of the group list's
-merges in phase 0, beside the first, ending in a register and a flag RAM
-address in phase 1, so it does not lengthen the forwarding path above. In
+been synthesized. Its excess view takes the same merges in phase 0 as the
+pick's view, beside it, and ends in a register, whose head addresses the
+flag RAM in phase 1. It has no insertion append and no sum select after
+the merge, so its path is 7 levels shorter than the pick's. In
 phase 1 of S2 the choice between the committed view and the fallback is
 made from flops (the exhausted conditions, the excess head and its summary
 bits, a 512 to 1 select from flops) and from the second group's compare
