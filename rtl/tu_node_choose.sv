@@ -27,6 +27,8 @@ module tu_node_choose
     input  logic      [GroupIndexWidth-1:0]      group_early_head_i,     // phase 0
     input  logic      [GroupIndexWidth-1:0]      group_early_second_i,
     input  logic      [GroupEarlyNodes-1:0][GroupIndexWidth-1:0] group_early_nodes_i,
+    input  logic      [GroupEarlyNodes-1:0]      group_head_mark_i,      // early node of the head
+    input  logic      [GroupEarlyNodes-1:0]      group_second_mark_i,
     input  logic                                 group_nonempty_i,
     input  logic      [GroupIndexWidth-1:0]      group_head_i,
     input  logic                                 group_head_live_i,
@@ -51,6 +53,8 @@ module tu_node_choose
     input  logic      [SubWidth-1:0] sub_early_head_i,      // phase 0
     input  logic      [SubWidth-1:0] sub_early_second_i,
     input  logic      [SubEarlyNodes-1:0][SubWidth-1:0] sub_early_nodes_i,
+    input  logic      [SubEarlyNodes-1:0] sub_head_mark_i,
+    input  logic      [SubEarlyNodes-1:0] sub_second_mark_i,
     input  logic                     sub_nonempty_i,
     input  logic      [SubWidth-1:0] sub_head_i,
     input  logic                     sub_head_live_i,
@@ -113,17 +117,12 @@ module tu_node_choose
   assign min_charge = charge_t'(ChargeWidth'(64) + ChargeWidth'(signed'(overhead_i)));
 
   // The early view comes late in phase 0 from the list's merges, so the sums are formed
-  // for every node it can take its head and second from, and the view only selects by
-  // node number. Equal nodes have equal sums, so a view that matches several of them
-  // still selects one value.
+  // for every node it can take its head and second from, and the view's one-hot marks
+  // select them. An empty view may mark nothing and gets a sum of zero, which is not used.
   charge_t [GroupEarlyNodes-1:0] group_node_charge;
-  logic [GroupEarlyNodes-1:0] group_head_found;
-  logic [GroupEarlyNodes-1:0] group_second_found;
   charge_t group_head_charge;
   charge_t group_second_charge;
   charge_t [SubEarlyNodes-1:0] sub_node_charge;
-  logic [SubEarlyNodes-1:0] sub_head_found;
-  logic [SubEarlyNodes-1:0] sub_second_found;
   charge_t sub_head_charge;
   charge_t sub_second_charge;
 
@@ -132,10 +131,8 @@ module tu_node_choose
     group_second_charge = '0;
     for (int n = 0; n < GroupEarlyNodes; n++) begin
       group_node_charge[n] = group_charge(group_t'(group_early_nodes_i[n]));
-      group_head_found[n] = group_early_nodes_i[n] == group_early_head_i;
-      group_second_found[n] = group_early_nodes_i[n] == group_early_second_i;
-      group_head_charge |= group_head_found[n] ? group_node_charge[n] : '0;
-      group_second_charge |= group_second_found[n] ? group_node_charge[n] : '0;
+      group_head_charge |= group_head_mark_i[n] ? group_node_charge[n] : '0;
+      group_second_charge |= group_second_mark_i[n] ? group_node_charge[n] : '0;
     end
   end
 
@@ -144,10 +141,8 @@ module tu_node_choose
     sub_second_charge = '0;
     for (int n = 0; n < SubEarlyNodes; n++) begin
       sub_node_charge[n] = subscriber_charge(subscriber_t'(sub_early_nodes_i[n]));
-      sub_head_found[n] = sub_early_nodes_i[n] == sub_early_head_i;
-      sub_second_found[n] = sub_early_nodes_i[n] == sub_early_second_i;
-      sub_head_charge |= sub_head_found[n] ? sub_node_charge[n] : '0;
-      sub_second_charge |= sub_second_found[n] ? sub_node_charge[n] : '0;
+      sub_head_charge |= sub_head_mark_i[n] ? sub_node_charge[n] : '0;
+      sub_second_charge |= sub_second_mark_i[n] ? sub_node_charge[n] : '0;
     end
   end
 
@@ -552,19 +547,20 @@ module tu_node_choose
       && s2_pick_o.port_tier == TierExcess && s2_pick_o.tier == TierExcess
       && s2_pop_o == '0);
 
-  // The early head and second are always among the nodes summed, and their sums match a
-  // sum formed directly from the view.
+  // A marked head or second has the sum formed directly from its node.
   a_group_early_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !phase_i |-> |group_head_found && |group_second_found
-      && group_head_charge == group_charge(group_t'(group_early_head_i))
-      && group_second_charge == group_charge(group_t'(group_early_second_i)));
+      !phase_i |-> (group_head_mark_i == '0
+      || group_head_charge == group_charge(group_t'(group_early_head_i)))
+      && (group_second_mark_i == '0
+      || group_second_charge == group_charge(group_t'(group_early_second_i))));
 
   a_sub_early_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !phase_i |-> |sub_head_found && |sub_second_found
-      && sub_head_charge == subscriber_charge(subscriber_t'(sub_early_head_i))
-      && sub_second_charge == subscriber_charge(subscriber_t'(sub_early_second_i)));
+      !phase_i |-> (sub_head_mark_i == '0
+      || sub_head_charge == subscriber_charge(subscriber_t'(sub_early_head_i)))
+      && (sub_second_mark_i == '0
+      || sub_second_charge == subscriber_charge(subscriber_t'(sub_early_second_i))));
 `endif
 
 endmodule

@@ -31,6 +31,8 @@ module tu_node_list
     output logic      [ ChildWidth-1:0]      pick_early_head_o,      // phase 0
     output logic      [ ChildWidth-1:0]      pick_early_second_o,
     output logic      [ EarlyNodes-1:0][ChildWidth-1:0] pick_early_nodes_o,
+    output logic      [ EarlyNodes-1:0]      pick_head_mark_o,       // early node of the head
+    output logic      [ EarlyNodes-1:0]      pick_second_mark_o,
     output logic                             pick_nonempty_o,        // phase 1 from here
     output logic      [ ChildWidth-1:0]      pick_head_o,
     output logic                             pick_head_live_o,
@@ -231,8 +233,8 @@ module tu_node_list
   child_t deferred_child_q;
   logic [2:0] deferred_link_q;
   logic [2:0] deferred_front_q;  // resuming its turn, pushed at the head
-  lists_t deferred_lists_q;  // the parent's lists before the link
-  lists_t deferred_merged;  // with the pops made before the commit
+  lists_t deferred_lists_q;  // the parent's lists with the pops before the commit, before the link
+  lists_t ins_lists;  // phase 1, the same before they are registered
   lists_t deferred_new;
   logic [2:0] deferred_push;
   child_t [2:0] deferred_push_next;
@@ -275,7 +277,6 @@ module tu_node_list
       .deferred_link_i     (deferred_link_q),
       .deferred_front_i    (deferred_front_q),
       .deferred_lists_i    (deferred_lists_q),
-      .deferred_merged_o   (deferred_merged),
       .deferred_new_o      (deferred_new),
       .deferred_push_o     (deferred_push),
       .deferred_push_next_o(deferred_push_next),
@@ -284,6 +285,8 @@ module tu_node_list
       .ins_link_i          (ins_link),
       .ins_front_i         (ins_front),
       .ins_child_i         (ins_child_q),
+      .ins_read_i          (list_rdata[0]),
+      .ins_lists_o         (ins_lists),
       .apply_read_i        (list_rdata[1]),
       .apply_parent_i      (apply_parent_i),
       .apply_lists_o       (apply_lists_early),
@@ -293,6 +296,8 @@ module tu_node_list
       .early_head_o        (pick_early_head),
       .early_second_o      (pick_early_second),
       .early_nodes_o       (pick_early_nodes_o),
+      .head_mark_o         (pick_head_mark_o),
+      .second_mark_o       (pick_second_mark_o),
       .view_o              (pick_list_q),
       .head_flags_i        (head_flags),
       .second_flags_i      (second_flags),
@@ -596,8 +601,8 @@ module tu_node_list
       config_we = ins_commit_i && ins_config_we_i;
       for (int t = 0; t < 3; t++) begin
         // A push links the child to the old head, which a later push can make second.
-        link_we[t] = deferred_q && deferred_link_q[t] && deferred_merged[t].nonempty;
-        link_waddr[t] = deferred_push[t] ? deferred_child_q : child_of(deferred_merged[t].tail);
+        link_we[t] = deferred_q && deferred_link_q[t] && deferred_lists_q[t].nonempty;
+        link_waddr[t] = deferred_push[t] ? deferred_child_q : child_of(deferred_lists_q[t].tail);
         link_wdata[t] = deferred_push[t] ? deferred_push_next[t] : deferred_child_q;
       end
     end else begin
@@ -639,9 +644,10 @@ module tu_node_list
         ins_child_q <= ins_child_i;
       end
 
-      // The insertion's lists as read in phase 0, with the list apply of this phase merged.
+      // The insertion's lists as read in phase 0, with the older pops or else the list apply
+      // of this phase merged.
       if (deferred_q) begin
-        deferred_lists_q <= list_rdata[0];
+        deferred_lists_q <= ins_lists;
         if (apply_commit && apply_parent_i == deferred_parent_q) begin
           deferred_lists_q <= apply_lists_new;
         end
@@ -791,11 +797,28 @@ module tu_node_list
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       !phase_i && apply_active |-> list_rdata[1] == lists_model[apply_parent_i]);
 
+  localparam logic [PopStages-1:0] Youngest = PopStages'(1);
+
+  // The deferred write's lists hold every write and the pops older than the youngest. A
+  // list it does not link can differ by a late group pop, which is not merged there.
+  logic deferred_lists_current;
+
+  always_comb begin
+    deferred_lists_current = 1'b1;
+    for (int t = 0; t < 3; t++) begin
+      deferred_lists_current &= !deferred_link_q[t] || deferred_lists_q[t] == merge_pops(
+          lists_model[deferred_parent_q][t],
+          records,
+          node_t'(deferred_parent_q),
+          tier_e'(t),
+          MaxPopStages'(Youngest)
+      );
+    end
+  end
+
   a_deferred_lists_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      !phase_i && deferred_q |-> deferred_lists_q == lists_model[deferred_parent_q]);
-
-  localparam logic [PopStages-1:0] Youngest = PopStages'(1);
+      !phase_i && deferred_q |-> deferred_lists_current);
 
   function automatic list_t merge_deferred(list_t list, parent_t parent, tier_e tier);
     if (!phase_i && deferred_q && deferred_link_q[tier] && deferred_parent_q == parent) begin
@@ -825,18 +848,27 @@ module tu_node_list
 
   logic [2:0] deferred_lost;
   logic [2:0] apply_lost;
+  logic [2:0] pick_lost;
 
   always_comb begin
     for (int t = 0; t < 3; t++) begin
       deferred_lost[t] = record_lost(
-        deferred_lists_q[t], deferred_parent_q, tier_e'(t), Youngest
+        lists_model[deferred_parent_q][t], deferred_parent_q, tier_e'(t), Youngest
       ) || record_lost(
         deferred_link_q[t] && !deferred_push[t] ? list_append(
-          deferred_merged[t], node_t'(deferred_child_q)
-        ) : deferred_merged[t],
+          deferred_lists_q[t], node_t'(deferred_child_q)
+        ) : deferred_lists_q[t],
         deferred_parent_q,
         tier_e'(t),
         ~Youngest
+      );
+      pick_lost[t] = record_lost(
+        merge_deferred(
+          list_rdata[0][t], pick_parent_i, tier_e'(t)
+        ),
+        pick_parent_i,
+        tier_e'(t),
+        covered
       );
       apply_lost[t] = record_lost(
         merge_deferred(
@@ -856,6 +888,11 @@ module tu_node_list
   a_apply_records_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       !phase_i && apply_active |-> apply_lost == '0);
+
+  // The merges select by the number of records and never compare a record with the head.
+  a_pick_records_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      !phase_i |-> pick_lost == '0);
 
   // A held child is out of its list at its own list apply.
   a_held_not_listed :

@@ -144,20 +144,88 @@ package tu_node_pkg;
     return result;
   endfunction
 
-  // Merge of the pops in flight that no list write has merged yet into a view of one list,
-  // oldest first. A record whose node is no longer the head is dropped.
-  function automatic list_t merge_pops(list_t list, records_t records, node_t parent, tier_e tier,
-                                       logic [MaxPopStages-1:0] skip);
+  // Pops of the records on one list that no list write has merged yet, oldest first. Each
+  // such record finds its own node at the head, so the records are never compared with the
+  // list. Which of them pop and in what order is known from the records alone, and only the
+  // tests for the end of the list wait for the list.
+  typedef struct packed {
+    logic                    any;         // a record pops the list
+    logic                    several;     // two or more do
+    logic [MaxPopStages-1:0] youngest;    // one-hot
+    logic [MaxPopStages-1:0] second_youngest;  // one-hot
+    logic                    nonempty;    // after the pops
+    logic                    has_second;
+  } pops_t;
+
+  // The head of the list is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pops_t pop_plan(list_t list, records_t records, node_t parent, tier_e tier,
+                                     logic [MaxPopStages-1:0] skip);
+    pops_t plan;
+    logic [MaxPopStages-1:0] on;
+    logic [MaxPopStages-1:0] at_tail;  // left the tail second, the youngest pop aside
+    logic none_younger;
+    logic one_younger;
+    logic clear_last;
+    logic clear_second_youngest;
+    plan = '0;
+    none_younger = 1'b1;
+    one_younger = 1'b0;
+    for (int i = 0; i < MaxPopStages; i++) begin
+      on[i] = records[i].pop && records[i].parent == parent && records[i].tier == tier &&
+          !records[i].included && !skip[i];
+      plan.youngest[i] = on[i] && none_younger;
+      plan.second_youngest[i] = on[i] && one_younger;
+      one_younger = on[i] ? none_younger : one_younger;
+      none_younger = none_younger && !on[i];
+    end
+    plan.any = |on;
+    plan.several = |plan.second_youngest;
+
+    // Ends of the list, tested side by side
+    for (int i = 0; i < MaxPopStages; i++) begin
+      at_tail[i] = on[i] && !plan.youngest[i] && records[i].next == list.tail;
+    end
+    clear_last = list.second != list.tail && at_tail == '0;
+    clear_second_youngest = list.second != list.tail && (at_tail & ~plan.second_youngest) == '0;
+    plan.has_second = list.has_second && (!plan.any || clear_last);
+    plan.nonempty = list.nonempty &&
+        (!plan.any || (list.has_second && (!plan.several || clear_second_youngest)));
+    return plan;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The list after its pops. An emptied list keeps the fields that single pops in turn leave.
+  function automatic list_t list_after(list_t list, pops_t plan, records_t records);
     list_t result;
+    node_t head;
+    node_t last_next;
+    node_t second_youngest_next;
+    last_next = '0;
+    second_youngest_next = '0;
+    for (int i = 0; i < MaxPopStages; i++) begin
+      last_next |= plan.youngest[i] ? records[i].next : '0;
+      second_youngest_next |= plan.second_youngest[i] ? records[i].next : '0;
+    end
+    head = plan.several ? second_youngest_next : list.second;
     result = list;
-    for (int i = MaxPopStages - 1; i >= 0; i--) begin
-      if (records[i].pop && records[i].parent == parent && records[i].tier == tier &&
-          !records[i].included && !skip[i] && result.nonempty &&
-          result.head == records[i].node) begin
-        result = list_pop(result, records[i].next);
+    if (plan.any) begin
+      result.nonempty = plan.nonempty;
+      result.has_second = plan.has_second;
+      if (plan.nonempty) begin
+        result.head = head;
+        result.second = plan.has_second ? last_next : head;
+      end else if (plan.several) begin
+        result.head = list.tail;
+        result.second = list.tail;
       end
     end
     return result;
+  endfunction
+
+  function automatic list_t merge_pops(list_t list, records_t records, node_t parent, tier_e tier,
+                                       logic [MaxPopStages-1:0] skip);
+    return list_after(list, pop_plan(list, records, parent, tier, skip), records);
   endfunction
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while

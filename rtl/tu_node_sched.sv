@@ -123,6 +123,8 @@ module tu_node_sched
   logic [SubWidth-1:0] sub_pick_early_head;
   logic [SubWidth-1:0] sub_pick_early_second;
   logic [SubEarlyNodes-1:0][SubWidth-1:0] sub_pick_early_nodes;
+  logic [SubEarlyNodes-1:0] sub_pick_head_mark;
+  logic [SubEarlyNodes-1:0] sub_pick_second_mark;
   logic [SubWidth-1:0] sub_pick_head;
   logic sub_pick_head_live;
   flags_t sub_pick_head_flags;
@@ -165,6 +167,8 @@ module tu_node_sched
   logic [GroupIndexWidth-1:0] group_pick_early_head;
   logic [GroupIndexWidth-1:0] group_pick_early_second;
   logic [GroupEarlyNodes-1:0][GroupIndexWidth-1:0] group_pick_early_nodes;
+  logic [GroupEarlyNodes-1:0] group_pick_head_mark;
+  logic [GroupEarlyNodes-1:0] group_pick_second_mark;
   logic [GroupIndexWidth-1:0] group_pick_head;
   logic group_pick_head_live;
   flags_t group_pick_head_flags;
@@ -258,6 +262,8 @@ module tu_node_sched
       .group_early_head_i(group_pick_early_head),
       .group_early_second_i(group_pick_early_second),
       .group_early_nodes_i(group_pick_early_nodes),
+      .group_head_mark_i(group_pick_head_mark),
+      .group_second_mark_i(group_pick_second_mark),
       .group_nonempty_i(group_pick_nonempty),
       .group_head_i(group_pick_head),
       .group_head_live_i(group_pick_head_live),
@@ -279,6 +285,8 @@ module tu_node_sched
       .sub_early_head_i(sub_pick_early_head),
       .sub_early_second_i(sub_pick_early_second),
       .sub_early_nodes_i(sub_pick_early_nodes),
+      .sub_head_mark_i(sub_pick_head_mark),
+      .sub_second_mark_i(sub_pick_second_mark),
       .sub_nonempty_i(sub_pick_nonempty),
       .sub_head_i(sub_pick_head),
       .sub_head_live_i(sub_pick_head_live),
@@ -484,6 +492,8 @@ module tu_node_sched
       .pick_early_head_o        (sub_pick_early_head),
       .pick_early_second_o      (sub_pick_early_second),
       .pick_early_nodes_o       (sub_pick_early_nodes),
+      .pick_head_mark_o         (sub_pick_head_mark),
+      .pick_second_mark_o       (sub_pick_second_mark),
       .pick_nonempty_o          (sub_pick_nonempty),
       .pick_head_o              (sub_pick_head),
       .pick_head_live_o         (sub_pick_head_live),
@@ -567,6 +577,8 @@ module tu_node_sched
       .pick_early_head_o(group_pick_early_head),
       .pick_early_second_o(group_pick_early_second),
       .pick_early_nodes_o(group_pick_early_nodes),
+      .pick_head_mark_o(group_pick_head_mark),
+      .pick_second_mark_o(group_pick_second_mark),
       .pick_nonempty_o(group_pick_nonempty),
       .pick_head_o(group_pick_head),
       .pick_head_live_o(group_pick_head_live),

@@ -27,8 +27,7 @@ module tu_node_view
     input logic [ChildWidth-1:0] deferred_child_i,
     input logic [2:0] deferred_link_i,
     input logic [2:0] deferred_front_i,
-    input lists_t deferred_lists_i,  // before the link
-    output lists_t deferred_merged_o,  // with the pops before the commit
+    input lists_t deferred_lists_i,  // with the pops before the commit, before the link
     output lists_t deferred_new_o,
     output logic [2:0] deferred_push_o,
     output logic [2:0][ChildWidth-1:0] deferred_push_next_o,  // head behind a pushed child
@@ -37,6 +36,8 @@ module tu_node_view
     input logic [2:0] ins_link_i,
     input logic [2:0] ins_front_i,
     input logic [ChildWidth-1:0] ins_child_i,
+    input lists_t ins_read_i,  // phase 1, read at the commit
+    output lists_t ins_lists_o,  // with the pops that stay older than the next pick
 
     // LIST APPLY
     input  lists_t                   apply_read_i,    // read in phase 1 of the slot before
@@ -50,6 +51,8 @@ module tu_node_view
     output logic [ChildWidth-1:0] early_head_o,  // phase 0
     output logic [ChildWidth-1:0] early_second_o,
     output logic [EarlyNodes-1:0][ChildWidth-1:0] early_nodes_o,
+    output logic [EarlyNodes-1:0] head_mark_o,  // the early node the head was taken from
+    output logic [EarlyNodes-1:0] second_mark_o,
     output list_t view_o,  // phase 1
     input flags_t head_flags_i,
     input flags_t second_flags_i,
@@ -84,33 +87,143 @@ module tu_node_view
     return merge_pops(list, records_i, node_t'(parent), tier, MaxPopStages'(skip));
   endfunction
 
-  // DEFERRED INSERTION WRITE
-  // The pick in the slot of the commit saw an appended child in its view, so its pop (the
-  // youngest record) is merged after the append. A push is placed after every pop.
-  localparam logic [PopStages-1:0] Youngest = PopStages'(1);
+  // EARLY NODES
+  // Every node a view of the pick can take its head and second from. A view carries beside
+  // its head, second and tail a one-hot mark of the early node each was taken from, so the
+  // pick selects the sums of its head and second without comparing node numbers.
+  localparam int unsigned NodeReadHead = 0;
+  localparam int unsigned NodeReadSecond = 1;
+  localparam int unsigned NodeDeferredHead = 2;
+  localparam int unsigned NodeDeferredSecond = 3;
+  localparam int unsigned NodeDeferredChild = 4;
+  localparam int unsigned NodeInserted = 5;
+  localparam int unsigned NodeNext = 6;  // one per record
+
+  typedef logic [EarlyNodes-1:0] mark_t;
+
+  typedef struct packed {
+    mark_t head;
+    mark_t second;
+    mark_t tail;
+  } marks_t;
+
+  function automatic mark_t mark_of(int unsigned node);
+    return mark_t'(1) << node;
+  endfunction
+
+  function automatic marks_t marks_appended(marks_t marks, logic nonempty, logic has_second,
+                                            mark_t child);
+    marks_t result;
+    result = marks;
+    if (!nonempty) begin
+      result.head = child;
+      result.second = child;
+    end else if (!has_second) begin
+      result.second = child;
+    end
+    result.tail = child;
+    return result;
+  endfunction
+
+  function automatic marks_t marks_pushed(marks_t marks, logic nonempty, mark_t child);
+    marks_t result;
+    result = marks;
+    result.head = child;
+    result.second = marks.head;
+    if (!nonempty) begin
+      result.tail = child;
+    end
+    return result;
+  endfunction
+
+  // The selection of list_after, made on the marks
+  function automatic marks_t marks_after(marks_t marks, pops_t plan);
+    marks_t result;
+    mark_t  head;
+    mark_t  youngest;
+    mark_t  second_youngest;
+    youngest = '0;
+    second_youngest = '0;
+    for (int i = 0; i < PopStages; i++) begin
+      youngest[NodeNext+i] = plan.youngest[i];
+      second_youngest[NodeNext+i] = plan.second_youngest[i];
+    end
+    head = plan.several ? second_youngest : marks.second;
+    result = marks;
+    if (plan.any) begin
+      if (plan.nonempty) begin
+        result.head = head;
+        result.second = plan.has_second ? youngest : head;
+      end else if (plan.several) begin
+        result.head = marks.tail;
+        result.second = marks.tail;
+      end
+    end
+    return result;
+  endfunction
+
+  // INSERTION READ
+  // The word read in the commit phase 0 takes, in phase 1, the pops that stay older than the
+  // pick of this slot, and is registered for the deferred write. The record at the list
+  // apply of this phase leaves: on the insertion's parent the list apply's word replaces
+  // this one, and on another parent the record is not merged here anyway.
+  records_t ins_records;
 
   always_comb begin
+    ins_records = '0;
+    for (int i = 1; i < PopStages; i++) begin
+      ins_records[i] = records_i[i-1];
+    end
     for (int t = 0; t < 3; t++) begin
-      list_t after_pops;
-      deferred_merged_o[t] =
-          merge_records(deferred_lists_i[t], deferred_parent_i, tier_e'(t), Youngest);
-      deferred_push_o[t] = deferred_front_i[t] && deferred_merged_o[t].nonempty;
-      after_pops = merge_records(deferred_merged_o[t], deferred_parent_i, tier_e'(t), ~Youngest);
-      deferred_push_next_o[t] = child_of(after_pops.head);
-      deferred_new_o[t] = after_pops;
-      if (deferred_link_i[t]) begin
-        if (deferred_push_o[t]) begin
-          deferred_new_o[t] = list_push(after_pops, node_t'(deferred_child_i));
-        end else begin
-          deferred_new_o[t] = merge_records(
-            list_append(
-              deferred_merged_o[t], node_t'(deferred_child_i)
-            ),
-            deferred_parent_i,
-            tier_e'(t),
-            ~Youngest
-          );
-        end
+      ins_lists_o[t] = merge_pops(
+        ins_read_i[t], ins_records, node_t'(deferred_parent_i), tier_e'(t), '0
+      );
+    end
+  end
+
+  // DEFERRED INSERTION WRITE
+  // The pick in the slot of the commit saw an appended child in its own view, so its pop (the
+  // youngest record) is merged after the append. A push is placed after that pop.
+  localparam logic [PopStages-1:0] Youngest = PopStages'(1);
+
+  marks_t deferred_marks;
+
+  always_comb begin
+    marks_t read_marks;
+    read_marks = '{head: mark_of(NodeDeferredHead), second: mark_of(NodeDeferredSecond), tail: '0};
+    deferred_marks = read_marks;
+    for (int t = 0; t < 3; t++) begin
+      list_t after_pop;
+      list_t appended;
+      pops_t plan;
+      plan = '0;
+      deferred_push_o[t] = deferred_front_i[t] && deferred_lists_i[t].nonempty;
+      after_pop = merge_records(deferred_lists_i[t], deferred_parent_i, tier_e'(t), ~Youngest);
+      deferred_push_next_o[t] = child_of(after_pop.head);
+      appended = list_append(deferred_lists_i[t], node_t'(deferred_child_i));
+      deferred_new_o[t] = after_pop;
+      if (deferred_link_i[t] && deferred_push_o[t]) begin
+        deferred_new_o[t] = list_push(after_pop, node_t'(deferred_child_i));
+      end else if (deferred_link_i[t]) begin
+        deferred_new_o[t] = merge_records(appended, deferred_parent_i, tier_e'(t), ~Youngest);
+      end
+
+      // Marks for the pick's tier only
+      if (tier_e'(t) == tier_i && deferred_push_o[t]) begin
+        plan = pop_plan(deferred_lists_i[t], records_i, node_t'(deferred_parent_i), tier_e'(t),
+                        MaxPopStages'(~Youngest));
+        deferred_marks = marks_pushed(
+          marks_after(read_marks, plan), after_pop.nonempty, mark_of(NodeDeferredChild)
+        );
+      end else if (tier_e'(t) == tier_i) begin
+        plan = pop_plan(appended, records_i, node_t'(deferred_parent_i), tier_e'(t),
+                        MaxPopStages'(~Youngest));
+        deferred_marks = marks_after(marks_appended(
+            read_marks,
+            deferred_lists_i[t].nonempty,
+            deferred_lists_i[t].has_second,
+            mark_of(NodeDeferredChild)
+        ), plan);
       end
     end
     for (int i = 0; i < PopStages; i++) begin
@@ -119,15 +232,17 @@ module tu_node_view
     end
   end
 
-  // A list read in the phase before, with the deferred write of this phase 0 and the pops
-  // in flight merged.
+  // A list read in the phase before, with the deferred write of this phase 0 or else the pops
+  // in flight merged. The deferred write has merged the records of every list it links.
+  function automatic logic deferred_here(parent_t parent, tier_e tier);
+    return !phase_i && deferred_i && deferred_link_i[tier] && deferred_parent_i == parent;
+  endfunction
+
   function automatic list_t merged(list_t list, parent_t parent, tier_e tier);
-    list_t result;
-    result = list;
-    if (!phase_i && deferred_i && deferred_link_i[tier] && deferred_parent_i == parent) begin
-      result = deferred_new_o[tier];
+    if (deferred_here(parent, tier)) begin
+      return deferred_new_o[tier];
     end
-    return merge_records(result, parent, tier, covered_o);
+    return merge_records(list, parent, tier, '0);
   endfunction
 
   // LIST APPLY
@@ -144,17 +259,30 @@ module tu_node_view
   list_t  view_merged;
   list_t  view_early;
   list_t  view_q;
+  marks_t marks_merged;
+  /* verilator lint_off UNUSEDSIGNAL */
+  marks_t marks_early;  // its tail is not used
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   next_forward;
   logic   next_forward_q;
   child_t next_child_q;
 
   always_comb begin
-    view_merged  = merged(pick_read_i[tier_i], parent_i, tier_i);
-    view_early   = view_merged;
+    marks_t read_marks;
+    read_marks = '{head: mark_of(NodeReadHead), second: mark_of(NodeReadSecond), tail: '0};
+    view_merged = merged(pick_read_i[tier_i], parent_i, tier_i);
+    marks_merged = deferred_here(parent_i, tier_i) ? deferred_marks : marks_after(
+        read_marks, pop_plan(pick_read_i[tier_i], records_i, node_t'(parent_i), tier_i, '0)
+    );
+    view_early = view_merged;
+    marks_early = marks_merged;
     next_forward = 1'b0;
     if (ins_commit_i && ins_link_i[tier_i] && ins_parent_i == parent_i
         && (!ins_front_i[tier_i] || !view_merged.nonempty)) begin
-      view_early   = list_append(view_merged, node_t'(ins_child_i));
+      view_early = list_append(view_merged, node_t'(ins_child_i));
+      marks_early = marks_appended(
+          marks_merged, view_merged.nonempty, view_merged.has_second, mark_of(NodeInserted)
+      );
       // The old tail's link to the new child is written only in the next phase 0.
       next_forward = view_merged.has_second && view_merged.second == view_merged.tail;
     end
@@ -174,6 +302,8 @@ module tu_node_view
 
   assign early_head_o = child_of(view_early.head);
   assign early_second_o = child_of(view_early.second);
+  assign head_mark_o = marks_early.head;
+  assign second_mark_o = marks_early.second;
   assign view_o = view_q;
   assign next_o = next_forward_q ? node_t'(next_child_q) : node_t'(link_i);
   assign head_live_o = node_live(head_flags_i, tier_i, SharedBulk);
@@ -210,17 +340,16 @@ module tu_node_view
   assign excess_nonempty_o = excess_nonempty_q;
   assign excess_head_o = excess_head_q;
 
-  // Every node the view can take its head and second from, for sums that the pick forms in
-  // parallel with the merges above.
+  // The early nodes, for sums that the pick forms in parallel with the merges above
   always_comb begin
-    early_nodes_o[0] = child_of(pick_read_i[tier_i].head);
-    early_nodes_o[1] = child_of(pick_read_i[tier_i].second);
-    early_nodes_o[2] = child_of(deferred_lists_i[tier_i].head);
-    early_nodes_o[3] = child_of(deferred_lists_i[tier_i].second);
-    early_nodes_o[4] = deferred_child_i;
-    early_nodes_o[5] = ins_child_i;
+    early_nodes_o[NodeReadHead] = child_of(pick_read_i[tier_i].head);
+    early_nodes_o[NodeReadSecond] = child_of(pick_read_i[tier_i].second);
+    early_nodes_o[NodeDeferredHead] = child_of(deferred_lists_i[tier_i].head);
+    early_nodes_o[NodeDeferredSecond] = child_of(deferred_lists_i[tier_i].second);
+    early_nodes_o[NodeDeferredChild] = deferred_child_i;
+    early_nodes_o[NodeInserted] = ins_child_i;
     for (int i = 0; i < PopStages; i++) begin
-      early_nodes_o[6+i] = child_of(records_i[i].next);
+      early_nodes_o[NodeNext+i] = child_of(records_i[i].next);
     end
   end
 
@@ -255,6 +384,21 @@ module tu_node_view
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
       view_q.nonempty |-> (view_q.has_second ? view_q.head != view_q.second
       : view_q.head == view_q.tail));
+
+  // The marks name the early node that holds the head and second of a nonempty view.
+  function automatic logic marked(mark_t mark, child_t node);
+    logic hit;
+    hit = 1'b0;
+    for (int n = 0; n < EarlyNodes; n++) begin
+      hit |= mark[n] && early_nodes_o[n] == node;
+    end
+    return $onehot(mark) && hit;
+  endfunction
+
+  a_view_marks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
+      !phase_i && view_early.nonempty |-> marked(marks_early.head, child_of(view_early.head))
+      && (!view_early.has_second || marked(marks_early.second, child_of(view_early.second))));
 `endif
 
 endmodule

@@ -801,13 +801,22 @@ module node_formal_tb
     flag_reads_current = 1'b1;
     next_reads_current = 1'b1;
     if (!phase_q) begin
+      // The deferred write's lists hold the pops older than the youngest.
+      lists_t older;
+      older = list_word(int'(u_list.deferred_parent_q));
+      for (int t = 0; t < 3; t++) begin
+        older[t] = merge_pops(older[t], records_t'(u_list.record_q),
+                              node_t'(u_list.deferred_parent_q), tier_e'(t), MaxPopStages'(1));
+        if (u_list.deferred_q && u_list.deferred_link_q[t] && u_list.deferred_lists_q[t] != older[t])
+        begin
+          list_reads_current = 1'b0;
+        end
+      end
       if (u_list.list_rdata[0] != list_word(
               int'(pick_parent_q)
           ) || u_list.list_rdata[1] != list_word(
               int'(apply_decision.parent)
-          ) || (u_list.deferred_q && u_list.deferred_lists_q != list_word(
-              int'(u_list.deferred_parent_q)
-          ))) begin
+          )) begin
         list_reads_current = 1'b0;
       end
       if (ins_commit && u_list.ins_flags != flags_now(int'(ins_child_q))) begin
