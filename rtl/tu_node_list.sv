@@ -676,7 +676,9 @@ module tu_node_list
           parent: node_t'(pick_parent_i),
           tier: pick_tier_i,
           node: pick_list_q.head,
-          next: pick_next
+          next: pick_next,
+          had_second: pick_list_q.has_second,
+          second_tail: pick_list_q.second == pick_list_q.tail
       };
     end else begin
       apply_lists_q <= apply_lists_early;
@@ -827,7 +829,8 @@ module tu_node_list
     return list;
   endfunction
 
-  // A record that no write has merged still finds its node at the head.
+  // A record that no write has merged still finds its node at the head of the list its
+  // pick saw.
   function automatic logic record_lost(list_t list, parent_t parent, tier_e tier,
                                        logic [PopStages-1:0] skip);
     list_t result;
@@ -836,7 +839,10 @@ module tu_node_list
     lost   = 1'b0;
     for (int i = PopStages - 1; i >= 0; i--) begin
       if (record_on(record_q[i], parent, tier) && !record_q[i].included && !skip[i]) begin
-        if (result.nonempty && result.head == record_q[i].node) begin
+        if (result.nonempty && result.head == record_q[i].node
+            && record_q[i].had_second == result.has_second
+            && (!result.has_second || record_q[i].second_tail == (result.second == result.tail)))
+        begin
           result = list_pop(result, record_q[i].next);
         end else begin
           lost = 1'b1;

@@ -92,6 +92,8 @@ package tu_node_pkg;
     tier_e tier;
     node_t node;      // head popped
     node_t next;      // entry behind the second at the pick
+    logic  had_second;   // the pick's view had a second entry
+    logic  second_tail;  // and it was the tail
   } record_t;
 
   // Pops in flight of one level, the oldest last, at most from S3 to the list apply.
@@ -145,29 +147,24 @@ package tu_node_pkg;
   endfunction
 
   // Pops of the records on one list that no list write has merged yet, oldest first. Each
-  // such record finds its own node at the head, so the records are never compared with the
-  // list. Which of them pop and in what order is known from the records alone, and only the
-  // tests for the end of the list wait for the list.
+  // such record pops its own node from the head of the list its pick saw, so the records
+  // are never compared with the list. Which of them pop, and how the list ends after the
+  // youngest pop, are known from the records alone.
   typedef struct packed {
-    logic                    any;         // a record pops the list
-    logic                    several;     // two or more do
-    logic [MaxPopStages-1:0] youngest;    // one-hot
+    logic                    any;              // a record pops the list
+    logic                    several;          // two or more do
+    logic [MaxPopStages-1:0] youngest;         // one-hot
     logic [MaxPopStages-1:0] second_youngest;  // one-hot
-    logic                    nonempty;    // after the pops
+    logic                    nonempty;         // after the pops, when any
     logic                    has_second;
   } pops_t;
 
-  // The head of the list is not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic pops_t pop_plan(list_t list, records_t records, node_t parent, tier_e tier,
+  function automatic pops_t pop_plan(records_t records, node_t parent, tier_e tier,
                                      logic [MaxPopStages-1:0] skip);
     pops_t plan;
     logic [MaxPopStages-1:0] on;
-    logic [MaxPopStages-1:0] at_tail;  // left the tail second, the youngest pop aside
     logic none_younger;
     logic one_younger;
-    logic clear_last;
-    logic clear_second_youngest;
     plan = '0;
     none_younger = 1'b1;
     one_younger = 1'b0;
@@ -181,19 +178,12 @@ package tu_node_pkg;
     end
     plan.any = |on;
     plan.several = |plan.second_youngest;
-
-    // Ends of the list, tested side by side
     for (int i = 0; i < MaxPopStages; i++) begin
-      at_tail[i] = on[i] && !plan.youngest[i] && records[i].next == list.tail;
+      plan.nonempty |= plan.youngest[i] && records[i].had_second;
+      plan.has_second |= plan.youngest[i] && records[i].had_second && !records[i].second_tail;
     end
-    clear_last = list.second != list.tail && at_tail == '0;
-    clear_second_youngest = list.second != list.tail && (at_tail & ~plan.second_youngest) == '0;
-    plan.has_second = list.has_second && (!plan.any || clear_last);
-    plan.nonempty = list.nonempty &&
-        (!plan.any || (list.has_second && (!plan.several || clear_second_youngest)));
     return plan;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The list after its pops. An emptied list keeps the fields that single pops in turn leave.
   function automatic list_t list_after(list_t list, pops_t plan, records_t records);
@@ -225,7 +215,7 @@ package tu_node_pkg;
 
   function automatic list_t merge_pops(list_t list, records_t records, node_t parent, tier_e tier,
                                        logic [MaxPopStages-1:0] skip);
-    return list_after(list, pop_plan(list, records, parent, tier, skip), records);
+    return list_after(list, pop_plan(records, parent, tier, skip), records);
   endfunction
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while

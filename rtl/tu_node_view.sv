@@ -210,14 +210,12 @@ module tu_node_view
 
       // Marks for the pick's tier only
       if (tier_e'(t) == tier_i && deferred_push_o[t]) begin
-        plan = pop_plan(deferred_lists_i[t], records_i, node_t'(deferred_parent_i), tier_e'(t),
-                        MaxPopStages'(~Youngest));
+        plan = pop_plan(records_i, node_t'(deferred_parent_i), tier_e'(t), MaxPopStages'(~Youngest));
         deferred_marks = marks_pushed(
           marks_after(read_marks, plan), after_pop.nonempty, mark_of(NodeDeferredChild)
         );
       end else if (tier_e'(t) == tier_i) begin
-        plan = pop_plan(appended, records_i, node_t'(deferred_parent_i), tier_e'(t),
-                        MaxPopStages'(~Youngest));
+        plan = pop_plan(records_i, node_t'(deferred_parent_i), tier_e'(t), MaxPopStages'(~Youngest));
         deferred_marks = marks_after(marks_appended(
             read_marks,
             deferred_lists_i[t].nonempty,
@@ -272,7 +270,7 @@ module tu_node_view
     read_marks = '{head: mark_of(NodeReadHead), second: mark_of(NodeReadSecond), tail: '0};
     view_merged = merged(pick_read_i[tier_i], parent_i, tier_i);
     marks_merged = deferred_here(parent_i, tier_i) ? deferred_marks : marks_after(
-        read_marks, pop_plan(pick_read_i[tier_i], records_i, node_t'(parent_i), tier_i, '0)
+        read_marks, pop_plan(records_i, node_t'(parent_i), tier_i, '0)
     );
     view_early = view_merged;
     marks_early = marks_merged;
@@ -375,6 +373,8 @@ module tu_node_view
     late_record_o.included = 1'b0;
     late_record_o.node = view_q.head;
     late_record_o.next = next_o;
+    late_record_o.had_second = view_q.has_second;
+    late_record_o.second_tail = view_q.second == view_q.tail;
   end
 
   // ASSERTIONS

@@ -578,6 +578,10 @@ module node_formal_tb
                   u_list.record_q[i].next != node_t'(next_of[t][child_t'(v.second)])) begin
                 found = 1'b0;
               end
+              if (u_list.record_q[i].had_second != v.has_second || (v.has_second &&
+                  u_list.record_q[i].second_tail != (v.second == v.tail))) begin
+                found = 1'b0;
+              end
               v = list_pop(v, u_list.record_q[i].next);
             end else begin
               found = 1'b0;
