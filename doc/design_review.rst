@@ -278,8 +278,13 @@ to R13. The text was fixed for each of them before the RTL was written.
        which is live and backlogged and is never linked again.
      - high
      - Every pop carries the node its pick saw and is dropped when the head
-       is another node by then or the node has already left.
-     - ``test-node`` case ``stale_head_twice``
+       is another node by then or the node has already left. Since the cut
+       of the forwarding path (P3 below) the merge no longer drops a record.
+       The second pick sees the first pop merged, a write includes every
+       record it merges, and the node scheduler asserts that every record
+       finds its node at the head.
+     - ``test-node`` case ``stale_head_twice``, the proof's
+       ``records_find_their_node``
    * - T4
      - A group at 100 Gb/s with a 1,500 B burst, its S3 decision counted as
        9,236 B, is picked only every other slot, which caps it at 67 Gb/s.
@@ -960,3 +965,86 @@ each case below before the RTL was written.
      - The text says that the list's rule lands with its change. Both are
        needed for H6.
      - ``test-wheel`` case ``long_stall`` covers the wheel side only
+
+Cut of the pick's forwarding path
+---------------------------------
+
+The cut of the path from the list apply's record through the pick's view
+(see the timing notes of the microarchitecture) was written up and given to
+a reviewer who had no part in it, who read the text and not the RTL. The
+text was fixed for each case below. P1 changed the RTL, which was then
+being written. P4 to P6 describe what the RTL already did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The count of 20 levels started at the apply record, but at subscriber
+       level the S3 pick's word comes from register-file macros with a 4-row
+       read mux, and the tests against the tail waited for it. From the
+       macro's clock pin that path came to about 2,070 ps.
+     - medium
+     - Each record carries ``had_second`` and ``second_tail`` from its pick,
+       and a view takes whether it is empty and keeps a second entry from
+       the youngest record, so the word feeds only the last select. The
+       timing notes count the paths from the macro separately, its access
+       time and 14 levels.
+     - Count by reading, to be confirmed by the next synthesis of the node
+       scheduler. ``a_pick_records_found`` and the proof's
+       ``records_find_their_node`` check the two fields
+   * - P2
+     - The timing notes said the RTL was cut while the known issues said it
+       was not, and no RTL had changed.
+     - low
+     - The notes were written as the plan and updated when the RTL landed,
+       and the known issues now say the same.
+     - none, text only
+   * - P3
+     - The list apply and the stale heads of the shaped-throughput notes
+       still described a chain of merges after the deferred write and a
+       record dropped when the head is another node, as did the fix of T3.
+     - low
+     - The list apply's view takes each list from the deferred write or
+       from the word with its records merged. The stale-head text and T3
+       give the rule that the picks see each other's pops.
+     - the proof's ``pick_view_current`` and ``apply_view_current``
+   * - P4
+     - A wheel return of X with a positive deficit commits into a list that
+       is empty in the view of the pick of the commit slot, which appends X
+       and pops it held as a last packet. A push placed after that pop
+       would link X while its decision holds it, and a later push-back
+       would write a next pointer of X to itself.
+     - low
+     - The deferred write pushes after the youngest record only when the
+       list held entries before it, and otherwise links the child before
+       that record as an append, as the pick saw it. Both decide from the
+       same list.
+     - ``a_deferred_records_found`` and ``a_held_not_listed`` in every
+       ``test-node`` case, whose run makes about 3,000 such links at
+       subscriber level (counted once with a probe bound into the bench),
+       and the proof's ``lists_intact``
+   * - P5
+     - A late group pop is set in phase 1 on the record that the deferred
+       write of the same phase 0 has just marked included, so later readers
+       would skip it and the held group would stay at the head of its list.
+     - low
+     - A late record is made with ``included`` clear, and readers of later
+       slots merge it after the link that their word holds.
+     - ``a_pick_records_found`` and ``a_apply_records_found`` in
+       ``test-node``, whose run makes 265 late pops beside a deferred write
+       on their port (counted once with a probe bound into the bench)
+   * - P6
+     - List [H, X, Y, Z]. The list apply of a slot unlinks X, served as the
+       second entry, while the pick of that slot pops H with Y as ``next``.
+       The merged view would show Y as head and second entry.
+     - low
+     - The pick makes no pop while the list apply of its slot serves its
+       head or second entry on the same parent, and the same-slot rule in
+       the pick rules now says so.
+     - ``a_pick_records_found``, the proof's ``records_find_their_node``

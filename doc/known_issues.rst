@@ -124,7 +124,9 @@ with the state seed of ``make test-top``.
   list's apply record and runs through its forwarding into the pick's view,
   to the second group's in-flight charge or to the read addresses of the
   group list's link and flag RAMs (see the timing notes of the
-  microarchitecture). The forwarding has not been cut. The S4 loop at
+  microarchitecture). The forwarding has since been cut in the RTL, and by
+  our count the longest path from the apply record now has 18 levels, but
+  the tree has not been synthesized since. The S4 loop at
   product size meets timing by 133.6 ps. The excess fallback, the
   insertion channel's event share and strict FIFO, the short-wait list
   rework and the wheel's overdue scanner came after that run and have not
@@ -232,13 +234,24 @@ Configuration and statistics
 
 Decision pipeline
 
-- Timing of the node scheduler's S2 and S3 paths has not been measured. In
-  phase 0 the list RAM output goes through the merge of the deferred
-  insertion write and of up to five pop records to the flag and next-pointer
-  RAM addresses, and in phase 1 the flag RAM outputs go through the bound
-  compares to the pick and its pop record. The list apply's view has the same
-  phase 0 chain, and a held pick feeds the list apply's nonempty bits only
-  through registers.
+- Timing of the node scheduler's S2 and S3 paths has not been measured since
+  the forwarding of the list apply was cut. By our count of the RTL the
+  longest phase 0 path from the apply record has 18 levels, and a path from
+  the subscriber list macro has its access time and 14 levels. The sums of
+  the word's head and second start from the list RAM and add up to five
+  charges, and were not cut. At subscriber level they come to about
+  2,000 ps by estimate. In phase 1 the flag RAM outputs go through the
+  bound compares to the pick and its pop record, which has not been
+  counted.
+- The merges of the pops in flight select by the number of records and take
+  the end of the list from the youngest record, so they rely on every record
+  that no write has merged having seen exactly the list that a reader
+  rebuilds. A record that had not would make a view pop the wrong node,
+  where the old merge dropped it. The node scheduler asserts this for the
+  pick, the list apply and the deferred write in every node bench and
+  top-level run, and the proof of the list engine carries it at subscriber
+  level with 2 parents and 4 children. The group level, with its late group
+  pop and excess view, is checked by simulation only.
 - The node scheduler keeps its flag RAMs in three copies, its list RAMs in
   two and its next-pointer RAMs in two per tier, to give the reads of a slot
   on one-read one-write RAMs.

@@ -553,11 +553,13 @@ Pick rules
   out of their view at their list applies, so they charge it and set its
   flags and leave the list alone.
 
-  No pop of either kind is made when the list apply of the same slot will
-  link into the same list (a put-back, a rotation of a held child or a tier
-  move into it) or serves the pick's head, because that apply does not see
-  the pop. This is decided in phase 0 from the S7 decision, its pop record
-  and its spend.
+  No pop of either kind is made when the list apply of the same slot works
+  on the pick's parent and will link into the same list (a put-back, a
+  rotation of a held child or a tier move into it), serves the pick's head
+  or second entry, or finds the pick's list without a second entry, because
+  that apply does not see the pop. So an apply never changes a list in the
+  slot in which a pick pops it. This is decided in phase 0 from the S7
+  decision, its pop record and its spend.
 
   A stale pop clears the head's entry flag at once through the flag queue
   (below), so a later insertion of that child links it again at the tail. A
@@ -597,6 +599,12 @@ Pops in flight
      * - ``next``
        - 12
        - the entry behind the second entry at the pick
+     * - ``had_second``
+       - 1
+       - the pick's view had a second entry
+     * - ``second_tail``
+       - 1
+       - that second entry was the tail
      * - ``included``
        - 1
        - a list write has already included the pop
@@ -617,13 +625,16 @@ Pops in flight
   is a selection and not a chain. Which records are on the list, and their
   order, come from flops. After the pops the head is the old second entry
   when ``k`` is 1 and the ``next`` of the second youngest record otherwise,
-  and the second entry is the ``next`` of the youngest. Only the tests for
-  the end of the list wait for the word. The old second entry and the
-  ``next`` of every record but the youngest are compared with the tail side
-  by side, and give whether the view keeps a second entry and whether it is
-  empty. An emptied view keeps the fields that single pops in turn would
-  leave, which are the old head and second after one pop and the tail after
-  more.
+  and the second entry is the ``next`` of the youngest. Every write to a
+  list merges and includes its records first, and the same-slot rule keeps
+  the list apply of a pick's own slot off the list it pops, so a record
+  that is not included saw exactly the list that a reader rebuilds up to
+  its pop. Whether the view is empty after the pops and whether it keeps a
+  second entry are therefore taken from ``had_second`` and ``second_tail``
+  of the youngest record, and the word gives only its head, second and tail
+  to the selection. An emptied view keeps the fields that single pops in
+  turn would leave, which are the old head and second after one pop and the
+  tail after more.
 
   The list RAM (``tu_node_ram``) returns a write made in the cycle of the
   read, so a reader's word holds every write up to its read. The writes that
@@ -647,8 +658,11 @@ Pops in flight
   linked again by an insertion could be popped a second time when it
   reached the head of a short list. With the same-slot rule above and every
   writer merging before it links, a record that is not included always
-  finds its node at the head of the view it is merged into, which an
-  assertion checks.
+  finds its node at the head of the view it is merged into, with the second
+  entry and tail its pick saw, which an assertion checks. A write sets
+  ``included`` on the records it merges whatever their pop bit, and a late
+  group pop later sets a pop on a record (below), so a late record is made
+  with ``included`` clear.
 
   A held record counts as work of its list. The parent's nonempty bit stays
   set while a held record of that list is in flight, so the list apply of a
@@ -664,7 +678,11 @@ Pops in flight
   The insertion's deferred write merges the records older than its commit
   slot, then links the child, then merges the record of the pick in the
   commit slot, because that pick saw the child appended in its own view. A
-  push is placed after all the records. The older records are merged in
+  push is placed after that record when the list held entries before it,
+  because the pick in the commit slot then did not see the child. On a list
+  that was empty before that record the pick appended the child, and the
+  deferred write links it like an append. Both sides decide from the same
+  list, the word with the older records merged. The older records are merged in
   phase 1 of the commit slot, where the insertion's word arrives, and the
   register that holds the word for the deferred write takes the merged
   lists. These records are the ones in flight in that phase 1 except the one
@@ -692,7 +710,12 @@ Late group pop
 
   The deferred write merges only the youngest record after its link, and
   the S2 view already holds the link, so a late pop next to that write
-  would be merged in the wrong order. From then on the group is held like a
+  would be merged in the wrong order. The late record takes ``had_second``
+  and ``second_tail`` from the same S2 view, and is made with ``included``
+  clear. A deferred write of the current phase 0 on that port has already
+  set ``included`` on the record whose pop is added, and readers of later
+  slots hold that write's link in their word, so they merge the late pop
+  after it. From then on the group is held like a
   group whose own pick was a last packet. Its list apply clears the entry
   when the group has no work left, and otherwise pushes it back at the head
   or appends it after a rotation, so a wrong guess only keeps the group out
@@ -713,10 +736,11 @@ Flag queue
   that were there in its cycle. An entry added in that same cycle stays.
 
 List apply
-  The list apply of a decision runs in S7. Its view of the parent's three
-  lists is the RAM word read in phase 1 of S6, merged with the deferred
-  insertion write of phase 0 and then with every pop record in flight that
-  is not included, the decision's own included. It reads the child's flags,
+  The list apply of a decision runs in S7. Its view of each of the parent's
+  three lists is the deferred insertion write of phase 0 when that write
+  links the list, and otherwise the RAM word read in phase 1 of S6 merged
+  with every pop record in flight that is not included, the decision's own
+  included (see pops in flight). It reads the child's flags,
   deficit and configuration in phase 0 and writes all of them, the list word
   and at most one next pointer per tier in phase 1. ``spend_o`` of the
   shaper, valid in phase 1 of S6, is registered with the decision at the end
@@ -800,8 +824,10 @@ Resumed turns
   the deficit that it reads anyway, and its deferred write in the next phase
   0 makes the push on the list view with the pops in flight merged. A pick in
   the slot of the commit does not append a child that asks for a push onto a
-  nonempty list, and sees it one slot later from the deferred write. Strict
-  lists always append.
+  nonempty list, and sees it one slot later from the deferred write. On a
+  list that is empty in its view it appends the child, and the deferred
+  write then links the child before the pick's own pop, like an append.
+  Strict lists always append.
 
   A push ahead of a head that is close to its own PIR limit no longer blocks
   the pick, because a last packet pops its head at the pick and the pick
@@ -1399,9 +1425,10 @@ Stale heads
   A head that is stale (its tier moved, its work paused or emptied, its
   location the wheel) is passed over by the pick, which takes the second
   entry in the same slot. The stale head is popped without a decision slot.
-  Every pop or move carries the node that its pick saw, and it is dropped
-  when the list head is another node by then or the node has already left,
-  so two picks that pass over the same stale head never pop a live node.
+  A pick sees the pops of the picks before it, so two picks that pass over
+  the same stale head pop it once and never pop a live node behind it. A
+  move carries the node that its pick saw and is dropped when the node has
+  already left.
 
 Exact check
   The S5 check counts the refill up to its own cycle and every write made
@@ -2223,42 +2250,56 @@ The path ran through two chains of merges in phase 0, one after the other.
 The deferred insertion write merged up to five records into the
 insertion's word, and the pick's view then merged the same records again
 into the result, each record comparing its node with the head left by the
-one before. We have since cut it in the RTL in three places, and the tree
-has not been synthesized again:
+one before. The RTL now cuts it in three places, and the tree has not been
+synthesized again:
 
 - The deferred write's merge of the older records moved to phase 1 of the
   commit slot, ending in the register that holds the insertion's lists, so
   in phase 0 the deferred write has only its link and the youngest record
   left (see pops in flight).
 - Every view selects its head and second by the number of records on its
-  list, and only the tests against the tail wait for the word. A view takes
-  a list either from the deferred write or from the word read, never one
-  after the other.
+  list, and takes whether it is empty and keeps a second entry from the
+  youngest record's ``had_second`` and ``second_tail``. The word read feeds
+  only the last select. A view takes a list either from the deferred write
+  or from the word read, never one after the other.
 - The pick's sums are selected by the one-hot mark of the node that the
   view's head and second came from, so no equality compare follows the
   view.
 
-The paths from the apply record now end in the view's registers, the flag
-and link RAM addresses and the sum registers within phase 0, and the
-longest runs to ``group_second_charge_q``. By our count of the RTL it has
-20 levels: the record's parent compare and its order among the records of
-the list (5), the AND of the tail tests into the second-valid and nonempty
-bits (4), the buffered select of the second entry and its mark (3), the
-choice between the deferred write and the word (1), the insertion's append
-with its buffered condition (3), and the AND-OR select of the sum with the
+By our count of the RTL, the longest phase 0 path from the apply record
+ends at ``group_second_charge_q`` or ``sub_second_charge_q`` after 18
+levels: the record's parent compare (3), its order among the records of
+the list (2), the youngest record's ``had_second`` into the view's nonempty
+bit (4), the choice between the deferred write and the word (1), the
+insertion's append condition with its buffered fan-out (3), the select of
+the second entry's mark (1), and the AND-OR select of the sum with the
 buffered mark (4). At the old path's 86 ps per level that is about
-1,720 ps, against the 1,900 ps that a cycle leaves after RAM setup and
-clock margin. The tail tests start from the list RAM's output and its
-bypass mux (5 levels to the AND), in parallel with the record's 5. The
-addresses of the flag and link RAMs leave before the sum select, 4 levels
-shorter. The count is by reading and must be confirmed by the next
-synthesis of the node scheduler.
+1,550 ps, against the 1,900 ps that a cycle leaves after RAM setup and
+clock margin. The flag and link RAM addresses leave 4 levels earlier.
+
+At the subscriber level the word comes from register-file macros with a
+4-row read mux, so its paths start at the macro's clock pin. From there,
+the access time (about 220 ps) is followed by the read mux and the bypass
+mux (4 levels), the select into the view (2), the choice (1), the append
+condition (4), the mark select (1) and the sum select (4), about 1,420 ps
+in all. At the group level the port lists are flops with a registered read,
+so the word starts 2 levels after a flop and its paths are shorter than the
+record's.
+
+One path into the same registers was not cut and is not from the apply
+record. The sums of the word's head and second compare those nodes with the
+decisions in flight and add up to five charges, starting from the word.
+At the subscriber level that is the macro's access time, 7 levels and an
+18-bit add of four terms before the 4 levels of the select, about
+2,000 ps with a 32-bit add at 1,100 ps. It was not among the worst
+endpoints of the last run, whose twenty were all on the group path above,
+and its slack is not known.
 
 The excess fallback (see the node scheduler) adds to the pick, and has not
 been synthesized. Its excess view takes the same merges in phase 0 as the
 pick's view, beside it, and ends in a register, whose head addresses the
 flag RAM in phase 1. It has no insertion append and no sum select after
-the merge, so its path is 7 levels shorter than the pick's. In
+the merge, so its path ends 6 levels earlier than the pick's. In
 phase 1 of S2 the choice between the committed view and the fallback is
 made from flops (the exhausted conditions, the excess head and its summary
 bits, a 512 to 1 select from flops) and from the second group's compare
