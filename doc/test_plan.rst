@@ -1606,12 +1606,15 @@ write a flag word, which leaves one entry for a squash.
        there
    * - ``records_find_their_node``, ``records_follow_decisions``
      - every pop that no list write has merged finds its node at the head,
-       oldest first, with the right entry behind it, and a stale pop's entry
-       stays clear until a write merges it
+       oldest first, with the right entry behind it and the second entry and
+       tail its pick saw, and a stale pop's entry stays clear until a write
+       merges it
    * - ``pick_view_matches``, ``apply_view_matches``, ``pick_flags_match``,
        ``list_reads_match``, ``flag_reads_match``, ``next_reads_match``
      - the views and read registers of the pick, the insertion and the list
-       apply hold the current lists and flags when they are used
+       apply hold the current lists and flags when they are used, the
+       deferred write's lists with the pops older than the youngest merged
+       in each list it links
    * - ``flag_queue_room``, ``queued_bits_well_formed``
      - the flag queue never drops a late bit, and holds only wheel sets and
        entry clears
@@ -1717,8 +1720,9 @@ concurrent SVA, which run in every bench that uses the cell.
        entries taken
    * - ``make formal-node``, proof at 2 parents and 4 children
      - k-induction, smtbmc with Bitwuzla, depth 3
-     - proved, 320 s wall and 324 s CPU in ``make formal-node`` (340 s in
-       all), 386 s wall in a run at load 7 (limit 1,500 s)
+     - proved, 187 s wall and 155 s CPU in ``make formal-node`` with the
+       merges that select by record count (320 s wall and 324 s CPU
+       before), 386 s wall in an earlier run at load 7 (limit 1,500 s)
    * - ``make formal-node-fill``, fill sequence, outside CI
      - BMC, ABC ``bmc3``, depth 90 from reset
      - passes, 127 s wall, of which 3 s in ABC
