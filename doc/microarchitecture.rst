@@ -2280,9 +2280,9 @@ clock margin. The flag and link RAM addresses leave 4 levels earlier.
 At the subscriber level the word comes from register-file macros with a
 4-row read mux, so its paths start at the macro's clock pin. From there,
 the access time (about 220 ps) is followed by the read mux and the bypass
-mux (4 levels), the select into the view (2), the choice (1), the append
-condition (4), the mark select (1) and the sum select (4), about 1,420 ps
-in all. At the group level the port lists are flops with a registered read,
+mux (4 levels), the select into the view's nonempty bit (1), the choice
+(1), the append condition (3), the mark select (1) and the sum select (4),
+14 levels and about 1,420 ps in all. At the group level the port lists are flops with a registered read,
 so the word starts 2 levels after a flop and its paths are shorter than the
 record's.
 
