@@ -2291,7 +2291,8 @@ record. The sums of the word's head and second compare those nodes with the
 decisions in flight and add up to five charges, starting from the word.
 At the subscriber level that is the macro's access time, 7 levels and an
 18-bit add of four terms before the 4 levels of the select, about
-2,000 ps with a 32-bit add at 1,100 ps. It was not among the worst
+2,000 ps with a 32-bit add at 1,100 ps, and at the group level, from the
+registered port lists with five terms, about 1,800 ps. It was not among the worst
 endpoints of the last run, whose twenty were all on the group path above,
 and its slack is not known.
 
