@@ -87,11 +87,11 @@ package tu_node_pkg;
   typedef struct packed {
     logic  pop;
     logic  held;
-    logic  included;  // a list write has merged it
+    logic  included;     // a list write has merged it
     node_t parent;
     tier_e tier;
-    node_t node;      // head popped
-    node_t next;      // entry behind the second at the pick
+    node_t node;         // head popped
+    node_t next;         // entry behind the second at the pick
     logic  had_second;   // the pick's view had a second entry
     logic  second_tail;  // and it was the tail
   } record_t;
@@ -197,16 +197,16 @@ package tu_node_pkg;
       last_next |= plan.youngest[i] ? records[i].next : '0;
       second_youngest_next |= plan.second_youngest[i] ? records[i].next : '0;
     end
-    head = plan.several ? second_youngest_next : list.second;
+    head   = plan.several ? second_youngest_next : list.second;
     result = list;
     if (plan.any) begin
-      result.nonempty = plan.nonempty;
+      result.nonempty   = plan.nonempty;
       result.has_second = plan.has_second;
       if (plan.nonempty) begin
-        result.head = head;
+        result.head   = head;
         result.second = plan.has_second ? last_next : head;
       end else if (plan.several) begin
-        result.head = list.tail;
+        result.head   = list.tail;
         result.second = list.tail;
       end
     end

@@ -116,7 +116,7 @@ module tu_node_view
     marks_t result;
     result = marks;
     if (!nonempty) begin
-      result.head = child;
+      result.head   = child;
       result.second = child;
     end else if (!has_second) begin
       result.second = child;
@@ -148,14 +148,14 @@ module tu_node_view
       youngest[NodeNext+i] = plan.youngest[i];
       second_youngest[NodeNext+i] = plan.second_youngest[i];
     end
-    head = plan.several ? second_youngest : marks.second;
+    head   = plan.several ? second_youngest : marks.second;
     result = marks;
     if (plan.any) begin
       if (plan.nonempty) begin
-        result.head = head;
+        result.head   = head;
         result.second = plan.has_second ? youngest : head;
       end else if (plan.several) begin
-        result.head = marks.tail;
+        result.head   = marks.tail;
         result.second = marks.tail;
       end
     end
@@ -175,9 +175,8 @@ module tu_node_view
       ins_records[i] = records_i[i-1];
     end
     for (int t = 0; t < 3; t++) begin
-      ins_lists_o[t] = merge_pops(
-        ins_read_i[t], ins_records, node_t'(deferred_parent_i), tier_e'(t), '0
-      );
+      ins_lists_o[t] =
+          merge_pops(ins_read_i[t], ins_records, node_t'(deferred_parent_i), tier_e'(t), '0);
     end
   end
 
@@ -190,13 +189,18 @@ module tu_node_view
 
   always_comb begin
     marks_t read_marks;
-    read_marks = '{head: mark_of(NodeDeferredHead), second: mark_of(NodeDeferredSecond), tail: '0};
+    mark_t  child_mark;
+    child_mark = mark_of(NodeDeferredChild);
+    read_marks = '{
+        head: mark_of(NodeDeferredHead),
+        second: mark_of(NodeDeferredSecond),
+        tail: '0
+    };
     deferred_marks = read_marks;
     for (int t = 0; t < 3; t++) begin
       list_t after_pop;
       list_t appended;
       pops_t plan;
-      plan = '0;
       deferred_push_o[t] = deferred_front_i[t] && deferred_lists_i[t].nonempty;
       after_pop = merge_records(deferred_lists_i[t], deferred_parent_i, tier_e'(t), ~Youngest);
       deferred_push_next_o[t] = child_of(after_pop.head);
@@ -209,19 +213,14 @@ module tu_node_view
       end
 
       // Marks for the pick's tier only
+      plan = pop_plan(records_i, node_t'(deferred_parent_i), tier_e'(t), MaxPopStages'(~Youngest));
       if (tier_e'(t) == tier_i && deferred_push_o[t]) begin
-        plan = pop_plan(records_i, node_t'(deferred_parent_i), tier_e'(t), MaxPopStages'(~Youngest));
-        deferred_marks = marks_pushed(
-          marks_after(read_marks, plan), after_pop.nonempty, mark_of(NodeDeferredChild)
-        );
+        deferred_marks = marks_after(read_marks, plan);
+        deferred_marks = marks_pushed(deferred_marks, after_pop.nonempty, child_mark);
       end else if (tier_e'(t) == tier_i) begin
-        plan = pop_plan(records_i, node_t'(deferred_parent_i), tier_e'(t), MaxPopStages'(~Youngest));
-        deferred_marks = marks_after(marks_appended(
-            read_marks,
-            deferred_lists_i[t].nonempty,
-            deferred_lists_i[t].has_second,
-            mark_of(NodeDeferredChild)
-        ), plan);
+        deferred_marks = marks_appended(read_marks, deferred_lists_i[t].nonempty,
+                                        deferred_lists_i[t].has_second, child_mark);
+        deferred_marks = marks_after(deferred_marks, plan);
       end
     end
     for (int i = 0; i < PopStages; i++) begin
@@ -269,18 +268,16 @@ module tu_node_view
     marks_t read_marks;
     read_marks = '{head: mark_of(NodeReadHead), second: mark_of(NodeReadSecond), tail: '0};
     view_merged = merged(pick_read_i[tier_i], parent_i, tier_i);
-    marks_merged = deferred_here(parent_i, tier_i) ? deferred_marks : marks_after(
-        read_marks, pop_plan(records_i, node_t'(parent_i), tier_i, '0)
-    );
+    marks_merged = deferred_here(parent_i, tier_i) ? deferred_marks :
+        marks_after(read_marks, pop_plan(records_i, node_t'(parent_i), tier_i, '0));
     view_early = view_merged;
     marks_early = marks_merged;
     next_forward = 1'b0;
     if (ins_commit_i && ins_link_i[tier_i] && ins_parent_i == parent_i
         && (!ins_front_i[tier_i] || !view_merged.nonempty)) begin
       view_early = list_append(view_merged, node_t'(ins_child_i));
-      marks_early = marks_appended(
-          marks_merged, view_merged.nonempty, view_merged.has_second, mark_of(NodeInserted)
-      );
+      marks_early = marks_appended(marks_merged, view_merged.nonempty, view_merged.has_second,
+                                   mark_of(NodeInserted));
       // The old tail's link to the new child is written only in the next phase 0.
       next_forward = view_merged.has_second && view_merged.second == view_merged.tail;
     end
@@ -397,8 +394,11 @@ module tu_node_view
 
   a_view_marks :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !init_done_i)
-      !phase_i && view_early.nonempty |-> marked(marks_early.head, child_of(view_early.head))
-      && (!view_early.has_second || marked(marks_early.second, child_of(view_early.second))));
+      !phase_i && view_early.nonempty |-> marked(
+      marks_early.head, child_of(view_early.head)
+  ) && (!view_early.has_second || marked(
+      marks_early.second, child_of(view_early.second)
+  )));
 `endif
 
 endmodule
