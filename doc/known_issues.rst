@@ -240,9 +240,9 @@ Decision pipeline
   the subscriber list macro has its access time and 14 levels. The sums of
   the word's head and second start from the list RAM and add up to five
   charges, and were not cut. By estimate they come to about 2,000 ps at
-  subscriber level and 1,800 ps at group level. In phase 1 the flag RAM outputs go through the
-  bound compares to the pick and its pop record, which has not been
-  counted.
+  subscriber level and 1,800 ps at group level. In phase 1 the flag RAM
+  outputs go through the bound compares to the pick and its pop record,
+  which has not been counted.
 - The merges of the pops in flight select by the number of records and take
   the end of the list from the youngest record, so they rely on every record
   that no write has merged having seen exactly the list that a reader

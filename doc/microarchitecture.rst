@@ -682,10 +682,10 @@ Pops in flight
   because the pick in the commit slot then did not see the child. On a list
   that was empty before that record the pick appended the child, and the
   deferred write links it like an append. Both sides decide from the same
-  list, the word with the older records merged. The older records are merged in
-  phase 1 of the commit slot, where the insertion's word arrives, and the
-  register that holds the word for the deferred write takes the merged
-  lists. These records are the ones in flight in that phase 1 except the one
+  list, the word with the older records merged. The older records are
+  merged in phase 1 of the commit slot, where the insertion's word arrives,
+  and the register that holds the word for the deferred write takes the
+  merged lists. These records are the ones in flight in that phase 1 except the one
   at its list apply. When that list apply works on the insertion's parent,
   the register takes the list apply's new word instead, and every record of
   the parent is then included. A late group pop made in that phase 1 is
@@ -2292,9 +2292,9 @@ decisions in flight and add up to five charges, starting from the word.
 At the subscriber level that is the macro's access time, 7 levels and an
 18-bit add of four terms before the 4 levels of the select, about
 2,000 ps with a 32-bit add at 1,100 ps, and at the group level, from the
-registered port lists with five terms, about 1,800 ps. It was not among the worst
-endpoints of the last run, whose twenty were all on the group path above,
-and its slack is not known.
+registered port lists with five terms, about 1,800 ps. It was not among
+the worst endpoints of the last run, whose twenty were all on the group
+path above, and its slack is not known.
 
 The excess fallback (see the node scheduler) adds to the pick, and has not
 been synthesized. Its excess view takes the same merges in phase 0 as the
