@@ -223,8 +223,8 @@ list (`u_node_sched.u_group_list.record_apply`). The flop paths end at the
 second group's in-flight charge in the pick
 (`u_pipe.u_choose.group_second_charge_q`), and the macro paths at the read
 addresses of the group list's link and flag RAMs. The forwarding of the
-apply record into the pick's view is what remains to be cut (see the timing
-notes of the microarchitecture). The S4 loop from the class-state RAM to the
+apply record into the pick's view has since been cut in the RTL, which has
+not been synthesized again (see the timing notes of the microarchitecture). The S4 loop from the class-state RAM to the
 link RAM now meets timing by 133.6 ps. The runs before the node scheduler
 rework had no failing data path.
 
