@@ -2266,6 +2266,15 @@ synthesized again:
   view's head and second came from, so no equality compare follows the
   view.
 
+The cut costs no slot and changes no decision. ``make test-node`` prints
+the same figures as before it, line for line, and the top-level tests
+``drr_node``, ``strict_wait``, ``throughput``, ``throughput_shaped``,
+``shape_excess_committed``, ``shape_return_activations``,
+``shape_strict_bulk``, ``shape_committed``, ``batch_group_returns``,
+``random``, ``pause_parked`` and ``shape_sibling_group`` print the same
+results as a build of the tree before it, with the state seed of ``make
+test-top``.
+
 By our count of the RTL, the longest phase 0 path from the apply record
 ends at ``group_second_charge_q`` or ``sub_second_charge_q`` after 18
 levels: the record's parent compare (3), its order among the records of
