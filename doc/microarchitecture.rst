@@ -2303,7 +2303,11 @@ At the subscriber level that is the macro's access time, 7 levels and an
 2,000 ps with a 32-bit add at 1,100 ps, and at the group level, from the
 registered port lists with five terms, about 1,800 ps. It was not among
 the worst endpoints of the last run, whose twenty were all on the group
-path above, and its slack is not known.
+path above, and its slack is not known. Each sum adds one masked term per
+stage, with no mux between the adds, so that synthesis can form one
+carry-save sum and a single carry chain behind the node compares. Written
+as a conditional add per stage, as before, it could become a chain of
+adders with a mux after each.
 
 The excess fallback (see the node scheduler) adds to the pick, and has not
 been synthesized. Its excess view takes the same merges in phase 0 as the

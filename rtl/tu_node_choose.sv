@@ -81,13 +81,14 @@ module tu_node_choose
   // A group is charged from S3 and a subscriber from S4. The sums for the head and the
   // second entry are formed in phase 0 from the early view and registered, so phase 1 has
   // only the compares with the bounds read from the flag RAMs.
+
+  // Every stage adds a masked term, with no mux between the adds, so that synthesis forms
+  // one carry-save sum behind the node compares and not a chain of adders.
   function automatic charge_t group_charge_after(group_t group, int first);
     charge_t sum;
     sum = '0;
     for (int s = first; s <= FlightApply; s++) begin
-      if (flight_valid_i[s] && flight_i[s].group == group) begin
-        sum += flight_charge_i[s];
-      end
+      sum += flight_valid_i[s] && flight_i[s].group == group ? flight_charge_i[s] : '0;
     end
     return sum;
   endfunction
@@ -100,9 +101,7 @@ module tu_node_choose
     charge_t sum;
     sum = '0;
     for (int s = FlightS4; s <= FlightApply; s++) begin
-      if (flight_valid_i[s] && flight_i[s].subscriber == subscriber) begin
-        sum += flight_charge_i[s];
-      end
+      sum += flight_valid_i[s] && flight_i[s].subscriber == subscriber ? flight_charge_i[s] : '0;
     end
     return sum;
   endfunction
