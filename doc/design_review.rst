@@ -972,8 +972,9 @@ Cut of the pick's forwarding path
 The cut of the path from the list apply's record through the pick's view
 (see the timing notes of the microarchitecture) was written up and given to
 a reviewer who had no part in it, who read the text and not the RTL. The
-text was fixed for each case below. P1 changed the RTL, which was then
-being written. P4 to P6 describe what the RTL already did.
+text was fixed for each case below. P1 also changed the RTL, which was
+then being written. For P4 to P6 the RTL already did what the fixed text
+says.
 
 .. list-table::
    :header-rows: 1
