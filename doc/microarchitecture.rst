@@ -496,11 +496,13 @@ Bounds at the pick
   them from: the head and second of the list read and of the deferred
   write's lists, the deferred and inserted children, and the next entry of
   every pop record. A sum is formed for each of these in parallel with the
-  merges, and the view's head and second then select theirs by node number.
-  Equal nodes have equal sums, so a view that matches more than one of them
-  still selects one value. After the merges this leaves one equality compare
-  and an AND-OR select in place of the compares and adders over the flight
-  stages.
+  merges. The view carries, beside each of its head, second and tail, a
+  one-hot mark of the node it was taken from, through the same merges, and
+  the head and second select their sums by that mark. After the merges this
+  leaves one AND-OR select in place of the compares and adders over the
+  flight stages. An emptied view whose head was the tail of the word marks
+  no node and selects a sum of zero, which the pick does not use because
+  the view is empty.
 
 Pick rules
   S3 takes, in this order of preference (S2 the same with groups, port lists
@@ -556,11 +558,13 @@ Pick rules
   out of their view at their list applies, so they charge it and set its
   flags and leave the list alone.
 
-  No pop of either kind is made when the list apply of the same slot will
-  link into the same list (a put-back, a rotation of a held child or a tier
-  move into it) or serves the pick's head, because that apply does not see
-  the pop. This is decided in phase 0 from the S7 decision, its pop record
-  and its spend.
+  No pop of either kind is made when the list apply of the same slot works
+  on the pick's parent and will link into the same list (a put-back, a
+  rotation of a held child or a tier move into it), serves the pick's head
+  or second entry, or finds the pick's list without a second entry, because
+  that apply does not see the pop. So an apply never changes a list in the
+  slot in which a pick pops it. This is decided in phase 0 from the S7
+  decision, its pop record and its spend.
 
   A stale pop clears the head's entry flag at once through the flag queue
   (below), so a later insertion of that child links it again at the tail. A
@@ -600,6 +604,12 @@ Pops in flight
      * - ``next``
        - 12
        - the entry behind the second entry at the pick
+     * - ``had_second``
+       - 1
+       - the pick's view had a second entry
+     * - ``second_tail``
+       - 1
+       - that second entry was the tail
      * - ``included``
        - 1
        - a list write has already included the pop
@@ -609,19 +619,38 @@ Pops in flight
   that follows the flight from the pick to S7 (four entries for subscribers,
   five for groups), whatever happens to the decision.
   To merge a record that is not included into a view of its list, the view is
-  popped when its head is still ``node``: the second entry becomes the head,
-  and ``next`` becomes the second unless the old second was the tail. When
-  the head is another node the record is dropped, so two picks that pass
-  over the same stale head pop it once, and a live node behind it is never
-  popped by the second pick (two picks in a row see the list with the first
-  pop merged).
+  popped: the second entry becomes the head, and ``next`` becomes the second
+  unless the old second was the tail. Such a record always finds its own
+  node at the head of that view (see below), so the merge does not compare
+  the record with the view. Two picks in a row see the list with the first
+  pop merged, so two picks that pass over the same stale head pop it once,
+  and a live node behind it is never popped by the second pick.
+
+  Because every record pops the head, the merge of ``k`` records on a list
+  is a selection and not a chain. Which records are on the list, and their
+  order, come from flops. After the pops the head is the old second entry
+  when ``k`` is 1 and the ``next`` of the second youngest record otherwise,
+  and the second entry is the ``next`` of the youngest. Every write to a
+  list merges and includes its records first, and the same-slot rule keeps
+  the list apply of a pick's own slot off the list it pops, so a record
+  that is not included saw exactly the list that a reader rebuilds up to
+  its pop. Whether the view is empty after the pops and whether it keeps a
+  second entry are therefore taken from ``had_second`` and ``second_tail``
+  of the youngest record, and the word gives only its head, second and tail
+  to the selection. An emptied view keeps the fields that single pops in
+  turn would leave, which are the old head and second after one pop and the
+  tail after more.
 
   The list RAM (``tu_node_ram``) returns a write made in the cycle of the
   read, so a reader's word holds every write up to its read. The writes that
   land after the read and before the use are merged explicitly. The pick and
-  the list apply read in phase 1 of the slot before and merge the deferred
-  insertion write of phase 0. The insertion reads in phase 0 and merges the
-  list apply of phase 1 before its deferred write in the next phase 0.
+  the list apply read in phase 1 of the slot before. A list that the
+  deferred insertion write of phase 0 links is taken from that write, which
+  has merged the records of the list, and any other list is the word read
+  with its records merged. The two are formed side by side and one is
+  chosen, so the records are never merged twice in a row. The insertion
+  reads in phase 0 and merges the list apply of phase 1 before its deferred
+  write in the next phase 0.
 
   Every list write merges the records of the tiers it writes, and sets
   ``included`` on each of them at the end of that cycle. The insertion's
@@ -634,8 +663,11 @@ Pops in flight
   linked again by an insertion could be popped a second time when it
   reached the head of a short list. With the same-slot rule above and every
   writer merging before it links, a record that is not included always
-  finds its node at the head of the view it is merged into, which an
-  assertion checks.
+  finds its node at the head of the view it is merged into, with the second
+  entry and tail its pick saw, which an assertion checks. A write sets
+  ``included`` on the records it merges whatever their pop bit, and a late
+  group pop later sets a pop on a record (below), so a late record is made
+  with ``included`` clear.
 
   A held record counts as work of its list. The parent's nonempty bit stays
   set while a held record of that list is in flight, so the list apply of a
@@ -651,10 +683,20 @@ Pops in flight
   The insertion's deferred write merges the records older than its commit
   slot, then links the child, then merges the record of the pick in the
   commit slot, because that pick saw the child appended in its own view. A
-  push is placed after all the records.
-
-  The merge is a chain of up to four compares at subscriber level and five
-  at group level in front of the flag RAM addresses. It has not been timed.
+  push is placed after that record when the list held entries before it,
+  because the pick in the commit slot then did not see the child. On a list
+  that was empty before that record the pick appended the child, and the
+  deferred write links it like an append. Both sides decide from the same
+  list, the word with the older records merged. The older records are
+  merged in phase 1 of the commit slot, where the insertion's word arrives,
+  and the register that holds the word for the deferred write takes the
+  merged lists. These records are the ones in flight in that phase 1 except the one
+  at its list apply. When that list apply works on the insertion's parent,
+  the register takes the list apply's new word instead, and every record of
+  the parent is then included. A late group pop made in that phase 1 is
+  never on a list that the deferred write links (see late group pop), so the
+  register needs no merge of it. The deferred write in phase 0 then has only
+  the link and the youngest record left.
 
 Late group pop
   A group whose last subscriber in a tier is popped held at S3 has no work
@@ -673,7 +715,12 @@ Late group pop
 
   The deferred write merges only the youngest record after its link, and
   the S2 view already holds the link, so a late pop next to that write
-  would be merged in the wrong order. From then on the group is held like a
+  would be merged in the wrong order. The late record takes ``had_second``
+  and ``second_tail`` from the same S2 view, and is made with ``included``
+  clear. A deferred write of the current phase 0 on that port has already
+  set ``included`` on the record whose pop is added, and readers of later
+  slots hold that write's link in their word, so they merge the late pop
+  after it. From then on the group is held like a
   group whose own pick was a last packet. Its list apply clears the entry
   when the group has no work left, and otherwise pushes it back at the head
   or appends it after a rotation, so a wrong guess only keeps the group out
@@ -694,10 +741,11 @@ Flag queue
   that were there in its cycle. An entry added in that same cycle stays.
 
 List apply
-  The list apply of a decision runs in S7. Its view of the parent's three
-  lists is the RAM word read in phase 1 of S6, merged with the deferred
-  insertion write of phase 0 and then with every pop record in flight that
-  is not included, the decision's own included. It reads the child's flags,
+  The list apply of a decision runs in S7. Its view of each of the parent's
+  three lists is the deferred insertion write of phase 0 when that write
+  links the list, and otherwise the RAM word read in phase 1 of S6 merged
+  with every pop record in flight that is not included, the decision's own
+  included (see pops in flight). It reads the child's flags,
   deficit and configuration in phase 0 and writes all of them, the list word
   and at most one next pointer per tier in phase 1. ``spend_o`` of the
   shaper, valid in phase 1 of S6, is registered with the decision at the end
@@ -781,8 +829,10 @@ Resumed turns
   the deficit that it reads anyway, and its deferred write in the next phase
   0 makes the push on the list view with the pops in flight merged. A pick in
   the slot of the commit does not append a child that asks for a push onto a
-  nonempty list, and sees it one slot later from the deferred write. Strict
-  lists always append.
+  nonempty list, and sees it one slot later from the deferred write. On a
+  list that is empty in its view it appends the child, and the deferred
+  write then links the child before the pick's own pop, like an append.
+  Strict lists always append.
 
   A push ahead of a head that is close to its own PIR limit no longer blocks
   the pick, because a last packet pops its head at the pick and the pick
@@ -1029,8 +1079,8 @@ Assertions
   - a served child is live, is not on the wheel and has a bound above zero,
     and a popped head is live for a held pop and not live for a stale one;
   - every record that no write has merged finds its node at the head of the
-    view it is merged into, in the deferred insertion write and the list
-    apply;
+    view it is merged into, in the deferred insertion write, the list apply
+    and the pick, which the merge relies on;
   - a held child is not the head, second entry or tail of its list at its
     list apply, and the list apply links no child into a list where it
     already has an entry;
@@ -1380,9 +1430,10 @@ Stale heads
   A head that is stale (its tier moved, its work paused or emptied, its
   location the wheel) is passed over by the pick, which takes the second
   entry in the same slot. The stale head is popped without a decision slot.
-  Every pop or move carries the node that its pick saw, and it is dropped
-  when the list head is another node by then or the node has already left,
-  so two picks that pass over the same stale head never pop a live node.
+  A pick sees the pops of the picks before it, so two picks that pass over
+  the same stale head pop it once and never pop a live node behind it. A
+  move carries the node that its pick saw and is dropped when the node has
+  already left.
 
 Exact check
   The S5 check counts the refill up to its own cycle and every write made
@@ -2215,19 +2266,81 @@ the same view. The early charge sums took the adders off the path and
 halved the miss (−2,035 ps before), but the worst path still takes
 3,454 ps, about 40 levels of OR and AND-OR gates with buffered fan-out,
 nearly all of them in the forwarding and the view, so it does not fit a
-cycle. It has to be cut with a register, for example
-by forwarding the apply record of the previous slot from flops instead of
-from the record in the cycle of its apply. The subscriber flag path into
+cycle. The subscriber flag path into
 the old wheel's word write is gone with that wheel, and no path into the
 present wheel is among the worst. The S4 loop, timed at product size as
 one path from the class-state RAM through the class pick to the link RAM's
 enable (``1_synth_s4_loop.rpt``), now meets timing by 133.6 ps. Recovery
 and removal are not in these figures.
 
+The path ran through two chains of merges in phase 0, one after the other.
+The deferred insertion write merged up to five records into the
+insertion's word, and the pick's view then merged the same records again
+into the result, each record comparing its node with the head left by the
+one before. The RTL now cuts it in three places, and the tree has not been
+synthesized again:
+
+- The deferred write's merge of the older records moved to phase 1 of the
+  commit slot, ending in the register that holds the insertion's lists, so
+  in phase 0 the deferred write has only its link and the youngest record
+  left (see pops in flight).
+- Every view selects its head and second by the number of records on its
+  list, and takes whether it is empty and keeps a second entry from the
+  youngest record's ``had_second`` and ``second_tail``. The word read feeds
+  only the last select. A view takes a list either from the deferred write
+  or from the word read, never one after the other.
+- The pick's sums are selected by the one-hot mark of the node that the
+  view's head and second came from, so no equality compare follows the
+  view.
+
+The cut costs no slot and changes no decision. ``make test-node`` prints
+the same figures as before it, line for line, and the top-level tests
+``drr_node``, ``strict_wait``, ``throughput``, ``throughput_shaped``,
+``shape_excess_committed``, ``shape_return_activations``,
+``shape_strict_bulk``, ``shape_committed``, ``batch_group_returns``,
+``random``, ``pause_parked`` and ``shape_sibling_group`` print the same
+results as a build of the tree before it, with the state seed of ``make
+test-top``.
+
+By our count of the RTL, the longest phase 0 path from the apply record
+ends at ``group_second_charge_q`` or ``sub_second_charge_q`` after 18
+levels: the record's parent compare (3), its order among the records of
+the list (2), the youngest record's ``had_second`` into the view's nonempty
+bit (4), the choice between the deferred write and the word (1), the
+insertion's append condition with its buffered fan-out (3), the select of
+the second entry's mark (1), and the AND-OR select of the sum with the
+buffered mark (4). At the old path's 86 ps per level that is about
+1,550 ps, against the 1,900 ps that a cycle leaves after RAM setup and
+clock margin. The flag and link RAM addresses leave 4 levels earlier.
+
+At the subscriber level the word comes from register-file macros with a
+4-row read mux, so its paths start at the macro's clock pin. From there,
+the access time (about 220 ps) is followed by the read mux and the bypass
+mux (4 levels), the select into the view's nonempty bit (1), the choice
+(1), the append condition (3), the mark select (1) and the sum select (4),
+14 levels and about 1,420 ps in all. At the group level the port lists are flops with a registered read,
+so the word starts 2 levels after a flop and its paths are shorter than the
+record's.
+
+One path into the same registers was not cut and is not from the apply
+record. The sums of the word's head and second compare those nodes with the
+decisions in flight and add up to five charges, starting from the word.
+At the subscriber level that is the macro's access time, 7 levels and an
+18-bit add of four terms before the 4 levels of the select, about
+2,000 ps with a 32-bit add at 1,100 ps, and at the group level, from the
+registered port lists with five terms, about 1,800 ps. It was not among
+the worst endpoints of the last run, whose twenty were all on the group
+path above, and its slack is not known. Each sum adds one masked term per
+stage, with no mux between the adds, so that synthesis can form one
+carry-save sum and a single carry chain behind the node compares. Written
+as a conditional add per stage, as before, it could become a chain of
+adders with a mux after each.
+
 The excess fallback (see the node scheduler) adds to the pick, and has not
-been synthesized. Its excess view is a second copy of the group list's
-merges in phase 0, beside the first, ending in a register and a flag RAM
-address in phase 1, so it does not lengthen the forwarding path above. In
+been synthesized. Its excess view takes the same merges in phase 0 as the
+pick's view, beside it, and ends in a register, whose head addresses the
+flag RAM in phase 1. It has no insertion append and no sum select after
+the merge, so its path ends 6 levels earlier than the pick's. In
 phase 1 of S2 the choice between the committed view and the fallback is
 made from flops (the exhausted conditions, the excess head and its summary
 bits, a 512 to 1 select from flops) and from the second group's compare

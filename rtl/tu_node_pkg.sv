@@ -87,11 +87,13 @@ package tu_node_pkg;
   typedef struct packed {
     logic  pop;
     logic  held;
-    logic  included;  // a list write has merged it
+    logic  included;     // a list write has merged it
     node_t parent;
     tier_e tier;
-    node_t node;      // head popped
-    node_t next;      // entry behind the second at the pick
+    node_t node;         // head popped
+    node_t next;         // entry behind the second at the pick
+    logic  had_second;   // the pick's view had a second entry
+    logic  second_tail;  // and it was the tail
   } record_t;
 
   // Pops in flight of one level, the oldest last, at most from S3 to the list apply.
@@ -144,20 +146,76 @@ package tu_node_pkg;
     return result;
   endfunction
 
-  // Merge of the pops in flight that no list write has merged yet into a view of one list,
-  // oldest first. A record whose node is no longer the head is dropped.
-  function automatic list_t merge_pops(list_t list, records_t records, node_t parent, tier_e tier,
-                                       logic [MaxPopStages-1:0] skip);
+  // Pops of the records on one list that no list write has merged yet, oldest first. Each
+  // such record pops its own node from the head of the list its pick saw, so the records
+  // are never compared with the list. Which of them pop, and how the list ends after the
+  // youngest pop, are known from the records alone.
+  typedef struct packed {
+    logic                    any;              // a record pops the list
+    logic                    several;          // two or more do
+    logic [MaxPopStages-1:0] youngest;         // one-hot
+    logic [MaxPopStages-1:0] second_youngest;  // one-hot
+    logic                    nonempty;         // after the pops, when any
+    logic                    has_second;
+  } pops_t;
+
+  function automatic pops_t pop_plan(records_t records, node_t parent, tier_e tier,
+                                     logic [MaxPopStages-1:0] skip);
+    pops_t plan;
+    logic [MaxPopStages-1:0] on;
+    logic none_younger;
+    logic one_younger;
+    plan = '0;
+    none_younger = 1'b1;
+    one_younger = 1'b0;
+    for (int i = 0; i < MaxPopStages; i++) begin
+      on[i] = records[i].pop && records[i].parent == parent && records[i].tier == tier &&
+          !records[i].included && !skip[i];
+      plan.youngest[i] = on[i] && none_younger;
+      plan.second_youngest[i] = on[i] && one_younger;
+      one_younger = on[i] ? none_younger : one_younger;
+      none_younger = none_younger && !on[i];
+    end
+    plan.any = |on;
+    plan.several = |plan.second_youngest;
+    for (int i = 0; i < MaxPopStages; i++) begin
+      plan.nonempty |= plan.youngest[i] && records[i].had_second;
+      plan.has_second |= plan.youngest[i] && records[i].had_second && !records[i].second_tail;
+    end
+    return plan;
+  endfunction
+
+  // The list after its pops. An emptied list keeps the fields that single pops in turn leave.
+  function automatic list_t list_after(list_t list, pops_t plan, records_t records);
     list_t result;
+    node_t head;
+    node_t last_next;
+    node_t second_youngest_next;
+    last_next = '0;
+    second_youngest_next = '0;
+    for (int i = 0; i < MaxPopStages; i++) begin
+      last_next |= plan.youngest[i] ? records[i].next : '0;
+      second_youngest_next |= plan.second_youngest[i] ? records[i].next : '0;
+    end
+    head   = plan.several ? second_youngest_next : list.second;
     result = list;
-    for (int i = MaxPopStages - 1; i >= 0; i--) begin
-      if (records[i].pop && records[i].parent == parent && records[i].tier == tier &&
-          !records[i].included && !skip[i] && result.nonempty &&
-          result.head == records[i].node) begin
-        result = list_pop(result, records[i].next);
+    if (plan.any) begin
+      result.nonempty   = plan.nonempty;
+      result.has_second = plan.has_second;
+      if (plan.nonempty) begin
+        result.head   = head;
+        result.second = plan.has_second ? last_next : head;
+      end else if (plan.several) begin
+        result.head   = list.tail;
+        result.second = list.tail;
       end
     end
     return result;
+  endfunction
+
+  function automatic list_t merge_pops(list_t list, records_t records, node_t parent, tier_e tier,
+                                       logic [MaxPopStages-1:0] skip);
+    return list_after(list, pop_plan(records, parent, tier, skip), records);
   endfunction
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
