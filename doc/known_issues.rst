@@ -258,7 +258,13 @@ Decision pipeline
   before its apply keeps a stale entry until it reaches the head.
 - A second entry behind a head that waits for its bucket takes its quantum in
   place (rule 5 of the picks), so a DRR sibling of a shaped node can get more
-  than its share while the shaped node waits. No test measures this share.
+  than its share while the shaped node waits. ``shape_drr_sibling_waiting``
+  (``make test-top``) found no effect on the shares that the interface
+  fixes. With a subscriber of 9,216 B packets held by its 15 Gb/s PIR beside
+  two unshaped siblings at 1:3, the shaped node got 0.9983 of its PIR and
+  the siblings 2.9987. With the same subscriber at its quantum share under
+  its PIR, the shares were 1.0017 and 2.9952 of 1:1:3. The pins do not show
+  how often the rule fired in either window.
 - A bulk pick passes over a child whose packet would be its last while it has
   strict work, so the packet goes to the strict tier. When nothing else in
   the list is ready that costs an idle slot.

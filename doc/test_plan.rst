@@ -536,6 +536,24 @@ Tests
        refill and the fall of busy. A written node may instead return up to
        155,700 + 24 + 2 × 64 cycles after the fall of busy, plus one cycle
        for each wait of the crowd. No shaper is overdrawn
+   * - ``shape_drr_sibling_waiting``
+     - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
+       subscribers 49 and 50 of its group, unshaped, with 64 B packets and
+       node quanta of 10,000 and 30,000 B, all backlogged on port 6 with a
+       MAC at 16 B per cycle. First subscriber 48 has a quantum of 60,000 B
+       and a 32,768 B burst, so its PIR holds it below its quantum share.
+       Then its quantum is 10,000 B and its burst 10,000 B, so its quantum
+       share (about 12.7 Gb/s) is under its PIR but each of its packets
+       still leaves its bucket below one packet. Each phase measures a
+       window in which subscriber 49 sends 2,000,000 B
+     - In the first phase the shaping rule sets the figure: subscriber 48 at
+       its PIR within 1%, with the burst longer than both siblings' turns at
+       the port rate. The DRR rule sets the 1:3 of the siblings within 1%,
+       and the light sibling's share of the charged bytes is recorded and
+       must be at least its quantum share. In the second phase the DRR rule
+       sets all three shares: subscriber 48 equal to subscriber 49 within
+       1%, the siblings 1:3 within 1%, and subscriber 48 not above its PIR.
+       Every queue stays backlogged through each window
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
@@ -2273,6 +2291,19 @@ rework and have not been repeated.
        ones
      - 17,798 cycles, and 155,916 cycles from the fall of busy
      - 290 and 216 cycles
+     - ``make test-top``
+   * - ``shape_drr_sibling_waiting``, subscriber held by its PIR (quantum
+       share 0.60), then its DRR siblings at 1:3
+     - 1.00 within 1%, 3.00 within 1%, and the light sibling at 0.1000 of
+       the charged bytes or more
+     - 0.9983, 2.9987, and 0.1901 (the shaped node 0.2397, the heavy
+       sibling 0.5702, the port at 1.0000 of its MAC)
+     - ``make test-top``
+   * - ``shape_drr_sibling_waiting``, subscriber at its quantum share below
+       its PIR, waiting for its bucket in its turns, against the light
+       sibling and the siblings' share
+     - 1.00 within 1%, 3.00 within 1%, and the PIR not exceeded
+     - 1.0017, 2.9952, and 0.8447 of the PIR
      - ``make test-top``
    * - ``reset_on_wheel`` shaper entries at their reset value after a reset
        with 32 subscribers on the wheel, and subscribers silent after it

@@ -47,6 +47,7 @@
 `include "test_batch_shaper_crowded.svh"
 `include "test_reset_on_wheel.svh"
 `include "test_pause_parked.svh"
+`include "test_shape_drr_sibling_waiting.svh"
 `include "test_admit_boundary.svh"
 `include "test_admit_random.svh"
 `include "test_meter_idle_wrap.svh"
@@ -100,6 +101,7 @@ task automatic run_test(string name, tu_env env);
     "batch_shaper_crowded": test_batch_shaper_crowded(env);
     "reset_on_wheel": test_reset_on_wheel(env);
     "pause_parked": test_pause_parked(env);
+    "shape_drr_sibling_waiting": test_shape_drr_sibling_waiting(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
     "shape_rate_change": test_shape_rate_change(env);

@@ -186,6 +186,8 @@ shaping measurements that are too long for CI on the top-level build, and
 | The same case in the node bench, excess subscribers beside a committed one | each within 1% | committed 1.0000, excess 1.0001 | `make test-node` (`excess_behind_committed`) |
 | Returns of PIR-limited subscribers while intake brings an activation in nearly every slot (0.944 beats per slot) | the interface's return bound | 2,819 returns, worst 72 cycles after the refill against a bound of 150, rates 0.9999 to 1.0002 | `make test-top` (`shape_return_activations`) |
 | Batch of eight shaper entries of waiting subscribers, committed while 64 waits end in one wheel window, under traffic | `BATCH_STATUS.busy` within 40 + 48 × 8 + 104 × 8 = 1,256 cycles | 543 cycles, result 0 | `make test-top` (`batch_shaper_crowded`) |
+| DRR siblings at 1:3 beside a subscriber held by its 15 Gb/s PIR, 9,216 B against 64 B | shaped rate within 1%, 1:3 within 1% | 0.9983 of the PIR, 2.9987, light sibling at 0.1901 of the bytes against a quantum share of 0.1000 | `make test-top` (`shape_drr_sibling_waiting`) |
+| The same subscriber at its quantum share under its PIR, waiting for its bucket in its turns | 1:1:3 within 1% | 1.0017 and 2.9952 | `make test-top` (`shape_drr_sibling_waiting`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
 | Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
 | Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
