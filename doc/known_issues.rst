@@ -26,6 +26,23 @@ with the state seed of ``make test-top``.
   falls one quantum apart for the two siblings moves the share by about
   0.9%. Whether the changes moved that edge or the service has not been
   found.
+- ``pause_strict_write`` fails. On port 3, with subscribers 24 and 26
+  parked on a pause of class 2, a single write sets the strict bit of
+  queue 210 (subscriber 26, class 2), and the pause is released 1,000
+  cycles later. None of the twelve 1,500 B packets of queue 210 leaves in
+  20,000 cycles (bound 898), nor in 20,000 more after the strict bit is
+  written back, while subscriber 24 drains. A second pause and release
+  frees them, so nothing is lost, but the class is held until its next
+  pause. The cause has not been traced. It is likely in the pause drain of
+  the node scheduler, which relinks a parked subscriber by the tier of its
+  work.
+- ``batch_pause_release`` fails with the same fault. In its three strict
+  rounds the batch that makes queue 210 strict is committed with the pause
+  release inside it, and the packets of queue 210 never leave. The rest of
+  the test passes: every release fell inside the commit (26 to 387 cycles
+  after the ``BATCH_CMD`` write, busy 417 cycles against a bound of 944),
+  no released packet left before busy fell, and in the three bulk rounds
+  every released packet left once and in order.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -214,8 +231,11 @@ Configuration and statistics
   (``test-node`` case ``batch_hold_return``). At the top level
   ``batch_shaper_crowded`` makes 64 wheel returns fall due inside one
   commit, and the batch moves of
-  ``shape_spent_writes`` meet one return each. No top-level test makes a
-  pause release fall inside a commit.
+  ``shape_spent_writes`` meet one return each. ``batch_pause_release``
+  releases a pause of two parked subscribers inside each of six commits
+  (26 to 387 cycles after the ``BATCH_CMD`` write of a 417-cycle commit),
+  and no released packet leaves before busy falls. Its strict rounds fail
+  (see Failing tests).
 - The reference model decides a tree-map check of a commit only where the
   pins show it: a subscriber backlogged since before the commit, and nodes
   surely on the wheel or surely back in their lists. Otherwise it allows

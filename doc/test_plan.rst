@@ -536,6 +536,38 @@ Tests
        refill and the fall of busy. A written node may instead return up to
        155,700 + 24 + 2 × 64 cycles after the fall of busy, plus one cycle
        for each wait of the crowd. No shaper is overdrawn
+   * - ``batch_pause_release``
+     - Port 3 with a MAC at 32 B per cycle. In each of six rounds class 2 of
+       the port is paused, subscribers 24 and 26 get twelve 1,500 B packets
+       each in class 2 only, so both park, and class 0 of subscriber 25
+       stays backlogged with 1,500 B packets. A batch of eight is committed:
+       the class entry of queue 210 (subscriber 26, class 2), strict in even
+       rounds and not in odd ones, the node quanta of subscribers 24 and 25
+       swapped between 16,384 and 49,152 B, and five shaper entries of idle
+       subscribers 112 to 116. Class 2 is released 24 cycles after the
+       ``BATCH_CMD`` write in the first round and later in each round after,
+       up to 32 cycles before the busy time that the first commit showed
+     - Result 0 and ``BATCH_STATUS.busy`` low within 40 + 48 × 8 + 104 × 5
+       = 944 cycles. Each release after the ``BATCH_CMD`` write and at least
+       16 cycles before the last read that showed busy. No released packet
+       out before that read, every released packet out once and in order,
+       and in the strict rounds the last packet of subscriber 26 within one
+       9,216 B packet and its own 18,000 B at the port rate plus 48 cycles
+       (899 cycles) of the first read that showed the commit ended. Every
+       entry reads back as written, under the model's strict, pause and
+       share checks
+   * - ``pause_strict_write``
+     - ``batch_pause_release`` without a batch: on port 3, with subscribers
+       24 and 26 parked on a pause of class 2 and subscriber 25 backlogged
+       in class 0, a single write sets the strict bit of queue 210
+       (subscriber 26, class 2), and the pause is released 1,000 cycles
+       later. If packets are still held after 20,000 cycles, the strict bit
+       is written back and, 20,000 cycles later, the class is paused and
+       released again
+     - The twelve packets of queue 210 out within 898 cycles of the
+       release (one 9,216 B packet and 18,000 B at the port rate plus 48),
+       every packet out once and in order. The test reports how many are
+       still held after the write back and after the second release
    * - ``shape_drr_sibling_waiting``
      - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
        subscribers 49 and 50 of its group, unshaped, with 64 B packets and
@@ -1778,7 +1810,8 @@ Coverage of the requirements
      - ``shape_rate_change``, and ``shape_spent_writes`` for a group raised
        and a subscriber lowered while they wait on the wheel
    * - Pause asserted in the middle of a burst
-     - ``pause_burst``, ``pause_parked`` and the model's pause check
+     - ``pause_burst``, ``pause_parked`` and the model's pause check, and
+       ``batch_pause_release`` for releases inside a batch commit
    * - A subscriber idle long enough to wrap the timestamps
      - ``shape_idle_wrap`` (one wrap) and ``shape_idle_wrap_full`` (four)
        for a shaper, idle and waiting on the wheel, ``meter_idle_wrap`` for a
@@ -1821,7 +1854,8 @@ Coverage of the requirements
        map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
        ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
-       ``batch_atomic_shaper``, ``batch_length``, ``make formal-batch``
+       ``batch_atomic_shaper``, ``batch_length``, ``batch_pause_release``,
+       ``make formal-batch``
    * - 90% of the RTL lines and branches, every exclusion with a reason,
        every cover point below hit
      - ``make coverage`` over the data of every unit bench and every
@@ -2157,6 +2191,21 @@ The statistics and batch tests measured these figures in the same run.
        load, eight mixed entries, and a repeated shaper stage
      - below 1,256, 1,256, 528 and 192 cycles (40 + 48 × n + 104 × s)
      - 609, 609, 162 and 105 cycles at the last read that showed busy
+   * - ``batch_pause_release`` releases inside the commit, and busy time of
+       a batch of eight with five shaper entries
+     - 6 of 6, at least 16 cycles before the last busy read, and 944 cycles
+     - 6 of 6 (26 to 387 cycles after the ``BATCH_CMD`` write), 417 cycles
+   * - ``batch_pause_release`` released packets out before busy fell, and
+       rounds with a released packet never out
+     - 0 and 0
+     - 0, and 3 of the 3 strict rounds, whose twelve packets of queue 210
+       did not leave in 100,000 cycles (fails). In the bulk rounds queue 194
+       left from 477 to 1,511 cycles after the first free read
+   * - ``pause_strict_write`` last packet of the class made strict while
+       parked, after the release
+     - 898 cycles
+     - none out in 20,000 cycles, nor in 20,000 more after the strict bit
+       was written back. A second pause and release freed all twelve (fails)
    * - ``batch_length`` PIR bucket of idle subscriber 16 after a PBS of
        1,500 B was replaced by 1 MB in the batch
      - above 1,000,000 B
