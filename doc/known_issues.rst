@@ -448,7 +448,14 @@ Shaper engine
   walk entries taken. The walks of one write can also make every other
   return of the level up to 16,400 cycles later (design review H8 and S2).
   The walk is not shortened, because a slot list has one link per record.
-  No test measures the delay of other returns.
+  ``shape_crowded_rewrite_delay`` (``make test-top``) crowds 4,032
+  subscribers into one 4-step window and raises one of them while it waits.
+  Returns of other subscribers due before the crowd came back at worst
+  4,006 cycles after their refill, against 26 without the write, and the
+  written subscriber 4,123 cycles after the ``TABLE_CMD`` write. That
+  matches one walk of about 4,032 records, so the crowd's CIR records do
+  not seem to share the slot. A level has only 4,096 subscribers, so the
+  8,192-record case of the interface is not reached at the top.
 - A stall of the node scheduler's event intake of 2^20 steps (8,388,608
   cycles) or more cannot be read by the wheel's overdue bit, and a record
   placed on the wheel before it can return up to 2,621,440 cycles late
@@ -540,7 +547,13 @@ Verification gaps
   the microarchitecture notes for the rest (records armed, late pushes and
   out-of-turn walks), and ``batch_shaper_crowded`` allows the 800 cycles
   only, with the 16,400 cycles by which a write of a waiting node may delay
-  the other returns of its level. A map write of a waiting node may also be refused for a stale entry
+  the other returns of its level. ``shape_crowded_rewrite_delay`` allows
+  the 800 cycles and 4 cycles for each bucket that a charge left not
+  positive since the write, or since the due step in its control round,
+  whether or not the wheel was behind. It counts n over every return due
+  less than one step after the model's refill, because the block's step
+  boundaries are not seen. Counted only up to the model's cycle, the first
+  return of the crowd came 4,567 cycles after its refill against 2,462. A map write of a waiting node may also be refused for a stale entry
   after a decision refused for its PIR or served from the second place of
   its list, neither of which the pins show, so ``shape_spent_writes``
   requires result 0 only of a node that is alone in its parent's lists.

@@ -536,6 +536,33 @@ Tests
        refill and the fall of busy. A written node may instead return up to
        155,700 + 24 + 2 × 64 cycles after the fall of busy, plus one cycle
        for each wait of the crowd. No shaper is overdrawn
+   * - ``shape_crowded_rewrite_delay``
+     - Subscribers 0 to 4,031 (groups 0 to 503, every port) are shaped to
+       640 Mb/s on both CIR and PIR with 1,500 B bursts, so a spend arms two
+       wheel records. Group quanta are raised to 1,000,000 B so that no group
+       rotates within a round. Each subscriber gets one spending packet and
+       one 64 B witness with dequeue disabled, and trim rounds set the length
+       of each spending packet by its departure so that the waits, at least
+       20,000 cycles long, end in one 4-step window. Subscribers 4,032 + 8k
+       (ports 8 to 15) run beside the crowd at 0.6 to 1.3 Gb/s with 64 B
+       packets. A control round has no write. In the written round the crowd
+       node nearest the middle of the window is raised to 10 Gb/s by a single
+       write 500 cycles after the last spend, while it waits
+     - At least three quarters of the crowd's waits in one 4-step window.
+       Every return other than the written one, timed from the model's
+       refill to the departure that ends the wait, within one step, 24 + 2 ×
+       n cycles with n counted from the returns due by then and not yet seen
+       back, the node scheduler's 6 cycles for the return, for each return
+       counted and for the table command, 2 cycles for the command, 800
+       cycles for the crowded wheel, 4 cycles for each bucket left not
+       positive by a charge since the write, 48 cycles for the pick, and in
+       the written round 16,400 cycles when the write falls in the W before
+       the due step. The written node within that bound from its new refill
+       or within W = 24,600 + 24 + 2 × n cycles of the ``TABLE_CMD`` write,
+       plus one cycle for each bucket left not positive since the write and
+       48 cycles, whichever is later. The worst lateness of the background
+       and of the crowd in both rounds is reported, and the difference
+       between the rounds is the delay of the write
    * - ``batch_pause_release``
      - Port 3 with a MAC at 32 B per cycle. In each of six rounds class 2 of
        the port is paused, subscribers 24 and 26 get twelve 1,500 B packets
@@ -1808,7 +1835,9 @@ Coverage of the requirements
      - ``jumbo_small_quantum``
    * - A rate change while a node is backlogged
      - ``shape_rate_change``, and ``shape_spent_writes`` for a group raised
-       and a subscriber lowered while they wait on the wheel
+       and a subscriber lowered while they wait on the wheel, and
+       ``shape_crowded_rewrite_delay`` for a subscriber raised while nearly
+       every record of its level shares its wheel slot
    * - Pause asserted in the middle of a burst
      - ``pause_burst``, ``pause_parked`` and the model's pause check, and
        ``batch_pause_release`` for releases inside a batch commit
@@ -2353,6 +2382,29 @@ rework and have not been repeated.
        sibling and the siblings' share
      - 1.00 within 1%, 3.00 within 1%, and the PIR not exceeded
      - 1.0017, 2.9952, and 0.8447 of the PIR
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` waits of the 4,032 crowd subscribers
+       that end in one 4-step window, control and written rounds
+     - three quarters or more
+     - 4,032, 4,031 and 4,030 of 4,032, each round spread over 5 cycles
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` background returns due between the
+       write and the crowd, without and with the write
+     - the return bound, plus 16,400 cycles with the write
+     - 26 cycles without, 2,796 and 4,006 cycles with the write (the second
+       written round moved the crowd half a slot later)
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` written subscriber raised to 10 Gb/s
+       while it waits, from the ``TABLE_CMD`` write
+     - 24,699 cycles (W + 24 + 2 × n + 48, with n and the spends of the run)
+     - 2,883 and 4,123 cycles
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` latest crowd and background returns
+       after their refill, control and written rounds
+     - the return bound with n returns due (34,714 cycles for the worst
+       crowd return of the control round)
+     - crowd 8,522, 8,518 and 8,209 cycles, background 8,435, 8,415 and
+       8,186, all while the crowd's own returns are made
      - ``make test-top``
    * - ``reset_on_wheel`` shaper entries at their reset value after a reset
        with 32 subscribers on the wheel, and subscribers silent after it

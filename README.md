@@ -188,6 +188,8 @@ shaping measurements that are too long for CI on the top-level build, and
 | Batch of eight shaper entries of waiting subscribers, committed while 64 waits end in one wheel window, under traffic | `BATCH_STATUS.busy` within 40 + 48 × 8 + 104 × 8 = 1,256 cycles | 543 cycles, result 0 | `make test-top` (`batch_shaper_crowded`) |
 | DRR siblings at 1:3 beside a subscriber held by its 15 Gb/s PIR, 9,216 B against 64 B | shaped rate within 1%, 1:3 within 1% | 0.9983 of the PIR, 2.9987, light sibling at 0.1901 of the bytes against a quantum share of 0.1000 | `make test-top` (`shape_drr_sibling_waiting`) |
 | The same subscriber at its quantum share under its PIR, waiting for its bucket in its turns | 1:1:3 within 1% | 1.0017 and 2.9952 | `make test-top` (`shape_drr_sibling_waiting`) |
+| Other returns of the subscriber level during one rate write of a waiting subscriber whose 4,031 crowd neighbours wait in its 4-step window | return bound plus 16,400 cycles | 4,006 cycles after the refill at worst (26 without the write) | `make test-top` (`shape_crowded_rewrite_delay`) |
+| Return of that written subscriber, from the `TABLE_CMD` write | W + 24 + 2 × n = 24,699 cycles | 4,123 cycles | `make test-top` (`shape_crowded_rewrite_delay`) |
 | Batch of eight (five shaper entries) with a pause release inside the commit, and the released strict backlog after it | busy within 944 cycles, backlog out within 898 cycles of the end | 417 cycles; the backlog of a class made strict by the batch never leaves (known issues) | `make test-top` (`batch_pause_release`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
 | Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
