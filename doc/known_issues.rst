@@ -235,7 +235,9 @@ Configuration and statistics
   releases a pause of two parked subscribers inside each of six commits
   (26 to 387 cycles after the ``BATCH_CMD`` write of a 417-cycle commit),
   and no released packet leaves before busy falls. Its strict rounds fail
-  (see Failing tests).
+  (see Failing tests). ``batch_pause_release_strict`` does the same with a
+  class that was strict before its pause and passes, with the last of ten
+  strict packets 30 cycles after the commit ended (bound 356).
 - The reference model decides a tree-map check of a commit only where the
   pins show it: a subscriber backlogged since before the commit, and nodes
   surely on the wheel or surely back in their lists. Otherwise it allows

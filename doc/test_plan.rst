@@ -583,6 +583,22 @@ Tests
        (899 cycles) of the first read that showed the commit ended. Every
        entry reads back as written, under the model's strict, pause and
        share checks
+   * - ``batch_pause_release_strict``
+     - ``batch_pause_release`` with strict work that was strict before the
+       pause: class 7 of subscriber 24 is strict from the start, and each
+       round pauses classes 2 and 7 and queues ten 64 B packets in class 7
+       beside the class 2 packets of subscribers 24 and 26. The batch holds
+       class entries of the three paused queues with new quanta (the strict
+       bit of queue 199 kept), the two node quanta swapped and three shaper
+       entries of idle subscribers, and both classes are released at six
+       offsets inside the commit
+     - Result 0, busy within 40 + 48 × 8 + 104 × 3 = 736 cycles, each
+       release inside the commit as in ``batch_pause_release``, no released
+       packet out before the last busy read, the last strict packet within
+       one 9,216 B packet and 640 B at the port rate plus 48 cycles (356
+       cycles) of the first read that showed the commit ended, every
+       released packet out once and in order, and every entry read back as
+       written
    * - ``pause_strict_write``
      - ``batch_pause_release`` without a batch: on port 3, with subscribers
        24 and 26 parked on a pause of class 2 and subscriber 25 backlogged
@@ -1840,7 +1856,8 @@ Coverage of the requirements
        every record of its level shares its wheel slot
    * - Pause asserted in the middle of a burst
      - ``pause_burst``, ``pause_parked`` and the model's pause check, and
-       ``batch_pause_release`` for releases inside a batch commit
+       ``batch_pause_release`` and ``batch_pause_release_strict`` for
+       releases inside a batch commit
    * - A subscriber idle long enough to wrap the timestamps
      - ``shape_idle_wrap`` (one wrap) and ``shape_idle_wrap_full`` (four)
        for a shaper, idle and waiting on the wheel, ``meter_idle_wrap`` for a
@@ -1884,7 +1901,7 @@ Coverage of the requirements
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
        ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
        ``batch_atomic_shaper``, ``batch_length``, ``batch_pause_release``,
-       ``make formal-batch``
+       ``batch_pause_release_strict``, ``make formal-batch``
    * - 90% of the RTL lines and branches, every exclusion with a reason,
        every cover point below hit
      - ``make coverage`` over the data of every unit bench and every
@@ -2230,6 +2247,11 @@ The statistics and batch tests measured these figures in the same run.
      - 0, and 3 of the 3 strict rounds, whose twelve packets of queue 210
        did not leave in 100,000 cycles (fails). In the bulk rounds queue 194
        left from 477 to 1,511 cycles after the first free read
+   * - ``batch_pause_release_strict`` releases inside the commit, busy time,
+       and last strict packet after the first free read
+     - 6 of 6, 736 cycles, and 356 cycles
+     - 6 of 6 (26 to 258 cycles after the ``BATCH_CMD`` write), 288 cycles,
+       and 30 cycles in every round
    * - ``pause_strict_write`` last packet of the class made strict while
        parked, after the release
      - 898 cycles

@@ -99,10 +99,11 @@ function automatic bit [127:0] release_shaper_entry(tu_env env, int round, int k
                           tu_model_pkg::OpenBurstBytes, 1500 + 100 * round);
 endfunction
 
-// Commits the staged batch and releases class 2 of the port the given number
-// of cycles after the BATCH_CMD write has completed.
+// Commits the staged batch and releases the given classes of the port (class
+// 2 by default) the given number of cycles after the BATCH_CMD write has
+// completed.
 task automatic release_commit(tu_env env, int offset, output release_round_t round,
-                              output int result);
+                              output int result, input bit [7:0] classes = 8'(1) << ReleaseClass);
   int position;
   int code;
   bit slverr;
@@ -114,8 +115,8 @@ task automatic release_commit(tu_env env, int offset, output release_round_t rou
     begin
       while (env.apb_done_cycle <= start) @(env.sampled);
       env.wait_cycles(offset);
-      env.set_pause(ReleasePort, ReleaseClass, 1'b0);
-      while (env.pause_seen[ReleasePort][ReleaseClass]) @(env.sampled);
+      for (int c = 0; c < ClassSlots; c++) if (classes[c]) env.set_pause(ReleasePort, c, 1'b0);
+      while ((env.pause_seen[ReleasePort] & classes) != 0) @(env.sampled);
       round.unpaused = env.cycle;
     end
   join
