@@ -36,6 +36,18 @@ with the state seed of ``make test-top``.
   pause. The cause has not been traced. It is likely in the pause drain of
   the node scheduler, which relinks a parked subscriber by the tier of its
   work.
+- ``pause_strict_write_active`` and ``strict_write_backlogged`` fail with
+  the same kind of fault when the subscriber does not park. With class 0
+  of subscriber 26 backlogged too, queue 210 made strict while paused
+  sends its twelve packets from 459 to 1,959 cycles after the release
+  (bound 898), with 21 bulk packets of the port between the first and the
+  last. With no pause at all, eleven packets queued in queue 210 when it
+  is made strict leave as strict work for ten packets, and the last one
+  1,292 cycles after the write (bound 842) behind 17 bulk packets. A
+  strict-bit write on a backlogged class therefore seems to make only
+  part of its queued packets strict work of the port, and none when the
+  subscriber is parked. ``config_midtraffic`` changes a strict mask under
+  traffic too, but checks only the class level inside one subscriber.
 - ``batch_pause_release`` fails with the same fault. In its three strict
   rounds the batch that makes queue 210 strict is committed with the pause
   release inside it, and the packets of queue 210 never leave. The rest of

@@ -611,6 +611,22 @@ Tests
        release (one 9,216 B packet and 18,000 B at the port rate plus 48),
        every packet out once and in order. The test reports how many are
        still held after the write back and after the second release
+   * - ``pause_strict_write_active``
+     - ``pause_strict_write`` with class 0 of subscriber 26 (queue 208) kept
+       backlogged as well, so that subscriber never parks
+     - The twelve packets of queue 210 out within 898 cycles of the release.
+       The test reports the bulk packets of the port that leave between the
+       first and the last of them
+   * - ``strict_write_backlogged``
+     - No pause. On port 3 (MAC at 32 B per cycle) class 0 of subscribers 25
+       and 26 stays backlogged with 1,500 B packets, queue 210 gets twelve
+       1,500 B packets as bulk work, and 300 cycles later a single write sets
+       its strict bit
+     - The packets of queue 210 still queued at the end of the write out
+       within one 9,216 B packet and their own bytes at the port rate plus
+       48 cycles of it, the strict wait with the write in place of the
+       arrival. The test reports the bulk packets of the port that leave
+       before the last of them
    * - ``shape_drr_sibling_waiting``
      - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
        subscribers 49 and 50 of its group, unshaped, with 64 B packets and
@@ -2247,6 +2263,16 @@ The statistics and batch tests measured these figures in the same run.
      - 0, and 3 of the 3 strict rounds, whose twelve packets of queue 210
        did not leave in 100,000 cycles (fails). In the bulk rounds queue 194
        left from 477 to 1,511 cycles after the first free read
+   * - ``pause_strict_write_active`` last packet of the class made strict
+       while paused, its subscriber active in class 0
+     - 898 cycles after the release
+     - 1,959 cycles, with 21 bulk packets of the port between its first and
+       its last packet (fails)
+   * - ``strict_write_backlogged`` last of the 11 packets queued when the
+       class was made strict
+     - 842 cycles after the write
+     - 1,292 cycles. Ten left from 306 to 728 cycles and the eleventh after
+       17 bulk packets of the port (fails)
    * - ``batch_pause_release_strict`` releases inside the commit, busy time,
        and last strict packet after the first free read
      - 6 of 6, 736 cycles, and 356 cycles

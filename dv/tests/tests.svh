@@ -51,6 +51,8 @@
 `include "test_batch_pause_release.svh"
 `include "test_pause_strict_write.svh"
 `include "test_batch_pause_release_strict.svh"
+`include "test_pause_strict_write_active.svh"
+`include "test_strict_write_backlogged.svh"
 `include "test_shape_crowded_rewrite_delay.svh"
 `include "test_admit_boundary.svh"
 `include "test_admit_random.svh"
@@ -109,6 +111,8 @@ task automatic run_test(string name, tu_env env);
     "batch_pause_release": test_batch_pause_release(env);
     "pause_strict_write": test_pause_strict_write(env);
     "batch_pause_release_strict": test_batch_pause_release_strict(env);
+    "pause_strict_write_active": test_pause_strict_write_active(env);
+    "strict_write_backlogged": test_strict_write_backlogged(env);
     "shape_crowded_rewrite_delay": test_shape_crowded_rewrite_delay(env);
     "shape_rates": test_shape_rates(env);
     "shape_table": test_shape_table(env);
