@@ -523,13 +523,14 @@ Verification gaps
   since (``shape_excess_committed``, ``shape_return_activations`` and
   ``batch_shaper_crowded``) were not in the measured ``test-top``. The 8-core
   estimate leaves little margin under the 30-minute target.
-- The five top-level tests added after the ``.ci/run`` measurement
+- The seven top-level tests added after the ``.ci/run`` measurement
   (``shape_drr_sibling_waiting``, ``shape_crowded_rewrite_delay``,
-  ``batch_pause_release``, ``batch_pause_release_strict`` and
-  ``pause_strict_write``) took 69, 35, 11, 3 and 3 s each, run alone with
-  the build without coverage on the shared machine at a load of 8 to 11,
-  so ``test-top`` grows by about 2 CPU minutes. ``make ci`` has not been
-  run with them.
+  ``batch_pause_release``, ``batch_pause_release_strict``,
+  ``pause_strict_write``, ``pause_strict_write_active`` and
+  ``strict_write_backlogged``) took 69, 35, 11, 3, 3, 1 and 1 s each, run
+  alone with the build without coverage on the shared machine at a load of
+  8 to 11, so ``test-top`` grows by about 2 CPU minutes. ``make ci`` has not
+  been run with them.
 - Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
   ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
   takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
