@@ -32,8 +32,8 @@ with the state seed of ``make test-top``.
   cycles later. None of the twelve 1,500 B packets of queue 210 leaves in
   20,000 cycles (bound 898), nor in 20,000 more after the strict bit is
   written back, while subscriber 24 drains. A second pause and release
-  frees them, so nothing is lost, but the class is held until its next
-  pause. The cause has not been traced. It is likely in the pause drain of
+  after the write back frees them, so nothing is lost, but the class is
+  held until then. The cause has not been traced. It is likely in the pause drain of
   the node scheduler, which relinks a parked subscriber by the tier of its
   work.
 - ``pause_strict_write_active`` and ``strict_write_backlogged`` fail with
@@ -468,8 +468,9 @@ Shaper engine
   4,006 cycles after their refill, against 26 without the write, and the
   written subscriber 4,123 cycles after the ``TABLE_CMD`` write. That
   matches one walk of about 4,032 records, so the crowd's CIR records do
-  not seem to share the slot. A level has only 4,096 subscribers, so the
-  8,192-record case of the interface is not reached at the top.
+  not seem to share the slot. The 8,192-record case of the interface needs
+  both records of every subscriber in one slot, which this stimulus does
+  not reach.
 - A stall of the node scheduler's event intake of 2^20 steps (8,388,608
   cycles) or more cannot be read by the wheel's overdue bit, and a record
   placed on the wheel before it can return up to 2,621,440 cycles late
