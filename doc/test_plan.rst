@@ -545,9 +545,12 @@ Tests
        of each spending packet by its departure so that the waits, at least
        20,000 cycles long, end in one 4-step window. Subscribers 4,032 + 8k
        (ports 8 to 15) run beside the crowd at 0.6 to 1.3 Gb/s with 64 B
-       packets. A control round has no write. In the written round the crowd
-       node nearest the middle of the window is raised to 10 Gb/s by a single
-       write 500 cycles after the last spend, while it waits
+       packets. A control round has no write. In each of two written rounds
+       the crowd node nearest the middle of the window is raised to 10 Gb/s
+       by a single write 500 cycles after the last spend, while it waits. The
+       second written round lengthens every spending packet by 3 B, which
+       moves the crowd half a slot later, so that one of the two rounds has
+       the whole crowd in one wheel slot of the block
      - At least three quarters of the crowd's waits in one 4-step window.
        Every return other than the written one, timed from the model's
        refill to the departure that ends the wait, within one step, 24 + 2 ×
