@@ -26,6 +26,35 @@ with the state seed of ``make test-top``.
   falls one quantum apart for the two siblings moves the share by about
   0.9%. Whether the changes moved that edge or the service has not been
   found.
+- ``pause_strict_write`` fails. On port 3, with subscribers 24 and 26
+  parked on a pause of class 2, a single write sets the strict bit of
+  queue 210 (subscriber 26, class 2), and the pause is released 1,000
+  cycles later. None of the twelve 1,500 B packets of queue 210 leaves in
+  20,000 cycles (bound 898), nor in 20,000 more after the strict bit is
+  written back, while subscriber 24 drains. A second pause and release
+  after the write back frees them, so nothing is lost, but the class is
+  held until then. The cause has not been traced. It is likely in the pause drain of
+  the node scheduler, which relinks a parked subscriber by the tier of its
+  work.
+- ``pause_strict_write_active`` and ``strict_write_backlogged`` fail with
+  the same kind of fault when the subscriber does not park. With class 0
+  of subscriber 26 backlogged too, queue 210 made strict while paused
+  sends its twelve packets from 459 to 1,959 cycles after the release
+  (bound 898), with 21 bulk packets of the port between the first and the
+  last. With no pause at all, eleven packets queued in queue 210 when it
+  is made strict leave as strict work for ten packets, and the last one
+  1,292 cycles after the write (bound 842) behind 17 bulk packets. A
+  strict-bit write on a backlogged class therefore seems to make only
+  part of its queued packets strict work of the port, and none when the
+  subscriber is parked. ``config_midtraffic`` changes a strict mask under
+  traffic too, but checks only the class level inside one subscriber.
+- ``batch_pause_release`` fails with the same fault. In its three strict
+  rounds the batch that makes queue 210 strict is committed with the pause
+  release inside it, and the packets of queue 210 never leave. The rest of
+  the test passes: every release fell inside the commit (26 to 387 cycles
+  after the ``BATCH_CMD`` write, busy 417 cycles against a bound of 944),
+  no released packet left before busy fell, and in the three bulk rounds
+  every released packet left once and in order.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -216,8 +245,13 @@ Configuration and statistics
   (``test-node`` case ``batch_hold_return``). At the top level
   ``batch_shaper_crowded`` makes 64 wheel returns fall due inside one
   commit, and the batch moves of
-  ``shape_spent_writes`` meet one return each. No top-level test makes a
-  pause release fall inside a commit.
+  ``shape_spent_writes`` meet one return each. ``batch_pause_release``
+  releases a pause of two parked subscribers inside each of six commits
+  (26 to 387 cycles after the ``BATCH_CMD`` write of a 417-cycle commit),
+  and no released packet leaves before busy falls. Its strict rounds fail
+  (see Failing tests). ``batch_pause_release_strict`` does the same with a
+  class that was strict before its pause and passes, with the last of ten
+  strict packets 30 cycles after the commit ended (bound 356).
 - The reference model decides a tree-map check of a commit only where the
   pins show it: a subscriber backlogged since before the commit, and nodes
   surely on the wheel or surely back in their lists. Otherwise it allows
@@ -271,7 +305,13 @@ Decision pipeline
   before its apply keeps a stale entry until it reaches the head.
 - A second entry behind a head that waits for its bucket takes its quantum in
   place (rule 5 of the picks), so a DRR sibling of a shaped node can get more
-  than its share while the shaped node waits. No test measures this share.
+  than its share while the shaped node waits. ``shape_drr_sibling_waiting``
+  (``make test-top``) found no effect on the shares that the interface
+  fixes. With a subscriber of 9,216 B packets held by its 15 Gb/s PIR beside
+  two unshaped siblings at 1:3, the shaped node got 0.9983 of its PIR and
+  the siblings 2.9987. With the same subscriber at its quantum share under
+  its PIR, the shares were 1.0017 and 2.9952 of 1:1:3. The pins do not show
+  how often the rule fired in either window.
 - A bulk pick passes over a child whose packet would be its last while it has
   strict work, so the packet goes to the strict tier. When nothing else in
   the list is ready that costs an idle slot.
@@ -435,7 +475,15 @@ Shaper engine
   walk entries taken. The walks of one write can also make every other
   return of the level up to 16,400 cycles later (design review H8 and S2).
   The walk is not shortened, because a slot list has one link per record.
-  No test measures the delay of other returns.
+  ``shape_crowded_rewrite_delay`` (``make test-top``) crowds 4,032
+  subscribers into one 4-step window and raises one of them while it waits.
+  Returns of other subscribers due before the crowd came back at worst
+  4,006 cycles after their refill, against 26 without the write, and the
+  written subscriber 4,123 cycles after the ``TABLE_CMD`` write. That
+  matches one walk of about 4,032 records, so the crowd's CIR records do
+  not seem to share the slot. The 8,192-record case of the interface needs
+  both records of every subscriber in one slot, which this stimulus does
+  not reach.
 - A stall of the node scheduler's event intake of 2^20 steps (8,388,608
   cycles) or more cannot be read by the wheel's overdue bit, and a record
   placed on the wheel before it can return up to 2,621,440 cycles late
@@ -489,6 +537,14 @@ Verification gaps
   since (``shape_excess_committed``, ``shape_return_activations`` and
   ``batch_shaper_crowded``) were not in the measured ``test-top``. The 8-core
   estimate leaves little margin under the 30-minute target.
+- The seven top-level tests added after the ``.ci/run`` measurement
+  (``shape_drr_sibling_waiting``, ``shape_crowded_rewrite_delay``,
+  ``batch_pause_release``, ``batch_pause_release_strict``,
+  ``pause_strict_write``, ``pause_strict_write_active`` and
+  ``strict_write_backlogged``) took 69, 35, 11, 3, 3, 1 and 1 s each, run
+  alone with the build without coverage on the shared machine at a load of
+  8 to 11, so ``test-top`` grows by about 2 CPU minutes. ``make ci`` has not
+  been run with them.
 - Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
   ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
   takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
@@ -527,7 +583,13 @@ Verification gaps
   the microarchitecture notes for the rest (records armed, late pushes and
   out-of-turn walks), and ``batch_shaper_crowded`` allows the 800 cycles
   only, with the 16,400 cycles by which a write of a waiting node may delay
-  the other returns of its level. A map write of a waiting node may also be refused for a stale entry
+  the other returns of its level. ``shape_crowded_rewrite_delay`` allows
+  the 800 cycles and 4 cycles for each bucket that a charge left not
+  positive since the write, or since the due step in its control round,
+  whether or not the wheel was behind. It counts n over every return due
+  less than one step after the model's refill, because the block's step
+  boundaries are not seen. Counted only up to the model's cycle, the first
+  return of the crowd came 4,567 cycles after its refill against 2,462. A map write of a waiting node may also be refused for a stale entry
   after a decision refused for its PIR or served from the second place of
   its list, neither of which the pins show, so ``shape_spent_writes``
   requires result 0 only of a node that is alone in its parent's lists.

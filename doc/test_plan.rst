@@ -536,6 +536,118 @@ Tests
        refill and the fall of busy. A written node may instead return up to
        155,700 + 24 + 2 × 64 cycles after the fall of busy, plus one cycle
        for each wait of the crowd. No shaper is overdrawn
+   * - ``shape_crowded_rewrite_delay``
+     - Subscribers 0 to 4,031 (groups 0 to 503, every port) are shaped to
+       640 Mb/s on both CIR and PIR with 1,500 B bursts, so a spend arms two
+       wheel records. Group quanta are raised to 1,000,000 B so that no group
+       rotates within a round. Each subscriber gets one spending packet and
+       one 64 B witness with dequeue disabled, and trim rounds set the length
+       of each spending packet by its departure so that the waits, at least
+       20,000 cycles long, end in one 4-step window. Subscribers 4,032 + 8k
+       (ports 8 to 15) run beside the crowd at 0.6 to 1.3 Gb/s with 64 B
+       packets. A control round has no write. In each of two written rounds
+       the crowd node nearest the middle of the window is raised to 10 Gb/s
+       by a single write 500 cycles after the last spend, while it waits. The
+       second written round lengthens every spending packet by 3 B, which
+       moves the crowd half a slot later, so that one of the two rounds has
+       the whole crowd in one wheel slot of the block
+     - At least three quarters of the crowd's waits in one 4-step window.
+       Every return other than the written one, timed from the model's
+       refill to the departure that ends the wait, within one step, 24 + 2 ×
+       n cycles with n counted from the returns due by then and not yet seen
+       back, the node scheduler's 6 cycles for the return, for each return
+       counted and for the table command, 2 cycles for the command, 800
+       cycles for the crowded wheel, 4 cycles for each bucket left not
+       positive by a charge since the write, 48 cycles for the pick, and in
+       the written round 16,400 cycles when the write falls in the W before
+       the due step. The written node within that bound from its new refill
+       or within W = 24,600 + 24 + 2 × n cycles of the ``TABLE_CMD`` write,
+       plus one cycle for each bucket left not positive since the write and
+       48 cycles, whichever is later. The worst lateness of the background
+       and of the crowd in both rounds is reported, and the difference
+       between the rounds is the delay of the write
+   * - ``batch_pause_release``
+     - Port 3 with a MAC at 32 B per cycle. In each of six rounds class 2 of
+       the port is paused, subscribers 24 and 26 get twelve 1,500 B packets
+       each in class 2 only, so both park, and class 0 of subscriber 25
+       stays backlogged with 1,500 B packets. A batch of eight is committed:
+       the class entry of queue 210 (subscriber 26, class 2), strict in even
+       rounds and not in odd ones, the node quanta of subscribers 24 and 25
+       swapped between 16,384 and 49,152 B, and five shaper entries of idle
+       subscribers 112 to 116. Class 2 is released 24 cycles after the
+       ``BATCH_CMD`` write in the first round and later in each round after,
+       up to 32 cycles before the busy time that the first commit showed
+     - Result 0 and ``BATCH_STATUS.busy`` low within 40 + 48 × 8 + 104 × 5
+       = 944 cycles. Each release after the ``BATCH_CMD`` write and at least
+       16 cycles before the last read that showed busy. No released packet
+       out before that read, every released packet out once and in order,
+       and in the strict rounds the last packet of subscriber 26 within one
+       9,216 B packet and its own 18,000 B at the port rate plus 48 cycles
+       (899 cycles) of the first read that showed the commit ended. Every
+       entry reads back as written, under the model's strict, pause and
+       share checks
+   * - ``batch_pause_release_strict``
+     - ``batch_pause_release`` with strict work that was strict before the
+       pause: class 7 of subscriber 24 is strict from the start, and each
+       round pauses classes 2 and 7 and queues ten 64 B packets in class 7
+       beside the class 2 packets of subscribers 24 and 26. The batch holds
+       class entries of the three paused queues with new quanta (the strict
+       bit of queue 199 kept), the two node quanta swapped and three shaper
+       entries of idle subscribers, and both classes are released at six
+       offsets inside the commit
+     - Result 0, busy within 40 + 48 × 8 + 104 × 3 = 736 cycles, each
+       release inside the commit as in ``batch_pause_release``, no released
+       packet out before the last busy read, the last strict packet within
+       one 9,216 B packet and 640 B at the port rate plus 48 cycles (356
+       cycles) of the first read that showed the commit ended, every
+       released packet out once and in order, and every entry read back as
+       written
+   * - ``pause_strict_write``
+     - ``batch_pause_release`` without a batch: on port 3, with subscribers
+       24 and 26 parked on a pause of class 2 and subscriber 25 backlogged
+       in class 0, a single write sets the strict bit of queue 210
+       (subscriber 26, class 2), and the pause is released 1,000 cycles
+       later. If packets are still held after 20,000 cycles, the strict bit
+       is written back and, 20,000 cycles later, the class is paused and
+       released again
+     - The twelve packets of queue 210 out within 898 cycles of the
+       release (one 9,216 B packet and 18,000 B at the port rate plus 48),
+       every packet out once and in order. The test reports how many are
+       still held after the write back and after the second release
+   * - ``pause_strict_write_active``
+     - ``pause_strict_write`` with class 0 of subscriber 26 (queue 208) kept
+       backlogged as well, so that subscriber never parks
+     - The twelve packets of queue 210 out within 898 cycles of the release.
+       The test reports the bulk packets of the port that leave between the
+       first and the last of them
+   * - ``strict_write_backlogged``
+     - No pause. On port 3 (MAC at 32 B per cycle) class 0 of subscribers 25
+       and 26 stays backlogged with 1,500 B packets, queue 210 gets twelve
+       1,500 B packets as bulk work, and 300 cycles later a single write sets
+       its strict bit
+     - The packets of queue 210 still queued at the end of the write out
+       within one 9,216 B packet and their own bytes at the port rate plus
+       48 cycles of it, the strict wait with the write in place of the
+       arrival. The test reports the bulk packets of the port that leave
+       before the last of them
+   * - ``shape_drr_sibling_waiting``
+     - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
+       subscribers 49 and 50 of its group, unshaped, with 64 B packets and
+       node quanta of 10,000 and 30,000 B, all backlogged on port 6 with a
+       MAC at 16 B per cycle. First subscriber 48 has a quantum of 60,000 B
+       and a 32,768 B burst, so its PIR holds it below its quantum share.
+       Then its quantum is 10,000 B and its burst 10,000 B, so its quantum
+       share (about 12.7 Gb/s) is under its PIR but each of its packets
+       still leaves its bucket below one packet. Each phase measures a
+       window in which subscriber 49 sends 2,000,000 B
+     - In the first phase the shaping rule sets the figure: subscriber 48 at
+       its PIR within 1%, with the burst longer than both siblings' turns at
+       the port rate. The DRR rule sets the 1:3 of the siblings within 1%,
+       and the light sibling's share of the charged bytes is recorded and
+       must be at least its quantum share. In the second phase the DRR rule
+       sets all three shares: subscriber 48 equal to subscriber 49 within
+       1%, the siblings 1:3 within 1%, and subscriber 48 not above its PIR.
+       Every queue stays backlogged through each window
    * - ``reset_on_wheel``
      - Subscribers 0 to 31 are shaped to 20 Mb/s and subscriber 32 to 1 Mb/s
        behind a 9,216 B packet, all with a 1,500 B burst, and the mix is sent
@@ -1826,9 +1938,13 @@ Coverage of the requirements
      - ``jumbo_small_quantum``
    * - A rate change while a node is backlogged
      - ``shape_rate_change``, and ``shape_spent_writes`` for a group raised
-       and a subscriber lowered while they wait on the wheel
+       and a subscriber lowered while they wait on the wheel, and
+       ``shape_crowded_rewrite_delay`` for a subscriber raised while nearly
+       every record of its level shares its wheel slot
    * - Pause asserted in the middle of a burst
-     - ``pause_burst``, ``pause_parked`` and the model's pause check
+     - ``pause_burst``, ``pause_parked`` and the model's pause check, and
+       ``batch_pause_release`` and ``batch_pause_release_strict`` for
+       releases inside a batch commit
    * - A subscriber idle long enough to wrap the timestamps
      - ``shape_idle_wrap`` (one wrap) and ``shape_idle_wrap_full`` (four)
        for a shaper, idle and waiting on the wheel, ``meter_idle_wrap`` for a
@@ -1871,7 +1987,8 @@ Coverage of the requirements
        map
      - ``batch_weights``, ``batch_errors``, ``batch_reset``,
        ``batch_quantum_down``, ``batch_rates``, ``batch_atomic``,
-       ``batch_atomic_shaper``, ``batch_length``, ``make formal-batch``
+       ``batch_atomic_shaper``, ``batch_length``, ``batch_pause_release``,
+       ``batch_pause_release_strict``, ``make formal-batch``
    * - 90% of the RTL lines and branches, every exclusion with a reason,
        every cover point below hit
      - ``make coverage`` over the data of every unit bench and every
@@ -2207,6 +2324,36 @@ The statistics and batch tests measured these figures in the same run.
        load, eight mixed entries, and a repeated shaper stage
      - below 1,256, 1,256, 528 and 192 cycles (40 + 48 × n + 104 × s)
      - 609, 609, 162 and 105 cycles at the last read that showed busy
+   * - ``batch_pause_release`` releases inside the commit, and busy time of
+       a batch of eight with five shaper entries
+     - 6 of 6, at least 16 cycles before the last busy read, and 944 cycles
+     - 6 of 6 (26 to 387 cycles after the ``BATCH_CMD`` write), 417 cycles
+   * - ``batch_pause_release`` released packets out before busy fell, and
+       rounds with a released packet never out
+     - 0 and 0
+     - 0, and 3 of the 3 strict rounds, whose twelve packets of queue 210
+       did not leave in 100,000 cycles (fails). In the bulk rounds queue 194
+       left from 477 to 1,511 cycles after the first free read
+   * - ``pause_strict_write_active`` last packet of the class made strict
+       while paused, its subscriber active in class 0
+     - 898 cycles after the release
+     - 1,959 cycles, with 21 bulk packets of the port between its first and
+       its last packet (fails)
+   * - ``strict_write_backlogged`` last of the 11 packets queued when the
+       class was made strict
+     - 842 cycles after the write
+     - 1,292 cycles. Ten left from 306 to 728 cycles and the eleventh after
+       17 bulk packets of the port (fails)
+   * - ``batch_pause_release_strict`` releases inside the commit, busy time,
+       and last strict packet after the first free read
+     - 6 of 6, 736 cycles, and 356 cycles
+     - 6 of 6 (26 to 258 cycles after the ``BATCH_CMD`` write), 288 cycles,
+       and 30 cycles in every round
+   * - ``pause_strict_write`` last packet of the class made strict while
+       parked, after the release
+     - 898 cycles
+     - none out in 20,000 cycles, nor in 20,000 more after the strict bit
+       was written back. A second pause and release freed all twelve (fails)
    * - ``batch_length`` PIR bucket of idle subscriber 16 after a PBS of
        1,500 B was replaced by 1 MB in the batch
      - above 1,000,000 B
@@ -2341,6 +2488,42 @@ rework and have not been repeated.
        ones
      - 17,798 cycles, and 155,916 cycles from the fall of busy
      - 290 and 216 cycles
+     - ``make test-top``
+   * - ``shape_drr_sibling_waiting``, subscriber held by its PIR (quantum
+       share 0.60), then its DRR siblings at 1:3
+     - 1.00 within 1%, 3.00 within 1%, and the light sibling at 0.1000 of
+       the charged bytes or more
+     - 0.9983, 2.9987, and 0.1901 (the shaped node 0.2397, the heavy
+       sibling 0.5702, the port at 1.0000 of its MAC)
+     - ``make test-top``
+   * - ``shape_drr_sibling_waiting``, subscriber at its quantum share below
+       its PIR, waiting for its bucket in its turns, against the light
+       sibling and the siblings' share
+     - 1.00 within 1%, 3.00 within 1%, and the PIR not exceeded
+     - 1.0017, 2.9952, and 0.8447 of the PIR
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` waits of the 4,032 crowd subscribers
+       that end in one 4-step window, control and written rounds
+     - three quarters or more
+     - 4,032, 4,031 and 4,030 of 4,032, each round spread over 5 cycles
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` background returns due between the
+       write and the crowd, without and with the write
+     - the return bound, plus 16,400 cycles with the write
+     - 26 cycles without, 2,796 and 4,006 cycles with the write (the second
+       written round moved the crowd half a slot later)
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` written subscriber raised to 10 Gb/s
+       while it waits, from the ``TABLE_CMD`` write
+     - 24,699 cycles (W + 24 + 2 × n + 48, with n and the spends of the run)
+     - 2,883 and 4,123 cycles
+     - ``make test-top``
+   * - ``shape_crowded_rewrite_delay`` latest crowd and background returns
+       after their refill, control and written rounds
+     - the return bound with n returns due (34,714 cycles for the worst
+       crowd return of the control round)
+     - crowd 8,522, 8,518 and 8,209 cycles, background 8,435, 8,415 and
+       8,186, all while the crowd's own returns are made
      - ``make test-top``
    * - ``reset_on_wheel`` shaper entries at their reset value after a reset
        with 32 subscribers on the wheel, and subscribers silent after it
