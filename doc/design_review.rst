@@ -611,18 +611,20 @@ the hashed wheel alone.
        list, and X waits until the first Y is ready. Within the spread that
        the interface asks for, ready entries were also taken round robin, so
        with records due at D and D + 1 in the list a record due at D could
-       leave after several due at D + 1, which n does not count.
+       leave after several due at D + 1, which n does not count. Arm pushes
+       took the list ahead of moves.
      - high
-     - Ready entries now leave in the order in which they became ready (an
-       age matrix in ``tu_shaper_short``), which is due order for every
-       record that entered the list before its due step. The full list that
-       holds X remains. It needs more than 29 waits ending in one 4-step
-       window, so the interface's L applies. Arm pushes that take the list
-       ahead of moves also remain, and no term of the bound counts the
-       cycles in which they hold a move. Both are in the known issues.
-     - ``test-wheel`` case ``short_list_order``, which failed on the
-       round-robin list with records due at D + 1 taken ahead of one due at
-       D. No test fills the list ahead of X
+     - Ready entries leave in the order in which they became ready (an age
+       matrix in ``tu_shaper_short``). The list now takes an arm push and a
+       move in one cycle, a full list gives up an entry due later than a
+       push, and a move that finds none goes back to the wheel so the walk
+       goes on (L1).
+     - ``test-wheel`` cases ``short_list_order``, ``full_list_ahead``
+       (32 records due at D + 1 to D + 3 in the list ahead of X),
+       ``arm_run_moves`` (40 arm pushes in consecutive cycles as the scanner
+       moves eight records due at D), ``walk_behind_held``,
+       ``arm_into_full_list`` and ``pir_over_cir``, the last five failing on
+       the RTL before the change
    * - H3
      - A visit that finds its bucket not positive (a CIR record of a node
        charged again after it was armed, a capped wait, a visit dropped for a
@@ -631,9 +633,14 @@ the hashed wheel alone.
        due at D + 1 come about 65 cycles after that step begins, against a
        bound of 24.
      - high
-     - None yet. The microarchitecture no longer claims one service op per
-       record, and the known issues carry the case.
-     - none
+     - Ready PIR records are taken ahead of CIR records, so the CIR visits
+       that return nothing no longer delay PIR returns. A PIR visit returns
+       nothing only after a capped wait or a table write, which the
+       interface now counts, and a PIR visit is never dropped
+       (``pir_visit_not_dropped``). CIR returns have their own bound.
+     - ``test-shaper`` case ``not_positive_visits``, 24 stale CIR records
+       at D and a PIR return due at D + 1, 47 cycles against 26 before the
+       change and 5 after
    * - H4
      - A shadow batch whose first shaper entry rewrites a node on the wheel
        holds its next shaper entry until the scanner's current walk ends and
@@ -659,12 +666,13 @@ the hashed wheel alone.
        and returns come about 4.2 million cycles late.
      - medium
      - The scanner keeps an overdue bit and marks the due steps set while it
-       is set (Shaper engine, Overdue scanner). Exact for a stall below 2^20
-       steps, and a longer one is in the known issues. The short-wait list
-       side, an entry kept ready once it has been ready, is not built and
-       is in the known issues.
-     - ``test-wheel`` case ``long_stall`` (no record taken for 2^19 + 2^15
+       is set, and the short-wait list keeps an entry ready once it has
+       been ready and reads a due step more than 8 steps ahead as passed
+       (Shaper engine, Overdue scanner and Short-wait list). Exact for a
+       stall below 2^20 steps, and a longer one is in the known issues.
+     - ``test-wheel`` cases ``long_stall`` (no record taken for 2^19 + 2^15
        steps), which fires ``scanner_not_ahead`` on the RTL before the
+       change, and ``short_overdue``, which fails on the list before its
        change
    * - H7
      - A rate write of a node whose record was in the short-wait list or the
@@ -718,6 +726,89 @@ the hashed wheel alone.
        longer claim the old lag assertion.
      - ``test-wheel`` cases ``mixed_port`` and ``arm_runs`` with the lag
        assertions
+
+Short-wait list change
+----------------------
+
+The PIR-first order of the short-wait list, its two pushes per cycle, its
+exchanges and its overdue rule, with the return bound restated in counts a
+model computes from the pins, were written into the microarchitecture notes
+and the interface specification and given to a reviewer who had no part in
+them, before their RTL. The text was fixed for each case below, or states
+the behavior, before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - 28 records due at D − 1 fill most of the list from slot d − 1. In
+       slot d, X due at D is armed first and 28 records due at D + 3 after
+       it. The walk held the first Y that found the list full, so X moved in
+       only after every Y and left behind all of them, about 108 cycles
+       after D against a bound of 82.
+     - high
+     - A move that can neither take a free entry nor the place of a later
+       one goes into a give-back register and back to the wheel as a late
+       push, so the walk goes on to X, which takes the place of a Y. The
+       exchange is decided in the cycle of the move, so a walk still moves
+       one record per cycle.
+     - ``test-wheel`` case ``walk_behind_held``, with every record checked
+       against the bound
+   * - L2
+     - The bound still named the microarchitecture notes for the wheel's
+       share, and the CIR bound counted PIR returns by the time they were
+       made and said when a PIR return was ready, which the pins do not
+       show.
+     - medium
+     - The CIR bound counts PIR returns by their due steps, up to the step
+       of the CIR return, and the nodes whose CIR bucket is spent. The
+       wheel's share is outside this change.
+     - the CIR return check of every ``test-shaper`` case
+   * - L3
+     - A CIR visit is dropped whenever a decision through its node meets
+       it, so a backlogged node sent about every three slots never returns
+       to the committed tier, although its CIR bucket is positive.
+     - medium
+     - Not fixed. It needs the decision's own charge to return the node,
+       which the node scheduler's list apply would have to take. The
+       interface bounds CIR returns only for a node with no packet queued
+       below it and says that a sending node can stay in the excess tier.
+     - none. The shaper bench leaves the CIR return of a node with a
+       decision after its due step unchecked
+   * - L4
+     - The pick read flops when an entry of its kind was ready before and
+       the compares otherwise, so either a CIR entry went ahead of a PIR
+       entry that turned ready in the same cycle, or the compares were on
+       the pick path in most cycles.
+     - low
+     - The pick reads only the ready flags. A push whose due step has
+       passed sets its flag as it is written, and the step count changes
+       only in phase 1 (``now_changes_in_phase_one``), so a new step's flags
+       are registered before the service op of phase 0.
+     - ``tu_shaper_short`` assertion ``ready_record_taken`` in every
+       ``test-shaper`` case, and ``not_positive_visits``
+   * - L5
+     - e counted only nodes in the excess tier, but a node waiting for PIR
+       with a linked CIR record has its CIR record visited too.
+     - low
+     - e counts every other node of the level whose CIR bucket is spent.
+     - the CIR return check of ``test-shaper``
+   * - L6
+     - A ready CIR record given up for a PIR arm push came back by taking
+       the place of a PIR record, which came back in turn, so each PIR arm
+       push into such a list cost several give-backs.
+     - low
+     - Only an arm push of a PIR record takes the place of a CIR entry. A
+       move of a CIR record takes the place only of a later CIR entry.
+     - ``test-wheel`` case ``pir_over_cir``, in which the CIR record given
+       up comes back to a list that holds the PIR record, and
+       ``arm_into_full_list``
 
 Map writes of waiting nodes and the insertion channel share
 -----------------------------------------------------------

@@ -538,25 +538,43 @@ Tiers and returns
   that does.
 
 Return lateness
-  A return is late by at most 24 + 2 × n cycles after the start of its due
-  step, where n counts the returns of both levels due at or before that
-  step and not yet made. Activations and table commands at the node
+  A PIR return is late by at most 24 + 2 × n cycles after the start of its
+  due step. Here n counts the returns of both levels due at or before that
+  step and not yet made, and counts once more each node of the same level
+  that waits for PIR at that step with its due step more than 32,768 steps
+  after the start of its wait. Activations and table commands at the node
   scheduler add at most 6 cycles for the return itself, for each return
   that the bound counts and for each table command of the level. A return
   that falls due while a shadow-batch commit runs is late in addition by
   the rest of the commit. Each table command of the level and each refresh
-  of the level adds 2 cycles. The bound also needs the waits of a level to
-  be spread, with at most 29 of them ending in any 4-step window and none
-  longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at
-  subscriber level and 128 at group level, plus 4 cycles for each bucket of
-  the level that a charge or a visit leaves not positive while the wheel is
-  behind its step count, and up to 16,400 cycles at subscriber level (2,060
-  at group level) for each table write of a waiting node of the level in
-  the W of Rate and burst changes before the due step. The bound holds for
-  a stall of the shaper's event intake shorter than 2^20 steps (8,388,608
-  cycles). A return is never before its due step. A node due back within 8
-  steps of its spend, with nothing else due and no activation or table
-  command waiting, is therefore back within 24 cycles of its bucket turning
+  of the level adds 2 cycles. The refresh sweep of a level takes one
+  service slot in every 128 cycles, so refreshes add at most
+  2 × (⌊t / 128⌋ + 1) cycles to a return made t cycles after the start of
+  its due step. A table write of a node of the level adds 2 cycles more for
+  each of its buckets that is spent (PIR waiting, CIR in the excess tier).
+  The bound also needs the waits of a level to be spread, with at most 29
+  of them ending in any 4-step window and none longer than 16,128 steps.
+  Otherwise the wheel can add up to 800 cycles at subscriber level and 128
+  at group level, plus 4 cycles for each bucket of the level that a charge
+  or a visit leaves not positive while the wheel is behind its step count,
+  and up to 16,400 cycles at subscriber level (2,060 at group level) for
+  each table write of a waiting node of the level in the W of Rate and
+  burst changes before the due step. The bound holds for a stall of the
+  shaper's event intake shorter than 2^20 steps (8,388,608 cycles).
+
+  A CIR return gives way to the PIR returns of its level, so it is late by
+  at most 24 + 2 × (n + p + e) cycles, plus the same additions. Here n is
+  counted as above, p counts the PIR returns of its level due after its due
+  step and no later than the step in which it is made, and e counts the
+  other nodes of its level whose CIR bucket is spent at its due step. This
+  holds for a node with no packet queued below it from its due step until
+  the return. A decision through a node in the excess tier that meets the
+  examination of its CIR bucket makes the shaper examine it again later, so
+  a node that keeps sending can stay in the excess tier until it stops.
+
+  A return is never before its due step. A node due back within 8 steps of
+  its spend, with nothing else due and no activation or table command
+  waiting, is therefore back within 24 cycles of its bucket turning
   positive.
 
 Bound

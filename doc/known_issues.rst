@@ -337,28 +337,21 @@ Decision pipeline
 
 Shaper engine
 
-- Two terms of the interface's return bound cannot be counted at the pins:
+- One term of the interface's return bound cannot be counted at the pins:
   the wheel's 4 cycles for each bucket left not positive while the wheel
   is behind its step count, because the pins do not show when it is
-  behind, and the 2 cycles for each refresh of the level, because the
-  interface gives no refresh rate. ``shape_return_activations`` and
-  ``batch_shaper_crowded`` allow the crowded wheel only its 800 cycles,
-  count no refreshes and pass with that, but no test checks either term.
-- The rework of the short-wait list for design review H2, H3 and the list
-  side of H6 (PIR records first, exchanges, a give-back register and ready
-  flags that stay set) passed the shaper and wheel benches, but its new
-  assertion ``pir_visit_not_dropped`` failed in 13 top-level tests of the
-  merged tree (``make ci``): decisions through a waiting node drop PIR
-  visits at the top, which its notes said cannot happen. It was taken out
-  of this release, so H2, H3 and the list side of H6 stay open as
-  described below.
+  behind. ``shape_return_activations`` and ``batch_shaper_crowded`` allow
+  the crowded wheel only its 800 cycles and pass with that, but no test
+  checks the full term.
 - The shaper check's E1 path (state RAM read mux, 18-bit elapsed subtract,
   16 × 9 partial products) and its E2 compare (a three-input 57-bit sum
   with the squash of the decision ahead selecting the answer) have not been
   timed. Nor have the wait computation of ``tu_shaper_arm`` (a 17 × 16
   multiply and a compare in one cycle), the 32-entry compare and age pick of
-  ``tu_shaper_short`` and the wheel walk, which drives the word RAM's read
-  address from its own read data in one cycle.
+  ``tu_shaper_short``, its exchange of a move, which takes the due step read
+  from the wheel's word RAM through 32 compares to the move handshake in
+  one cycle, and the wheel walk, which drives the word RAM's read address
+  from its own read data in one cycle.
 - A shaper table command holds its node for about 14 cycles. Decisions
   through it are refused at port level in that time, which squashes the
   younger decisions of the whole port.
@@ -370,8 +363,13 @@ Shaper engine
 - A refresh or wheel visit is dropped while a decision touches the node, and
   a dropped visit is armed again at once in the short-wait list. The CIR
   record of a node in excess that is sent in every two or three slots is
-  then retried in every free service slot of its level, and its CIR return
-  waits until a visit falls between two of its decisions.
+  then retried in every free CIR slot of its level, and its CIR return
+  waits until a visit falls between two of its decisions. The interface
+  states this and bounds CIR returns only for a node with no packet queued
+  below it. The fix would be to return the node from the decision's own
+  charge, which already gives the CIR bucket to the node scheduler, and
+  needs the node scheduler's list apply to move a node back to the
+  committed tier (short-wait list review L3).
 - A shaper event waits at most three slots for activations and table
   commands and then takes the next slot, and the activation it passes over
   waits in the node scheduler's FIFOs. Activations of strict work have a
@@ -401,20 +399,26 @@ Shaper engine
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.
-- A record due earlier than every entry of a full short-wait list waits on
-  the wheel until an entry issues, so its return can be late with n = 0
-  (32 records due at the last step of a slot, then a spend of one step).
-  The walk compares slots, so records due later in the same slot fill the
-  list ahead of it (design review H2: X due at D behind 32 records due at
-  D + 1 to D + 3, about 80 cycles). Arm pushes also take the list ahead of
-  moves, and no term of the return bound counts the cycles in which they
-  hold a move. The list would have to give up its latest entry that is not
-  ready. No test covers these cases.
-- A visit that finds its bucket not positive takes a service slot and
-  returns nothing, and the return bound's n does not count it (design
-  review H3). A CIR record of a node charged again after it was armed, a
-  capped wait and a visit dropped for a decision all do this, so the bound
-  needs n to count ready records rather than returns. No test covers it.
+- A full short-wait list gives up an entry due later than a push and gives
+  back a move that finds none, so a record no longer waits behind later
+  records of its slot or of the list. Every record given up or given back
+  goes to the wheel as a late push, and the scanner walks its slot again,
+  so a list that stays full of records due in the next few steps makes the
+  scanner walk the same records several times. The wheel's lag bound
+  excuses those cycles. A move also waits while the arm sends a record to
+  the wheel in every cycle and the give-back register is full, which takes
+  an arm push to the wheel in both phases of every slot.
+- The shaper bench case ``batch_crowded_walk`` no longer holds the walk,
+  because a move that finds the short-wait list full now goes back to the
+  wheel. Its stimulus waits instead for a full event FIFO and a full list
+  while the walk offers moves, and passes (FIFO at 28, longest write under
+  the hold 64 cycles, ``make test-shaper CASE=batch_crowded_walk``). A
+  walk held by a full give-back register is not made by any case.
+- A CIR return gives way to the PIR returns of its level, so its bound
+  grows with the PIR returns due after it (the interface's p). A PIR return
+  still waits for one visit of each node of its level that waits longer
+  than 32,768 steps, and for the visits that a table write of a spent node
+  starts, which the interface counts.
 - A rate write of a waiting node whose records share their slots with most
   records of the level returns up to W = 24,600 cycles after the write at
   subscriber level (3,100 at group level), and up to one revolution more
@@ -427,12 +431,6 @@ Shaper engine
   cycles) or more cannot be read by the wheel's overdue bit, and a record
   placed on the wheel before it can return up to 2,621,440 cycles late
   (design review H6). No test stalls that long.
-- The short-wait list side of design review H6 is not built. Its 20-bit
-  step compares still wrap after a stall of the event intake of 2^19 steps
-  (4,194,304 cycles), so an entry held through such a stall reads as due
-  far in the future and returns about 4.2 million cycles late (design
-  review S6). The wheel's overdue scanner covers only the records still on
-  the wheel. ``long_stall`` in the wheel bench covers the wheel side only.
 - The wheel's scanner waits for the read stage while arm pushes come in
   consecutive cycles, which a decision and a service op that both arm a
   wheel record can keep up for many slots. The lag bound counts those

@@ -1607,21 +1607,75 @@ Short-wait list
   A record due less than 8 steps after the current step goes into the
   ``tu_shaper_short`` list of its level, 32 entries of record and due step
   (``ShaperShortEntries``). Every cycle the list compares each due step with
-  the op time of the next service op. Ready entries are offered in the order
-  in which they became ready, and entries that became ready in the same
-  cycle by index. An age matrix of one bit per pair of entries keeps that
-  order. When an entry turns ready, its row and column are written so that
-  it is younger than every entry already ready. The pick among entries that
-  were ready in the cycle before reads only flops, and the compares of the
-  cycle decide only when no entry was ready before. A record that entered
-  the list before its due step therefore leaves in due order. A late push
-  that is already ready on entry goes behind the entries ready before it.
-  Service ops issue in this
-  order: a table command, a refresh (one every 64 slots at subscriber and
-  group level, kept pending when it cannot issue), then a ready short-list
-  entry. A record that finds the list full goes onto the wheel. A refresh
-  raises no event, so it does not wait for room in the event FIFO (below),
-  and the sweep keeps its period while the node scheduler takes no events.
+  the op time of the next service op and registers the result as the
+  entry's ready flag. An entry is ready when its due step is at or before
+  that time, or more than 8 steps after it. No record in the list is due
+  that far ahead, so such a due step has in fact passed by more than half
+  the wrap of the step count (2^19 steps), which a long stall of the event
+  intake can cause. An entry that has been ready stays ready until it is
+  taken, whatever its compare gives later. These two rules are the list's
+  overdue bit, and they need no state beyond the ready flags. A push whose
+  due step has passed sets its ready flag as it is written, so a late push
+  can be taken in the next cycle.
+
+  The pick reads only the ready flags and the age matrix, never the
+  compares of its own cycle. The step count changes at the start of a
+  phase-1 cycle (``now_changes_in_phase_one``), so the flags of the entries
+  that a new step makes ready are registered in time for the service op of
+  the next phase 0. Ready PIR records are taken ahead of ready CIR records.
+  The node of a PIR record is in no list and takes no charge, so its visit
+  returns the node unless the wait was capped or a table write changed the
+  rate. The node of a CIR record can still be sent in the excess tier, and
+  its visit often finds the bucket not positive again. Taking PIR records
+  first keeps those visits off the path of the PIR returns. Within each
+  kind, ready entries are taken in the order in which they became ready,
+  and entries that became ready in the same cycle by index. An age matrix
+  of one bit per pair of entries keeps that order. When an entry turns
+  ready, its row and column are written so that it is younger than every
+  entry already ready. A record that entered the list before its due step
+  therefore leaves in due order within its kind. A late push goes behind
+  the entries ready before it.
+
+  The list takes an arm push and a move from the wheel in the same cycle,
+  into its lowest and its highest free entry, so an arm push holds a move
+  only while the list has a single free entry. A full list exchanges
+  entries as follows, and a record that it gives up goes into a one-record
+  give-back register of ``tu_shaper_returns``. The register sends it to the
+  wheel through the arm's push port in the next cycle in which the arm
+  sends nothing to the wheel, as a late push into the scanner's slot when
+  its due slot has been reached. A record given back after its due step
+  goes with the current step as its due step, because after a long stall
+  its own due step can lie more than half a wrap back, where the wheel
+  would read it as ahead. The scanner walks it again after its current
+  walk.
+
+  - An arm push takes the place of an entry that is not ready and is due
+    later than the push, or, for a PIR record, of any CIR entry, while the
+    give-back register is empty. Otherwise its record goes to the wheel,
+    because the arm cannot wait.
+  - A move takes the place of an entry that is not ready and is due later
+    than the move, of any kind for a PIR record and a CIR entry for a CIR
+    record.
+  - A move that finds no such entry is taken into the give-back register
+    itself, so the walk goes on to the records behind it in its slot.
+  - Either is done in the cycle in which the move is offered, so a walk
+    still moves one record per cycle. A move waits only while the
+    give-back register is full and does not empty in that cycle, or the
+    arm gives up an entry in that cycle.
+
+  Exchanges replace a later due step with an earlier one, apart from a PIR
+  arm push over a CIR entry, which each arm push makes at most once, so
+  they end. A record due at D therefore never waits on the wheel behind
+  records of its slot or entries of the list that are due later. A record
+  given back is a late push for the wheel, and the scanner walks its slot
+  again, so a full list costs scanner cycles that the wheel's lag bound
+  excuses. The give-back register is reset.
+
+  Service ops issue in this order: a table command, a refresh (one every
+  64 slots at subscriber and group level, kept pending when it cannot
+  issue), then a ready short-list entry. A refresh raises no event, so it
+  does not wait for room in the event FIFO (below), and the sweep keeps its
+  period while the node scheduler takes no events.
 
 Wheel
   The wheel has 4,096 slots of 4 steps (32 cycles), so a revolution is
@@ -1888,14 +1942,39 @@ Return lateness
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
   refresh of the level, adds 2 cycles. The node scheduler passes over an
-  offered event in at most three slots in a row outside a shadow batch. A visit that finds its bucket not
-  positive returns nothing but also takes a service slot, and n does not
-  count it (known issues). A node spent with a short wait and
-  nothing else due is therefore offered back within 24 cycles, inside the 32
-  cycles that the shaped throughput rules need. ``tu_shaper_short`` asserts
-  that a ready entry issues within two cycles per entry ready ahead of it
-  plus the slots lost to table commands, refreshes and a full event queue,
-  and the shaper bench checks the end-to-end bound at every return.
+  offered event in at most three slots in a row outside a shadow batch. A
+  node spent with a short wait and nothing else due is therefore offered
+  back within 24 cycles, inside the 32 cycles that the shaped throughput
+  rules need.
+
+  A PIR record waits in the list only behind the PIR records that were
+  ready before it turned ready. Each of them is visited once ahead of it,
+  because a record that is armed again or retried turns ready after it.
+  They are returns due no later than its own due step, which n counts,
+  records whose visit a decision dropped, which are such returns as well,
+  and records that return nothing. A PIR visit returns nothing only after a
+  capped wait or a table write. A wait is capped only when it is longer
+  than 32,768 steps, so n also counts, once, each node of the level whose
+  PIR wait is longer than that, and a table write of a waiting node adds
+  2 cycles for each record it expires. A PIR visit is dropped only for a
+  decision through a node that waits, which only the decisions in flight at
+  its spend are. They read the node before its record can reach the list,
+  and ``pir_visit_not_dropped`` asserts that no PIR visit is dropped.
+
+  A CIR record is visited only in a slot in which no PIR record of its
+  level is ready, and then behind the CIR records that turned ready before
+  it. Those belong to other nodes of the level whose CIR bucket is spent,
+  listed or waiting for PIR, at most one record each. Its return therefore
+  also waits for the PIR returns of its level due after its own due step
+  and before its visit. A CIR visit that a decision through its node meets
+  is dropped, and the record is armed again at once as the youngest, so a
+  node that keeps being sent in the excess tier can stay there until a
+  visit falls between two of its decisions (known issues).
+  ``tu_shaper_short`` asserts that a ready PIR entry is taken within two
+  cycles per PIR entry ready ahead of it, and a ready CIR entry within two
+  cycles per entry ready ahead of it or taken while it waits, plus the
+  slots lost to table commands, refreshes and a full event queue. The
+  shaper bench checks the end-to-end bound of each kind at every return.
 
   The scanner is behind while s ≤ n. We call a cycle of that time excused
   when the scanner moves a record, is held by ``move_ready``, waits for the
@@ -1928,10 +2007,12 @@ Return lateness
   and the interface states x as at most 16,400 cycles at subscriber level
   (2,060 at group level) for each table write of a waiting node.
 
-  A record due earlier than every entry of a full short-wait list still
-  waits on the wheel until an entry issues. The list would have to give up
-  its latest entry that is not ready to avoid that, which is not part of
-  this change.
+  A record due earlier than an entry of a full short-wait list that is not
+  ready takes the place of that entry, and records ahead of it in the walk
+  that find no place are given back, so it does not wait behind them. It
+  still waits when every entry is ready or due no later than itself, and
+  it then moves in after the next visit, on its walk or on the scanner's
+  next walk of its slot.
 
 Events
   Each op's events go into the level's 32-entry FIFO (``ShaperEventDepth``,

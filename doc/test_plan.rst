@@ -1331,6 +1331,13 @@ at the step of every check. The bench checks, in every case:
        finds the record on the wheel, being moved or in the short-wait list
      - every return within the bound, and the wheel's assertion that it is
        sent an expiry only for a record on it
+   * - ``not_positive_visits``
+     - 24 subscribers with a 10 Gb/s CIR and an open PIR each charged once,
+       with the length that makes its CIR record due at one step D, and once
+       more, so that all 24 visits at D find the CIR bucket not positive,
+       then a subscriber at 10 Gb/s PIR charged so that it is due at D + 1
+     - the PIR return due at D + 1 within the bound, in which the 24 visits
+       are not returns
    * - ``batch_crowded_walk``
      - 64 subscribers at PIR 1 Gb/s with a 1,500 B PBS, each spent by a
        9,216 B packet, while the bench takes no event, so the event FIFO
@@ -1340,6 +1347,11 @@ at the step of every check. The bench checks, in every case:
      - every write answered, each write under the hold within 104 cycles,
        and every return within its bound once events are taken, with the
        batch entries allowed W of a batch entry from the end of the hold
+
+A PIR return is checked against 24 + 2 × n cycles after its due step, with
+the allowances of the interface, and a CIR return against 24 + 2 × (n + p +
+e). The CIR bound is not checked for a node that sent a packet from its due
+step on, which the interface leaves unbounded.
 
 ``make test-shaper-rates`` runs ``rate_decades`` with the 64 subscribers at
 1 Mb/s and 64 kb/s in turn, for 120 million cycles (about 28 packets at
@@ -1430,6 +1442,32 @@ records left, the lag and lateness bounds) run in every case.
        entries 0 to 9 and 20 to 29 and 10 due at D + 1 in entries 10 to 19,
        one taken every other cycle
      - no record taken ahead of a ready record due earlier, all 30 taken
+   * - ``short_overdue``
+     - ``tu_shaper_short`` alone, a ready record not taken while the step
+       count moves on by 2^19 + 1,000 steps, then a push due 2^19 + 500
+       steps ago and one due 3 steps ahead
+     - the first two offered at once, the third only at its due step
+   * - ``full_list_ahead``
+     - ``tu_shaper_returns``, X due at D on the wheel while the arm fills the
+       list with 32 records due at D + 1 to D + 3
+     - every record taken within 2 + 2 × k cycles of its due step
+   * - ``walk_behind_held``
+     - 28 records due at D − 1, then X due at D armed first and 28 records
+       due at D + 3 after it into slot d
+     - as above
+   * - ``arm_into_full_list``
+     - the arm fills the list with 32 records due 7 steps ahead and then
+       pushes one due a step ahead
+     - as above
+   * - ``arm_run_moves``
+     - eight records due at D on the wheel, and 40 arm pushes due at D + 3 in
+       consecutive cycles from 6 cycles before the scanner takes their slot
+     - as above
+   * - ``pir_over_cir``
+     - the list full of 32 ready CIR records that are not taken, then a PIR
+       record armed with a one-step wait
+     - the PIR record within 2 + 2 × k cycles of its due step with k
+       counting only PIR records, every CIR record taken in the end
    * - ``crowded_rewrite``
      - the PIR records of all 4,096 nodes due in one slot and their CIR
        records in a slot 150 slots later, pushed so that the CIR record of
@@ -1452,6 +1490,15 @@ records left, the lag and lateness bounds) run in every case.
      - every expiry taken within 8 cycles, and every expired record moved
        with its new due step within one revolution and the lag bound of the
        list taking records again
+
+The cases from ``full_list_ahead`` to ``pir_over_cir`` drive
+``tu_shaper_returns`` (the arm, the list and the wheel) with records that
+the arm is told are due at once, so their stamp is the due step. The bench
+takes a ready record in every odd cycle, as the level's service slots do,
+while the step count changes in even cycles. k counts the records due no
+later than the record's own due step that were taken after that step
+began, which is the interface's n. Each of these five cases and
+``short_overdue`` fails on the RTL before the short-wait list change.
 
 Formal proofs
 -------------

@@ -816,6 +816,16 @@ module tu_shaper_level
     excess_is_armed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         e5_write && cir_wait && !pir_wait |-> cir_linked);
+
+    // Only the decisions in flight at a spend meet a node that waits, and they read it
+    // before its record reaches the short-wait list.
+    pir_visit_not_dropped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retry |-> op5.kind != OpExamPir);
+
+    // The short-wait list registers the ready flags of a new step in time for the next
+    // service op only when the step changes in phase 1.
+    now_changes_in_phase_one :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) now_i != $past(now_i) |-> phase_i);
   end
 `endif
 

@@ -44,18 +44,27 @@ module tu_shaper_returns
   typedef logic [ShaperTimeWidth-1:0] stamp_t;
   typedef logic [RecordWidth-1:0] record_t;
 
+  typedef struct packed {
+    logic    valid;
+    record_t record;
+    stamp_t  due;
+  } back_t;
+
   logic push_valid;
   record_t push_record;
   stamp_t push_due;
   logic push_short;
-  logic short_room;
+  logic arm_taken;
   logic move_valid;
   record_t move_record;
   stamp_t move_due;
+  logic move_taken;
   logic arm_holds_pir;
   logic arm_holds_cir;
   logic short_holds_pir;
   logic short_holds_cir;
+  logic back_holds_pir;
+  logic back_holds_cir;
   logic wheel_expire_pir;
   logic wheel_expire_cir;
 
@@ -81,12 +90,26 @@ module tu_shaper_returns
       .push_due_o     (push_due)
   );
 
-  // The arm takes the list first, and the wheel moves a record in when the list has
-  // room and the arm does not push.
-  always_comb begin
-    push_short = push_valid && short_room &&
-        $signed(push_due - now_i) < $signed(stamp_t'(ShortSteps));
-  end
+  assign push_short = push_valid && $signed(push_due - now_i) < $signed(stamp_t'(ShortSteps));
+
+  // GIVE-BACK REGISTER
+  // A record that the list gives up, or a move that finds no place in it, goes back to
+  // the wheel through the arm's push port in a cycle in which the arm sends nothing to
+  // the wheel.
+  back_t back_q;
+  logic arm_to_wheel;
+  logic back_send;
+  logic back_load;
+  record_t back_record;
+  stamp_t back_due;
+  logic back_match;
+
+  assign arm_to_wheel = push_valid && !(push_short && arm_taken);
+  assign back_send = back_q.valid && !arm_to_wheel;
+  assign back_match = back_q.valid && ((expire_pir_i && back_q.record == {1'b0, expire_node_i})
+      || (expire_cir_i && back_q.record == {1'b1, expire_node_i}));
+  assign back_holds_pir = back_match && !back_q.record[RecordWidth-1];
+  assign back_holds_cir = back_match && back_q.record[RecordWidth-1];
 
   tu_shaper_short #(
       .RecordWidth(RecordWidth),
@@ -95,10 +118,19 @@ module tu_shaper_returns
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .now_i        (now_i),
-      .push_valid_i (push_short || (move_valid && short_room)),
-      .push_record_i(push_short ? push_record : move_record),
-      .push_due_i   (push_short ? push_due : move_due),
-      .room_o       (short_room),
+      .arm_valid_i  (push_short),
+      .arm_record_i (push_record),
+      .arm_due_i    (push_due),
+      .arm_taken_o  (arm_taken),
+      .move_valid_i (move_valid),
+      .move_record_i(move_record),
+      .move_due_i   (move_due),
+      .move_taken_o (move_taken),
+      .back_empty_i (!back_q.valid),
+      .back_ready_i (!back_q.valid || back_send),
+      .back_valid_o (back_load),
+      .back_record_o(back_record),
+      .back_due_o   (back_due),
       .expire_pir_i (expire_pir_i),
       .expire_cir_i (expire_cir_i),
       .expire_node_i(expire_node_i),
@@ -111,11 +143,23 @@ module tu_shaper_returns
       .stall_i      (stall_i)
   );
 
-  // A linked record that the arm or the list holds is not on the wheel, whose word of
-  // it is then stale or was never written since reset, so the wheel gets no expiry
-  // for it.
-  assign wheel_expire_pir = expire_pir_i && !arm_holds_pir && !short_holds_pir;
-  assign wheel_expire_cir = expire_cir_i && !arm_holds_cir && !short_holds_cir;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_q <= '0;
+    end else if (back_load) begin
+      back_q <= '{valid: 1'b1, record: back_record, due: back_due};
+    end else if (back_send) begin
+      back_q.valid <= 1'b0;
+    end else if (back_match) begin
+      back_q.due <= expire_due_i;
+    end
+  end
+
+  // A linked record that the arm, the list or the give-back register holds is not on
+  // the wheel, whose word of it is then stale or was never written since reset, so
+  // the wheel gets no expiry for it.
+  assign wheel_expire_pir = expire_pir_i && !arm_holds_pir && !short_holds_pir && !back_holds_pir;
+  assign wheel_expire_cir = expire_cir_i && !arm_holds_cir && !short_holds_cir && !back_holds_cir;
 
   tu_shaper_wheel #(
       .Entries(Entries),
@@ -124,9 +168,9 @@ module tu_shaper_returns
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .now_i         (now_i),
-      .push_valid_i  (push_valid && !push_short),
-      .push_record_i (push_record),
-      .push_due_i    (push_due),
+      .push_valid_i  (arm_to_wheel || back_send),
+      .push_record_i (arm_to_wheel ? push_record : back_q.record),
+      .push_due_i    (arm_to_wheel ? push_due : back_match ? expire_due_i : back_q.due),
       .expire_valid_i(wheel_expire_pir || wheel_expire_cir),
       .expire_node_i (expire_node_i),
       .expire_pir_i  (wheel_expire_pir),
@@ -135,9 +179,16 @@ module tu_shaper_returns
       .move_valid_o  (move_valid),
       .move_record_o (move_record),
       .move_due_o    (move_due),
-      .move_ready_i  (!push_short && short_room),
+      .move_ready_i  (move_taken),
       .busy_o        (busy_o),
       .expiry_ready_o(expiry_ready_o)
   );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  give_back_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) back_load |-> !back_q.valid || back_send);
+`endif
 
 endmodule

@@ -36,6 +36,7 @@ module tb_shaper;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
+  localparam int CappedWaitSteps = 32768;  // a longer PIR wait can cost a visit that returns nothing
   // Return allowance W after a table write of a waiting node, and its addition for a
   // shaper entry of a shadow batch, counted from the end of the commit.
   localparam int RewriteSubscriberCycles = 24_600;
@@ -168,6 +169,7 @@ module tb_shaper;
   bit waiting[Nodes];  // PIR spent, no PirReturn yet
   bit excess[Nodes];  // CIR spent, no CirReturn yet
   longint pir_due[Nodes];  // first step of a positive PIR bucket while waiting
+  longint wait_start_step[Nodes];
   longint slack_cycles[Nodes];  // a table write can leave an older record on the wheel
   longint stale_until[Nodes];
   longint last_table_cycle[Nodes];
@@ -311,6 +313,12 @@ module tb_shaper;
     refusals = 0;
     return_cycle_log.delete();
     return_due_log.delete();
+    for (int level = 0; level < 2; level++) begin
+      pir_return_due_log[level].delete();
+      cir_return_cycle_log[level].delete();
+      cir_return_node_log[level].delete();
+    end
+    for (int n = 0; n < Waiters; n++) last_send_cycle[n] = -1_000_000;
   endfunction
 
   int trace_node = -1;
@@ -320,6 +328,7 @@ module tb_shaper;
       $display("trace %0d: wait at step %0d, waiting %0d", cycle, at_step, waiting[node]);
     if (waiting[node]) return;
     waiting[node] = 1'b1;
+    wait_start_step[node] = at_step;
     pir_due[node] = due_of(pir[node], stamp[node]);
     slack_cycles[node] = cycle < stale_until[node] ? rewrite_cycles(node) : 0;
     if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
@@ -387,12 +396,16 @@ module tb_shaper;
     return counted + 2 * (elapsed / 128 + 1);
   endfunction
 
-  // Returns of both levels due at or before a step and not yet made when it began.
+  // Returns of both levels due at or before a step and not yet made when it began, and
+  // once more each node of the same level whose PIR wait is long enough to be capped.
   function automatic longint returns_due_by(longint due_step, int self);
     longint count;
     count = 0;
     for (int n = 0; n < Waiters; n++) begin
       if (n == self) continue;
+      if (waiting[n] && (n < Subscribers) == (self < Subscribers) &&
+          pir_due[n] - wait_start_step[n] > CappedWaitSteps)
+        count++;
       if (waiting[n] && pir_due[n] <= due_step) count++;
       if (excess[n] && cir_due[n] <= due_step && !(waiting[n] && pir_due[n] <= due_step)) count++;
     end
@@ -413,6 +426,57 @@ module tb_shaper;
       void'(return_cycle_log.pop_front());
       void'(return_due_log.pop_front());
     end
+  endfunction
+
+  // A CIR return gives way to the PIR returns of its level. Its bound also counts those
+  // due after its due step and by the step of the return, and the other nodes of its
+  // level whose CIR bucket was spent at its due step.
+  longint pir_return_due_log[2][$];
+  longint cir_return_cycle_log[2][$];
+  int cir_return_node_log[2][$];
+  longint last_send_cycle[Waiters];
+
+  function automatic int level_of(int node);
+    return node < Subscribers ? 0 : 1;
+  endfunction
+
+  function automatic void log_level_return(int node, bit cir_kind, longint due_step);
+    int level;
+    level = level_of(node);
+    if (cir_kind) begin
+      cir_return_cycle_log[level].push_back(cycle);
+      cir_return_node_log[level].push_back(node);
+      if (cir_return_cycle_log[level].size() > 4096) begin
+        void'(cir_return_cycle_log[level].pop_front());
+        void'(cir_return_node_log[level].pop_front());
+      end
+    end else begin
+      pir_return_due_log[level].push_back(due_step);
+      if (pir_return_due_log[level].size() > 4096) void'(pir_return_due_log[level].pop_front());
+    end
+  endfunction
+
+  function automatic longint cir_return_bound(longint due_step, int self);
+    int level;
+    longint later_pir;
+    longint spent;
+    level = level_of(self);
+    later_pir = 0;
+    spent = 0;
+    foreach (pir_return_due_log[level][k]) begin
+      if (pir_return_due_log[level][k] > due_step && pir_return_due_log[level][k] <= step_of(cycle))
+        later_pir++;
+    end
+    for (int n = 0; n < Waiters; n++) begin
+      if (n == self || level_of(n) != level) continue;
+      if (waiting[n] && pir_due[n] > due_step && pir_due[n] <= step_of(cycle)) later_pir++;
+      if (excess[n]) spent++;
+    end
+    foreach (cir_return_cycle_log[level][k]) begin
+      if (cir_return_cycle_log[level][k] >= due_step * StepCycles && cir_return_node_log[level][k] != self)
+        spent++;
+    end
+    return return_bound(due_step, self) + 2 * (later_pir + spent);
   endfunction
 
   // EVENTS
@@ -460,6 +524,7 @@ module tb_shaper;
             if (lateness > max_short_lateness) max_short_lateness = lateness;
           end
           log_return(pir_due[node]);
+          log_level_return(node, 1'b0, pir_due[node]);
         end
         waiting[node] = 1'b0;
         last_return_cycle[node] = cycle;
@@ -470,14 +535,17 @@ module tb_shaper;
           error($sformatf("CirReturn for node %0d not in excess", node));
         end else begin
           lateness = cycle - cir_due[node] * StepCycles;
-          bound = return_bound(cir_due[node], node) +
+          bound = cir_return_bound(cir_due[node], node) +
               (last_table_cycle[node] + rewrite_cycles(node) > cycle ? rewrite_cycles(node) : 0);
           if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
-          if (!waiting[node] && lateness > bound) begin
+          // The bound holds for a node that sends nothing from its due step on.
+          if (!waiting[node] && last_send_cycle[node] < cir_due[node] * StepCycles - StepCycles
+              && lateness > bound) begin
             error($sformatf(
                   "CirReturn for node %0d late by %0d cycles, bound %0d", node, lateness, bound));
           end
           if (!waiting[node]) log_return(cir_due[node]);
+          log_level_return(node, 1'b1, cir_due[node]);
         end
         excess[node] = 1'b0;
         last_cir_return_cycle[node] = cycle;
@@ -543,6 +611,9 @@ module tb_shaper;
   longint table_limit;  // cycles a command may take before it counts as hung, 0 for no limit
   bit spend_expected;
   shaper_spend_t spend_model;
+  longint align_cir_due[Subscribers];  // next decision makes its CIR record due here
+  longint align_pir_due[Subscribers];
+  longint picks[Subscribers];
 
   function automatic int group_of(int subscriber);
     return subscriber % Groups;
@@ -629,6 +700,22 @@ module tb_shaper;
     spend_model.group_bound = bound_of(pir[group_node].value);
   endfunction
 
+  // The length whose charge leaves the bucket positive again exactly at the target
+  // step, for a decision checked at the given step.
+  function automatic int aligned_length(bucket_t bucket, longint from_step, longint at_step,
+                                        longint target);
+    longint value;
+    longint charge;
+    value  = value_at(bucket, from_step, at_step);
+    charge = ((target - 1 - at_step) * bucket.rate + value + Unit - 1) / Unit;
+    if (charge * Unit - value >= (target - at_step) * bucket.rate || charge - Overhead < 64 ||
+        charge - Overhead > 9216) begin
+      error($sformatf("no length makes a record due at step %0d from step %0d", target, at_step));
+      return 64;
+    end
+    return int'(charge) - Overhead;
+  endfunction
+
   // One step per falling edge: phase 0 commits and then checks, phase 1 squashes,
   // issues and advances the pipeline. stage3 holds the decision in S4, stage4 the
   // one in S5 and stage5 the one in S6.
@@ -653,6 +740,8 @@ module tb_shaper;
       commit.length = length_t'(stage5.length);
       spend_expected = 1'b0;
       if (commit_valid) begin
+        last_send_cycle[stage5.subscriber] = cycle;
+        last_send_cycle[Subscribers+stage5.group] = cycle;
         model_charge(stage5.subscriber, stage5.at_step, stage5.length + Overhead);
         model_charge(Subscribers + stage5.group, stage5.at_step, stage5.length + Overhead);
         model_charge(Subscribers + Groups + stage5.port, stage5.at_step, stage5.length + Overhead);
@@ -740,6 +829,16 @@ module tb_shaper;
           end else begin
             stage3.length = $urandom_range(length_max, length_min);
           end
+          if (align_cir_due[subscriber] >= 0) begin
+            stage3.length = aligned_length(cir[subscriber], stamp[subscriber], step_of(cycle + 3),
+                                           align_cir_due[subscriber]);
+            align_cir_due[subscriber] = -1;
+          end else if (align_pir_due[subscriber] >= 0) begin
+            stage3.length = aligned_length(pir[subscriber], stamp[subscriber], step_of(cycle + 3),
+                                           align_pir_due[subscriber]);
+            align_pir_due[subscriber] = -1;
+          end
+          picks[subscriber]++;
           decisions++;
         end
       end
@@ -866,7 +965,9 @@ module tb_shaper;
 
     // A waiting node is examined at once and is due at the write when its bucket is
     // positive. It, and any wait that begins within W cycles, may come back as late as
-    // W after the write.
+    // W after the write. A write of a spent node expires its records, and each visit
+    // can return nothing.
+    if (node < Waiters) table_commands += longint'(waiting[node]) + longint'(excess[node]);
     if (node < Waiters) stale_until[node] = answer_cycle + rewrite_cycles(node);
     last_table_cycle[node] = answer_cycle;
     if (node < Waiters && waiting[node]) begin
@@ -915,7 +1016,12 @@ module tb_shaper;
     stage3 = '{valid: 1'b0, default: 0};
     stage4 = stage3;
     stage5 = stage3;
-    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
+    for (int s = 0; s < Subscribers; s++) begin
+      eligible[s] = 1'b0;
+      align_cir_due[s] = -1;
+      align_pir_due[s] = -1;
+      picks[s] = 0;
+    end
     model_reset();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1593,6 +1699,46 @@ module tb_shaper;
            60, write_cycles, latest));
   endtask
 
+  // Twenty-four subscribers in the excess tier have their CIR records due at one step
+  // D, and each is charged again after its record was armed, so that all 24 visits at
+  // D find the bucket not positive. A subscriber whose PIR record is due at D + 1 must
+  // still come back within the bound, in which those visits are not returns.
+  task automatic case_not_positive_visits();
+    localparam int Stale = 24;
+    localparam int Probe = 24;
+    longint due;
+    start(64, SeedRandomTraffic);
+    for (int s = 0; s < Stale; s++) configure(s, rate_field(10.0e9), '0, 1500, 1500, TableOk);
+    configure(Probe, '0, rate_field(10.0e9), 1500, 1500, TableOk);
+    // past the allowance that a wait begun soon after a table write gets
+    repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+    due = (step_of(cycle) + 120) / 4 * 4;
+    length_choice = '{64};
+    for (int s = 0; s < Stale; s++) begin
+      align_cir_due[s] = due;
+      eligible[s] = 1'b1;
+    end
+    traffic_on = 1'b1;
+    for (int s = 0; s < Stale; s++) begin
+      while (picks[s] < 2 && cycle < 1_000_000) @(negedge clk);
+      eligible[s] = 1'b0;
+    end
+    align_pir_due[Probe] = due + 1;
+    eligible[Probe] = 1'b1;
+    while (!waiting[Probe] && cycle < 1_000_000) @(negedge clk);
+    traffic_on = 1'b0;
+    eligible[Probe] = 1'b0;
+    for (int s = 0; s < Stale; s++) begin
+      if (!excess[s] || cir_due[s] <= due) error($sformatf("subscriber %0d is not stale at step %0d", s, due));
+    end
+    if (pir_due[Probe] != due + 1) error($sformatf("probe due at step %0d, not %0d", pir_due[Probe], due + 1));
+    settle(200_000);
+    if (waiting[Probe]) error("the probe never came back");
+    finish("not_positive_visits", $sformatf(
+           "24 CIR visits at one step that return nothing, PIR return due one step later back after %0d cycles",
+           last_return_cycle[Probe] - (due + 1) * StepCycles));
+  endtask
+
   // Every subscriber waits, the node scheduler takes no event, so the event FIFO and
   // the short-wait list fill while the wheel's walk offers moves. A single write of a
   // waiting node queues an out-of-turn walk. Under the batch hold three more waiting
@@ -1694,6 +1840,7 @@ module tb_shaper;
       if (selected("rate_change")) case_rate_change();
       if (selected("timestamp_wrap")) case_timestamp_wrap();
       if (selected("rewrite_short_wait")) case_rewrite_short_wait();
+      if (selected("not_positive_visits")) case_not_positive_visits();
       if (selected("batch_crowded_walk")) case_batch_crowded_walk();
       if (passed + failed == 0) begin
         $display("shaper: no case named %s", only_case);

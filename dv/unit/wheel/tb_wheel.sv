@@ -67,7 +67,7 @@ module tb_wheel;
   logic short_push = 1'b0;
   logic [RecordWidth-1:0] short_push_record = '0;
   stamp_t short_push_due = '0;
-  logic short_room;
+  logic short_taken;
   logic short_pop_valid;
   logic [RecordWidth-1:0] short_pop_record;
   logic short_pop = 1'b0;
@@ -80,10 +80,19 @@ module tb_wheel;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .now_i        (short_now),
-      .push_valid_i (short_push),
-      .push_record_i(short_push_record),
-      .push_due_i   (short_push_due),
-      .room_o       (short_room),
+      .arm_valid_i  (short_push),
+      .arm_record_i (short_push_record),
+      .arm_due_i    (short_push_due),
+      .arm_taken_o  (short_taken),
+      .move_valid_i (1'b0),
+      .move_record_i('0),
+      .move_due_i   ('0),
+      .move_taken_o (),
+      .back_empty_i (1'b1),
+      .back_ready_i (1'b1),
+      .back_valid_o (),
+      .back_record_o(),
+      .back_due_o   (),
       .expire_pir_i (1'b0),
       .expire_cir_i (1'b0),
       .expire_node_i('0),
@@ -94,6 +103,44 @@ module tb_wheel;
       .pop_record_o (short_pop_record),
       .pop_i        (short_pop),
       .stall_i      (short_stall)
+  );
+
+  // The returns of one level (arm, list and wheel), driven on their own by the
+  // returns cases
+  stamp_t returns_now = '0;
+  logic returns_arm = 1'b0;
+  logic [RecordWidth-1:0] returns_arm_record = '0;
+  stamp_t returns_arm_due = '0;
+  logic returns_pop_valid;
+  logic [RecordWidth-1:0] returns_pop_record;
+  logic returns_pop = 1'b0;
+  logic returns_stall = 1'b0;  // no service slot in this cycle
+  logic returns_busy;
+
+  // The arm is told that each record is due at once, so its stamp is the due step.
+  tu_shaper_returns #(
+      .Entries(Entries),
+      .ShortEntries(ShortEntries)
+  ) u_returns (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .now_i          (returns_now),
+      .arm_valid_i    (returns_arm),
+      .arm_record_i   (returns_arm_record),
+      .arm_stamp_i    (returns_arm_due),
+      .arm_now_i      (1'b1),
+      .arm_step_i     ('0),
+      .arm_recip_i    ('0),
+      .arm_shortfall_i('0),
+      .expire_pir_i   (1'b0),
+      .expire_cir_i   (1'b0),
+      .expire_node_i  ('0),
+      .expire_due_i   ('0),
+      .pop_valid_o    (returns_pop_valid),
+      .pop_record_o   (returns_pop_record),
+      .pop_i          (returns_pop),
+      .stall_i        (returns_stall),
+      .busy_o         (returns_busy)
   );
 
   // MODEL
@@ -827,16 +874,17 @@ module tb_wheel;
     longint short_step;
     int unsigned taken;
     start_case();
-    short_step = 0;
-    short_now = '0;
+    short_step = FirstDue - 6;
+    short_now = wrapped(short_step);
     for (int unsigned e = 0; e < 30; e++) begin
       longint due = (e >= 10 && e < 20) ? FirstDue + 1 : FirstDue;
       short_push = 1'b1;
       short_push_record = RecordWidth'(e);
       short_push_due = wrapped(due);
       held_entries.push_back('{record: e, due: due});
+      #0.1;
+      if (!short_taken) fail("short-wait list full early");
       @(negedge clk);
-      if (!short_room && e < ShortEntries - 1) fail("short-wait list full early");
     end
     short_push = 1'b0;
     taken = 0;
@@ -879,6 +927,272 @@ module tb_wheel;
     finish_case("short_list_order");
   endtask
 
+  // RETURNS CASES
+  // The bench arms records with their due steps and takes a ready record in every
+  // odd cycle, as the level's service slots do, while the step count changes in even
+  // cycles. A record due at step d must be
+  // taken within 2 + 2 x k cycles of the first cycle of d, where k counts the records
+  // due no later than d that were taken in between.
+  typedef struct {
+    int unsigned record;
+    longint due;
+  } armed_t;
+
+  armed_t arm_queue[$];  // armed in order, one per cycle
+  longint returns_due[Records];
+  bit returns_waiting[Records];
+  longint taken_cycle[$];
+  longint taken_due[$];
+  int unsigned taken_record[$];
+  int unsigned returns_taken;
+  longint returns_worst;
+
+  longint returns_base;  // cycle count at the start of the case
+  bit returns_hold;  // no record is taken
+  bit returns_check_cir;  // CIR records are checked against the bound too
+  bit returns_pir_first;  // a PIR record counts only PIR records ahead of it
+
+  task automatic returns_start();
+    start_case();
+    returns_now = '0;
+    returns_base = cycle_count;
+    returns_hold = 1'b0;
+    returns_check_cir = 1'b1;
+    returns_pir_first = 1'b0;
+    arm_queue.delete();
+    taken_cycle.delete();
+    taken_due.delete();
+    taken_record.delete();
+    for (int r = 0; r < Records; r++) returns_waiting[r] = 1'b0;
+    returns_taken = 0;
+    returns_worst = -1_000_000;
+  endtask
+
+  task automatic returns_take(int unsigned record);
+    longint ready_cycle;
+    longint lateness;
+    int unsigned ahead;
+    if (!returns_waiting[record]) begin
+      fail($sformatf("record %0d taken that was not armed", record));
+      return;
+    end
+    returns_waiting[record] = 1'b0;
+    if (returns_due[record] > now_step) begin
+      fail($sformatf("record %0d due %0d taken at step %0d", record, returns_due[record], now_step));
+    end
+    ready_cycle = returns_base + returns_due[record] * StepCycles;
+    ahead = 0;
+    foreach (taken_cycle[k]) begin
+      if (taken_cycle[k] >= ready_cycle && taken_due[k] <= returns_due[record]
+          && !(returns_pir_first && record < Entries && taken_record[k] >= Entries))
+        ahead++;
+    end
+    lateness = cycle_count - ready_cycle;
+    if (lateness > returns_worst) returns_worst = lateness;
+    if ((record < Entries || returns_check_cir) && lateness > 2 + 2 * longint'(ahead)) begin
+      fail($sformatf("record %0d due %0d taken %0d cycles after its due step with %0d ahead", record,
+                     returns_due[record], lateness, ahead));
+    end
+    taken_cycle.push_back(cycle_count);
+    taken_due.push_back(returns_due[record]);
+    taken_record.push_back(record);
+    returns_taken++;
+  endtask
+
+  // One cycle: an arm push from the queue, and a take in every odd cycle.
+  task automatic returns_cycle();
+    returns_arm = 1'b0;
+    returns_pop = 1'b0;
+    if (arm_queue.size() != 0) begin
+      armed_t item = arm_queue.pop_front();
+      returns_arm = 1'b1;
+      returns_arm_record = RecordWidth'(item.record);
+      returns_arm_due = wrapped(item.due);
+      returns_due[item.record] = item.due;
+      returns_waiting[item.record] = 1'b1;
+      pushes++;
+    end
+    returns_stall = (cycle_count - returns_base) % 2 == 0 || returns_hold;
+    #1;
+    if (!returns_stall && returns_pop_valid) begin
+      returns_pop = 1'b1;
+      returns_take(int'(returns_pop_record));
+    end
+    @(posedge clk);
+    cycle_count++;
+    @(negedge clk);
+    if ((cycle_count - returns_base) % StepCycles == 0) now_step++;
+    returns_now = wrapped(now_step);
+  endtask
+
+  task automatic returns_run_until(longint step);
+    while (now_step < step) returns_cycle();
+  endtask
+
+  task automatic returns_drain();
+    longint limit = cycle_count + 20_000;
+    bit remaining = 1'b1;
+    while (remaining && cycle_count < limit) begin
+      returns_cycle();
+      remaining = arm_queue.size() != 0;
+      for (int r = 0; r < Records && !remaining; r++) remaining = returns_waiting[r];
+    end
+    for (int r = 0; r < Records; r++) begin
+      if (returns_waiting[r]) fail($sformatf("record %0d due %0d never taken", r, returns_due[r]));
+    end
+    moves = returns_taken;
+    worst_slot_lateness = returns_worst;
+    returns_pop = 1'b0;
+    returns_arm = 1'b0;
+    #0.3 rst_n = 1'b0;
+    returns_now = '0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Record X due at step D waits on the wheel while the arm fills the short-wait list
+  // with 32 records due at D + 1 to D + 3, before the scanner reaches X's slot. X must
+  // take the place of one of them and be taken at D.
+  task automatic test_full_list_ahead();
+    localparam longint Due = 400;
+    returns_start();
+    arm_queue.push_back('{record: 0, due: Due});
+    returns_run_until(Due - 6);
+    for (int unsigned r = 1; r <= ShortEntries; r++) begin
+      arm_queue.push_back('{record: r, due: Due + 1 + (r % 3)});
+    end
+    returns_run_until(Due + 8);
+    returns_drain();
+    finish_case("full_list_ahead");
+  endtask
+
+  // Twenty-eight records due at D - 1 fill most of the list from slot d - 1. In slot d,
+  // record X due at D is armed first and 28 records due at D + 3 after it, so the walk
+  // offers those 28 first and finds the list full. X must not wait behind them, and
+  // every record is checked against the bound.
+  task automatic test_walk_behind_held();
+    localparam longint Due = 400;
+    returns_start();
+    for (int unsigned r = 0; r < 28; r++) arm_queue.push_back('{record: r, due: Due - 1});
+    arm_queue.push_back('{record: 100, due: Due});
+    for (int unsigned r = 200; r < 228; r++) arm_queue.push_back('{record: r, due: Due + 3});
+    returns_run_until(Due + 8);
+    returns_drain();
+    finish_case("walk_behind_held");
+  endtask
+
+  // The arm fills the list with records due 7 steps ahead, and then pushes a record due
+  // one step ahead, which must take the place of one of them rather than go onto the
+  // wheel as a late push.
+  task automatic test_arm_into_full_list();
+    localparam longint Due = 400;
+    returns_start();
+    returns_run_until(Due - 7);
+    for (int unsigned r = 0; r < ShortEntries; r++) arm_queue.push_back('{record: r, due: Due});
+    while (arm_queue.size() != 0) returns_cycle();
+    repeat (4) returns_cycle();
+    arm_queue.push_back('{record: 100, due: now_step + 1});
+    returns_run_until(Due + 8);
+    returns_drain();
+    finish_case("arm_into_full_list");
+  endtask
+
+  // The list is full of ready CIR records that are not taken. A PIR record armed with a
+  // wait of one step must take the place of one of them and be taken at its due step
+  // ahead of them, and the CIR record given up must come back.
+  task automatic test_pir_over_cir();
+    localparam longint Due = 400;
+    returns_start();
+    returns_check_cir = 1'b0;
+    returns_pir_first = 1'b1;
+    returns_hold = 1'b1;
+    returns_run_until(Due - 7);
+    for (int unsigned r = 0; r < ShortEntries; r++) begin
+      arm_queue.push_back('{record: Entries + r, due: now_step + 1});
+    end
+    returns_run_until(Due);
+    arm_queue.push_back('{record: 100, due: now_step + 1});
+    repeat (6) returns_cycle();
+    returns_hold = 1'b0;
+    returns_run_until(Due + 8);
+    returns_drain();
+    finish_case("pir_over_cir");
+  endtask
+
+  // Eight records due at D wait on the wheel while the arm pushes a record due at D + 3
+  // in each of 40 cycles, starting as the scanner takes their slot. The arm pushes
+  // must not hold the moves, so the eight are taken at D.
+  task automatic test_arm_run_moves();
+    localparam longint Due = 400;
+    returns_start();
+    for (int unsigned r = 0; r < 8; r++) arm_queue.push_back('{record: r, due: Due});
+    returns_run_until(Due - SlotSteps);
+    while (cycle_count - returns_base < (Due - SlotSteps) * StepCycles - 6) returns_cycle();
+    for (int unsigned r = 100; r < 140; r++) arm_queue.push_back('{record: r, due: Due + 3});
+    returns_run_until(Due + 8);
+    returns_drain();
+    finish_case("arm_run_moves");
+  endtask
+
+  // The short-wait list alone. A ready record is not taken while the step count runs
+  // on by more than half its wrap, and must then still be offered. A record pushed
+  // with a due step that long ago must be ready at once, and one due a few steps
+  // ahead must not.
+  task automatic test_short_overdue();
+    localparam longint HalfWrap = longint'(1) << (ShaperTimeWidth - 1);
+    longint short_step;
+    start_case();
+    short_stall = 1'b0;
+    short_pop = 1'b0;
+    short_step = 20;
+    short_now = wrapped(short_step);
+    short_push = 1'b1;
+    short_push_record = RecordWidth'(5);
+    short_push_due = wrapped(22);
+    @(negedge clk);
+    short_push = 1'b0;
+    short_step = 23;
+    short_now = wrapped(short_step);
+    repeat (4) @(negedge clk);
+    if (!short_pop_valid) fail("a record due at step 22 is not ready at step 23");
+    short_step += HalfWrap + 1_000;
+    short_now = wrapped(short_step);
+    repeat (4) @(negedge clk);
+    if (!short_pop_valid || short_pop_record != RecordWidth'(5)) begin
+      fail("a record ready for more than half the wrap of the step count is no longer offered");
+    end
+    short_pop = short_pop_valid;
+    @(negedge clk);
+    short_pop = 1'b0;
+
+    short_push = 1'b1;
+    short_push_record = RecordWidth'(6);
+    short_push_due = wrapped(short_step - HalfWrap - 500);
+    @(negedge clk);
+    short_push_record = RecordWidth'(7);
+    short_push_due = wrapped(short_step + 3);
+    @(negedge clk);
+    short_push = 1'b0;
+    #0.1;
+    if (!short_pop_valid || short_pop_record != RecordWidth'(6)) begin
+      fail("a record pushed with a due step more than half a wrap ago is not ready");
+    end
+    short_pop = short_pop_valid;
+    @(negedge clk);
+    short_pop = 1'b0;
+    #0.1;
+    if (short_pop_valid) fail("a record due three steps ahead is offered");
+    short_step += 3;
+    short_now = wrapped(short_step);
+    @(negedge clk);
+    #0.1;
+    if (!short_pop_valid || short_pop_record != RecordWidth'(7)) fail("a record due now is not offered");
+    short_pop = short_pop_valid;
+    @(negedge clk);
+    short_pop = 1'b0;
+    finish_case("short_overdue");
+  endtask
+
   initial begin
     int unsigned seed;
     seed = DefaultSeed;
@@ -901,6 +1215,12 @@ module tb_wheel;
     if (selected("arm_runs")) test_arm_runs();
     if (selected("random")) test_random();
     if (selected("short_list_order")) test_short_list_order();
+    if (selected("full_list_ahead")) test_full_list_ahead();
+    if (selected("arm_run_moves")) test_arm_run_moves();
+    if (selected("walk_behind_held")) test_walk_behind_held();
+    if (selected("arm_into_full_list")) test_arm_into_full_list();
+    if (selected("pir_over_cir")) test_pir_over_cir();
+    if (selected("short_overdue")) test_short_overdue();
     if (selected("crowded_rewrite")) test_crowded_rewrite();
     if (selected("long_stall")) test_long_stall();
     if (selected("batch_expiry")) test_batch_expiry();

@@ -2,7 +2,7 @@ BUILD ?= build
 JOBS ?= 4
 
 WHEEL_DIR := $(BUILD)/wheel
-WHEEL_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cells.f) $(filter rtl/tu_shaper_wheel% rtl/tu_shaper_short%,$(shell cat rtl/shaper.f)) \
+WHEEL_SOURCES := rtl/tu_pkg.sv $(shell cat rtl/cells.f) $(filter rtl/tu_shaper_wheel% rtl/tu_shaper_short% rtl/tu_shaper_arm% rtl/tu_shaper_returns%,$(shell cat rtl/shaper.f)) \
   dv/unit/wheel/tb_wheel.sv
 
 .PHONY: test-wheel
