@@ -532,10 +532,11 @@ Tiers and returns
   positive. A node in the excess tier is due back in the committed tier at
   the first step at which its CIR bucket is positive, and returns then with
   a ``ShaperCirReturn`` when its PIR bucket is positive, or together with its
-  PIR return. A waiting node is returned only when it is due or by a table
-  command. Ports have no returns. A port's state is re-examined at least once
-  every 32 cycles while no decision passes through it, and at every decision
-  that does.
+  PIR return. A node waiting for PIR is returned only when it is due, and
+  a table write can make it due at once (Rate and burst changes). Ports
+  have no returns. A port's state is re-examined at least once every 32
+  cycles while no decision passes through it, and at every decision that
+  does.
 
 Return lateness
   A PIR return is late by at most 24 + 2 × n cycles after the start of its
@@ -588,7 +589,8 @@ Rate and burst changes
   step on. A backlogged node keeps sending under the new rate with no gap. A
   node waiting for PIR is examined with the new rate at the write. If its PIR
   bucket is then positive, the step of the write becomes its due step.
-  Otherwise it stays waiting and is due at its new due step. A node that was
+  Otherwise it is due at its new due step. In both cases it stays waiting,
+  and bit 120 of table 11 reads 1, until its return. A node that was
   waiting when it was written, and any wait of it that begins within W
   cycles after the write, returns no later than the bound above allows, or
   no later than W + 24 + 2 × n cycles after the ``TABLE_CMD`` write,

@@ -1503,22 +1503,37 @@ Pipeline
   adds the second.
 
 Kills and forwarding
-  A refresh or wheel visit is dropped when a decision reads its node while
-  the service op is in E1 to E5, or when a decision writes its node while
-  the service op is in E0 to E4. A service op in E5 that meets a decision
-  read of its node does not write. The decision's own write carries the same
-  refill, so nothing is lost, and a dropped wheel visit is armed again at
-  the current step in the short-wait list. Table ops are never dropped,
-  because decisions through a node under a table command are held (below).
   An op takes the youngest write to its node made after its read from a
   four-entry history in E4, or else the RAM entry with its full refill. The
   forwarded write is at most one step old, so its refill is zero or one step
-  (``Ms << Es``), a shift with no multiply.
+  (``Ms << Es``), a shift with no multiply. The history holds the writes of
+  the four cycles before E4, so an op misses only a write made in the cycle
+  of its own E4. Decisions write in phase 0 and service ops in phase 1, so
+  two cases remain, and in both the refresh or wheel visit is dropped:
+
+  - a decision writes the node while the service op is in E4,
+  - a decision that reads the node while the service op is in E1 reaches
+    the check of this level, which is known from E4 of the decision, in the
+    cycle of the service op's E5.
+
+  A decision that never reaches the check, such as a pick that the node
+  scheduler drops at S4 as stale, writes nothing and drops nothing. A
+  decision that reads the node while the service op is in E3 or E5 takes
+  the service op's write from the history, and so does a service op whose
+  node a decision writes while it is in E0 or E2. A dropped op does not
+  write. The decision's own write
+  carries the same refill, so nothing is lost, and a dropped wheel visit is
+  armed again at the current step in the short-wait list. Table ops are
+  never dropped, because decisions through a node under a table command are
+  held (below).
 
 Exact check
-  With these kills, the only writes that a decision D (read in cycle c) can
-  miss are those of the two decisions ahead of it. D−2 writes in c + 1 and
-  D−1 in c + 3. The check of D is computed in E1 and E2 and registered, so
+  A refresh or visit writes the bucket value that the refill of its entry
+  already gives, because the refill is linear in the steps and the cap and
+  floor commute with it (Refill). A table command holds decisions through
+  its node. The only writes that change the value that a decision D (read
+  in cycle c) checks are therefore those of the two decisions ahead of it.
+  D−2 writes in c + 1 and D−1 in c + 3. The check of D is computed in E1 and E2 and registered, so
   ``ok_o`` is a flop in phase 0 of S5.
 
   - When D−2 wrote the node (passed or refused), E2 takes its write v2 from
@@ -1582,15 +1597,19 @@ Decision writes
   node has a linked record (``wait_is_armed``).
 
 Returns
-  Every return comes from a visit of a record, or from a table command. A
+  Every PIR return comes from a visit of a PIR record. A
   visit of a PIR record that finds the PIR bucket positive clears the wait
   and raises ``ShaperPirReturn``. When the CIR bucket is positive too and
   the node is in excess, ``ShaperCirReturn`` goes first in the same entry, so
   the node is listed straight in the committed tier. A visit of a CIR
   record that finds the CIR bucket positive while PIR is not waiting raises
-  ``ShaperCirReturn``. A visit that finds its bucket not positive arms the
-  record again. A refresh never returns a node. Each event carries the PIR
-  bucket after the write as ``bound``, clipped like ``spend_o``.
+  ``ShaperCirReturn``, and so does a table command in that case. A visit
+  that finds its bucket not positive arms the record again. A refresh never
+  returns a node. A table command never ends a PIR wait. It expires the
+  linked record instead, and the visit of that record returns the node, so
+  a PIR record is linked exactly while its node waits for PIR and no node
+  that is sent again has a PIR record left behind. Each event carries the
+  PIR bucket after the write as ``bound``, clipped like ``spend_o``.
 
 Wait
   ``tu_shaper_arm`` computes the wait of a record from the bucket b < 0 of
@@ -1951,22 +1970,28 @@ Return lateness
   ready before it turned ready. Each of them is visited once ahead of it,
   because a record that is armed again or retried turns ready after it.
   They are returns due no later than its own due step, which n counts,
-  records whose visit a decision dropped, which are such returns as well,
   and records that return nothing. A PIR visit returns nothing only after a
   capped wait or a table write. A wait is capped only when it is longer
   than 32,768 steps, so n also counts, once, each node of the level whose
   PIR wait is longer than that, and a table write of a waiting node adds
-  2 cycles for each record it expires. A PIR visit is dropped only for a
-  decision through a node that waits, which only the decisions in flight at
-  its spend are. They read the node before its record can reach the list,
-  and ``pir_visit_not_dropped`` asserts that no PIR visit is dropped.
+  2 cycles for each record it expires. A PIR visit is dropped only by a
+  decision that writes its node (Kills and forwarding). A PIR record is
+  linked only while its node waits, and the only decisions through a
+  waiting node that reach the check are those in flight at its spend (D + 1
+  to D + 3 for a spend in the E5 of D, or those behind a refusal, which the
+  squash kills before the check). They write the node at the latest six
+  cycles after the spend, and the visit issues at the earliest in the phase
+  0 six cycles after it, so its E4 comes after the last of those writes and
+  its E1 after their reads. Picks of stale entries of a waiting node still
+  read it, but they never reach the check. ``pir_visit_not_dropped``
+  asserts that no PIR visit is dropped.
 
   A CIR record is visited only in a slot in which no PIR record of its
   level is ready, and then behind the CIR records that turned ready before
   it. Those belong to other nodes of the level whose CIR bucket is spent,
   listed or waiting for PIR, at most one record each. Its return therefore
   also waits for the PIR returns of its level due after its own due step
-  and before its visit. A CIR visit that a decision through its node meets
+  and before its visit. A CIR visit that a decision writing its node meets
   is dropped, and the record is armed again at once as the youngest, so a
   node that keeps being sent in the excess tier can stay there until a
   visit falls between two of its decisions (known issues).
@@ -2031,9 +2056,9 @@ Event FIFO occupancy
   refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
   or a table command issues only while the FIFO holds at most 24 entries
   (eight free). A table command issues whatever the FIFO holds, but it may
-  return its node only when it issues with those eight entries free.
-  Otherwise it leaves the node waiting with its records expired, and the
-  visit of a record returns it once the FIFO has room. An entry is counted
+  raise a CIR return only when it issues with those eight entries free.
+  Otherwise it leaves the node in excess with its record expired, and the
+  visit of the record returns it once the FIFO has room. An entry is counted
   seven cycles after its op issues (E5, the registered push, the FIFO
   write), and service ops issue in phase 0 only, so at most three earlier
   entries are still uncounted when one issues. The FIFO therefore never
@@ -2063,12 +2088,13 @@ Table commands
   writes nothing. After eight cycles every older decision has written, and
   the command goes in as the service op of the next phase 0, which settles
   both buckets at the old rate up to its op time, caps them at the new
-  bursts and writes the new configuration. A waiting node whose PIR bucket
-  is then positive returns at once when the event FIFO has room (above). A
-  linked record cannot leave its slot list, so the command expires it
-  instead (above), and its visit returns the node or arms it again with the
-  new rate. The hold ends with the write. A read is the same op with the
-  configuration unchanged and no expiry.
+  bursts and writes the new configuration. A node waiting for PIR stays
+  waiting. A linked record cannot leave its slot list, so the command
+  expires it (above), and its visit returns the node or arms it again with
+  the new rate. A node in excess that is not waiting for PIR and whose CIR
+  bucket is then positive returns to the committed tier at once when the
+  event FIFO has room. The hold ends with the write. A read is the same op
+  with the configuration unchanged and no expiry.
 
   Outside a shadow batch the command also waits until the wheel has started
   the walks of the previous expiry (``busy_o``). While ``batch_hold`` is
