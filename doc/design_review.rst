@@ -637,10 +637,11 @@ the hashed wheel alone.
        that return nothing no longer delay PIR returns. A PIR visit returns
        nothing only after a capped wait or a table write, which the
        interface now counts, and a PIR visit is never dropped
-       (``pir_visit_not_dropped``). CIR returns have their own bound.
-     - ``test-shaper`` case ``not_positive_visits``, 24 stale CIR records
+       (``pir_visit_not_dropped``, which needed the changes of V1 and V2).
+       CIR returns have their own bound.
+     - ``test-shaper`` cases ``not_positive_visits``, 24 stale CIR records
        at D and a PIR return due at D + 1, 47 cycles against 26 before the
-       change and 5 after
+       change and 5 after, ``stale_reads`` and ``cir_pir_same_step``
    * - H4
      - A shadow batch whose first shaper entry rewrites a node on the wheel
        holds its next shaper entry until the scanner's current walk ends and
@@ -809,6 +810,102 @@ the behavior, before the RTL was written.
      - ``test-wheel`` case ``pir_over_cir``, in which the CIR record given
        up comes back to a list that holds the PIR record, and
        ``arm_into_full_list``
+
+Visit drops and table returns
+-----------------------------
+
+With the short-wait list change merged, ``pir_visit_not_dropped`` failed in
+13 top-level tests. We traced two of them to the cycle (V1 below), changed
+the kill rule and the returns of table commands in the microarchitecture
+and interface notes, and gave the text to a reviewer who had no part in it
+before the RTL. Rows V2 to V6 are that review, and the text was fixed for
+each before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A visit was dropped by any decision read of its node in its E1 to E5
+       and any decision write in its E0 to E4. Picks of a stale list entry
+       of a waiting node read it at S3 and are dropped at S4, and one such
+       read in the visit's E5 dropped the PIR visit of subscriber 77 in
+       ``shape_excess_committed`` (cycle 43,271, 68 cycles after its spend).
+       A table command that returned a waiting node also left its PIR record
+       linked. Decisions through the returned node then dropped that
+       record's visit over and over (subscriber 32 in ``reset_on_wheel``
+       after it was written open, cycle 274,646), each retry a PIR service
+       slot that no term of the bound counts.
+     - high
+     - A visit is dropped only in the two cases that E4 forwarding cannot
+       see: a decision write in its E4, and a decision read in its E1 that
+       reaches S5 as a ``DecSend``. A table command ends no wait and
+       expires the records instead, so a PIR record is linked exactly while
+       its node waits (``pir_record_only_while_waiting``).
+     - ``test-shaper`` cases ``stale_reads`` and ``rewrite_then_send``,
+       which fire ``pir_visit_not_dropped`` on the RTL before the change,
+       and the top-level tests ``reset_on_wheel``,
+       ``shape_excess_committed``, ``shape_spent_writes``,
+       ``shape_rate_change`` and ``batch_group_returns`` with the assertion
+   * - V2
+     - A node whose CIR and PIR records fall due at one step was returned
+       to the committed tier by its PIR visit, and a table command could do
+       the same, while its CIR record stayed linked. The visit of that
+       record found nothing to return and took a CIR service slot that the
+       CIR bound does not count, and for a node sent in every other slot it
+       was dropped and retried without end.
+     - medium
+     - A PIR visit makes the CIR return only when no CIR record is linked,
+       and leaves a linked one to its own visit. A table command returns
+       nothing. A CIR record is armed only when none is linked, and
+       ``cir_record_only_in_excess`` asserts that it is linked only while
+       its node is in excess.
+     - ``test-shaper`` case ``cir_pir_same_step``, 24 nodes due for both
+       buckets at one step and an idle node in excess due one step later,
+       which fires ``cir_record_only_in_excess`` on the RTL before the
+       change
+   * - V3
+     - A table write of a node whose record sat in the give-back register
+       read as sending the expiry to the wheel, which does not hold the
+       record (design review H7).
+     - medium
+     - The register already matches the expiry like the arm and the list,
+       takes the command's step and keeps it from the wheel. The Expiry
+       text now says so.
+     - ``expiry_of_record_on_wheel`` in every ``test-shaper`` case. No case
+       writes a node while its record is in the give-back register
+   * - V4
+     - "Reaches the check" named no input, so pops, empty decisions or held
+       decisions could be built to drop visits, which brings back the drop
+       of V1.
+     - low
+     - The text names ``check_valid_i`` (a ``DecSend`` at S5). Pops, empty
+       decisions and stale picks never drop a service op. Held decisions
+       and decisions squashed for another node do, because the kill is
+       taken from flops.
+     - ``test-shaper`` case ``stale_reads``
+   * - V5
+     - A PIR written open on a waiting node left the node waiting for an
+       open bucket for up to W, which the interface's Open setting did not
+       allow.
+     - low
+     - Open setting states that such a node stays waiting, or in the
+       excess tier, until its return, within the bound of Rate and burst
+       changes.
+     - ``test-shaper`` case ``rewrite_then_send``, which writes waiting
+       nodes open, and ``reset_on_wheel`` at the top
+   * - V6
+     - The known issue said that a CIR visit is retried without end for a
+       node sent in nearly every slot. One decision in every two
+       consecutive slots is enough.
+     - low
+     - The known issue gives that condition.
+     - none, as for L3
 
 Map writes of waiting nodes and the insertion channel share
 -----------------------------------------------------------
@@ -1037,10 +1134,9 @@ each case below before the RTL was written.
        wheel during a long stall kept its old due step, and its compares
        wrapped after the overdue bit cleared.
      - medium
-     - The list change that gives records back is not in this release. A
-       record given back must carry the current step as its due step, and
-       ``push_due_in_range`` asserts that every push to the wheel
-       is due within 2^16 steps of the current step.
+     - A record that the list gives back after its due step carries the
+       current step as its due step, and ``push_due_in_range`` asserts that
+       every push to the wheel is due within 2^16 steps of the current step.
      - the wheel's assertion in every ``test-wheel`` and ``test-shaper``
        case. No case gives a record back during a stall
    * - S6
@@ -1048,6 +1144,8 @@ each case below before the RTL was written.
        which lands with the list's change. Without it, entries held through a
        stall of 2^19 steps read as due in the future.
      - low
-     - The text says that the list's rule lands with its change. Both are
-       needed for H6.
-     - ``test-wheel`` case ``long_stall`` covers the wheel side only
+     - Both rules are in the design. The list keeps an entry ready once it
+       has been ready and reads a due step more than 8 steps ahead as
+       passed.
+     - ``test-wheel`` cases ``long_stall`` (the wheel) and ``short_overdue``
+       (the list)

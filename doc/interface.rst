@@ -590,7 +590,9 @@ Rate and burst changes
   node waiting for PIR is examined with the new rate at the write. If its PIR
   bucket is then positive, the step of the write becomes its due step.
   Otherwise it is due at its new due step. In both cases it stays waiting,
-  and bit 120 of table 11 reads 1, until its return. A node that was
+  and bit 120 of table 11 reads 1, until its return. A node in the excess
+  tier is likewise due back in the committed tier at the write when its CIR
+  bucket is then positive, and bit 121 reads 1 until that return. A node that was
   waiting when it was written, and any wait of it that begins within W
   cycles after the write, returns no later than the bound above allows, or
   no later than W + 24 + 2 × n cycles after the ``TABLE_CMD`` write,
@@ -628,7 +630,9 @@ Rate format
 Open setting
   An open bucket is never shaped. It holds its burst, is not charged, is
   never spent and its node never waits for it. An open CIR keeps the node in
-  the committed tier and an open PIR never holds it back. Every entry is open
+  the committed tier and an open PIR never holds it back. A node that waits
+  for PIR, or is in the excess tier, when that bucket is written open stays
+  so until its return, as Rate and burst changes states. Every entry is open
   after reset, and the reset entry read back and written again keeps the node
   open.
 

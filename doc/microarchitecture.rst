@@ -1513,14 +1513,17 @@ Kills and forwarding
 
   - a decision writes the node while the service op is in E4,
   - a decision that reads the node while the service op is in E1 reaches
-    the check of this level, which is known from E4 of the decision, in the
-    cycle of the service op's E5.
+    S5 as a ``DecSend`` (``check_valid_i`` in its E3), which is known from
+    a flop in the cycle of the service op's E5.
 
-  A decision that never reaches the check, such as a pick that the node
-  scheduler drops at S4 as stale, writes nothing and drops nothing. A
-  decision that reads the node while the service op is in E3 or E5 takes
-  the service op's write from the history, and so does a service op whose
-  node a decision writes while it is in E0 or E2. A dropped op does not
+  Pops, empty decisions and picks that the node scheduler drops at S4 as
+  stale never reach S5 as a ``DecSend``. They write nothing and drop
+  nothing. A decision held by a table command, or squashed at S5 for
+  another node, reaches S5 and writes nothing, but it drops the service op
+  all the same, because the kill is taken from flops and not from
+  ``s5_squash_i``. A decision that reads the node while the service op is
+  in E3 or E5 takes the service op's write from the history, and so does a
+  service op whose node a decision writes while it is in E0 or E2. A dropped op does not
   write. The decision's own write
   carries the same refill, so nothing is lost, and a dropped wheel visit is
   armed again at the current step in the short-wait list. Table ops are
@@ -1586,30 +1589,34 @@ Decision writes
   on, whatever happens to PIR, which matches the node scheduler's list apply.
   When its PIR bucket is no longer positive, the node waits for PIR and a
   PIR record is armed, unless one is linked. Otherwise, when it has just
-  moved to excess, a CIR record is armed. Each op arms at most one record, so
-  a node that spends both buckets gets its CIR record when its PIR returns
-  with CIR still not positive. A decision refused by this level writes its
+  moved to excess, a CIR record is armed, again unless one is linked. Each
+  op arms at most one record, so a node that spends both buckets gets its
+  CIR record when its PIR returns with CIR still not positive. A decision refused by this level writes its
   refill with no charge, and the node waits for PIR with a PIR record, which
   the node scheduler matches by parking the node at the squash. Decisions
   raise no events. Assertions check that a node that starts to wait, or that
-  a visit or table write leaves waiting, has a PIR bucket that is not
-  positive (``wait_starts_spent``, ``visit_keeps_spent``), and that a waiting
-  node has a linked record (``wait_is_armed``).
+  a visit leaves waiting, has a PIR bucket that is not positive
+  (``wait_starts_spent``, ``visit_keeps_spent``), and that a waiting node has
+  a linked record (``wait_is_armed``).
 
 Returns
-  Every PIR return comes from a visit of a PIR record. A
-  visit of a PIR record that finds the PIR bucket positive clears the wait
-  and raises ``ShaperPirReturn``. When the CIR bucket is positive too and
-  the node is in excess, ``ShaperCirReturn`` goes first in the same entry, so
-  the node is listed straight in the committed tier. A visit of a CIR
-  record that finds the CIR bucket positive while PIR is not waiting raises
-  ``ShaperCirReturn``, and so does a table command in that case. A visit
-  that finds its bucket not positive arms the record again. A refresh never
-  returns a node. A table command never ends a PIR wait. It expires the
-  linked record instead, and the visit of that record returns the node, so
-  a PIR record is linked exactly while its node waits for PIR and no node
-  that is sent again has a PIR record left behind. Each event carries the
-  PIR bucket after the write as ``bound``, clipped like ``spend_o``.
+  Every return comes from the visit of a record. A visit of a PIR record
+  that finds the PIR bucket positive clears the wait and raises
+  ``ShaperPirReturn``. When the node is in excess with its CIR bucket
+  positive too and no CIR record linked (it spent both buckets at once),
+  ``ShaperCirReturn`` goes first in the same entry, so the node is listed
+  straight in the committed tier. A linked CIR record is left to its own
+  visit, which is due by then. A visit of a CIR record that finds the CIR
+  bucket positive while the node is in excess and not waiting for PIR
+  raises ``ShaperCirReturn``. A visit that finds its
+  bucket not positive arms the record again. A refresh never returns a
+  node, and neither does a table command, which expires the linked records
+  instead (Expiry). A record is therefore the only way back for its bucket,
+  and it is linked exactly while its node waits for PIR or is in excess
+  (``pir_record_only_while_waiting``, ``cir_record_only_in_excess``). No
+  visit finds a node that another op has already returned, and no node that
+  is sent again has a PIR record left behind. Each event carries the PIR
+  bucket after the write as ``bound``, clipped like ``spend_o``.
 
 Wait
   ``tu_shaper_arm`` computes the wait of a record from the bucket b < 0 of
@@ -1826,15 +1833,13 @@ Overdue scanner
   slots past that push, and the first marked push comes 2^16 slots into a
   stall. The wheel relies on every push carrying a due step no more than
   2^16 steps before or after the current step, which ``push_due_in_range``
-  asserts, so a record given back to the wheel after its due step must
-  carry the current step. The scheme is exact while the scanner is less
-  than 2^18 slots
-  (2^20 steps, 8,388,608 cycles) behind. The lag cannot be read beyond
-  that, so after a longer stall the scanner stops catching up a whole wrap
-  early, and a record placed before the stall can return up to 2^16 + 2^14
-  slots (2,621,440 cycles) late (known issues). The short-wait list has no
-  overdue rule yet, so its entries still wrap after a stall of 2^19 steps
-  (known issues).
+  asserts, so a record that the short-wait list gives back after its due
+  step carries the current step. The scheme is exact while the scanner is
+  less than 2^18 slots (2^20 steps, 8,388,608 cycles) behind. The lag
+  cannot be read beyond that, so after a longer stall the scanner stops
+  catching up a whole wrap early, and a record placed before the stall can
+  return up to 2^16 + 2^14 slots (2,621,440 cycles) late (known issues).
+  The short-wait list has its own overdue rule (Short-wait list).
 
   After a stall the scanner catches up at one cycle for an empty slot and
   three for a detach, apart from the moves and far walks that the lag bound
@@ -1846,8 +1851,10 @@ Overdue scanner
 
 Expiry
   A table write of a waiting node makes each linked record of the node due
-  at the command's step. A read expires nothing. The arm and the short-wait
-  list apply the expiry to the records they hold and report the match. A
+  at the command's step. A read expires nothing. The arm, the short-wait
+  list and the give-back register of ``tu_shaper_returns`` apply the
+  expiry to the records they hold and report the match. A record that the
+  list gives back in the cycle of the expiry goes with the command's step. A
   record that a visit took from the list after the table op issued is in
   neither, and that visit reads the table op's write, so its expiry is
   dropped. The wheel is sent the expiry only for a record that is in none
@@ -1857,9 +1864,10 @@ Expiry
   record the wheel is sent is on it. The wheel keeps one expiry (a node and
   its two record flags). Outside a shadow batch the level issues no table
   command while the wheel reports it busy (``busy_o``), which leaves
-  refreshes and short-list entries free to issue. In the cycle the expiry arrives, every copy of its records in the
-  wheel's registers and push stages takes the new due step, and so does the
-  scanner's current word while the expiry waits. A record found that way is
+  refreshes and short-list entries free to issue. In the cycle the expiry
+  arrives, every copy of its records in the wheel's registers and push
+  stages takes the new due step, and so does the scanner's current word
+  while the expiry waits. A record found that way is
   done, because its copy is either moved or written back by its own push.
 
   A record not found waits for the write port. The read stage then takes no
@@ -2052,13 +2060,10 @@ Events
   about 0.71 events per slot.
 
 Event FIFO occupancy
-  Only visits and table commands push entries, one per op. Decisions and
-  refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
-  or a table command issues only while the FIFO holds at most 24 entries
-  (eight free). A table command issues whatever the FIFO holds, but it may
-  raise a CIR return only when it issues with those eight entries free.
-  Otherwise it leaves the node in excess with its record expired, and the
-  visit of the record returns it once the FIFO has room. An entry is counted
+  Only visits push entries, one per op. Decisions, table commands and
+  refreshes raise none, which ``only_visits_raise_events`` asserts. A visit
+  issues only while the FIFO holds at most 24 entries (eight free), and a
+  table command issues whatever the FIFO holds. An entry is counted
   seven cycles after its op issues (E5, the registered push, the FIFO
   write), and service ops issue in phase 0 only, so at most three earlier
   entries are still uncounted when one issues. The FIFO therefore never
@@ -2088,13 +2093,11 @@ Table commands
   writes nothing. After eight cycles every older decision has written, and
   the command goes in as the service op of the next phase 0, which settles
   both buckets at the old rate up to its op time, caps them at the new
-  bursts and writes the new configuration. A node waiting for PIR stays
-  waiting. A linked record cannot leave its slot list, so the command
-  expires it (above), and its visit returns the node or arms it again with
-  the new rate. A node in excess that is not waiting for PIR and whose CIR
-  bucket is then positive returns to the committed tier at once when the
-  event FIFO has room. The hold ends with the write. A read is the same op
-  with the configuration unchanged and no expiry.
+  bursts and writes the new configuration. A node waiting for PIR or in
+  excess stays so. A linked record cannot leave its slot list, so the
+  command expires it (above), and its visit returns the node or arms it
+  again with the new rate. The hold ends with the write. A read is the same
+  op with the configuration unchanged and no expiry.
 
   Outside a shadow batch the command also waits until the wheel has started
   the walks of the previous expiry (``busy_o``). While ``batch_hold`` is
