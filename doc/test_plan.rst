@@ -1338,6 +1338,33 @@ at the step of every check. The bench checks, in every case:
        then a subscriber at 10 Gb/s PIR charged so that it is due at D + 1
      - the PIR return due at D + 1 within the bound, in which the 24 visits
        are not returns
+   * - ``stale_reads``
+     - a subscriber at 10 Gb/s PIR with a 1,500 B PBS spent 16 times, by
+       64 B packets (short waits) and 9,216 B packets (waits on the wheel)
+       in turn, and read at S3 in every slot from its spend to its return by
+       picks that the bench drops before S5
+     - every return within the bound, and ``pir_visit_not_dropped``
+   * - ``rewrite_then_send``
+     - a subscriber at 1 Gb/s PIR spent by 64 B or 9,216 B packets and
+       written open 0 to 112 cycles after its spend, then sent in every other
+       slot beside a 10 Gb/s subscriber that spends and waits, 8 times
+     - the written node back within W, the other node within the bound, and
+       ``pir_visit_not_dropped`` and ``pir_record_only_while_waiting``
+   * - ``cir_pir_same_step``
+     - 24 subscribers with a 2 Gb/s CIR and a 1,500 B CBS, a 1 Gb/s PIR and
+       a 3,000 B PBS, each charged 2,500 B and then 2,000 B six steps later,
+       so that both buckets turn positive at one step, and an idle
+       subscriber in excess with its CIR record due one step after the last
+       of them
+     - every return within its bound, with a CIR return made in the entry
+       of a PIR return counted in n, and ``cir_record_only_in_excess``
+   * - ``cir_rewrite_open``
+     - a subscriber with a 1 Gb/s CIR (or PIR) and a 1,500 B burst spent by
+       a 9,216 B packet, so that its record waits on the wheel, then written
+       with both rates open 100 to 359 cycles later, 8 times
+     - the node back within W of the write and
+       ``cir_record_only_in_excess``, which fails on the RTL before the
+       change
    * - ``batch_crowded_walk``
      - 64 subscribers at PIR 1 Gb/s with a 1,500 B PBS, each spent by a
        9,216 B packet, while the bench takes no event, so the event FIFO

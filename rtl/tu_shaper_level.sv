@@ -125,13 +125,12 @@ module tu_shaper_level
     op_kind_e kind;
     node_t    node;
     stamp_t   now;
-    logic     killed;      // a decision met the node in flight, so the op writes nothing
-    logic     blocked;     // decision read while a table command holds the node
-    logic     checked;     // decision reached the S5 check
-    logic     refused;     // this level's check was low
-    logic     passed;      // decision committed
-    logic     failed;      // decision squashed with this level's check low
-    logic     may_return;  // table op issued with room for its event
+    logic     killed;   // a decision met the node in flight, so the op writes nothing
+    logic     blocked;  // decision read while a table command holds the node
+    logic     checked;  // decision reached the S5 check
+    logic     refused;  // this level's check was low
+    logic     passed;   // decision committed
+    logic     failed;   // decision squashed with this level's check low
     bytes_t   charge;
   } op_t;
 
@@ -203,9 +202,8 @@ module tu_shaper_level
   logic wheel_busy;
   logic wheel_expiry_ready;
 
-  // A table command waits for no room in the event FIFO, which the node scheduler
-  // does not drain during a batch. It returns its node only when it finds room, and
-  // otherwise the visit of an expired record does. A single command waits until the
+  // A table command raises no event, so it waits for no room in the event FIFO, which
+  // the node scheduler does not drain during a batch. A single command waits until the
   // wheel has started the walks of the previous one, while a batch does not wait for
   // walks at all, because the walk can be held by a full list behind that same FIFO.
   assign fifo_room = 32'(fifo_count) + FifoReserve <= FifoDepth;
@@ -227,9 +225,8 @@ module tu_shaper_level
       op_issue.blocked = block_q && table_node_q == dec_node_i;
     end else if (table_issue) begin
       op_issue.valid = 1'b1;
-      op_issue.kind = OpTable;
-      op_issue.node = table_node_q;
-      op_issue.may_return = fifo_room;
+      op_issue.kind  = OpTable;
+      op_issue.node  = table_node_q;
     end else if (refresh_issue) begin
       op_issue.valid = 1'b1;
       op_issue.kind  = OpRefresh;
@@ -258,10 +255,11 @@ module tu_shaper_level
   end
 
   // KILLS
-  // A refresh or wheel visit is dropped when a decision reads its node while it is in
-  // E1 to E5, or writes its node while it is in E0 to E4, because the decision's own
-  // write carries the same refill. A decision therefore never misses a write other
-  // than those of the two decisions ahead of it.
+  // E4 sees every write of the four cycles before it, so a refresh or wheel visit
+  // misses only a decision write in its own E4, and a decision read in the visit's
+  // E1 misses the visit's write. The visit is dropped in those two cases, and the
+  // decision's own write carries the same refill. A decision read that never reaches
+  // the check writes nothing and drops nothing.
   logic dec_write;
   logic dec_charge;
   node_t dec_write_node;
@@ -279,11 +277,10 @@ module tu_shaper_level
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    kill[0] = service_op(op_issue) && dec_write && op_issue.node == dec_write_node;
-    for (int k = 1; k <= Stages; k++) begin
-      kill[k] = service_op(op_q[k]) && ((dec_valid_i && phase_i && op_q[k].node == dec_node_i) || (
-                                        k < Stages && dec_write && op_q[k].node == dec_write_node));
-    end
+    kill = '0;
+    kill[4] = service_op(op_q[4]) && dec_write && op_q[4].node == dec_write_node;
+    kill[5] = service_op(op_q[5]) && op_q[4].valid && op_q[4].kind == OpDecision &&
+        op_q[4].checked && op_q[4].node == op_q[5].node;
   end
 
   // PIPELINE REGISTERS
@@ -527,11 +524,6 @@ module tu_shaper_level
   assign retry = HasWheel && op5.valid && (op5.killed || kill[Stages])
       && op5.kind inside {OpExamPir, OpExamCir};
 
-  // A table op without room for its event is shown no positive bucket, so it keeps the
-  // node waiting and leaves its records expired.
-  logic quiet_table;
-  assign quiet_table = op5.kind == OpTable && !op5.may_return;
-
   tu_shaper_update u_update (
       .write_i       (HasWheel && e5_write),
       .retry_i       (retry),
@@ -540,8 +532,8 @@ module tu_shaper_level
       .exam_pir_i    (op5.kind == OpExamPir),
       .exam_cir_i    (op5.kind == OpExamCir),
       .table_i       (op5.kind == OpTable),
-      .pir_positive_i(pir_positive && !quiet_table),
-      .cir_positive_i(cir_positive && !quiet_table),
+      .pir_positive_i(pir_positive),
+      .cir_positive_i(cir_positive),
       .pir_wait_i    (previous_q.pir_wait),
       .cir_wait_i    (previous_q.cir_wait),
       .pir_linked_i  (previous_q.pir_linked),
@@ -785,8 +777,8 @@ module tu_shaper_level
       history_q[0].state.pir
   ));
 
-  // Only service ops push events, one entry each, and one issues only while the queue
-  // has FifoReserve entries free. At most four are in flight from issue to the count
+  // Only visits push events, one entry each, and one issues only while the queue has
+  // FifoReserve entries free. At most four are in flight from issue to the count
   // (cycles c to c + 6), so the queue never holds more than 28 entries and is never
   // full, whatever the node scheduler takes.
   localparam int unsigned ServiceOpsInFlight = 4;
@@ -795,9 +787,9 @@ module tu_shaper_level
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(fifo_count) <= FifoDepth - FifoReserve + ServiceOpsInFlight);
 
-  decision_raises_no_event :
+  only_visits_raise_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op5.valid && op5.kind == OpDecision |-> event_count == '0);
+      op5.valid && op5.kind inside {OpDecision, OpTable} |-> event_count == '0);
 
   if (HasWheel) begin : gen_wheel_assertions
     // A node that starts to wait, or that a visit leaves waiting, has a spent bucket.
@@ -807,18 +799,23 @@ module tu_shaper_level
 
     visit_keeps_spent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        e5_write && op5.kind inside {OpExamPir, OpTable} && !quiet_table && pir_wait
-        |-> !pir_positive);
+        e5_write && op5.kind == OpExamPir && pir_wait |-> !pir_positive);
 
     wait_is_armed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) e5_write && pir_wait |-> pir_linked);
+
+    pir_record_only_while_waiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e5_write && pir_linked |-> pir_wait);
+
+    cir_record_only_in_excess :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e5_write && cir_linked |-> cir_wait);
 
     excess_is_armed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         e5_write && cir_wait && !pir_wait |-> cir_linked);
 
-    // Only the decisions in flight at a spend meet a node that waits, and they read it
-    // before its record reaches the short-wait list.
+    // Only the decisions in flight at a spend reach the check through a node that
+    // waits, and they write it before its record can be visited.
     pir_visit_not_dropped :
     assert property (@(posedge clk_i) disable iff (!rst_ni) retry |-> op5.kind != OpExamPir);
 

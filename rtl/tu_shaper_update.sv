@@ -41,7 +41,11 @@ module tu_shaper_update
   shaper_event_e first_kind;
 
   // Each op raises at most two events and arms at most one record, so a node that
-  // spends both buckets gets its CIR record when its PIR returns.
+  // spends both buckets gets its CIR record when its PIR returns. A linked record is
+  // the only way back for its bucket, so that no record outlives its wait and a
+  // decision never drops the visit of a PIR record. A PIR return therefore leaves a
+  // linked CIR record to its own visit, and a table command returns nothing and
+  // expires the records instead.
   always_comb begin
     pir_wait = pir_wait_i;
     cir_wait = cir_wait_i;
@@ -72,10 +76,10 @@ module tu_shaper_update
         arm = !pir_linked;
         pir_linked = 1'b1;
       end
-    end else if (write_i && (exam_pir_i || table_i) && pir_wait && pir_positive_i) begin
+    end else if (write_i && exam_pir_i && pir_wait && pir_positive_i) begin
       pir_wait = 1'b0;
       event_count = 2'd1;
-      if (cir_wait && cir_positive_i) begin
+      if (cir_wait && cir_positive_i && !cir_linked) begin
         cir_wait = 1'b0;
         event_count = 2'd2;
         first_kind = ShaperCirReturn;
@@ -88,7 +92,7 @@ module tu_shaper_update
       arm = !pir_linked;
       pir_linked = 1'b1;
     end else if (write_i && (exam_pir_i || exam_cir_i || table_i) && cir_wait) begin
-      if (cir_positive_i) begin
+      if (cir_positive_i && !table_i) begin
         cir_wait = 1'b0;
         event_count = 2'd1;
         first_kind = ShaperCirReturn;

@@ -55,6 +55,10 @@ module tb_shaper;
   localparam int unsigned SeedFineRefill = 32'h5a9e_0005;
   localparam int unsigned SeedEventQueue = 32'h5a9e_0006;
   localparam int unsigned SeedBatchWalk = 32'h5a9e_0007;
+  localparam int unsigned SeedStaleReads = 32'h5a9e_0008;
+  localparam int unsigned SeedRewriteSend = 32'h5a9e_0009;
+  localparam int unsigned SeedSameStep = 32'h5a9e_000a;
+  localparam int unsigned SeedCirRewrite = 32'h5a9e_000b;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -398,6 +402,8 @@ module tb_shaper;
 
   // Returns of both levels due at or before a step and not yet made when it began, and
   // once more each node of the same level whose PIR wait is long enough to be capped.
+  // A CIR return made with the PIR return of its node is a second event of the entry,
+  // so it counts too, and one held back by a later PIR return does not.
   function automatic longint returns_due_by(longint due_step, int self);
     longint count;
     count = 0;
@@ -407,7 +413,7 @@ module tb_shaper;
           pir_due[n] - wait_start_step[n] > CappedWaitSteps)
         count++;
       if (waiting[n] && pir_due[n] <= due_step) count++;
-      if (excess[n] && cir_due[n] <= due_step && !(waiting[n] && pir_due[n] <= due_step)) count++;
+      if (excess[n] && cir_due[n] <= due_step && !(waiting[n] && pir_due[n] > due_step)) count++;
     end
     foreach (return_cycle_log[k]) begin
       if (return_due_log[k] <= due_step && return_cycle_log[k] >= due_step * StepCycles) count++;
@@ -544,7 +550,7 @@ module tb_shaper;
             error($sformatf(
                   "CirReturn for node %0d late by %0d cycles, bound %0d", node, lateness, bound));
           end
-          if (!waiting[node]) log_return(cir_due[node]);
+          log_return(cir_due[node]);
           log_level_return(node, 1'b1, cir_due[node]);
         end
         excess[node] = 1'b0;
@@ -614,6 +620,8 @@ module tb_shaper;
   longint align_cir_due[Subscribers];  // next decision makes its CIR record due here
   longint align_pir_due[Subscribers];
   longint picks[Subscribers];
+  int stale_reader;  // a subscriber read at S3 in every slot by picks dropped before S5
+  int next_lengths[Subscribers][$];  // lengths of a subscriber's next decisions, in order
 
   function automatic int group_of(int subscriber);
     return subscriber % Groups;
@@ -815,7 +823,15 @@ module tb_shaper;
       stage4 = stage3;
       stage4.valid = stage3.valid && !stage3.killed;
       stage3 = '{valid: 1'b0, default: 0};
-      if (traffic_on && !squash && $urandom_range(99) >= idle_percent) begin
+      if (stale_reader >= 0) begin
+        stage3.valid = 1'b1;
+        stage3.send = 1'b1;
+        stage3.killed = 1'b1;
+        stage3.subscriber = stale_reader;
+        stage3.group = group_of(stale_reader);
+        stage3.port = port_of(stale_reader);
+        stage3.length = 64;
+      end else if (traffic_on && !squash && $urandom_range(99) >= idle_percent) begin
         int subscriber;
         subscriber = pick_subscriber();
         if (subscriber >= 0) begin
@@ -829,7 +845,9 @@ module tb_shaper;
           end else begin
             stage3.length = $urandom_range(length_max, length_min);
           end
-          if (align_cir_due[subscriber] >= 0) begin
+          if (next_lengths[subscriber].size() != 0) begin
+            stage3.length = next_lengths[subscriber].pop_front();
+          end else if (align_cir_due[subscriber] >= 0) begin
             stage3.length = aligned_length(cir[subscriber], stamp[subscriber], step_of(cycle + 3),
                                            align_cir_due[subscriber]);
             align_cir_due[subscriber] = -1;
@@ -1000,6 +1018,7 @@ module tb_shaper;
     table_req = '0;
     table_busy = 1'b0;
     table_node = -1;
+    stale_reader = -1;
     table_limit = 0;
     traffic_on = 1'b0;
     length_min = 64;
@@ -1020,6 +1039,7 @@ module tb_shaper;
       eligible[s] = 1'b0;
       align_cir_due[s] = -1;
       align_pir_due[s] = -1;
+      next_lengths[s].delete();
       picks[s] = 0;
     end
     model_reset();
@@ -1739,6 +1759,171 @@ module tb_shaper;
            last_return_cycle[Probe] - (due + 1) * StepCycles));
   endtask
 
+  // A waiting subscriber is read at S3 in every slot by picks that never reach the
+  // check, as the node scheduler's picks of a stale list entry are, from its spend
+  // until its return. Its PIR visit must not be dropped, so it comes back within the
+  // bound. Short waits go straight to the short-wait list and long ones to the wheel.
+  task automatic case_stale_reads();
+    localparam int Node = 9;
+    localparam int Rounds = 16;
+    longint due;
+    longint latest = 0;
+    start(64, SeedStaleReads);
+    configure(Node, '0, rate_field(10.0e9), 1500, 1500, TableOk);
+    for (int round = 0; round < Rounds; round++) begin
+      length_choice = (round % 2 == 0) ? '{64} : '{9216};
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!waiting[Node] && cycle < 4_000_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      due = pir_due[Node];
+      stale_reader = Node;
+      while (waiting[Node] && cycle < due * StepCycles + 20_000) @(negedge clk);
+      stale_reader = -1;
+      if (waiting[Node]) error($sformatf("round %0d: node %0d still waiting", round, Node));
+      if (last_return_cycle[Node] - due * StepCycles > latest) begin
+        latest = last_return_cycle[Node] - due * StepCycles;
+      end
+      repeat (20) @(negedge clk);
+    end
+    settle(20_000);
+    finish("stale_reads", $sformatf(
+           "%0d waits read in every slot until their return, latest return %0d cycles", Rounds,
+           latest));
+  endtask
+
+  // A waiting subscriber is written open and then sent in every other slot, while a
+  // second subscriber spends and waits. The write must leave no PIR record behind
+  // whose visit the decisions through the written node would drop, and the second
+  // subscriber must come back within the bound. Waits of 64 B packets end within 34
+  // steps, so the writes, spread over 112 cycles, find the record on the wheel or in
+  // the short-wait list, and those of 9,216 B packets find it on the wheel.
+  task automatic case_rewrite_then_send();
+    localparam int Node = 11;
+    localparam int Other = 12;
+    localparam int Rounds = 8;
+    longint latest = 0;
+    start(64, SeedRewriteSend);
+    for (int round = 0; round < Rounds; round++) begin
+      configure(Node, '0, rate_field(1.0e9), 1500, 1500, TableOk);
+      configure(Other, '0, rate_field(10.0e9), 1500, 1500, TableOk);
+      repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+      length_choice = (round % 2 == 0) ? '{64} : '{9216};
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!waiting[Node] && cycle < 40_000_000) @(negedge clk);
+      eligible[Node] = 1'b0;
+      repeat (16 * round) @(negedge clk);
+      configure(Node, '0, '0, 1500, 1500, TableOk);
+      length_choice = '{64};
+      eligible[Node] = 1'b1;
+      eligible[Other] = 1'b1;
+      while (!waiting[Other] && cycle < 40_000_000) @(negedge clk);
+      eligible[Other] = 1'b0;
+      while ((waiting[Node] || waiting[Other]) && cycle < 40_000_000) @(negedge clk);
+      repeat (2_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      if (last_return_cycle[Other] - pir_due[Other] * StepCycles > latest) begin
+        latest = last_return_cycle[Other] - pir_due[Other] * StepCycles;
+      end
+    end
+    settle(20_000);
+    finish("rewrite_then_send", $sformatf(
+           "%0d waiting nodes written open and sent, latest return of the other node %0d cycles",
+           Rounds, latest));
+  endtask
+
+  // Twenty-four subscribers with CIR at twice the PIR rate and half the burst each
+  // spend CIR with a 2,500 B charge and PIR with a 2,000 B charge six steps later, so
+  // that both buckets turn positive at one step. The CIR record is visited while PIR
+  // waits and unlinked, so the PIR visit makes both returns in one entry of two events.
+  // Those returns come at about four per step for six steps, and each must be within
+  // its bound, as must the CIR return of an idle subscriber in excess due one step
+  // after the last of them.
+  task automatic case_cir_pir_same_step();
+    localparam int Pairs = 24;
+    localparam int Probe = 30;
+    longint due;
+    start(64, SeedSameStep);
+    for (int s = 0; s < Pairs; s++) begin
+      configure(s, rate_field(2.0e9), rate_field(1.0e9), 1500, 3000, TableOk);
+    end
+    configure(Probe, rate_field(1.0e9), '0, 1500, 1500, TableOk);
+    // past the allowance that a wait begun soon after a table write gets
+    repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+    for (int s = 0; s < Pairs; s++) begin
+      next_lengths[s] = '{2500 - Overhead, 2000 - Overhead};
+      eligible[s] = 1'b1;
+    end
+    traffic_on = 1'b1;
+    for (int s = 0; s < Pairs; s++) begin
+      while (picks[s] < 2 && cycle < 1_000_000) @(negedge clk);
+      eligible[s] = 1'b0;
+    end
+    // the last charges are applied at S6
+    repeat (10) @(negedge clk);
+    due = 0;
+    for (int s = 0; s < Pairs; s++) begin
+      if (!waiting[s] || !excess[s] || pir_due[s] != cir_due[s]) begin
+        error($sformatf("subscriber %0d is not due for both buckets at one step", s));
+      end
+      if (pir_due[s] + 1 > due) due = pir_due[s] + 1;
+    end
+    align_cir_due[Probe] = due;
+    eligible[Probe] = 1'b1;
+    while (picks[Probe] < 1 && cycle < 1_000_000) @(negedge clk);
+    traffic_on = 1'b0;
+    eligible[Probe] = 1'b0;
+    repeat (10) @(negedge clk);
+    if (!excess[Probe] || cir_due[Probe] != due) error($sformatf("probe not due at step %0d", due));
+    settle(200_000);
+    if (excess[Probe]) error("the probe never came back");
+    for (int s = 0; s < Pairs; s++) begin
+      if (excess[s] || waiting[s]) error($sformatf("subscriber %0d never came back", s));
+    end
+    finish("cir_pir_same_step", $sformatf(
+           "%0d nodes due for both buckets at one step, CIR return due one step later back after %0d cycles",
+           Pairs, last_cir_return_cycle[Probe] - due * StepCycles));
+  endtask
+
+  // A subscriber in excess with its CIR record on the wheel is written with its CIR
+  // open, so its CIR bucket is positive at the write. The write must return nothing and
+  // leave the return to the visit of the expired record, within W, so that no CIR
+  // record stays linked for a node back in the committed tier. Rounds alternate with
+  // the same write of a subscriber that waits for PIR with its PIR written open.
+  task automatic case_cir_rewrite_open();
+    localparam int Node = 13;
+    localparam int Rounds = 8;
+    longint latest = 0;
+    longint started;
+    start(64, SeedCirRewrite);
+    for (int round = 0; round < Rounds; round++) begin
+      bit pir_side;
+      pir_side = round % 2 == 1;
+      if (pir_side) configure(Node, '0, rate_field(1.0e9), 1500, 1500, TableOk);
+      else configure(Node, rate_field(1.0e9), '0, 1500, 1500, TableOk);
+      repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+      length_choice = '{9216};
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!(pir_side ? waiting[Node] : excess[Node]) && cycle < 40_000_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      repeat (100 + 37 * round) @(negedge clk);
+      started = cycle;
+      configure(Node, '0, '0, 1500, 1500, TableOk);
+      while ((waiting[Node] || excess[Node]) && cycle < started + 40_000) @(negedge clk);
+      if (waiting[Node] || excess[Node]) error($sformatf("round %0d: node %0d not back", round, Node));
+      if (cycle - started > latest) latest = cycle - started;
+    end
+    settle(20_000);
+    finish("cir_rewrite_open", $sformatf(
+           "%0d nodes in excess or waiting written open, latest return %0d cycles after the write",
+           Rounds, latest));
+  endtask
+
   // Every subscriber waits, the node scheduler takes no event, so the event FIFO and
   // the short-wait list fill while the wheel's walk offers moves. A single write of a
   // waiting node queues an out-of-turn walk. Under the batch hold three more waiting
@@ -1842,6 +2027,10 @@ module tb_shaper;
       if (selected("rewrite_short_wait")) case_rewrite_short_wait();
       if (selected("not_positive_visits")) case_not_positive_visits();
       if (selected("batch_crowded_walk")) case_batch_crowded_walk();
+      if (selected("stale_reads")) case_stale_reads();
+      if (selected("rewrite_then_send")) case_rewrite_then_send();
+      if (selected("cir_pir_same_step")) case_cir_pir_same_step();
+      if (selected("cir_rewrite_open")) case_cir_rewrite_open();
       if (passed + failed == 0) begin
         $display("shaper: no case named %s", only_case);
         failed++;
