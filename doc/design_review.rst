@@ -853,22 +853,26 @@ each before the RTL was written.
        ``shape_excess_committed``, ``shape_spent_writes``,
        ``shape_rate_change`` and ``batch_group_returns`` with the assertion
    * - V2
-     - A node whose CIR and PIR records fall due at one step was returned
-       to the committed tier by its PIR visit, and a table command could do
-       the same, while its CIR record stayed linked. The visit of that
-       record found nothing to return and took a CIR service slot that the
-       CIR bound does not count, and for a node sent in every other slot it
-       was dropped and retried without end.
+     - A node in excess could be returned to the committed tier by a table
+       command that found its CIR bucket positive, or by a PIR visit that
+       came ahead of its retried CIR record (PIR records first), while its
+       CIR record stayed linked. The visit of that record found nothing to
+       return and took a CIR service slot that the CIR bound does not
+       count, and for a node sent in every other slot it was dropped and
+       retried without end. The review's own case, both records due at one
+       step, does not leave the record linked, because the CIR visit made
+       while PIR waits unlinks it.
      - medium
      - A PIR visit makes the CIR return only when no CIR record is linked,
        and leaves a linked one to its own visit. A table command returns
        nothing. A CIR record is armed only when none is linked, and
        ``cir_record_only_in_excess`` asserts that it is linked only while
        its node is in excess.
-     - ``test-shaper`` case ``cir_pir_same_step``, 24 nodes due for both
-       buckets at one step and an idle node in excess due one step later,
-       which fires ``cir_record_only_in_excess`` on the RTL before the
-       change
+     - ``test-shaper`` case ``cir_rewrite_open`` (a node in excess with its
+       CIR record on the wheel written with its CIR open), which fires
+       ``cir_record_only_in_excess`` on the RTL before the change, and
+       ``cir_pir_same_step`` (24 nodes due for both buckets at one step).
+       No case makes a PIR visit come ahead of a retried CIR record
    * - V3
      - A table write of a node whose record sat in the give-back register
        read as sending the expiry to the wheel, which does not hold the

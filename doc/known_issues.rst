@@ -397,7 +397,8 @@ Shaper engine
   to the committed tier only after that debt is refilled.
 - ``tu_node_list`` has 593 non-blank, non-comment lines ahead of its
   assertions, after its merged views moved to ``tu_node_view``, and
-  ``tu_shaper_level`` has 583, so both are close to the 600-line split.
+  ``tu_shaper_level`` has 565 between its port list and its assertions, so
+  both are close to the 600-line split.
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.
@@ -416,6 +417,10 @@ Shaper engine
   while the walk offers moves, and passes (FIFO at 28, longest write under
   the hold 64 cycles, ``make test-shaper CASE=batch_crowded_walk``). A
   walk held by a full give-back register is not made by any case.
+- A table write never returns a node itself. A written node that waits for
+  PIR, or is in excess, comes back through the visit of its expired record,
+  so a node whose record is on the wheel waits for the out-of-turn walk of
+  that record's slot, within W, even when the write opens its bucket.
 - A CIR return gives way to the PIR returns of its level, so its bound
   grows with the PIR returns due after it (the interface's p). A PIR return
   still waits for one visit of each node of its level that waits longer
@@ -462,6 +467,11 @@ RAMs and timing
 Verification gaps
 -----------------
 
+- No shaper bench case writes a node while its record sits in the give-back
+  register, or makes a PIR visit come ahead of a retried CIR record of the
+  same node (design review V2 and V3). ``expiry_of_record_on_wheel`` and
+  ``cir_record_only_in_excess`` would fire on a fault in either, but no
+  case reaches them.
 - ``.ci/run`` on a clean clone of the tree before its last documentation
   commits took 1,647 s (27.4 minutes) and 9,253 CPU seconds on the 8-core,
   24 GiB machine with nothing else running, and passed 339 of 339 checks
