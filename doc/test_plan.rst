@@ -2050,8 +2050,10 @@ floor of the check.
    * - Mutant rows (``make mutants``)
      - each killed by its case or proved equivalent, at most two waived
      - 38 killed, 5 proved equivalent by eqy, 2 waived (m04, m08) and 1
-       survived (m40, killed again on the present tree), of 46. Row m46 left the table
-       after that run, because a later change removed its line
+       survived (m40), of 46. On the present tree m40 survives
+       ``exact_check`` and is killed by ``stale_reads``, run by hand. Row m46
+       left the table after that run, because a later change removed its
+       line
 
 Results
 -------

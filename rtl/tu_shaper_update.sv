@@ -41,11 +41,9 @@ module tu_shaper_update
   shaper_event_e first_kind;
 
   // Each op raises at most two events and arms at most one record, so a node that
-  // spends both buckets gets its CIR record when its PIR returns. A linked record is
-  // the only way back for its bucket, so that no record outlives its wait and a
-  // decision never drops the visit of a PIR record. A PIR return therefore leaves a
-  // linked CIR record to its own visit, and a table command returns nothing and
-  // expires the records instead.
+  // spends both buckets gets its CIR record when its PIR returns. A table command
+  // returns nothing and expires the records instead, and a PIR return leaves a linked
+  // CIR record to its own visit, so that no record outlives the wait it was armed for.
   always_comb begin
     pir_wait = pir_wait_i;
     cir_wait = cir_wait_i;
