@@ -592,9 +592,10 @@ Rate and burst changes
   Otherwise it is due at its new due step. In both cases it stays waiting,
   and bit 120 of table 11 reads 1, until its return. A node in the excess
   tier is likewise due back in the committed tier at the write when its CIR
-  bucket is then positive, and bit 121 reads 1 until that return. A node that was
-  waiting when it was written, and any wait of it that begins within W
-  cycles after the write, returns no later than the bound above allows, or
+  bucket is then positive, and bit 121 reads 1 until that return. A node
+  that was waiting or in the excess tier when it was written, and any wait
+  of it that begins within W cycles after the write, returns no later than
+  the bound above allows, or
   no later than W + 24 + 2 × n cycles after the ``TABLE_CMD`` write,
   whichever is later. W is 24,600 cycles at subscriber level and 3,100 at
   group level, and n is counted as above. One cycle is added for each bucket

@@ -363,9 +363,9 @@ Shaper engine
 - A refresh or wheel visit issued in slot k is dropped by a decision
   through its node read at S3 in slot k − 1 that writes the node, or read
   in slot k that reaches S5, and a dropped visit is armed again at once in
-  the short-wait list. The CIR record of a node in
-  excess with a decision in at least one of every two consecutive slots is
-  then retried in every free CIR slot of its level, and its CIR return
+  the short-wait list. The CIR record of a node in excess with a decision
+  in at least one of every two consecutive slots is then retried in every
+  free CIR slot of its level, and its CIR return
   waits until a visit falls between two of its decisions. The interface
   states this and bounds CIR returns only for a node with no packet queued
   below it. The fix would be to return the node from the decision's own
