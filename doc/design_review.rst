@@ -818,8 +818,8 @@ With the short-wait list change merged, ``pir_visit_not_dropped`` failed in
 13 top-level tests. We traced two of them to the cycle (V1 below), changed
 the kill rule and the returns of table commands in the microarchitecture
 and interface notes, and gave the text to a reviewer who had no part in it
-before the RTL. Rows V2 to V6 are that review, and the text was fixed for
-each before the RTL was written.
+before the RTL was committed. Rows V2 to V6 are that review, and the text
+was fixed for each before the RTL was committed.
 
 .. list-table::
    :header-rows: 1
