@@ -132,25 +132,25 @@ with the state seed of ``make test-top``.
 - Two layout runs have been made. ``tu_cfg_layout`` (``make pnr
   UNIT=tu_cfg_layout``) routed with no DRC violation and no negative slack
   at either corner. ``tu_port_layout`` (``make pnr UNIT=tu_port_layout``)
-  routed with no DRC violation but misses setup at the slow corner by 221
-  ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gives
+  routed with no DRC violation but missed setup at the slow corner by 221
+  ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gave
   that S5 credit check 500 ps between its input and output budgets, and it
-  takes 720 ps. Either the split of the S5 path among the class scheduler,
-  the node scheduler and the port changes, which needs the node
-  scheduler's run to confirm its side, or the check is cut by a register.
-  Neither was done. The whole layout top comes to about 357,000 cells
-  by a word-level estimate (``make layout-stat UNIT=tu_tm_layout``), because
-  most of its logic does not shrink with ``TuLayoutCfg``, so ``make pnr``
-  lays out the units one at a time at the layout sizes (see the layout notes
-  of the microarchitecture). By the same estimate two runs are over the
-  40,000 cells that route in about an hour: the node scheduler (about
-  83,600) and, by about 10%, the subscriber shaper level (about 44,400 with
-  the wheel at 128 slots, ``make layout-stat
-  UNIT=tu_shaper_subscriber_layout``). Most of that level is its bucket
-  datapath, and its wheel words (64 × 39 bits, about 6,700 cells) stay in
-  flops under the 4,096-bit flop limit. The shaper's logic outside its three levels (about
-  7,000 cells) is in no run. ``netlist-smoke`` and ``netlist-reset`` have not
-  been run, because no netlist of a layout top exists yet.
+  took 720 ps. The check now ends at a flop in the port, with 1,200 ps less
+  setup after its input budget (see the timing notes of the
+  microarchitecture), and the layout run has not been repeated. The whole
+  layout top comes to about 357,000 cells by a word-level estimate (``make
+  layout-stat UNIT=tu_tm_layout``), because most of its logic does not
+  shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a
+  time at the layout sizes (see the layout notes of the microarchitecture).
+  By the same estimate two runs are over the 40,000 cells that route in
+  about an hour: the node scheduler (about 83,600) and, by about 10%, the
+  subscriber shaper level (about 44,400 with the wheel at 128 slots, ``make
+  layout-stat UNIT=tu_shaper_subscriber_layout``). Most of that level is its
+  bucket datapath, and its wheel words (64 × 39 bits, about 6,700 cells)
+  stay in flops under the 4,096-bit flop limit. The shaper's logic outside
+  its three levels (about 7,000 cells) is in no run. ``netlist-smoke`` and
+  ``netlist-reset`` have not been run, because no netlist of a layout top
+  exists yet.
 - The sizes of the node scheduler are fixed by constants rather than
   configuration fields, so the layout runs cannot shrink them. The fields it
   needs are named in the layout notes of the microarchitecture (``NumPorts``

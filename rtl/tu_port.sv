@@ -171,7 +171,6 @@ module tu_port
   logic credit_take;
 
   assign credit_take = credit_valid_i;
-  assign credit_ok_o = credit_q[credit_check_i.port] >= CreditWidth'(credit_check_i.length);
 
   // The settled sum and the saturated value are formed side by side so that the
   // return and the charge share one adder stage.
@@ -200,6 +199,21 @@ module tu_port
   end
 
   assign credit_overflow_o = overflow_q;
+
+  // CREDIT CHECK
+  // The result is registered at the end of phase 0, and the node scheduler commits
+  // or squashes with it in phase 1.
+  logic credit_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_ok_q <= 1'b0;
+    end else if (!phase_i) begin
+      credit_ok_q <= credit_q[credit_check_i.port] >= CreditWidth'(credit_check_i.length);
+    end
+  end
+
+  assign credit_ok_o = credit_ok_q;
 
   // CREDIT HOLD
   logic [MaxPorts-1:0] hold_q;

@@ -89,6 +89,7 @@ module tb_port;
   bit model_phase;
   longint model_credit[MaxPorts];
   bit [MaxPorts-1:0] model_overflow;
+  bit model_ok;
   bit [MaxPorts-1:0] model_hold;
   int unsigned model_hold_length[MaxPorts];
   int unsigned model_hold_class[MaxPorts];
@@ -150,6 +151,7 @@ module tb_port;
     model_running = 0;
     model_phase = 0;
     model_overflow = '0;
+    model_ok = 0;
     model_hold = '0;
     model_pause = '0;
     table_pending = 0;
@@ -168,21 +170,12 @@ module tb_port;
   // CHECKS BEFORE THE EDGE
   task automatic check_outputs();
     bit [MaxPorts-1:0][ClassSlots-1:0] pause_expected;
-    bit ok_expected;
 
     if (!rst_n) model_reset();
     if (credit_ready !== rst_n) fail("credit_ready_o");
     if (init_done !== rst_n) fail("init_done_o");
 
-    ok_expected = model_credit[credit_check.port] >= longint'(credit_check.length);
-    if (credit_ok !== ok_expected) begin
-      fail($sformatf(
-           "credit_ok_o port %0d credit %0d length %0d",
-           credit_check.port,
-           model_credit[credit_check.port],
-           credit_check.length
-           ));
-    end
+    if (credit_ok !== model_ok) fail($sformatf("credit_ok_o is %b", credit_ok));
 
     for (int p = 0; p < MaxPorts; p++) begin
       if (port_ready[p] !== expected_ready(p)) begin
@@ -273,6 +266,11 @@ module tb_port;
 
     pause_now = expected_pause();
     take = credit_valid;
+
+    // Credit check, registered at the end of phase 0
+    if (!model_phase) begin
+      model_ok = model_credit[credit_check.port] >= longint'(credit_check.length);
+    end
 
     // Credit
     for (int p = 0; p < MaxPorts; p++) begin
@@ -601,6 +599,56 @@ module tb_port;
     finish_test("credit_saturation", errors_at_start);
   endtask
 
+  // One credit value per port, checked against the lengths next to it and against
+  // the length with each bit of the credit flipped.
+  task automatic check_credit_edges(longint credits[MaxPorts]);
+    apply_reset(2);
+    step();
+    for (int p = 0; p < MaxPorts; p++) begin
+      longint remaining = credits[p];
+      while (remaining > 0) begin
+        int unsigned bytes = remaining > 65535 ? 65535 : int'(remaining);
+        return_credit(p, bytes);
+        remaining -= longint'(bytes);
+      end
+    end
+    for (int p = 0; p < MaxPorts; p++) begin
+      if (model_credit[p] != credits[p]) fail($sformatf("credit of port %0d not set", p));
+    end
+
+    for (int p = 0; p < MaxPorts; p++) begin
+      length_t low = length_t'(credits[p]);
+      length_t lengths[$] = '{
+          low - 1'b1,
+          low,
+          low + 1'b1,
+          '0,
+          1,
+          length_t'(Cfg.MaxPacketBytes),
+          '1
+      };
+      for (int b = 0; b < LengthWidth; b++) lengths.push_back(low ^ (length_t'(1) << b));
+      // Each length is driven in phase 0 and its result checked in phase 1.
+      foreach (lengths[i]) begin
+        wait_phase(1'b0);
+        credit_check.port   = port_t'(p);
+        credit_check.length = lengths[i];
+        step();
+        step();
+      end
+    end
+  endtask
+
+  task automatic test_credit_edges();
+    int unsigned errors_at_start = errors;
+    quiet_knobs();
+    check_credit_edges('{0, 1, 2, 3, 64, 1000, 4095, 4096, 8191, 8192, 9215, 9216, 9217, 16383,
+                       16384, 16385});
+    check_credit_edges('{5461, 10922, 16382, 12345, 7, 300, 1500, 21845, 65539, 524288, CreditMax,
+                       32767, 32768, 65535, 65536, 15360});
+    finish_test("credit_edges", errors_at_start);
+  endtask
+
   task automatic test_credit_hold();
     int unsigned errors_at_start = errors;
     quiet_knobs();
@@ -782,6 +830,7 @@ module tb_port;
     if (selected("reset_values")) test_reset_values();
     if (selected("credit_random")) test_credit_random();
     if (selected("credit_saturation")) test_credit_saturation();
+    if (selected("credit_edges")) test_credit_edges();
     if (selected("credit_hold")) test_credit_hold();
     if (selected("hold_random")) test_hold_random();
     if (selected("pause_masking")) test_pause_masking();
