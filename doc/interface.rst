@@ -532,31 +532,50 @@ Tiers and returns
   positive. A node in the excess tier is due back in the committed tier at
   the first step at which its CIR bucket is positive, and returns then with
   a ``ShaperCirReturn`` when its PIR bucket is positive, or together with its
-  PIR return. A waiting node is returned only when it is due or by a table
-  command. Ports have no returns. A port's state is re-examined at least once
-  every 32 cycles while no decision passes through it, and at every decision
-  that does.
+  PIR return. A node waiting for PIR is returned only when it is due, and
+  a table write can make it due at once (Rate and burst changes). Ports
+  have no returns. A port's state is re-examined at least once every 32
+  cycles while no decision passes through it, and at every decision that
+  does.
 
 Return lateness
-  A return is late by at most 24 + 2 × n cycles after the start of its due
-  step, where n counts the returns of both levels due at or before that
-  step and not yet made. Activations and table commands at the node
+  A PIR return is late by at most 24 + 2 × n cycles after the start of its
+  due step. Here n counts the returns of both levels due at or before that
+  step and not yet made, and counts once more each node of the same level
+  that waits for PIR at that step with its due step more than 32,768 steps
+  after the start of its wait. Activations and table commands at the node
   scheduler add at most 6 cycles for the return itself, for each return
   that the bound counts and for each table command of the level. A return
   that falls due while a shadow-batch commit runs is late in addition by
   the rest of the commit. Each table command of the level and each refresh
-  of the level adds 2 cycles. The bound also needs the waits of a level to
-  be spread, with at most 29 of them ending in any 4-step window and none
-  longer than 16,128 steps. Otherwise the wheel can add up to 800 cycles at
-  subscriber level and 128 at group level, plus 4 cycles for each bucket of
-  the level that a charge or a visit leaves not positive while the wheel is
-  behind its step count, and up to 16,400 cycles at subscriber level (2,060
-  at group level) for each table write of a waiting node of the level in
-  the W of Rate and burst changes before the due step. The bound holds for
-  a stall of the shaper's event intake shorter than 2^20 steps (8,388,608
-  cycles). A return is never before its due step. A node due back within 8
-  steps of its spend, with nothing else due and no activation or table
-  command waiting, is therefore back within 24 cycles of its bucket turning
+  of the level adds 2 cycles. The refresh sweep of a level takes one
+  service slot in every 128 cycles, so refreshes add at most
+  2 × (⌊t / 128⌋ + 1) cycles to a return made t cycles after the start of
+  its due step. A table write of a node of the level adds 2 cycles more for
+  each of its buckets that is spent (PIR waiting, CIR in the excess tier).
+  The bound also needs the waits of a level to be spread, with at most 29
+  of them ending in any 4-step window and none longer than 16,128 steps.
+  Otherwise the wheel can add up to 800 cycles at subscriber level and 128
+  at group level, plus 4 cycles for each bucket of the level that a charge
+  or a visit leaves not positive while the wheel is behind its step count,
+  and up to 16,400 cycles at subscriber level (2,060 at group level) for
+  each table write of a waiting node of the level in the W of Rate and
+  burst changes before the due step. The bound holds for a stall of the
+  shaper's event intake shorter than 2^20 steps (8,388,608 cycles).
+
+  A CIR return gives way to the PIR returns of its level, so it is late by
+  at most 24 + 2 × (n + p + e) cycles, plus the same additions. Here n is
+  counted as above, p counts the PIR returns of its level due after its due
+  step and no later than the step in which it is made, and e counts the
+  other nodes of its level whose CIR bucket is spent at its due step. This
+  holds for a node with no packet queued below it from its due step until
+  the return. A decision through a node in the excess tier that meets the
+  examination of its CIR bucket makes the shaper examine it again later, so
+  a node that keeps sending can stay in the excess tier until it stops.
+
+  A return is never before its due step. A node due back within 8 steps of
+  its spend, with nothing else due and no activation or table command
+  waiting, is therefore back within 24 cycles of its bucket turning
   positive.
 
 Bound
@@ -570,9 +589,13 @@ Rate and burst changes
   step on. A backlogged node keeps sending under the new rate with no gap. A
   node waiting for PIR is examined with the new rate at the write. If its PIR
   bucket is then positive, the step of the write becomes its due step.
-  Otherwise it stays waiting and is due at its new due step. A node that was
-  waiting when it was written, and any wait of it that begins within W
-  cycles after the write, returns no later than the bound above allows, or
+  Otherwise it is due at its new due step. In both cases it stays waiting,
+  and bit 120 of table 11 reads 1, until its return. A node in the excess
+  tier is likewise due back in the committed tier at the write when its CIR
+  bucket is then positive, and bit 121 reads 1 until that return. A node
+  that was waiting or in the excess tier when it was written, and any wait
+  of it that begins within W cycles after the write, returns no later than
+  the bound above allows, or
   no later than W + 24 + 2 × n cycles after the ``TABLE_CMD`` write,
   whichever is later. W is 24,600 cycles at subscriber level and 3,100 at
   group level, and n is counted as above. One cycle is added for each bucket
@@ -608,7 +631,9 @@ Rate format
 Open setting
   An open bucket is never shaped. It holds its burst, is not charged, is
   never spent and its node never waits for it. An open CIR keeps the node in
-  the committed tier and an open PIR never holds it back. Every entry is open
+  the committed tier and an open PIR never holds it back. A node that waits
+  for PIR, or is in the excess tier, when that bucket is written open stays
+  so until its return, as Rate and burst changes states. Every entry is open
   after reset, and the reset entry read back and written again keeps the node
   open.
 

@@ -1559,22 +1559,40 @@ Pipeline
   adds the second.
 
 Kills and forwarding
-  A refresh or wheel visit is dropped when a decision reads its node while
-  the service op is in E1 to E5, or when a decision writes its node while
-  the service op is in E0 to E4. A service op in E5 that meets a decision
-  read of its node does not write. The decision's own write carries the same
-  refill, so nothing is lost, and a dropped wheel visit is armed again at
-  the current step in the short-wait list. Table ops are never dropped,
-  because decisions through a node under a table command are held (below).
   An op takes the youngest write to its node made after its read from a
   four-entry history in E4, or else the RAM entry with its full refill. The
   forwarded write is at most one step old, so its refill is zero or one step
-  (``Ms << Es``), a shift with no multiply.
+  (``Ms << Es``), a shift with no multiply. The history holds the writes of
+  the four cycles before E4, so an op misses only a write made in the cycle
+  of its own E4. Decisions write in phase 0 and service ops in phase 1, so
+  two cases remain, and in both the refresh or wheel visit is dropped:
+
+  - a decision writes the node while the service op is in E4,
+  - a decision that reads the node while the service op is in E1 reaches
+    S5 as a ``DecSend`` (``check_valid_i`` in its E3), which is known from
+    a flop in the cycle of the service op's E5.
+
+  Pops, empty decisions and picks that the node scheduler drops at S4 as
+  stale never reach S5 as a ``DecSend``. They write nothing and drop
+  nothing. A decision held by a table command, or squashed at S5 for
+  another node, reaches S5 and writes nothing, but it drops the service op
+  all the same, because the kill is taken from flops and not from
+  ``s5_squash_i``. A decision that reads the node while the service op is
+  in E3 or E5 takes the service op's write from the history, and so does a
+  service op whose node a decision writes while it is in E0 or E2. A dropped op does not
+  write. The decision's own write
+  carries the same refill, so nothing is lost, and a dropped wheel visit is
+  armed again at the current step in the short-wait list. Table ops are
+  never dropped, because decisions through a node under a table command are
+  held (below).
 
 Exact check
-  With these kills, the only writes that a decision D (read in cycle c) can
-  miss are those of the two decisions ahead of it. D−2 writes in c + 1 and
-  D−1 in c + 3. The check of D is computed in E1 and E2 and registered, so
+  A refresh or visit writes the bucket value that the refill of its entry
+  already gives, because the refill is linear in the steps and the cap and
+  floor commute with it (Refill). A table command holds decisions through
+  its node. The only writes that change the value that a decision D (read
+  in cycle c) checks are therefore those of the two decisions ahead of it.
+  D−2 writes in c + 1 and D−1 in c + 3. The check of D is computed in E1 and E2 and registered, so
   ``ok_o`` is a flop in phase 0 of S5.
 
   - When D−2 wrote the node (passed or refused), E2 takes its write v2 from
@@ -1627,25 +1645,33 @@ Decision writes
   on, whatever happens to PIR, which matches the node scheduler's list apply.
   When its PIR bucket is no longer positive, the node waits for PIR and a
   PIR record is armed, unless one is linked. Otherwise, when it has just
-  moved to excess, a CIR record is armed. Each op arms at most one record, so
-  a node that spends both buckets gets its CIR record when its PIR returns
-  with CIR still not positive. A decision refused by this level writes its
+  moved to excess, a CIR record is armed, again unless one is linked. Each
+  op arms at most one record, so a node that spends both buckets gets its
+  CIR record when its PIR returns with CIR still not positive. A decision refused by this level writes its
   refill with no charge, and the node waits for PIR with a PIR record, which
   the node scheduler matches by parking the node at the squash. Decisions
   raise no events. Assertions check that a node that starts to wait, or that
-  a visit or table write leaves waiting, has a PIR bucket that is not
-  positive (``wait_starts_spent``, ``visit_keeps_spent``), and that a waiting
-  node has a linked record (``wait_is_armed``).
+  a visit leaves waiting, has a PIR bucket that is not positive
+  (``wait_starts_spent``, ``visit_keeps_spent``), and that a waiting node has
+  a linked record (``wait_is_armed``).
 
 Returns
-  Every return comes from a visit of a record, or from a table command. A
-  visit of a PIR record that finds the PIR bucket positive clears the wait
-  and raises ``ShaperPirReturn``. When the CIR bucket is positive too and
-  the node is in excess, ``ShaperCirReturn`` goes first in the same entry, so
-  the node is listed straight in the committed tier. A visit of a CIR
-  record that finds the CIR bucket positive while PIR is not waiting raises
-  ``ShaperCirReturn``. A visit that finds its bucket not positive arms the
-  record again. A refresh never returns a node. Each event carries the PIR
+  Every return comes from the visit of a record. A visit of a PIR record
+  that finds the PIR bucket positive clears the wait and raises
+  ``ShaperPirReturn``. When the node is in excess with its CIR bucket
+  positive too and no CIR record linked (it spent both buckets at once),
+  ``ShaperCirReturn`` goes first in the same entry, so the node is listed
+  straight in the committed tier. A linked CIR record is left to its own
+  visit, which is due by then. A visit of a CIR record that finds the CIR
+  bucket positive while the node is in excess and not waiting for PIR
+  raises ``ShaperCirReturn``. A visit that finds its
+  bucket not positive arms the record again. A refresh never returns a
+  node, and neither does a table command, which expires the linked records
+  instead (Expiry). A record is therefore the only way back for its bucket,
+  and it is linked exactly while its node waits for PIR or is in excess
+  (``pir_record_only_while_waiting``, ``cir_record_only_in_excess``). No
+  visit finds a node that another op has already returned, and no node that
+  is sent again has a PIR record left behind. Each event carries the PIR
   bucket after the write as ``bound``, clipped like ``spend_o``.
 
 Wait
@@ -1663,21 +1689,75 @@ Short-wait list
   A record due less than 8 steps after the current step goes into the
   ``tu_shaper_short`` list of its level, 32 entries of record and due step
   (``ShaperShortEntries``). Every cycle the list compares each due step with
-  the op time of the next service op. Ready entries are offered in the order
-  in which they became ready, and entries that became ready in the same
-  cycle by index. An age matrix of one bit per pair of entries keeps that
-  order. When an entry turns ready, its row and column are written so that
-  it is younger than every entry already ready. The pick among entries that
-  were ready in the cycle before reads only flops, and the compares of the
-  cycle decide only when no entry was ready before. A record that entered
-  the list before its due step therefore leaves in due order. A late push
-  that is already ready on entry goes behind the entries ready before it.
-  Service ops issue in this
-  order: a table command, a refresh (one every 64 slots at subscriber and
-  group level, kept pending when it cannot issue), then a ready short-list
-  entry. A record that finds the list full goes onto the wheel. A refresh
-  raises no event, so it does not wait for room in the event FIFO (below),
-  and the sweep keeps its period while the node scheduler takes no events.
+  the op time of the next service op and registers the result as the
+  entry's ready flag. An entry is ready when its due step is at or before
+  that time, or more than 8 steps after it. No record in the list is due
+  that far ahead, so such a due step has in fact passed by more than half
+  the wrap of the step count (2^19 steps), which a long stall of the event
+  intake can cause. An entry that has been ready stays ready until it is
+  taken, whatever its compare gives later. These two rules are the list's
+  overdue bit, and they need no state beyond the ready flags. A push whose
+  due step has passed sets its ready flag as it is written, so a late push
+  can be taken in the next cycle.
+
+  The pick reads only the ready flags and the age matrix, never the
+  compares of its own cycle. The step count changes at the start of a
+  phase-1 cycle (``now_changes_in_phase_one``), so the flags of the entries
+  that a new step makes ready are registered in time for the service op of
+  the next phase 0. Ready PIR records are taken ahead of ready CIR records.
+  The node of a PIR record is in no list and takes no charge, so its visit
+  returns the node unless the wait was capped or a table write changed the
+  rate. The node of a CIR record can still be sent in the excess tier, and
+  its visit often finds the bucket not positive again. Taking PIR records
+  first keeps those visits off the path of the PIR returns. Within each
+  kind, ready entries are taken in the order in which they became ready,
+  and entries that became ready in the same cycle by index. An age matrix
+  of one bit per pair of entries keeps that order. When an entry turns
+  ready, its row and column are written so that it is younger than every
+  entry already ready. A record that entered the list before its due step
+  therefore leaves in due order within its kind. A late push goes behind
+  the entries ready before it.
+
+  The list takes an arm push and a move from the wheel in the same cycle,
+  into its lowest and its highest free entry, so an arm push holds a move
+  only while the list has a single free entry. A full list exchanges
+  entries as follows, and a record that it gives up goes into a one-record
+  give-back register of ``tu_shaper_returns``. The register sends it to the
+  wheel through the arm's push port in the next cycle in which the arm
+  sends nothing to the wheel, as a late push into the scanner's slot when
+  its due slot has been reached. A record given back after its due step
+  goes with the current step as its due step, because after a long stall
+  its own due step can lie more than half a wrap back, where the wheel
+  would read it as ahead. The scanner walks it again after its current
+  walk.
+
+  - An arm push takes the place of an entry that is not ready and is due
+    later than the push, or, for a PIR record, of any CIR entry, while the
+    give-back register is empty. Otherwise its record goes to the wheel,
+    because the arm cannot wait.
+  - A move takes the place of an entry that is not ready and is due later
+    than the move, of any kind for a PIR record and a CIR entry for a CIR
+    record.
+  - A move that finds no such entry is taken into the give-back register
+    itself, so the walk goes on to the records behind it in its slot.
+  - Either is done in the cycle in which the move is offered, so a walk
+    still moves one record per cycle. A move waits only while the
+    give-back register is full and does not empty in that cycle, or the
+    arm gives up an entry in that cycle.
+
+  Exchanges replace a later due step with an earlier one, apart from a PIR
+  arm push over a CIR entry, which each arm push makes at most once, so
+  they end. A record due at D therefore never waits on the wheel behind
+  records of its slot or entries of the list that are due later. A record
+  given back is a late push for the wheel, and the scanner walks its slot
+  again, so a full list costs scanner cycles that the wheel's lag bound
+  excuses. The give-back register is reset.
+
+  Service ops issue in this order: a table command, a refresh (one every
+  64 slots at subscriber and group level, kept pending when it cannot
+  issue), then a ready short-list entry. A refresh raises no event, so it
+  does not wait for room in the event FIFO (below), and the sweep keeps its
+  period while the node scheduler takes no events.
 
 Wheel
   The wheel has 4,096 slots of 4 steps (32 cycles), so a revolution is
@@ -1809,15 +1889,13 @@ Overdue scanner
   slots past that push, and the first marked push comes 2^16 slots into a
   stall. The wheel relies on every push carrying a due step no more than
   2^16 steps before or after the current step, which ``push_due_in_range``
-  asserts, so a record given back to the wheel after its due step must
-  carry the current step. The scheme is exact while the scanner is less
-  than 2^18 slots
-  (2^20 steps, 8,388,608 cycles) behind. The lag cannot be read beyond
-  that, so after a longer stall the scanner stops catching up a whole wrap
-  early, and a record placed before the stall can return up to 2^16 + 2^14
-  slots (2,621,440 cycles) late (known issues). The short-wait list has no
-  overdue rule yet, so its entries still wrap after a stall of 2^19 steps
-  (known issues).
+  asserts, so a record that the short-wait list gives back after its due
+  step carries the current step. The scheme is exact while the scanner is
+  less than 2^18 slots (2^20 steps, 8,388,608 cycles) behind. The lag
+  cannot be read beyond that, so after a longer stall the scanner stops
+  catching up a whole wrap early, and a record placed before the stall can
+  return up to 2^16 + 2^14 slots (2,621,440 cycles) late (known issues).
+  The short-wait list has its own overdue rule (Short-wait list).
 
   After a stall the scanner catches up at one cycle for an empty slot and
   three for a detach, apart from the moves and far walks that the lag bound
@@ -1829,8 +1907,10 @@ Overdue scanner
 
 Expiry
   A table write of a waiting node makes each linked record of the node due
-  at the command's step. A read expires nothing. The arm and the short-wait
-  list apply the expiry to the records they hold and report the match. A
+  at the command's step. A read expires nothing. The arm, the short-wait
+  list and the give-back register of ``tu_shaper_returns`` apply the
+  expiry to the records they hold and report the match. A record that the
+  list gives back in the cycle of the expiry goes with the command's step. A
   record that a visit took from the list after the table op issued is in
   neither, and that visit reads the table op's write, so its expiry is
   dropped. The wheel is sent the expiry only for a record that is in none
@@ -1840,9 +1920,10 @@ Expiry
   record the wheel is sent is on it. The wheel keeps one expiry (a node and
   its two record flags). Outside a shadow batch the level issues no table
   command while the wheel reports it busy (``busy_o``), which leaves
-  refreshes and short-list entries free to issue. In the cycle the expiry arrives, every copy of its records in the
-  wheel's registers and push stages takes the new due step, and so does the
-  scanner's current word while the expiry waits. A record found that way is
+  refreshes and short-list entries free to issue. In the cycle the expiry
+  arrives, every copy of its records in the wheel's registers and push
+  stages takes the new due step, and so does the scanner's current word
+  while the expiry waits. A record found that way is
   done, because its copy is either moved or written back by its own push.
 
   A record not found waits for the write port. The read stage then takes no
@@ -1944,14 +2025,45 @@ Return lateness
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
   refresh of the level, adds 2 cycles. The node scheduler passes over an
-  offered event in at most three slots in a row outside a shadow batch. A visit that finds its bucket not
-  positive returns nothing but also takes a service slot, and n does not
-  count it (known issues). A node spent with a short wait and
-  nothing else due is therefore offered back within 24 cycles, inside the 32
-  cycles that the shaped throughput rules need. ``tu_shaper_short`` asserts
-  that a ready entry issues within two cycles per entry ready ahead of it
-  plus the slots lost to table commands, refreshes and a full event queue,
-  and the shaper bench checks the end-to-end bound at every return.
+  offered event in at most three slots in a row outside a shadow batch. A
+  node spent with a short wait and nothing else due is therefore offered
+  back within 24 cycles, inside the 32 cycles that the shaped throughput
+  rules need.
+
+  A PIR record waits in the list only behind the PIR records that were
+  ready before it turned ready. Each of them is visited once ahead of it,
+  because a record that is armed again or retried turns ready after it.
+  They are returns due no later than its own due step, which n counts,
+  and records that return nothing. A PIR visit returns nothing only after a
+  capped wait or a table write. A wait is capped only when it is longer
+  than 32,768 steps, so n also counts, once, each node of the level whose
+  PIR wait is longer than that, and a table write of a waiting node adds
+  2 cycles for each record it expires. A PIR visit is dropped only by a
+  decision that writes its node (Kills and forwarding). A PIR record is
+  linked only while its node waits, and the only decisions through a
+  waiting node that reach the check are those in flight at its spend (D + 1
+  to D + 3 for a spend in the E5 of D, or those behind a refusal, which the
+  squash kills before the check). They write the node at the latest six
+  cycles after the spend, and the visit issues at the earliest in the phase
+  0 six cycles after it, so its E4 comes after the last of those writes and
+  its E1 after their reads. Picks of stale entries of a waiting node still
+  read it, but they never reach the check. ``pir_visit_not_dropped``
+  asserts that no PIR visit is dropped.
+
+  A CIR record is visited only in a slot in which no PIR record of its
+  level is ready, and then behind the CIR records that turned ready before
+  it. Those belong to other nodes of the level whose CIR bucket is spent,
+  listed or waiting for PIR, at most one record each. Its return therefore
+  also waits for the PIR returns of its level due after its own due step
+  and before its visit. A CIR visit that a decision writing its node meets
+  is dropped, and the record is armed again at once as the youngest, so a
+  node that keeps being sent in the excess tier can stay there until a
+  visit falls between two of its decisions (known issues).
+  ``tu_shaper_short`` asserts that a ready PIR entry is taken within two
+  cycles per PIR entry ready ahead of it, and a ready CIR entry within two
+  cycles per entry ready ahead of it or taken while it waits, plus the
+  slots lost to table commands, refreshes and a full event queue. The
+  shaper bench checks the end-to-end bound of each kind at every return.
 
   The scanner is behind while s ≤ n. We call a cycle of that time excused
   when the scanner moves a record, is held by ``move_ready``, waits for the
@@ -1984,10 +2096,12 @@ Return lateness
   and the interface states x as at most 16,400 cycles at subscriber level
   (2,060 at group level) for each table write of a waiting node.
 
-  A record due earlier than every entry of a full short-wait list still
-  waits on the wheel until an entry issues. The list would have to give up
-  its latest entry that is not ready to avoid that, which is not part of
-  this change.
+  A record due earlier than an entry of a full short-wait list that is not
+  ready takes the place of that entry, and records ahead of it in the walk
+  that find no place are given back, so it does not wait behind them. It
+  still waits when every entry is ready or due no later than itself, and
+  it then moves in after the next visit, on its walk or on the scanner's
+  next walk of its slot.
 
 Events
   Each op's events go into the level's 32-entry FIFO (``ShaperEventDepth``,
@@ -2002,13 +2116,10 @@ Events
   about 0.71 events per slot.
 
 Event FIFO occupancy
-  Only visits and table commands push entries, one per op. Decisions and
-  refreshes raise none, which ``decision_raises_no_event`` asserts. A visit
-  or a table command issues only while the FIFO holds at most 24 entries
-  (eight free). A table command issues whatever the FIFO holds, but it may
-  return its node only when it issues with those eight entries free.
-  Otherwise it leaves the node waiting with its records expired, and the
-  visit of a record returns it once the FIFO has room. An entry is counted
+  Only visits push entries, one per op. Decisions, table commands and
+  refreshes raise none, which ``only_visits_raise_events`` asserts. A visit
+  issues only while the FIFO holds at most 24 entries (eight free), and a
+  table command issues whatever the FIFO holds. An entry is counted
   seven cycles after its op issues (E5, the registered push, the FIFO
   write), and service ops issue in phase 0 only, so at most three earlier
   entries are still uncounted when one issues. The FIFO therefore never
@@ -2038,12 +2149,11 @@ Table commands
   writes nothing. After eight cycles every older decision has written, and
   the command goes in as the service op of the next phase 0, which settles
   both buckets at the old rate up to its op time, caps them at the new
-  bursts and writes the new configuration. A waiting node whose PIR bucket
-  is then positive returns at once when the event FIFO has room (above). A
-  linked record cannot leave its slot list, so the command expires it
-  instead (above), and its visit returns the node or arms it again with the
-  new rate. The hold ends with the write. A read is the same op with the
-  configuration unchanged and no expiry.
+  bursts and writes the new configuration. A node waiting for PIR or in
+  excess stays so. A linked record cannot leave its slot list, so the
+  command expires it (above), and its visit returns the node or arms it
+  again with the new rate. The hold ends with the write. A read is the same
+  op with the configuration unchanged and no expiry.
 
   Outside a shadow batch the command also waits until the wheel has started
   the walks of the previous expiry (``busy_o``). While ``batch_hold`` is

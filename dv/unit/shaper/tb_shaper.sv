@@ -36,6 +36,7 @@ module tb_shaper;
   localparam longint LongWatchdogCycles = 160_000_000;  // the 120 million cycle rate run
   localparam int ReturnBaseCycles = 24;  // return lateness with nothing else due
   localparam int ShortReturnCycles = 32;  // shaped-throughput target for a short wait
+  localparam int CappedWaitSteps = 32768;  // a longer PIR wait can cost a visit that returns nothing
   // Return allowance W after a table write of a waiting node, and its addition for a
   // shaper entry of a shadow batch, counted from the end of the commit.
   localparam int RewriteSubscriberCycles = 24_600;
@@ -54,6 +55,10 @@ module tb_shaper;
   localparam int unsigned SeedFineRefill = 32'h5a9e_0005;
   localparam int unsigned SeedEventQueue = 32'h5a9e_0006;
   localparam int unsigned SeedBatchWalk = 32'h5a9e_0007;
+  localparam int unsigned SeedStaleReads = 32'h5a9e_0008;
+  localparam int unsigned SeedRewriteSend = 32'h5a9e_0009;
+  localparam int unsigned SeedSameStep = 32'h5a9e_000a;
+  localparam int unsigned SeedCirRewrite = 32'h5a9e_000b;
 
   // CLOCK, RESET AND PHASE
   logic   clk = 1'b0;
@@ -168,6 +173,7 @@ module tb_shaper;
   bit waiting[Nodes];  // PIR spent, no PirReturn yet
   bit excess[Nodes];  // CIR spent, no CirReturn yet
   longint pir_due[Nodes];  // first step of a positive PIR bucket while waiting
+  longint wait_start_step[Nodes];
   longint slack_cycles[Nodes];  // a table write can leave an older record on the wheel
   longint stale_until[Nodes];
   longint last_table_cycle[Nodes];
@@ -311,6 +317,12 @@ module tb_shaper;
     refusals = 0;
     return_cycle_log.delete();
     return_due_log.delete();
+    for (int level = 0; level < 2; level++) begin
+      pir_return_due_log[level].delete();
+      cir_return_cycle_log[level].delete();
+      cir_return_node_log[level].delete();
+    end
+    for (int n = 0; n < Waiters; n++) last_send_cycle[n] = -1_000_000;
   endfunction
 
   int trace_node = -1;
@@ -320,6 +332,7 @@ module tb_shaper;
       $display("trace %0d: wait at step %0d, waiting %0d", cycle, at_step, waiting[node]);
     if (waiting[node]) return;
     waiting[node] = 1'b1;
+    wait_start_step[node] = at_step;
     pir_due[node] = due_of(pir[node], stamp[node]);
     slack_cycles[node] = cycle < stale_until[node] ? rewrite_cycles(node) : 0;
     if (first_spend_step[node] < 0) first_spend_step[node] = at_step;
@@ -387,14 +400,20 @@ module tb_shaper;
     return counted + 2 * (elapsed / 128 + 1);
   endfunction
 
-  // Returns of both levels due at or before a step and not yet made when it began.
+  // Returns of both levels due at or before a step and not yet made when it began, and
+  // once more each node of the same level whose PIR wait is long enough to be capped.
+  // A CIR return made with the PIR return of its node is a second event of the entry,
+  // so it counts too, and one held back by a later PIR return does not.
   function automatic longint returns_due_by(longint due_step, int self);
     longint count;
     count = 0;
     for (int n = 0; n < Waiters; n++) begin
       if (n == self) continue;
+      if (waiting[n] && (n < Subscribers) == (self < Subscribers) &&
+          pir_due[n] - wait_start_step[n] > CappedWaitSteps)
+        count++;
       if (waiting[n] && pir_due[n] <= due_step) count++;
-      if (excess[n] && cir_due[n] <= due_step && !(waiting[n] && pir_due[n] <= due_step)) count++;
+      if (excess[n] && cir_due[n] <= due_step && !(waiting[n] && pir_due[n] > due_step)) count++;
     end
     foreach (return_cycle_log[k]) begin
       if (return_due_log[k] <= due_step && return_cycle_log[k] >= due_step * StepCycles) count++;
@@ -413,6 +432,57 @@ module tb_shaper;
       void'(return_cycle_log.pop_front());
       void'(return_due_log.pop_front());
     end
+  endfunction
+
+  // A CIR return gives way to the PIR returns of its level. Its bound also counts those
+  // due after its due step and by the step of the return, and the other nodes of its
+  // level whose CIR bucket was spent at its due step.
+  longint pir_return_due_log[2][$];
+  longint cir_return_cycle_log[2][$];
+  int cir_return_node_log[2][$];
+  longint last_send_cycle[Waiters];
+
+  function automatic int level_of(int node);
+    return node < Subscribers ? 0 : 1;
+  endfunction
+
+  function automatic void log_level_return(int node, bit cir_kind, longint due_step);
+    int level;
+    level = level_of(node);
+    if (cir_kind) begin
+      cir_return_cycle_log[level].push_back(cycle);
+      cir_return_node_log[level].push_back(node);
+      if (cir_return_cycle_log[level].size() > 4096) begin
+        void'(cir_return_cycle_log[level].pop_front());
+        void'(cir_return_node_log[level].pop_front());
+      end
+    end else begin
+      pir_return_due_log[level].push_back(due_step);
+      if (pir_return_due_log[level].size() > 4096) void'(pir_return_due_log[level].pop_front());
+    end
+  endfunction
+
+  function automatic longint cir_return_bound(longint due_step, int self);
+    int level;
+    longint later_pir;
+    longint spent;
+    level = level_of(self);
+    later_pir = 0;
+    spent = 0;
+    foreach (pir_return_due_log[level][k]) begin
+      if (pir_return_due_log[level][k] > due_step && pir_return_due_log[level][k] <= step_of(cycle))
+        later_pir++;
+    end
+    for (int n = 0; n < Waiters; n++) begin
+      if (n == self || level_of(n) != level) continue;
+      if (waiting[n] && pir_due[n] > due_step && pir_due[n] <= step_of(cycle)) later_pir++;
+      if (excess[n]) spent++;
+    end
+    foreach (cir_return_cycle_log[level][k]) begin
+      if (cir_return_cycle_log[level][k] >= due_step * StepCycles && cir_return_node_log[level][k] != self)
+        spent++;
+    end
+    return return_bound(due_step, self) + 2 * (later_pir + spent);
   endfunction
 
   // EVENTS
@@ -460,6 +530,7 @@ module tb_shaper;
             if (lateness > max_short_lateness) max_short_lateness = lateness;
           end
           log_return(pir_due[node]);
+          log_level_return(node, 1'b0, pir_due[node]);
         end
         waiting[node] = 1'b0;
         last_return_cycle[node] = cycle;
@@ -470,14 +541,17 @@ module tb_shaper;
           error($sformatf("CirReturn for node %0d not in excess", node));
         end else begin
           lateness = cycle - cir_due[node] * StepCycles;
-          bound = return_bound(cir_due[node], node) +
+          bound = cir_return_bound(cir_due[node], node) +
               (last_table_cycle[node] + rewrite_cycles(node) > cycle ? rewrite_cycles(node) : 0);
           if (lateness < 0) error($sformatf("CirReturn for node %0d before its due step", node));
-          if (!waiting[node] && lateness > bound) begin
+          // The bound holds for a node that sends nothing from its due step on.
+          if (!waiting[node] && last_send_cycle[node] < cir_due[node] * StepCycles - StepCycles
+              && lateness > bound) begin
             error($sformatf(
                   "CirReturn for node %0d late by %0d cycles, bound %0d", node, lateness, bound));
           end
-          if (!waiting[node]) log_return(cir_due[node]);
+          log_return(cir_due[node]);
+          log_level_return(node, 1'b1, cir_due[node]);
         end
         excess[node] = 1'b0;
         last_cir_return_cycle[node] = cycle;
@@ -543,6 +617,11 @@ module tb_shaper;
   longint table_limit;  // cycles a command may take before it counts as hung, 0 for no limit
   bit spend_expected;
   shaper_spend_t spend_model;
+  longint align_cir_due[Subscribers];  // next decision makes its CIR record due here
+  longint align_pir_due[Subscribers];
+  longint picks[Subscribers];
+  int stale_reader;  // a subscriber read at S3 in every slot by picks dropped before S5
+  int next_lengths[Subscribers][$];  // lengths of a subscriber's next decisions, in order
 
   function automatic int group_of(int subscriber);
     return subscriber % Groups;
@@ -629,6 +708,22 @@ module tb_shaper;
     spend_model.group_bound = bound_of(pir[group_node].value);
   endfunction
 
+  // The length whose charge leaves the bucket positive again exactly at the target
+  // step, for a decision checked at the given step.
+  function automatic int aligned_length(bucket_t bucket, longint from_step, longint at_step,
+                                        longint target);
+    longint value;
+    longint charge;
+    value  = value_at(bucket, from_step, at_step);
+    charge = ((target - 1 - at_step) * bucket.rate + value + Unit - 1) / Unit;
+    if (charge * Unit - value >= (target - at_step) * bucket.rate || charge - Overhead < 64 ||
+        charge - Overhead > 9216) begin
+      error($sformatf("no length makes a record due at step %0d from step %0d", target, at_step));
+      return 64;
+    end
+    return int'(charge) - Overhead;
+  endfunction
+
   // One step per falling edge: phase 0 commits and then checks, phase 1 squashes,
   // issues and advances the pipeline. stage3 holds the decision in S4, stage4 the
   // one in S5 and stage5 the one in S6.
@@ -653,6 +748,8 @@ module tb_shaper;
       commit.length = length_t'(stage5.length);
       spend_expected = 1'b0;
       if (commit_valid) begin
+        last_send_cycle[stage5.subscriber] = cycle;
+        last_send_cycle[Subscribers+stage5.group] = cycle;
         model_charge(stage5.subscriber, stage5.at_step, stage5.length + Overhead);
         model_charge(Subscribers + stage5.group, stage5.at_step, stage5.length + Overhead);
         model_charge(Subscribers + Groups + stage5.port, stage5.at_step, stage5.length + Overhead);
@@ -726,7 +823,15 @@ module tb_shaper;
       stage4 = stage3;
       stage4.valid = stage3.valid && !stage3.killed;
       stage3 = '{valid: 1'b0, default: 0};
-      if (traffic_on && !squash && $urandom_range(99) >= idle_percent) begin
+      if (stale_reader >= 0) begin
+        stage3.valid = 1'b1;
+        stage3.send = 1'b1;
+        stage3.killed = 1'b1;
+        stage3.subscriber = stale_reader;
+        stage3.group = group_of(stale_reader);
+        stage3.port = port_of(stale_reader);
+        stage3.length = 64;
+      end else if (traffic_on && !squash && $urandom_range(99) >= idle_percent) begin
         int subscriber;
         subscriber = pick_subscriber();
         if (subscriber >= 0) begin
@@ -740,6 +845,18 @@ module tb_shaper;
           end else begin
             stage3.length = $urandom_range(length_max, length_min);
           end
+          if (next_lengths[subscriber].size() != 0) begin
+            stage3.length = next_lengths[subscriber].pop_front();
+          end else if (align_cir_due[subscriber] >= 0) begin
+            stage3.length = aligned_length(cir[subscriber], stamp[subscriber], step_of(cycle + 3),
+                                           align_cir_due[subscriber]);
+            align_cir_due[subscriber] = -1;
+          end else if (align_pir_due[subscriber] >= 0) begin
+            stage3.length = aligned_length(pir[subscriber], stamp[subscriber], step_of(cycle + 3),
+                                           align_pir_due[subscriber]);
+            align_pir_due[subscriber] = -1;
+          end
+          picks[subscriber]++;
           decisions++;
         end
       end
@@ -866,7 +983,9 @@ module tb_shaper;
 
     // A waiting node is examined at once and is due at the write when its bucket is
     // positive. It, and any wait that begins within W cycles, may come back as late as
-    // W after the write.
+    // W after the write. A write of a spent node expires its records, and each visit
+    // can return nothing.
+    if (node < Waiters) table_commands += longint'(waiting[node]) + longint'(excess[node]);
     if (node < Waiters) stale_until[node] = answer_cycle + rewrite_cycles(node);
     last_table_cycle[node] = answer_cycle;
     if (node < Waiters && waiting[node]) begin
@@ -899,6 +1018,7 @@ module tb_shaper;
     table_req = '0;
     table_busy = 1'b0;
     table_node = -1;
+    stale_reader = -1;
     table_limit = 0;
     traffic_on = 1'b0;
     length_min = 64;
@@ -915,7 +1035,13 @@ module tb_shaper;
     stage3 = '{valid: 1'b0, default: 0};
     stage4 = stage3;
     stage5 = stage3;
-    for (int s = 0; s < Subscribers; s++) eligible[s] = 1'b0;
+    for (int s = 0; s < Subscribers; s++) begin
+      eligible[s] = 1'b0;
+      align_cir_due[s] = -1;
+      align_pir_due[s] = -1;
+      next_lengths[s].delete();
+      picks[s] = 0;
+    end
     model_reset();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1593,6 +1719,211 @@ module tb_shaper;
            60, write_cycles, latest));
   endtask
 
+  // Twenty-four subscribers in the excess tier have their CIR records due at one step
+  // D, and each is charged again after its record was armed, so that all 24 visits at
+  // D find the bucket not positive. A subscriber whose PIR record is due at D + 1 must
+  // still come back within the bound, in which those visits are not returns.
+  task automatic case_not_positive_visits();
+    localparam int Stale = 24;
+    localparam int Probe = 24;
+    longint due;
+    start(64, SeedRandomTraffic);
+    for (int s = 0; s < Stale; s++) configure(s, rate_field(10.0e9), '0, 1500, 1500, TableOk);
+    configure(Probe, '0, rate_field(10.0e9), 1500, 1500, TableOk);
+    // past the allowance that a wait begun soon after a table write gets
+    repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+    due = (step_of(cycle) + 120) / 4 * 4;
+    length_choice = '{64};
+    for (int s = 0; s < Stale; s++) begin
+      align_cir_due[s] = due;
+      eligible[s] = 1'b1;
+    end
+    traffic_on = 1'b1;
+    for (int s = 0; s < Stale; s++) begin
+      while (picks[s] < 2 && cycle < 1_000_000) @(negedge clk);
+      eligible[s] = 1'b0;
+    end
+    align_pir_due[Probe] = due + 1;
+    eligible[Probe] = 1'b1;
+    while (!waiting[Probe] && cycle < 1_000_000) @(negedge clk);
+    traffic_on = 1'b0;
+    eligible[Probe] = 1'b0;
+    for (int s = 0; s < Stale; s++) begin
+      if (!excess[s] || cir_due[s] <= due) error($sformatf("subscriber %0d is not stale at step %0d", s, due));
+    end
+    if (pir_due[Probe] != due + 1) error($sformatf("probe due at step %0d, not %0d", pir_due[Probe], due + 1));
+    settle(200_000);
+    if (waiting[Probe]) error("the probe never came back");
+    finish("not_positive_visits", $sformatf(
+           "24 CIR visits at one step that return nothing, PIR return due one step later back after %0d cycles",
+           last_return_cycle[Probe] - (due + 1) * StepCycles));
+  endtask
+
+  // A waiting subscriber is read at S3 in every slot by picks that never reach the
+  // check, as the node scheduler's picks of a stale list entry are, from its spend
+  // until its return. Its PIR visit must not be dropped, so it comes back within the
+  // bound. Short waits go straight to the short-wait list and long ones to the wheel.
+  task automatic case_stale_reads();
+    localparam int Node = 9;
+    localparam int Rounds = 16;
+    longint due;
+    longint latest = 0;
+    start(64, SeedStaleReads);
+    configure(Node, '0, rate_field(10.0e9), 1500, 1500, TableOk);
+    for (int round = 0; round < Rounds; round++) begin
+      length_choice = (round % 2 == 0) ? '{64} : '{9216};
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!waiting[Node] && cycle < 4_000_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      due = pir_due[Node];
+      stale_reader = Node;
+      while (waiting[Node] && cycle < due * StepCycles + 20_000) @(negedge clk);
+      stale_reader = -1;
+      if (waiting[Node]) error($sformatf("round %0d: node %0d still waiting", round, Node));
+      if (last_return_cycle[Node] - due * StepCycles > latest) begin
+        latest = last_return_cycle[Node] - due * StepCycles;
+      end
+      repeat (20) @(negedge clk);
+    end
+    settle(20_000);
+    finish("stale_reads", $sformatf(
+           "%0d waits read in every slot until their return, latest return %0d cycles", Rounds,
+           latest));
+  endtask
+
+  // A waiting subscriber is written open and then sent in every other slot, while a
+  // second subscriber spends and waits. The write must leave no PIR record behind
+  // whose visit the decisions through the written node would drop, and the second
+  // subscriber must come back within the bound. Waits of 64 B packets end within 34
+  // steps, so the writes, spread over 112 cycles, find the record on the wheel or in
+  // the short-wait list, and those of 9,216 B packets find it on the wheel.
+  task automatic case_rewrite_then_send();
+    localparam int Node = 11;
+    localparam int Other = 12;
+    localparam int Rounds = 8;
+    longint latest = 0;
+    start(64, SeedRewriteSend);
+    for (int round = 0; round < Rounds; round++) begin
+      configure(Node, '0, rate_field(1.0e9), 1500, 1500, TableOk);
+      configure(Other, '0, rate_field(10.0e9), 1500, 1500, TableOk);
+      repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+      length_choice = (round % 2 == 0) ? '{64} : '{9216};
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!waiting[Node] && cycle < 40_000_000) @(negedge clk);
+      eligible[Node] = 1'b0;
+      repeat (16 * round) @(negedge clk);
+      configure(Node, '0, '0, 1500, 1500, TableOk);
+      length_choice = '{64};
+      eligible[Node] = 1'b1;
+      eligible[Other] = 1'b1;
+      while (!waiting[Other] && cycle < 40_000_000) @(negedge clk);
+      eligible[Other] = 1'b0;
+      while ((waiting[Node] || waiting[Other]) && cycle < 40_000_000) @(negedge clk);
+      repeat (2_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      if (last_return_cycle[Other] - pir_due[Other] * StepCycles > latest) begin
+        latest = last_return_cycle[Other] - pir_due[Other] * StepCycles;
+      end
+    end
+    settle(20_000);
+    finish("rewrite_then_send", $sformatf(
+           "%0d waiting nodes written open and sent, latest return of the other node %0d cycles",
+           Rounds, latest));
+  endtask
+
+  // Twenty-four subscribers with CIR at twice the PIR rate and half the burst each
+  // spend CIR with a 2,500 B charge and PIR with a 2,000 B charge six steps later, so
+  // that both buckets turn positive at one step. The CIR record is visited while PIR
+  // waits and unlinked, so the PIR visit makes both returns in one entry of two events.
+  // Those returns come at about four per step for six steps, and each must be within
+  // its bound, as must the CIR return of an idle subscriber in excess due one step
+  // after the last of them.
+  task automatic case_cir_pir_same_step();
+    localparam int Pairs = 24;
+    localparam int Probe = 30;
+    longint due;
+    start(64, SeedSameStep);
+    for (int s = 0; s < Pairs; s++) begin
+      configure(s, rate_field(2.0e9), rate_field(1.0e9), 1500, 3000, TableOk);
+    end
+    configure(Probe, rate_field(1.0e9), '0, 1500, 1500, TableOk);
+    // past the allowance that a wait begun soon after a table write gets
+    repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+    for (int s = 0; s < Pairs; s++) begin
+      next_lengths[s] = '{2500 - Overhead, 2000 - Overhead};
+      eligible[s] = 1'b1;
+    end
+    traffic_on = 1'b1;
+    for (int s = 0; s < Pairs; s++) begin
+      while (picks[s] < 2 && cycle < 1_000_000) @(negedge clk);
+      eligible[s] = 1'b0;
+    end
+    // the last charges are applied at S6
+    repeat (10) @(negedge clk);
+    due = 0;
+    for (int s = 0; s < Pairs; s++) begin
+      if (!waiting[s] || !excess[s] || pir_due[s] != cir_due[s]) begin
+        error($sformatf("subscriber %0d is not due for both buckets at one step", s));
+      end
+      if (pir_due[s] + 1 > due) due = pir_due[s] + 1;
+    end
+    align_cir_due[Probe] = due;
+    eligible[Probe] = 1'b1;
+    while (picks[Probe] < 1 && cycle < 1_000_000) @(negedge clk);
+    traffic_on = 1'b0;
+    eligible[Probe] = 1'b0;
+    repeat (10) @(negedge clk);
+    if (!excess[Probe] || cir_due[Probe] != due) error($sformatf("probe not due at step %0d", due));
+    settle(200_000);
+    if (excess[Probe]) error("the probe never came back");
+    for (int s = 0; s < Pairs; s++) begin
+      if (excess[s] || waiting[s]) error($sformatf("subscriber %0d never came back", s));
+    end
+    finish("cir_pir_same_step", $sformatf(
+           "%0d nodes due for both buckets at one step, CIR return due one step later back after %0d cycles",
+           Pairs, last_cir_return_cycle[Probe] - due * StepCycles));
+  endtask
+
+  // A subscriber in excess with its CIR record on the wheel is written with its CIR
+  // open, so its CIR bucket is positive at the write. The write must return nothing and
+  // leave the return to the visit of the expired record, within W, so that no CIR
+  // record stays linked for a node back in the committed tier. Rounds alternate with
+  // the same write of a subscriber that waits for PIR with its PIR written open.
+  task automatic case_cir_rewrite_open();
+    localparam int Node = 13;
+    localparam int Rounds = 8;
+    longint latest = 0;
+    longint started;
+    start(64, SeedCirRewrite);
+    for (int round = 0; round < Rounds; round++) begin
+      bit pir_side;
+      pir_side = round % 2 == 1;
+      if (pir_side) configure(Node, '0, rate_field(1.0e9), 1500, 1500, TableOk);
+      else configure(Node, rate_field(1.0e9), '0, 1500, 1500, TableOk);
+      repeat (RewriteSubscriberCycles + 100) @(negedge clk);
+      length_choice = '{9216};
+      eligible[Node] = 1'b1;
+      traffic_on = 1'b1;
+      while (!(pir_side ? waiting[Node] : excess[Node]) && cycle < 40_000_000) @(negedge clk);
+      traffic_on = 1'b0;
+      eligible[Node] = 1'b0;
+      repeat (100 + 37 * round) @(negedge clk);
+      started = cycle;
+      configure(Node, '0, '0, 1500, 1500, TableOk);
+      while ((waiting[Node] || excess[Node]) && cycle < started + 40_000) @(negedge clk);
+      if (waiting[Node] || excess[Node]) error($sformatf("round %0d: node %0d not back", round, Node));
+      if (cycle - started > latest) latest = cycle - started;
+    end
+    settle(20_000);
+    finish("cir_rewrite_open", $sformatf(
+           "%0d nodes in excess or waiting written open, latest return %0d cycles after the write",
+           Rounds, latest));
+  endtask
+
   // Every subscriber waits, the node scheduler takes no event, so the event FIFO and
   // the short-wait list fill while the wheel's walk offers moves. A single write of a
   // waiting node queues an out-of-turn walk. Under the batch hold three more waiting
@@ -1694,7 +2025,12 @@ module tb_shaper;
       if (selected("rate_change")) case_rate_change();
       if (selected("timestamp_wrap")) case_timestamp_wrap();
       if (selected("rewrite_short_wait")) case_rewrite_short_wait();
+      if (selected("not_positive_visits")) case_not_positive_visits();
       if (selected("batch_crowded_walk")) case_batch_crowded_walk();
+      if (selected("stale_reads")) case_stale_reads();
+      if (selected("rewrite_then_send")) case_rewrite_then_send();
+      if (selected("cir_pir_same_step")) case_cir_pir_same_step();
+      if (selected("cir_rewrite_open")) case_cir_rewrite_open();
       if (passed + failed == 0) begin
         $display("shaper: no case named %s", only_case);
         failed++;
