@@ -406,7 +406,7 @@ State and RAM ports
        - 4,096 × 3
        - 1
        - apply child (phase 0), insertion child (phase 1)
-       - activation or drain (phase 0), park (phase 1)
+       - activation, strict-bit write or drain (phase 0), park (phase 1)
      * - Pause classes, pause links
        - 4,096 × 8, × 12
        - 1
@@ -991,11 +991,71 @@ Insertion order
   Table commands keep their place behind activations. They take no slot
   ahead of a waiting activation, so they give intake no hold.
 
+Pause lists
+  A list apply that finds the work of its tier all in paused classes parks
+  the subscriber in that tier. It clears the tier's listing as for a tier
+  without work, sets the tier's parked bit, adds the paused classes of the
+  tier that hold packets to the subscriber's pause classes, and appends the
+  subscriber to the pause list of the decision's port unless it is on it
+  already. The pause list has a link of its own, so a parked subscriber
+  stays linked in its other tiers.
+
+  An activation of a paused class, for a subscriber parked in the tier of
+  that class, only adds the class to the pause classes. Any other activation
+  links the subscriber as usual and clears the parked bit of the tier it
+  links, and the subscriber stays on the pause list.
+
+  A pause bit that falls starts a drain of its port's pause list, one
+  subscriber per op, from the head to the subscriber that was the tail at
+  the release. The drain sorts the pause classes of a subscriber that is
+  parked in either tier by the strict classes at the drain, not by those at
+  the park:
+
+  - a tier that holds an unpaused pause class is linked and is no longer
+    parked, and a linked strict tier pulses ``strict_arrival_o``;
+  - a tier whose pause classes are all still paused stays parked;
+  - a tier that holds no pause class is no longer parked.
+
+  The unpaused classes leave the pause classes, so a class that was
+  released, served and emptied does not link its subscriber again at a
+  later drain. A subscriber still parked in a tier goes back to the tail of
+  the pause list, and any other leaves it. A subscriber on the list that is
+  parked in neither tier was linked by an activation since its park, and
+  the drain only takes it off the list.
+
+Strict-bit writes
+  A class write, or a subscriber node write, can change which classes of a
+  subscriber are strict while they hold packets. Those packets become work
+  of the other tier with no enqueue. The insertion op of the write compares
+  the subscriber's strict classes before and after the write. When the
+  subscriber is listed in any tier or parked, it is linked in each tier
+  that gains a class, as an activation of that tier would link it: the
+  listing is set, the tier's parked bit is cleared, the group follows one
+  slot later, and a gained strict class that is not paused pulses
+  ``strict_arrival_o``. A subscriber that is neither listed nor parked holds
+  no packets, and the activations still queued for it read the new mask at
+  their own ops, so the write links nothing.
+
+  The op does not know which classes hold packets, so a linked tier can
+  hold none, or only paused classes. The first decision in that tier then
+  sends nothing, and its list apply unlinks the subscriber or parks it,
+  which costs one slot. The tier that lost the class keeps its listing until
+  its next list apply finds no work there. A parked subscriber whose paused
+  class changed tier is sorted again by the drain at the release, as above.
+  The class scheduler applies the write first and the op follows behind the
+  activations waiting in the channel, so in between a decision can find the
+  two masks apart. Either list apply then sees the old tier without work,
+  and the op's link brings the packets back.
+
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
   shaper event and no pause drain, and from the 28th cycle of the hold no
   activation, so no node is linked into a list that a tree-map check has
-  read. Table commands still pass. The held events wait in the shaper's
+  read. Table commands still pass. The only link they make is that of a
+  strict-bit write, for a subscriber that is listed or parked, whose own map
+  check fails. Its group has an entry in a list of its port already, or is
+  on the wheel and not linked, or its port's pause list holds the
+  subscriber, so the group's map check fails too. The held events wait in the shaper's
   event queues and the pause lists, and the activations in the channel's
   FIFOs, and all of them go in order once the hold drops. The activations
   of enqueues that were in flight when the hold rose are taken in its first
