@@ -1222,6 +1222,20 @@ whose activation is repeated in every slot without a real one.
        every slot
      - the worst enqueue-to-commit time grows by at most 6 cycles (one
        forced event and one held intake slot)
+   * - ``strict_write_backlogged``
+     - ten 1,500 B packets of a bulk class made strict beside bulk work of
+       its own subscriber and of a sibling, then 30 packets of 500 B of a
+       strict class made bulk, on a subscriber without bulk work
+     - the first class sent within 40 slots of the write, the second within
+       400
+   * - ``strict_write_parked``, ``strict_clear_parked``,
+       ``strict_write_paused_active``
+     - eight 1,500 B packets of a paused class whose strict bit is written
+       while its subscriber is parked, or active in class 0, and a release
+       100 slots later
+     - no paused packet sent, all eight sent within 40 slots of the release
+       (400 when the class became bulk), and the subscriber neither parked
+       nor on the pause list afterwards
 
 Statistics and configuration benches
 ------------------------------------

@@ -100,7 +100,7 @@ module tu_node_insert
     input port_t drain_taken_port_i,
     output logic drain_take_o,
     output logic drain_commit_o,
-    output logic [1:0] drain_unpark_o
+    output logic [1:0] drain_parked_o
 );
 
   // SIZES
@@ -315,7 +315,16 @@ module tu_node_insert
   logic op_class_paused;
   logic act_park;
   logic [1:0] act_unpark;
+  logic drain_from_park;
   logic [1:0] drain_unpark;
+  logic [1:0] drain_parked;
+  class_t written_class;
+  logic written_node_strict;
+  class_mask_t written_mask;
+  class_mask_t written_strict_classes;
+  class_mask_t gained_strict;
+  class_mask_t gained_bulk;
+  logic retier;
   logic sub_table_index_bad;
   logic sub_table_write;
   logic sub_table_rsp;
@@ -339,8 +348,31 @@ module tu_node_insert
 
   assign act_park = op_parked_i[op_class_strict?0 : 1] && op_class_paused;
   assign act_unpark = op_class_strict ? 2'b01 : 2'b10;
-  assign drain_unpark[0] = op_parked_i[0] && |(drain_classes_i & op_strict_classes & ~op_pause);
-  assign drain_unpark[1] = op_parked_i[1] && |(drain_classes_i & ~op_strict_classes & ~op_pause);
+
+  // The drain sorts the pause classes by the strict classes at the drain, not at the park,
+  // because a class write can have moved a paused class to the other tier.
+  assign drain_from_park = |op_parked_i;
+  assign drain_unpark[0] = drain_from_park && |(drain_classes_i & op_strict_classes & ~op_pause);
+  assign drain_unpark[1] = drain_from_park && |(drain_classes_i & ~op_strict_classes & ~op_pause);
+  assign drain_parked[0] = drain_from_park && !drain_unpark[0]
+      && |(drain_classes_i & op_strict_classes & op_pause);
+  assign drain_parked[1] = drain_from_park && !drain_unpark[1]
+      && |(drain_classes_i & ~op_strict_classes & op_pause);
+
+  // STRICT CLASSES AFTER A WRITE
+  assign written_class = class_of(queue_t'(op_q.request.index));
+  always_comb begin
+    written_node_strict = sub_ins_config_i[StrictBit];
+    written_mask = sub_ins_config_i[MaskLsb+:ClassSlots];
+    if (op_q.request.table_id == TableClass) begin
+      written_mask[written_class] = op_q.request.data[ClassStrictBit];
+    end else begin
+      written_node_strict = op_q.request.data[StrictBit];
+    end
+  end
+  assign written_strict_classes = written_node_strict ? '1 : written_mask;
+  assign gained_strict = written_strict_classes & ~op_strict_classes;
+  assign gained_bulk = op_strict_classes & ~written_strict_classes;
 
   always_comb begin
     deficit_t quantum;
@@ -365,6 +397,7 @@ module tu_node_insert
     sub_table_rsp = 1'b0;
     sub_table_rsp_data = '0;
     arrival = '0;
+    retier = 1'b0;
 
     if (!phase_i && op_valid_q) begin
       case (op_q.kind)
@@ -406,9 +439,8 @@ module tu_node_insert
             sub_table_rsp_data.status = TableBadIndex;
           end else if (op_q.request.table_id == TableClass) begin
             sub_ins_config_we = 1'b1;
-            sub_ins_config_mask[MaskLsb+int'(class_of(queue_t'(op_q.request.index)))] = 1'b1;
-            sub_ins_config_data[MaskLsb+int'(class_of(queue_t'(op_q.request.index)))] =
-                op_q.request.data[ClassStrictBit];
+            sub_ins_config_mask[MaskLsb+int'(written_class)] = 1'b1;
+            sub_ins_config_data[MaskLsb+int'(written_class)] = op_q.request.data[ClassStrictBit];
           end else if (op_q.request.table_id == TableSubscriberNode) begin
             if (!sub_table_write) begin
               sub_table_rsp_data.data = TableDataWidth'(sub_ins_config_i[StrictBit:0]);
@@ -434,6 +466,17 @@ module tu_node_insert
         end
         default: ;
       endcase
+
+      // Queued packets of a class that changes tier are linked there as an activation would
+      // link them. A subscriber neither listed nor parked has only packets whose activations
+      // are still to come, and those read the new mask.
+      if (sub_ins_config_we && (sub_ins_listed_i || |op_parked_i)
+          && |(gained_strict | gained_bulk)) begin
+        retier = 1'b1;
+        sub_ins_set_listed[TierStrict] = |gained_strict;
+        sub_ins_set_bulk = |gained_bulk;
+        arrival[op_port] = |(gained_strict & ~op_pause);
+      end
     end
   end
 
@@ -459,7 +502,6 @@ module tu_node_insert
           group_op_next.group = group_t'(op_q.request.index);
           group_op_next_valid = 1'b1;
         end
-        OpSubTable: group_op_next_valid = 1'b0;
         default: group_op_next_valid = |sub_ins_became_live_i;
       endcase
     end
@@ -676,13 +718,14 @@ module tu_node_insert
 
   assign strict_pending_o = strict_pending;
   assign op_child_o = op_q.subscriber[SubWidth-1:0];
-  assign unpark_valid_o = !phase_i && op_valid_q && op_q.kind == OpActivation && !act_park;
-  assign unpark_tiers_o = act_unpark;
+  assign unpark_valid_o = (!phase_i && op_valid_q && op_q.kind == OpActivation && !act_park)
+      || retier;
+  assign unpark_tiers_o = retier ? {|gained_bulk, |gained_strict} : act_unpark;
   assign add_class_valid_o = !phase_i && op_valid_q && op_q.kind == OpActivation && act_park;
   assign add_class_o = op_q.class_id;
   assign drain_take_o = take_drain;
   assign drain_commit_o = !phase_i && op_valid_q && op_q.kind == OpDrain;
-  assign drain_unpark_o = drain_unpark;
+  assign drain_parked_o = drain_parked;
 
   // The drain port also follows from the map, and only the overhead of the controls is used.
   logic unused;

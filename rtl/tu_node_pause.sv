@@ -48,7 +48,7 @@ module tu_node_pause
     output class_mask_t                  drain_classes_o,     // next phase 0
     output port_t                        drain_taken_port_o,
     input  logic                         drain_commit_i,      // phase 0
-    input  logic        [           1:0] drain_unpark_i
+    input  logic        [           1:0] drain_parked_i       // tiers still parked after it
 );
 
   typedef logic [ChildWidth-1:0] child_t;
@@ -165,10 +165,8 @@ module tu_node_pause
 
   // DRAIN COMMIT
   logic requeue;
-  logic [1:0] still_parked;
 
-  assign still_parked = parked_rdata & ~drain_unpark_i;
-  assign requeue = drain_commit_i && |still_parked;
+  assign requeue = drain_commit_i && |drain_parked_i;
 
   // RAM WRITES
   // Drain requeues write in phase 0 and parks in phase 1, so one link write per cycle.
@@ -198,16 +196,24 @@ module tu_node_pause
         state_wmask[1:0] = unpark_tiers_i;
       end else begin
         state_we = drain_commit_i;
-        state_wdata[ListedBit] = |still_parked;
-        state_wmask = {1'b1, drain_unpark_i};
+        state_wdata = {|drain_parked_i, drain_parked_i};
+        state_wmask = '1;
       end
       link_we = requeue;
       link_waddr = tail_q[taken_port_q];
       link_wdata = taken_child_q;
-      mask_we = add_class_valid_i;
-      mask_waddr = activate_child_i;
-      mask_wdata = '1;
-      mask_wmask = class_mask_t'(1) << add_class_i;
+      // A drain drops the released classes, so a class served and emptied since does not
+      // link its subscriber again at a later drain.
+      if (drain_commit_i) begin
+        mask_we = 1'b1;
+        mask_waddr = taken_child_q;
+        mask_wmask = mask_rdata & ~pause_i[taken_port_q];
+      end else begin
+        mask_we = add_class_valid_i;
+        mask_waddr = activate_child_i;
+        mask_wdata = '1;
+        mask_wmask = class_mask_t'(1) << add_class_i;
+      end
     end else begin
       link_we = park_valid_i && !park_listed && nonempty_q[park_port_i];
       link_waddr = tail_q[park_port_i];

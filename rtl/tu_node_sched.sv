@@ -385,7 +385,7 @@ module tu_node_sched
   port_t drain_taken_port;
   logic drain_take;
   logic drain_commit;
-  logic [1:0] drain_unpark;
+  logic [1:0] drain_parked;
 
   tu_node_insert #(
       .Cfg(Cfg),
@@ -467,7 +467,7 @@ module tu_node_sched
       .drain_taken_port_i(drain_taken_port),
       .drain_take_o(drain_take),
       .drain_commit_o(drain_commit),
-      .drain_unpark_o(drain_unpark)
+      .drain_parked_o(drain_parked)
   );
 
   // ENGINES
@@ -678,7 +678,7 @@ module tu_node_sched
       .drain_classes_o(drain_classes),
       .drain_taken_port_o(drain_taken_port),
       .drain_commit_i(drain_commit),
-      .drain_unpark_i(drain_unpark)
+      .drain_parked_i(drain_parked)
   );
 
 

@@ -2919,6 +2919,91 @@ module node_tb;
     finish_test("parked_group_move");
   endtask
 
+  // STRICT-BIT WRITES
+  task automatic set_class_strict(int sub, int class_id, bit strict);
+    table_status_e status;
+    logic [127:0] data;
+    table_access(TableClass, sub * ClassSlots + class_id, 1'b1, 128'(strict) << ClassQuantumWidth,
+                 status, data);
+    strict_mask[sub][class_id] = strict;
+  endtask
+
+  // Keeps class 0 of the given subscribers backlogged until the flag drops.
+  bit keep_busy;
+
+  task automatic keep_backlogged(int subs[]);
+    while (keep_busy) begin
+      @(posedge clk);
+      foreach (subs[i]) if (queues[subs[i]][0].size() < 8) enqueue(subs[i], 0, 1500);
+    end
+  endtask
+
+  // Sends of a class after a write or a release, which must start at once and run as strict work.
+  task automatic wait_class_sent(int sub, int class_id, int packets, int limit_slots,
+                                 string what);
+    longint start;
+    start = cycle;
+    while (sent_packets[sub][class_id] < packets && cycle < start + 2 * limit_slots) @(posedge clk);
+    check(sent_packets[sub][class_id] == packets,
+          $sformatf("%s: %0d of %0d packets sent in %0d slots", what, sent_packets[sub][class_id],
+                    packets, limit_slots));
+  endtask
+
+  // A backlogged bulk class made strict beside bulk work of its own subscriber and of a
+  // sibling, then a backlogged strict class of a subscriber without bulk work made bulk.
+  task automatic test_strict_write_backlogged();
+    int busy[] = '{20, 21};
+    reset_dut();
+    keep_busy = 1'b1;
+    fork
+      keep_backlogged(busy);
+      begin
+        for (int i = 0; i < 10; i++) enqueue(20, 2, 1500);
+        wait_slots(40);
+        set_class_strict(20, 2, 1'b1);
+        wait_class_sent(20, 2, 10, 40, "class made strict while backlogged");
+        set_class_strict(24, 3, 1'b1);
+        for (int i = 0; i < 30; i++) enqueue(24, 3, 500);
+        wait_slots(4);
+        set_class_strict(24, 3, 1'b0);
+        check(sent_packets[24][3] < 30, "strict class drained before the write");
+        wait_class_sent(24, 3, 30, 400, "class made bulk while backlogged");
+        keep_busy = 1'b0;
+      end
+    join
+    drain_all(4000);
+    finish_test("strict_write_backlogged");
+  endtask
+
+  // A parked subscriber whose paused class is made strict, or bulk, before the release.
+  task automatic strict_write_parked_run(string name, bit strict_before, bit active);
+    int busy[];
+    reset_dut();
+    if (active) busy = '{22, 23};
+    else busy = '{23};
+    if (strict_before) set_class_strict(22, 2, 1'b1);
+    pause[0][2] = 1'b1;
+    keep_busy = 1'b1;
+    fork
+      keep_backlogged(busy);
+      begin
+        for (int i = 0; i < 8; i++) enqueue(22, 2, 1500);
+        wait_slots(100);
+        check(active || dut.u_pause_lists.parked_model[22] != 2'b00, "subscriber not parked");
+        set_class_strict(22, 2, !strict_before);
+        wait_slots(100);
+        check(sent_packets[22][2] == 0, "paused class sent");
+        pause[0][2] = 1'b0;
+        wait_class_sent(22, 2, 8, strict_before ? 400 : 40, "released class");
+        keep_busy = 1'b0;
+      end
+    join
+    check(dut.u_pause_lists.parked_model[22] == 2'b00 && !dut.u_pause_lists.listed_model[22],
+          "subscriber left parked after the release");
+    drain_all(4000);
+    finish_test(name);
+  endtask
+
   // +CASE=<name> runs only the named case.
   string case_name;
   bit case_given;
@@ -2994,6 +3079,12 @@ module node_tb;
     if (selected("returns_behind_activations")) test_returns_behind_activations();
     if (selected("strict_behind_returns")) test_strict_behind_returns();
     if (selected("parked_group_move")) test_parked_group_move();
+    if (selected("strict_write_backlogged")) test_strict_write_backlogged();
+    if (selected("strict_write_parked")) strict_write_parked_run("strict_write_parked", 1'b0, 1'b0);
+    if (selected("strict_clear_parked")) strict_write_parked_run("strict_clear_parked", 1'b1, 1'b0);
+    if (selected("strict_write_paused_active")) begin
+      strict_write_parked_run("strict_write_paused_active", 1'b0, 1'b1);
+    end
     if (passed + failed == 0) begin
       $display("node: no case named %s", case_name);
       failed = 1;
