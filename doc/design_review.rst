@@ -1104,3 +1104,89 @@ for each of them.
        answers in phase 1 with that result.
      - ``test-port`` cases ``credit_edges``, ``credit_random`` and
        ``random_mix``, and ``test-node``
+
+Strict-bit writes
+-----------------
+
+The change that links a subscriber in the tier that a strict-bit write
+gives its queued packets, and sorts a pause drain by the strict mask at the
+drain (see the pause lists and strict-bit writes of the node scheduler in
+the microarchitecture), was written up before its RTL and read by one
+reviewer who had no part in it. The reviewer worked the text only. The text
+was fixed for each fault below, or the fault is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The text said that a list apply between the class scheduler's write
+       and the node scheduler's op sees the old tier without work. Then the
+       apply unlists a subscriber whose only work is the written class, the
+       op finds it neither listed nor parked and links nothing, and the
+       packets are stranded.
+     - high
+     - The text now says that the list apply splits the backlog by the node
+       scheduler's own mask copy, which only the op writes, so the
+       subscriber stays listed in the old tier until the op. The RTL already
+       worked so. An assertion that a list apply with backlog leaves its
+       child listed, parked or on the wheel was not added, because an
+       activation still waiting in the channel makes that untrue.
+     - ``test-node`` case ``strict_write_backlogged`` (both directions),
+       top tests ``strict_write_backlogged`` and
+       ``pause_strict_write_active``
+   * - S2
+     - The op waits behind every activation in the channel, so the move has
+       no bound under activation load, a packet arriving at the class just
+       made strict can miss the strict wait, and a second class write can
+       overwrite an op that still waits.
+     - medium
+     - Not fixed. The interface now says that the move follows once the node
+       scheduler has taken the command, and the unbounded wait and the
+       overwrite are in the known issues with the fix that would bound
+       them (a class write answered only after the node scheduler's op).
+     - none
+   * - S3
+     - In a batch, a subscriber on the wheel that is listed but has no
+       entry, with its group in no list of its port, passes the group-map
+       check. The text claimed the check must fail, and did not say whether
+       the group follows.
+     - medium
+     - A subscriber on the wheel only gets its listing, and neither it nor
+       its group is linked until its return. The batch-hold argument and
+       the interface sentence name the cases in which the group is linked.
+     - text only. The op links through the same insertion logic as an
+       activation, which links nothing while the wheel flag is set. No test
+       makes a strict-bit write in a batch for a subscriber on the wheel
+   * - S4
+     - The interface said that a released class is served as strict work
+       when its strict bit is set at the release. A write between the
+       release and the drain's visit moves the class again, so the
+       statement and the drain disagreed.
+     - low
+     - The interface now says that a released class is served in the tier
+       its strict bit gives when it is served.
+     - top tests ``pause_strict_write`` and ``batch_pause_release``
+   * - S5
+     - The text suggested that a drain visit of a subscriber parked in
+       neither tier only takes it off the list, leaving released classes in
+       its pause classes to link it again at a later drain.
+     - low
+     - Every drain visit removes the unpaused classes from the pause
+       classes, which is what the RTL does. The text says so.
+     - exercised by ``test-node`` case ``parked_pair``, whose drain visits
+       a subscriber that activations unparked. The pause classes are not
+       checked directly
+   * - S6
+     - A group node write of the strict bit on a backlogged group leaves the
+       group in its bulk tier, the same fault one level up.
+     - medium
+     - Not fixed. By our reading the node scheduler does not use a group's
+       strict bit at all, so a group configured strict is never strict work
+       of its port. This is listed in the known issues.
+     - none

@@ -388,8 +388,8 @@ without gaining quantum and keeps its deficit. Its descriptors stay queued.
 No dequeue of a paused class leaves later than 16 cycles after ``pause_i``
 rises and stays high. Other classes of the same subscriber and other
 subscribers of the port continue. When the pause falls, the class is served
-again without any enqueue being needed, as strict work when its strict bit
-is set at the release, whatever it was when the pause rose.
+again without any enqueue being needed, in the tier that its strict bit
+gives when it is served, whatever the bit was when the pause rose.
 
 Scheduling
 ----------
@@ -416,8 +416,9 @@ Node levels
   while it has strict work, meaning an unpaused backlogged strict class below
   it or, for a child configured strict, any unpaused backlogged class. A
   write that sets or clears the strict bit of a backlogged class, or of a
-  subscriber, moves the packets already queued to the other tier once the
-  command ends, with no enqueue needed. The strict tier is round robin by
+  subscriber, moves the packets already queued to the other tier with no
+  enqueue needed, once the node scheduler has taken the command behind the
+  enqueues accepted before it. The strict tier is round robin by
   packet. The committed and excess tiers are
   deficit round robin with a quantum per child of at least 9,216 B plus the
   overhead adjustment. The child at the head is charged length plus overhead
@@ -1099,8 +1100,10 @@ Checks and writes
     activations of enqueues taken before the hold, and applies them in order
     once the hold drops. No subscriber or group is linked into a list of its
     parent during the commit, except a backlogged subscriber whose strict
-    classes an entry changes, and whose map entry and group-map entry are
-    refused in any case. A tree-map entry that passed its check therefore
+    classes an entry changes, and with it its group. Such a subscriber's own
+    map entry is refused in any case, and its group is linked only when it
+    already has an entry in a list of its port or a subscriber on its
+    port's pause list. A tree-map entry that passed its check therefore
     passes its write.
   - ``TICK`` and ``OVERHEAD`` cannot be written, so the rate limits of the
     meter and shaper checks and the floor of the node quantum stay as they

@@ -26,35 +26,6 @@ with the state seed of ``make test-top``.
   falls one quantum apart for the two siblings moves the share by about
   0.9%. Whether the changes moved that edge or the service has not been
   found.
-- ``pause_strict_write`` fails. On port 3, with subscribers 24 and 26
-  parked on a pause of class 2, a single write sets the strict bit of
-  queue 210 (subscriber 26, class 2), and the pause is released 1,000
-  cycles later. None of the twelve 1,500 B packets of queue 210 leaves in
-  20,000 cycles (bound 898), nor in 20,000 more after the strict bit is
-  written back, while subscriber 24 drains. A second pause and release
-  after the write back frees them, so nothing is lost, but the class is
-  held until then. The cause has not been traced. It is likely in the pause drain of
-  the node scheduler, which relinks a parked subscriber by the tier of its
-  work.
-- ``pause_strict_write_active`` and ``strict_write_backlogged`` fail with
-  the same kind of fault when the subscriber does not park. With class 0
-  of subscriber 26 backlogged too, queue 210 made strict while paused
-  sends its twelve packets from 459 to 1,959 cycles after the release
-  (bound 898), with 21 bulk packets of the port between the first and the
-  last. With no pause at all, eleven packets queued in queue 210 when it
-  is made strict leave as strict work for ten packets, and the last one
-  1,292 cycles after the write (bound 842) behind 17 bulk packets. A
-  strict-bit write on a backlogged class therefore seems to make only
-  part of its queued packets strict work of the port, and none when the
-  subscriber is parked. ``config_midtraffic`` changes a strict mask under
-  traffic too, but checks only the class level inside one subscriber.
-- ``batch_pause_release`` fails with the same fault. In its three strict
-  rounds the batch that makes queue 210 strict is committed with the pause
-  release inside it, and the packets of queue 210 never leave. The rest of
-  the test passes: every release fell inside the commit (26 to 387 cycles
-  after the ``BATCH_CMD`` write, busy 417 cycles against a bound of 944),
-  no released packet left before busy fell, and in the three bulk rounds
-  every released packet left once and in order.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -248,8 +219,11 @@ Configuration and statistics
   ``shape_spent_writes`` meet one return each. ``batch_pause_release``
   releases a pause of two parked subscribers inside each of six commits
   (26 to 387 cycles after the ``BATCH_CMD`` write of a 417-cycle commit),
-  and no released packet leaves before busy falls. Its strict rounds fail
-  (see Failing tests). ``batch_pause_release_strict`` does the same with a
+  and no released packet leaves before busy falls. In its strict rounds the
+  last packet of the class made strict by the batch leaves 119 to 149
+  cycles after the first read that shows the commit ended (bound 898,
+  ``make test-top``).
+  ``batch_pause_release_strict`` does the same with a
   class that was strict before its pause and passes, with the last of ten
   strict packets 30 cycles after the commit ended (bound 356).
 - The reference model decides a tree-map check of a commit only where the
@@ -374,6 +348,33 @@ Decision pipeline
 - Without a credit hold while strict work waits, stale or paused entries in a
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
+- The node scheduler takes a class write as a table command behind every
+  activation waiting in its channel, and intake can bring one in every
+  slot, so the move of queued packets to their new tier after a strict-bit
+  write has no bound under such load. A packet that reaches a class just
+  made strict before that op is still linked as bulk work, and its strict
+  wait can exceed the interface's bound by the channel's wait. A second
+  class write that reaches the node scheduler while the op of the first
+  still waits overwrites it, which ``a_one_table_at_a_time`` flags.
+  ``tu_cfg`` sends the next command once the class scheduler has answered
+  and does not wait for the node scheduler. No test drives either case,
+  and neither is fixed. Making the answer of a class write wait for the
+  node scheduler's op would bound both.
+- A strict-bit write links its subscriber in the tier that gains the class
+  without knowing which classes hold packets, so the linked tier can be
+  empty or paused and its first decision is lost. Between the class
+  scheduler's write and the node scheduler's op, which waits behind the
+  activations in the channel, the two masks differ. A class made bulk then
+  still counts as strict work at the node level, and each strict decision
+  of its subscriber in that window sends nothing. Neither was measured.
+  ``strict_write_backlogged`` and ``pause_strict_write_active`` show no
+  bulk packet of the port between the write or release and the last strict
+  packet.
+- The strict bit of a group node entry is stored, but by our reading no
+  pick uses it (``tu_node_sched`` marks the group strict flags unused), so a
+  group configured strict is served in its port's tiers by the work of its
+  subscribers only, not as strict work as the interface states. No test
+  configures a strict group. Found by reading the RTL, not run.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
 - A group-map write is refused while any subscriber of the group's port is

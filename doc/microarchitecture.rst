@@ -1016,12 +1016,12 @@ Pause lists
   - a tier whose pause classes are all still paused stays parked;
   - a tier that holds no pause class is no longer parked.
 
-  The unpaused classes leave the pause classes, so a class that was
-  released, served and emptied does not link its subscriber again at a
-  later drain. A subscriber still parked in a tier goes back to the tail of
-  the pause list, and any other leaves it. A subscriber on the list that is
-  parked in neither tier was linked by an activation since its park, and
-  the drain only takes it off the list.
+  Every drain visit removes the unpaused classes from the pause classes, so
+  a class that was released, served and emptied does not link its
+  subscriber again at a later drain. A subscriber still parked in a tier
+  goes back to the tail of the pause list, and any other leaves it. A
+  subscriber on the list that is parked in neither tier was linked by an
+  activation since its park, so the drain links nothing for it.
 
 Strict-bit writes
   A class write, or a subscriber node write, can change which classes of a
@@ -1032,9 +1032,10 @@ Strict-bit writes
   that gains a class, as an activation of that tier would link it: the
   listing is set, the tier's parked bit is cleared, the group follows one
   slot later, and a gained strict class that is not paused pulses
-  ``strict_arrival_o``. A subscriber that is neither listed nor parked holds
-  no packets, and the activations still queued for it read the new mask at
-  their own ops, so the write links nothing.
+  ``strict_arrival_o``. A subscriber on the wheel only gets the listing, and
+  its wheel return links it and its group. A subscriber that is neither
+  listed nor parked holds no packets, and the activations still queued for
+  it read the new mask at their own ops, so the write links nothing.
 
   The op does not know which classes hold packets, so a linked tier can
   hold none, or only paused classes. The first decision in that tier then
@@ -1044,8 +1045,13 @@ Strict-bit writes
   class changed tier is sorted again by the drain at the release, as above.
   The class scheduler applies the write first and the op follows behind the
   activations waiting in the channel, so in between a decision can find the
-  two masks apart. Either list apply then sees the old tier without work,
-  and the op's link brings the packets back.
+  two masks apart. The list apply splits the backlog into tiers by the node
+  scheduler's own copy of the mask, which only the op writes, so until the
+  op the packets still count as work of the old tier and the subscriber
+  stays listed there. A class made strict is then served first in the bulk
+  turns of its subscriber, as the class scheduler serves strict classes
+  first in any decision. A class made bulk is not served by the strict
+  decisions of that window, which send nothing.
 
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
@@ -1053,9 +1059,12 @@ Batch hold
   activation, so no node is linked into a list that a tree-map check has
   read. Table commands still pass. The only link they make is that of a
   strict-bit write, for a subscriber that is listed or parked, whose own map
-  check fails. Its group has an entry in a list of its port already, or is
-  on the wheel and not linked, or its port's pause list holds the
-  subscriber, so the group's map check fails too. The held events wait in the shaper's
+  check fails. A subscriber on the wheel is not linked, and neither is its
+  group. A parked one sits on its port's pause list, which fails the
+  group's map check. A subscriber live in a list of its group keeps the
+  group listed in that tier of its port, with an entry there unless the
+  group is on the wheel, where no insertion from below links it. Either way
+  a group-map entry that passed its check passes its write. The held events wait in the shaper's
   event queues and the pause lists, and the activations in the channel's
   FIFOs, and all of them go in order once the hold drops. The activations
   of enqueues that were in flight when the hold rose are taken in its first

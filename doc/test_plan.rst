@@ -2345,19 +2345,17 @@ The statistics and batch tests measured these figures in the same run.
    * - ``batch_pause_release`` released packets out before busy fell, and
        rounds with a released packet never out
      - 0 and 0
-     - 0, and 3 of the 3 strict rounds, whose twelve packets of queue 210
-       did not leave in 100,000 cycles (fails). In the bulk rounds queue 194
-       left from 477 to 1,511 cycles after the first free read
+     - 0 and 0. In the strict rounds queue 210 left from 9 to 149 cycles
+       after the first free read, and in the bulk rounds from 37 to 2,567
    * - ``pause_strict_write_active`` last packet of the class made strict
        while paused, its subscriber active in class 0
      - 898 cycles after the release
-     - 1,959 cycles, with 21 bulk packets of the port between its first and
-       its last packet (fails)
+     - 551 cycles, with no bulk packet of the port between its first and its
+       last packet
    * - ``strict_write_backlogged`` last of the 11 packets queued when the
        class was made strict
      - 842 cycles after the write
-     - 1,292 cycles. Ten left from 306 to 728 cycles and the eleventh after
-       17 bulk packets of the port (fails)
+     - 494 cycles, with no bulk packet of the port before the last
    * - ``batch_pause_release_strict`` releases inside the commit, busy time,
        and last strict packet after the first free read
      - 6 of 6, 736 cycles, and 356 cycles
@@ -2366,8 +2364,7 @@ The statistics and batch tests measured these figures in the same run.
    * - ``pause_strict_write`` last packet of the class made strict while
        parked, after the release
      - 898 cycles
-     - none out in 20,000 cycles, nor in 20,000 more after the strict bit
-       was written back. A second pause and release freed all twelve (fails)
+     - 551 cycles (the first out 37 cycles after the release)
    * - ``batch_length`` PIR bucket of idle subscriber 16 after a PBS of
        1,500 B was replaced by 1 MB in the batch
      - above 1,000,000 B

@@ -191,8 +191,8 @@ shaping measurements that are too long for CI on the top-level build, and
 | Other returns of the subscriber level during one rate write of a waiting subscriber whose 4,031 crowd neighbours wait in its 4-step window | return bound plus 16,400 cycles | 4,006 cycles after the refill at worst (26 without the write) | `make test-top` (`shape_crowded_rewrite_delay`) |
 | Return of that written subscriber, from the `TABLE_CMD` write | W + 24 + 2 × n = 24,699 cycles | 4,123 cycles | `make test-top` (`shape_crowded_rewrite_delay`) |
 | Strict backlog of ten 64 B packets paused and released inside a batch commit of eight, port at 32 B per cycle | 356 cycles after the end of the commit | 30 cycles | `make test-top` (`batch_pause_release_strict`) |
-| Eleven 1,500 B packets of a backlogged class after a write of its strict bit, port at 32 B per cycle | 842 cycles (one 9,216 B packet and the backlog at the port rate, plus 48) | 1,292 cycles, the last packet behind 17 bulk packets (known issues) | `make test-top` (`strict_write_backlogged`) |
-| Batch of eight (five shaper entries) with a pause release inside the commit, and the released strict backlog after it | busy within 944 cycles, backlog out within 898 cycles of the end | 417 cycles; the backlog of a class made strict by the batch never leaves (known issues) | `make test-top` (`batch_pause_release`) |
+| Eleven 1,500 B packets of a backlogged class after a write of its strict bit, port at 32 B per cycle | 842 cycles (one 9,216 B packet and the backlog at the port rate, plus 48) | 494 cycles, no bulk packet of the port before the last | `make test-top` (`strict_write_backlogged`) |
+| Batch of eight (five shaper entries) with a pause release inside the commit, and the released strict backlog after it | busy within 944 cycles, backlog out within 898 cycles of the end | 417 cycles; the backlog of the class made strict by the batch out within 149 cycles | `make test-top` (`batch_pause_release`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
 | Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
 | Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
