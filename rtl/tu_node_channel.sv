@@ -1,11 +1,11 @@
 // Order of the node scheduler's insertion channel, with its activation FIFOs.
 module tu_node_channel
   import tu_pkg::*;
+  import tu_node_pkg::*;
 #(
     parameter int unsigned NumSubscribers = 4096,
     parameter type activation_t = tu_pkg::activation_t,
-    localparam int unsigned SubWidth = (NumSubscribers > 1) ? $clog2(NumSubscribers) : 1,
-    localparam int unsigned CopyWidth = ClassSlots + 1  // strict bit, then the class mask
+    localparam int unsigned SubWidth = (NumSubscribers > 1) ? $clog2(NumSubscribers) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,10 +18,10 @@ module tu_node_channel
     input activation_t activation_i,
 
     // STRICT COPY WRITES, WITH THE CONFIGURATION RAM
-    input logic                 copy_we_i,
-    input logic [ SubWidth-1:0] copy_waddr_i,
-    input logic [CopyWidth-1:0] copy_wdata_i,
-    input logic [CopyWidth-1:0] copy_wmask_i,
+    input logic                       copy_we_i,
+    input logic [       SubWidth-1:0] copy_waddr_i,
+    input logic [StrictCopyWidth-1:0] copy_wdata_i,
+    input logic [StrictCopyWidth-1:0] copy_wmask_i,
 
     // OTHER WORK OFFERED
     input logic table_pending_i,
@@ -50,14 +50,14 @@ module tu_node_channel
   subscriber_t incoming_subscriber;
   logic incoming_valid_q;
   activation_t incoming_q;
-  logic [CopyWidth-1:0] strict_copy;
+  logic [StrictCopyWidth-1:0] strict_copy;
   logic incoming_strict;
 
   assign incoming_subscriber = subscriber_of(activation_i.queue);
 
   tu_node_ram #(
       .Depth(NumSubscribers),
-      .Width(CopyWidth)
+      .Width(StrictCopyWidth)
   ) u_strict_copy (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

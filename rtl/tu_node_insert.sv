@@ -206,13 +206,11 @@ module tu_node_insert
       && table_req_i.write && !table_req_i.check);
 
   // ORDER OF THE CHANNEL
-  localparam int unsigned StrictCopyWidth = ClassSlots + 1;
-
   logic channel_event_ready;
   logic copy_we;
   logic [SubWidth-1:0] copy_waddr;
-  logic [StrictCopyWidth-1:0] copy_wdata;
-  logic [StrictCopyWidth-1:0] copy_wmask;
+  logic [tu_node_pkg::StrictCopyWidth-1:0] copy_wdata;
+  logic [tu_node_pkg::StrictCopyWidth-1:0] copy_wmask;
 
   tu_node_channel #(
       .NumSubscribers(NumSubscribers),
@@ -596,8 +594,8 @@ module tu_node_insert
   // The strict copy takes the strict bit and class mask of every configuration write.
   assign copy_we = init_valid_i ? 32'(init_index_i) < NumSubscribers : sub_ins_config_we;
   assign copy_waddr = init_valid_i ? init_index_i[SubWidth-1:0] : op_q.subscriber[SubWidth-1:0];
-  assign copy_wdata = init_valid_i ? '0 : sub_ins_config_data[StrictBit+:StrictCopyWidth];
-  assign copy_wmask = init_valid_i ? '1 : sub_ins_config_mask[StrictBit+:StrictCopyWidth];
+  assign copy_wdata = init_valid_i ? '0 : sub_ins_config_data[StrictBit+:tu_node_pkg::StrictCopyWidth];
+  assign copy_wmask = init_valid_i ? '1 : sub_ins_config_mask[StrictBit+:tu_node_pkg::StrictCopyWidth];
 
   // Subscriber map: intake reads in phase 0, the insertion channel in phase 1.
   assign map_re = phase_i ? sub_ins_read : map_req_valid_i;

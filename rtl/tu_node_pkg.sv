@@ -47,6 +47,9 @@ package tu_node_pkg;
   localparam int unsigned GroupEarlyNodes = early_nodes(FlightApply - FlightS3 + 1);
   localparam int unsigned SubEarlyNodes = early_nodes(FlightApply - FlightS4 + 1);
 
+  // Copy of a subscriber's strict bit and class mask read when an activation arrives
+  localparam int unsigned StrictCopyWidth = ClassSlots + 1;  // strict bit, then the class mask
+
   // Pop made by the pick of one level
   typedef struct packed {
     logic pop;   // the pick pops the head of its list
