@@ -724,6 +724,12 @@ List apply
      a CIR return that came between its pick and its apply, is linked back
      when its decision spends CIR again.
 
+  A child left without bulk work loses a positive deficit and keeps a
+  negative one. A subscriber whose bulk classes are all paused keeps its
+  deficit. A group counts the work of both its bulk subscriber lists, so a
+  CIR spend that moves its work to the port's excess list keeps its turn,
+  and the group comes back at the head as a subscriber does.
+
   A rotation applied to a child that is no longer the head does nothing,
   unless the pick asked for it in place (rule 5 of the picks), which adds
   the quantum without moving the child.

@@ -1070,6 +1070,11 @@ whose activation is repeated in every slot without a real one.
      - a PIR-limited group returning beside a sibling group with a long
        turn
      - served within 9 sibling packets of each return
+   * - ``group_resume_share``
+     - groups 1 and 5 of port 1 with quanta 1:3 and one subscriber each,
+       1,500 B packets, the port at 40 B per cycle, group 1 with CIR equal
+       to PIR at twice its share
+     - 1:3 within 1% over 150,000 slots, more than 1,000 wheel turns
    * - ``spent_map_write``
      - a subscriber with nothing queued and a group with one subscriber
        queued, each spent and waiting on the wheel, moved to another group

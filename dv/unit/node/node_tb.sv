@@ -2915,6 +2915,64 @@ module node_tb;
     finish_test("parked_group_move");
   endtask
 
+  // SHAPED GROUP SHARE
+  // The pair of resume_share one level up, groups 1 and 5 of port 1 with one subscriber
+  // each, and CIR equal to PIR on the lighter group, so that every spend also moves it
+  // between its port's committed and excess lists. The share must stay 1:3.
+  task automatic test_group_resume_share();
+    int sub_a;
+    int sub_b;
+    int node_a;
+    longint bytes_a;
+    longint bytes_b;
+    longint turns;
+    real ratio;
+    reset_dut();
+    sub_a  = 1 * SubsPerGroup;
+    sub_b  = 5 * SubsPerGroup;
+    node_a = group_node(1);
+    set_quantum(1, 12000, 1'b1);
+    set_quantum(5, 36000, 1'b1);
+    credit_pool[1] = 65536;
+    credit_rate[1] = 40;
+    shaped.push_back(node_a);
+    pir_on[node_a] = 1'b1;
+    cir_on[node_a] = 1'b1;
+    pir_rate[node_a] = 20 * Milli;
+    cir_rate[node_a] = pir_rate[node_a];
+    pir_burst[node_a] = 1500 * Milli;
+    cir_burst[node_a] = pir_burst[node_a];
+    pir_bucket[node_a] = pir_burst[node_a];
+    cir_bucket[node_a] = cir_burst[node_a];
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          if (queues[sub_a][0].size() < 8) enqueue(sub_a, 0, 1500);
+          if (queues[sub_b][0].size() < 8) enqueue(sub_b, 0, 1500);
+        end
+      end
+      begin
+        wait_slots(4000);
+        bytes_a = charged_bytes[sub_a];
+        bytes_b = charged_bytes[sub_b];
+        turns   = pir_turns;
+        wait_slots(150000);
+        bytes_a = charged_bytes[sub_a] - bytes_a;
+        bytes_b = charged_bytes[sub_b] - bytes_b;
+        turns   = pir_turns - turns;
+      end
+    join_any
+    disable refill;
+    ratio = real'(bytes_b) / real'(bytes_a);
+    $display("node: group_resume_share %0d : %0d bytes, ratio %f, %0d wheel turns", bytes_a,
+             bytes_b, ratio, turns);
+    check(turns > 1000, "too few wheel turns");
+    check(near(ratio, 3.0, 0.01), "group share off by more than 1% with CIR and PIR returns");
+    clear_queues('{sub_a, sub_b});
+    finish_test("group_resume_share");
+  endtask
+
   // +CASE=<name> runs only the named case.
   string case_name;
   bit case_given;
@@ -2990,6 +3048,7 @@ module node_tb;
     if (selected("returns_behind_activations")) test_returns_behind_activations();
     if (selected("strict_behind_returns")) test_strict_behind_returns();
     if (selected("parked_group_move")) test_parked_group_move();
+    if (selected("group_resume_share")) test_group_resume_share();
     if (passed + failed == 0) begin
       $display("node: no case named %s", case_name);
       failed = 1;
