@@ -15,17 +15,30 @@ These tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``batch_quantum_down`` fails on this tree. The share of its two
-  siblings before the batch is 0.9876 against 1.00 within 1%, and the share
-  after the batch that lowers one quantum is 2.9955 (``make test-top``,
-  both in the coverage build of ``make ci`` and in the build without
-  coverage). It passed before the excess fallback of the S2 pick and the
-  insertion channel's event share were merged, and which of them moves the
-  share has not been traced. The window ends when one sibling has sent
-  3,000,000 B, about 108 of its 27,648 B quanta, so a window edge that
-  falls one quantum apart for the two siblings moves the share by about
-  0.9%. Whether the changes moved that edge or the service has not been
-  found.
+- ``batch_quantum_down`` fails. The share of its two siblings before the
+  batch is 0.9876 against 1.00 within 1%, and 2.9955 after it (``make
+  test-top``, build without coverage). The service follows the node DRR
+  rules of the interface, and the window measures it unfairly. We logged
+  every list apply of subscribers 8 and 9 in a scratch copy of the bench.
+  Over the window their 217 turns alternate, every turn ends at the first
+  packet that leaves the deficit not positive (at −9,180 B at the lowest),
+  and at most four packets in flight follow a rotation and are charged to
+  the next turn. Subscriber 8 reaches 3,000,000 B after 108 whole turns and
+  18,624 B of a 109th, while subscriber 9 has 108 whole turns. The other
+  18,804 B of the difference are deficit changes at the window edges. Over
+  its whole turns the deficit of 8 fell by 10,364 B and that of 9 rose by
+  8,440 B. Subscriber 9 started the window with 17,680 B because a 9,216 B
+  packet in flight after its previous turn had been charged to its new
+  quantum. One partial turn and the packets in flight at both edges came to
+  1.25% of this window of about 108 quanta, and with 9,216 B packets they
+  can reach 3.4%. The tree before the insertion channel's event share gives
+  0.9964 and 3.0003. That change puts every activation through the strict
+  copy one cycle before its FIFO, which makes every decision of this test
+  one slot later. From the 904th dequeue of the two queues on, the test's
+  top-ups deal their random lengths to the queues in another order, so the
+  window starts at another point of a turn. A window of whole turns, or one
+  of about 10 MB, would measure this service within 1%. The test is
+  unchanged.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -33,11 +46,37 @@ with the state seed of ``make test-top``.
   the bucket reaches its cap while the subscriber waits, which is the known
   miss of the shaped-throughput plan. The 1% holds only while a sibling's
   turn is shorter than PBS / PIR. The 1:3 share after its PIR is opened is
-  2.9982.
-- ``shape_sibling_group``, the same case one level up, passes on this tree
-  (1.0000 of the rate, then 2.9984), although the sibling group's turn is
-  also longer than PBS / PIR. Why the group meets the rate where the
-  subscriber does not has not been traced.
+  2.9982. A log of the list applies in a scratch copy of the bench shows the
+  DRR rules of the interface kept. Over the shaped run subscriber 48 came
+  back from 15,862 wheel returns, 15,701 of them with its deficit positive
+  and pushed at the head. The other 161 ended a turn, each with a new
+  quantum at the tail behind the rest of its sibling's turn, against 327
+  turns of the sibling.
+- ``shape_sibling_group``, the same case one level up, passes (1.0000 of the
+  rate, then 3.0009 after the fix below, ``make test-top``), but only
+  through two departures from the DRR rules of the interface. The first is
+  fixed. The list apply took a group for idle when its charge spent its CIR,
+  because its work moved to the other bulk tier, and cleared its positive
+  deficit, so group 6 came back from each of its 14,003 wheel returns with
+  a fresh quantum, against 321 turns of group 22. A group now counts the work
+  of both its bulk subscriber lists, and the node bench case
+  ``group_resume_share`` (two groups 1:3, the lighter one with CIR equal to
+  PIR at twice its share) gives 3.006 where it gave 23.69. The shaped run
+  gives the same rate after the fix (``make test-top``), and group 6 now
+  takes 129 new quanta against 329 turns of group 22, as the subscriber
+  does. It still meets its rate because of the second departure. When it
+  ends a turn on a wheel return, S2 serves it as the second entry of the
+  port's list ahead of the ready head, group 22, since S3 is serving that
+  head from a subscriber list of one entry. Over the shaped run S2 took
+  group 6 ahead of the ready group 22 in 65,860 picks, every one by that
+  preference. Its next return then finds its deficit positive and pushes it
+  at the head, so group 6 never waits out its sibling's turn. The interface
+  lets a ready head be passed over only for its PIR bound. The shares hold:
+  with the PIR raised to 20 Gb/s, above its share, the scratch bench
+  measured 3.14 for the sibling groups during the shaped run and 3.17 for
+  the subscribers. The preference belongs to the S2 pick and is not changed
+  in this release. Without it group 6 would wait out its sibling's turn as
+  the subscriber does.
 - ``shape_sibling_change_full`` (``make test-shaping``) gives the shaped
   subscriber 0.9600 of its rate over 999,717 packets, the same miss as
   ``shape_sibling_change`` over a long run, and then 2.9906 for the share.
@@ -259,6 +298,12 @@ Decision pipeline
 - A second entry behind a head that waits for its bucket takes its quantum in
   place (rule 5 of the picks), so a DRR sibling of a shaped node can get more
   than its share while the shaped node waits. No test measures this share.
+- S2 prefers a ready second group while S3 serves the head group from a
+  subscriber list of one entry, also when that subscriber is deep in
+  backlog. A ready head group is then passed over, which the DRR order of
+  the interface does not allow, and a group that has just ended its turn
+  starts the next one ahead of its sibling (see ``shape_sibling_group``
+  above). The charges keep the byte shares.
 - A bulk pick passes over a child whose packet would be its last while it has
   strict work, so the packet goes to the strict tier. When nothing else in
   the list is ready that costs an idle slot.

@@ -2299,7 +2299,7 @@ rework and have not been repeated.
      - ``make test-top``
    * - ``shape_sibling_group`` shaped group rate, then share
      - 1.00 within 1%, then 3.00 within 1%
-     - 1.0000 (19,805 packets), then 2.9984
+     - 1.0000 (19,805 packets), then 3.0009
      - ``make test-top``
    * - ``shape_sibling_control`` share
      - 3.00 within 1%

@@ -180,14 +180,14 @@ shaping measurements that are too long for CI on the top-level build, and
 | Shaping at the top, 20 cases from 64 kb/s to 10 Mb/s at every level | within 1% | 20 of 20 (0.9998 to 1.0003) | `make test-shaping` (`shape_range_slow`) |
 | 20, 50 and 100 Gb/s with a 64 B class quantum, 9,216 B packets and a 1,500 B burst | within 1% | 1.0000, 1.0000, 1.0000 | `make test-top` (`shape_empty_rounds`) |
 | One port with 3,596 subscribers at 10 Mb/s and 500 at 120 Mb/s, 64 B | each within 1%, 99% of the offered load | 1.0008 of the offered load carried, 10 Mb/s ones at 0.9999 to 1.0001, 120 Mb/s ones at 1.0001 to 1.0007. Per slot: 0.7145 sent, 0.2700 idle, 0.0142 stale heads, 0.0013 empty, no PIR squash | `make test-shaping` (`shape_mixed_port`) |
-| Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 2.9984 | `make test-top` (`shape_committed`) |
+| Committed rate among excess siblings: subscriber at CIR = PIR 16 Gb/s in a 40 Gb/s group | within 1% | 1.0000, group 1.0000, excess 1:3 at 3.0000 | `make test-top` (`shape_committed`) |
 | Committed rate with a PIR wait: ten subscribers at CIR 100 Mb/s in a 1 Gb/s group | within 1% | 1.0000, and 1.0000 over the long run | `make test-top` (`shape_committed_refill`), `make test-shaping` (`shape_committed_refill_full`) |
 | Committed subscriber at CIR = PIR 40.32 Gb/s beside 32 excess subscribers at PIR 2.31 Gb/s on one port, 64 B | each within 1% | committed 1.0001, excess 0.9999 to 1.0004 | `make test-top` (`shape_excess_committed`) |
 | The same case in the node bench, excess subscribers beside a committed one | each within 1% | committed 1.0000, excess 1.0001 | `make test-node` (`excess_behind_committed`) |
 | Returns of PIR-limited subscribers while intake brings an activation in nearly every slot (0.944 beats per slot) | the interface's return bound | 2,819 returns, worst 72 cycles after the refill against a bound of 150, rates 0.9999 to 1.0002 | `make test-top` (`shape_return_activations`) |
 | Batch of eight shaper entries of waiting subscribers, committed while 64 waits end in one wheel window, under traffic | `BATCH_STATUS.busy` within 40 + 48 × 8 + 104 × 8 = 1,256 cycles | 543 cycles, result 0 | `make test-top` (`batch_shaper_crowded`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
-| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 2.9984 | `make test-top` (`shape_sibling_group`) |
+| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 3.0009 | `make test-top` (`shape_sibling_group`) |
 | Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
