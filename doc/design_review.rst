@@ -960,3 +960,84 @@ each case below before the RTL was written.
      - The text says that the list's rule lands with its change. Both are
        needed for H6.
      - ``test-wheel`` case ``long_stall`` covers the wheel side only
+
+Group idle clear
+----------------
+
+The list apply took a group for idle when its charge spent its own CIR,
+because its work moved to its port's excess list, and cleared its positive
+deficit. The fix of that fault and its notes were read by a reviewer who had
+no part in them. The RTL had been written with the notes, because the fix
+only brings the group level to the rules the interface already stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A group with one subscriber at 10 Gb/s and a 1,500 B burst beside an
+       unshaped group with two subscribers and three times its quantum. The
+       subscriber's PIR spend empties the group's lists, the group loses its
+       deficit and its place, and after each return it waits out its
+       sibling's turn, about 4 Gb/s on a 100 Gb/s port.
+     - high
+     - None in this release. It needs a count per group of subscribers with
+       bulk backlog for the idle clear and a push at the head for an
+       insertion from below. Listed in the known issues.
+     - none. Worked by reading only
+   * - G2
+     - Two groups of one paused subscriber each. Parking empties the head
+       group's lists and clears its deficit, and a pause that rises again
+       before it has sent its quantum restarts it with a fresh one, so its
+       sibling is never served.
+     - medium
+     - None in this release, for the reason of G1. Listed in the known
+       issues.
+     - none. Worked by reading only
+   * - G3
+     - A CIR return leaves a stale entry of the group's only subscriber in
+       its excess list. When that subscriber drains, counting both lists as
+       work kept a positive deficit of the idle group, and its next turn
+       after an activation was that remainder instead of a quantum.
+     - medium
+     - The exception covers only the group's own CIR spend. Otherwise the
+       tier served decides, as before the fix.
+     - ``test-node`` cases ``group_resume_share`` and ``group_cir_tiers``.
+       The stale entry itself is not run
+   * - G4
+     - The paragraph could be read as letting both lists decide the pop and
+       the late group pop too, which would push an exhausted group back into
+       its port's committed list.
+     - low
+     - The notes say that the exception decides the deficit only. The RTL
+       uses it for nothing else.
+     - ``test-node`` cases ``group_cir_tiers``, ``group_pir_return_excess``
+       and ``excess_shaped_groups``
+   * - G5
+     - The known issues said the shares hold, with 3.14 and 3.17 measured
+       for a shaped sibling whose PIR is above its share.
+     - medium
+     - The statement is gone, and the share miss is listed with its
+       configuration.
+     - scratch runs only. No test of the suite runs this configuration
+   * - G6
+     - The trace of ``batch_quantum_down`` did not close, because a window
+       that ends at 3,000,000 B was given 3,014,972 B for one subscriber.
+     - low
+     - The item gives the byte counts at the window's end and says that the
+       test checks for its end once per top-up.
+     - ``batch_quantum_down``
+   * - G7
+     - Pick rule 3 did not say that a second entry needs a positive deficit,
+       and the known issue named one S2 preference where three pass over a
+       ready head.
+     - low
+     - Rule 3 states the condition, which the pick already checks, and the
+       known issue names all three preferences.
+     - ``test-node`` cases ``group_resume_share`` and ``drr_one_to_three``
+       for the shares. The order itself is not checked

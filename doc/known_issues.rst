@@ -23,22 +23,23 @@ with the state seed of ``make test-top``.
   Over the window their 217 turns alternate, every turn ends at the first
   packet that leaves the deficit not positive (at −9,180 B at the lowest),
   and at most four packets in flight follow a rotation and are charged to
-  the next turn. Subscriber 8 reaches 3,000,000 B after 108 whole turns and
-  18,624 B of a 109th, while subscriber 9 has 108 whole turns. The other
-  18,804 B of the difference are deficit changes at the window edges. Over
-  its whole turns the deficit of 8 fell by 10,364 B and that of 9 rose by
-  8,440 B. Subscriber 9 started the window with 17,680 B because a 9,216 B
-  packet in flight after its previous turn had been charged to its new
-  quantum. One partial turn and the packets in flight at both edges came to
-  1.25% of this window of about 108 quanta, and with 9,216 B packets they
-  can reach 3.4%. The tree before the insertion channel's event share gives
-  0.9964 and 3.0003. That change puts every activation through the strict
-  copy one cycle before its FIFO, which makes every decision of this test
-  one slot later. From the 904th dequeue of the two queues on, the test's
-  top-ups deal their random lengths to the queues in another order, so the
-  window starts at another point of a turn. A window of whole turns, or one
-  of about 10 MB, would measure this service within 1%. The test is
-  unchanged.
+  the next turn. The window closed at 3,014,972 B for subscriber 8 and
+  2,977,544 B for 9, because the test checks for its end once per
+  top-up, about every 64 cycles. By then 8 had 108 whole turns and 18,624 B of a 109th,
+  while 9 had 108 whole turns. The other 18,804 B of the difference are
+  deficit changes at the window edges. Over its whole turns the deficit of 8
+  fell by 10,364 B and that of 9 rose by 8,440 B. Subscriber 9 started the
+  window with 17,680 B because a 9,216 B packet in flight after its previous
+  turn had been charged to its new quantum. One partial turn and the packets
+  in flight at both edges came to 1.25% of this window of about 108 quanta,
+  and with 9,216 B packets they can reach 3.4%. The tree before the
+  insertion channel's event share gives 0.9964 and 3.0003. That change puts
+  every activation through the strict copy one cycle before its FIFO, which
+  makes every decision of this test one slot later. From the 904th dequeue
+  of the two queues on, the test's top-ups deal their random lengths to the
+  queues in another order, so the window starts at another point of a turn.
+  A window of whole turns, or one of about 10 MB, would measure this service
+  within 1%. The test is unchanged.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -57,9 +58,9 @@ with the state seed of ``make test-top``.
   through two departures from the DRR rules of the interface. The first is
   fixed. The list apply took a group for idle when its charge spent its CIR,
   because its work moved to the other bulk tier, and cleared its positive
-  deficit, so group 6 came back from each of its 14,003 wheel returns with
-  a fresh quantum, against 321 turns of group 22. A group now counts the work
-  of both its bulk subscriber lists, and the node bench case
+  deficit, so group 6 came back from each of its 14,003 wheel returns with a
+  fresh quantum, against 321 turns of group 22. A group now keeps its
+  deficit across its own CIR spend, and the node bench case
   ``group_resume_share`` (two groups 1:3, the lighter one with CIR equal to
   PIR at twice its share) gives 3.006 where it gave 23.69. The shaped run
   gives the same rate after the fix (``make test-top``), and group 6 now
@@ -69,14 +70,23 @@ with the state seed of ``make test-top``.
   port's list ahead of the ready head, group 22, since S3 is serving that
   head from a subscriber list of one entry. Over the shaped run S2 took
   group 6 ahead of the ready group 22 in 65,860 picks, every one by that
-  preference. Its next return then finds its deficit positive and pushes it
-  at the head, so group 6 never waits out its sibling's turn. The interface
-  lets a ready head be passed over only for its PIR bound. The shares hold:
-  with the PIR raised to 20 Gb/s, above its share, the scratch bench
-  measured 3.14 for the sibling groups during the shaped run and 3.17 for
-  the subscribers. The preference belongs to the S2 pick and is not changed
-  in this release. Without it group 6 would wait out its sibling's turn as
-  the subscriber does.
+  preference (see the S2 item under the decision pipeline). Its next return
+  then finds its deficit positive and pushes it at the head, so group 6
+  never waits out its sibling's turn. The interface lets a ready head be
+  passed over only for its PIR bound. The preference belongs to the S2 pick
+  and is not changed in this release. Without it group 6 would wait out its
+  sibling's turn as the subscriber does.
+- A shaped sibling whose PIR is above its DRR share misses the 1:3 share
+  when its burst runs out within its turn. With the PIR of
+  ``shape_sibling_change`` and ``shape_sibling_group`` raised to 20 Gb/s,
+  above a quarter of the port, a scratch copy of the bench measured 3.17 for
+  the subscribers and 3.14 for the groups for the bytes of the sibling over
+  those of the shaped node during the shaped run. While the shaped node
+  waits on the wheel its sibling is served and charged and rotates with new
+  quanta, and after its own turn the shaped node waits out the sibling's
+  turn. No test of the suite runs this configuration. The share holds within
+  1% for siblings without a shaper (``drr_node``,
+  ``shape_sibling_control``).
 - ``shape_sibling_change_full`` (``make test-shaping``) gives the shaped
   subscriber 0.9600 of its rate over 999,717 packets, the same miss as
   ``shape_sibling_change`` over a long run, and then 2.9906 for the share.
@@ -298,12 +308,33 @@ Decision pipeline
 - A second entry behind a head that waits for its bucket takes its quantum in
   place (rule 5 of the picks), so a DRR sibling of a shaped node can get more
   than its share while the shaped node waits. No test measures this share.
-- S2 prefers a ready second group while S3 serves the head group from a
-  subscriber list of one entry, also when that subscriber is deep in
-  backlog. A ready head group is then passed over, which the DRR order of
-  the interface does not allow, and a group that has just ended its turn
-  starts the next one ahead of its sibling (see ``shape_sibling_group``
-  above). The charges keep the byte shares.
+- S2 passes over a ready head group for a ready second group in three
+  cases, which the DRR order of the interface does not allow, since it lets
+  a head be passed over only for its PIR bound:
+
+  - while S3 serves the head group from a subscriber list of one entry,
+    also when that subscriber is deep in backlog;
+  - for four slots after S3 found no ready subscriber in the head group;
+  - while the list apply of the slot spends a subscriber through the head
+    group.
+
+  A second entry in a bulk tier is served only while its deficit is
+  positive, so the pass-over changes the order and not the quanta. A group
+  that has just ended its turn can start the next one ahead of its sibling
+  (see ``shape_sibling_group`` above).
+- A group loses its positive deficit and its place when its last listed
+  subscriber goes on the wheel or is parked, because the list apply then
+  finds its subscriber lists empty. When the subscriber returns or its
+  pause is released, the group is appended at the tail with a new quantum
+  and waits out its sibling's turn. A group with one subscriber at 10 Gb/s
+  and a 1,500 B burst beside an unshaped group with two subscribers and
+  three times its quantum would then get one packet per sibling turn, about
+  4 Gb/s on a 100 Gb/s port, and a pause that rises again before the head
+  group has sent its quantum restarts that group with a fresh quantum each
+  time. Both cases were worked by reading, and no test runs them. A fix
+  needs a count per group of subscribers with bulk backlog, which the idle
+  clear would read, and an insertion from below that pushes a group with a
+  positive deficit at the head.
 - A bulk pick passes over a child whose packet would be its last while it has
   strict work, so the packet goes to the strict tier. When nothing else in
   the list is ready that costs an idle slot.

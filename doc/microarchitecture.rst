@@ -505,8 +505,9 @@ Pick rules
      that list is in flight (below). The pick then makes no decision.
   #. A ready head is served. In a bulk tier a live head whose deficit is not
      positive is rotated instead (``ActSubRotate``).
-  #. Otherwise a ready second entry is served. When the head is stale and
-     has no pop in flight, the pick also pops the head (a stale pop).
+  #. Otherwise a ready second entry is served, in a bulk tier only while its
+     deficit is positive. When the head is stale and has no pop in flight,
+     the pick also pops the head (a stale pop).
   #. Otherwise a stale head with no pop in flight is popped by a decision
      slot of its own (``ActSubPop``).
   #. Otherwise, in a bulk tier, a live second entry whose deficit is not
@@ -724,11 +725,13 @@ List apply
      a CIR return that came between its pick and its apply, is linked back
      when its decision spends CIR again.
 
-  A child left without bulk work loses a positive deficit and keeps a
-  negative one. A subscriber whose bulk classes are all paused keeps its
-  deficit. A group counts the work of both its bulk subscriber lists, so a
-  CIR spend that moves its work to the port's excess list keeps its turn,
-  and the group comes back at the head as a subscriber does.
+  A child served in a bulk tier that has no work left in that tier loses a
+  positive deficit and keeps a negative one. A subscriber whose bulk classes
+  are all paused keeps its deficit. A group whose own CIR spend moves its
+  work to the port's excess list keeps its turn, and comes back at the head
+  as a subscriber does. This exception decides the deficit only. The pop,
+  the clear of a held entry and the late group pop still look at the tier
+  served.
 
   A rotation applied to a child that is no longer the head does nothing,
   unless the pick asked for it in place (rule 5 of the picks), which adds

@@ -97,9 +97,9 @@ module tu_node_apply
       listed[TierExcess] = bulk_listed && excess_new;
     end
     serving_new = serving(listed, excess_new);
-    if (!SharedBulk && bulk) begin
-      // A group whose CIR spend moves its work to the other bulk tier keeps its turn.
-      work_left = work_i[TierCommitted] || work_i[TierExcess];
+    if (!SharedBulk) begin
+      // A group whose own CIR spend moves its work to the excess tier keeps its turn.
+      work_left = serving_new[tier_i] || (bulk && sent_i && cir_spent_i && serving_new[TierExcess]);
     end
     serving_old = serving(flags_i.listed, flags_i.excess);
     live_now = flags_i.entry[tier_i] && serving_old[tier_i] && !flags_i.wheel;
