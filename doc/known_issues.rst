@@ -69,7 +69,7 @@ with the state seed of ``make test-top``.
   ends a turn on a wheel return, S2 serves it as the second entry of the
   port's list ahead of the ready head, group 22, since S3 is serving that
   head from a subscriber list of one entry. Over the shaped run S2 took
-  group 6 ahead of the ready group 22 in 65,860 picks, every one by that
+  group 6 ahead of the ready group 22 in 456 picks, every one by that
   preference (see the S2 item under the decision pipeline). Its next return
   then finds its deficit positive and pushes it at the head, so group 6
   never waits out its sibling's turn. The interface lets a ready head be
@@ -321,7 +321,9 @@ Decision pipeline
   A second entry in a bulk tier is served only while its deficit is
   positive, so the pass-over changes the order and not the quanta. A group
   that has just ended its turn can start the next one ahead of its sibling
-  (see ``shape_sibling_group`` above).
+  (see ``shape_sibling_group`` above). In the share window of the same
+  test, with both groups unshaped and backlogged, S2 took group 6 ahead of
+  the ready group 22 in 65,404 picks, and the share was 3.0009.
 - A group loses its positive deficit and its place when its last listed
   subscriber goes on the wheel or is parked, because the list apply then
   finds its subscriber lists empty. When the subscriber returns or its
