@@ -98,7 +98,8 @@ module tu_node_apply
     end
     serving_new = serving(listed, excess_new);
     if (!SharedBulk) begin
-      work_left = serving_new[tier_i];
+      // A group whose own CIR spend moves its work to the excess tier keeps its turn.
+      work_left = serving_new[tier_i] || (bulk && sent_i && cir_spent_i && serving_new[TierExcess]);
     end
     serving_old = serving(flags_i.listed, flags_i.excess);
     live_now = flags_i.entry[tier_i] && serving_old[tier_i] && !flags_i.wheel;
