@@ -15,31 +15,6 @@ These tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
-- ``batch_quantum_down`` fails. The share of its two siblings before the
-  batch is 0.9876 against 1.00 within 1%, and 2.9955 after it (``make
-  test-top``, build without coverage). The service follows the node DRR
-  rules of the interface, and the window measures it unfairly. We logged
-  every list apply of subscribers 8 and 9 in a scratch copy of the bench.
-  Over the window their 217 turns alternate, every turn ends at the first
-  packet that leaves the deficit not positive (at −9,180 B at the lowest),
-  and at most four packets in flight follow a rotation and are charged to
-  the next turn. The window closed at 3,014,972 B for subscriber 8 and
-  2,977,544 B for 9, because the test checks for its end once per
-  top-up, about every 64 cycles. By then 8 had 108 whole turns and 18,624 B of a 109th,
-  while 9 had 108 whole turns. The other 18,804 B of the difference are
-  deficit changes at the window edges. Over its whole turns the deficit of 8
-  fell by 10,364 B and that of 9 rose by 8,440 B. Subscriber 9 started the
-  window with 17,680 B because a 9,216 B packet in flight after its previous
-  turn had been charged to its new quantum. One partial turn and the packets
-  in flight at both edges came to 1.25% of this window of about 108 quanta,
-  and with 9,216 B packets they can reach 3.4%. The tree before the
-  insertion channel's event share gives 0.9964 and 3.0003. That change puts
-  every activation through the strict copy one cycle before its FIFO, which
-  makes every decision of this test one slot later. From the 904th dequeue
-  of the two queues on, the test's top-ups deal their random lengths to the
-  queues in another order, so the window starts at another point of a turn.
-  A window of whole turns, or one of about 10 MB, would measure this service
-  within 1%. The test is unchanged.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -607,6 +582,36 @@ RAMs and timing
 Verification gaps
 -----------------
 
+- ``batch_quantum_down`` failed with a share of 0.9876 against 1.00 within
+  1% for its two siblings before the batch, and its window was at fault. A
+  log of every list apply of subscribers 8 and 9 in a scratch copy of the
+  bench showed the node DRR rules of the interface kept in all 217 turns of
+  the window. The window opened at an arbitrary point of a turn and closed at
+  the next top-up, at 3,014,972 B for subscriber 8 and 2,977,544 B for 9. It
+  held 108 whole turns of each, 18,624 B of a 109th turn of 8, and deficit
+  changes of 10,364 B and 8,440 B carried in and out with the packets in
+  flight. These edge terms came to 1.25% of a window of about 108 quanta,
+  and with 9,216 B packets the interface lets them reach 3.4%. The figure
+  had passed at 0.9964 before a change that makes every decision of the test
+  one slot later, which deals the random lengths of the top-ups to the two
+  queues in another order. ``policy_share_window`` now counts both queues
+  over whole turns, so only the carried deficits are left, and the test
+  measures 30 MB of the lighter subscriber, over which they are at most
+  0.31% of the share at 1:1 and 0.20% at 1:3. It passes with 0.9999 and
+  2.9988 (``make test-top``, build without coverage).
+
+  The other share tests keep windows that are short against what the
+  interface lets the edges carry, and pass with one run on their fixed
+  seeds. Over whole turns the interface lets the carried deficits move ``drr_node``
+  by up to 1.5% (quanta of 9,216 and 27,648 B, 4 MB of the lighter
+  subscriber), ``config_midtraffic`` by up to 0.92% at 1:1 and 0.61% at 1:3,
+  ``jumbo_small_quantum`` by 0.82% and ``drr_class`` by 0.41%. The tests with
+  share windows of their own (``batch_weights``, ``batch_rates``,
+  ``batch_atomic``, ``pause_parked``, ``shape_committed``,
+  ``shape_drr_sibling_waiting``, ``shape_sibling_change`` and
+  ``shape_sibling_group``) still cut turns at arbitrary points. Such a test
+  can fail on a correct service or pass a share that is off by nearly its
+  edge terms.
 - No shaper bench case writes a node while its record sits in the give-back
   register, or makes a PIR visit come ahead of a retried CIR record of the
   same node (design review V2 and V3). ``expiry_of_record_on_wheel`` and

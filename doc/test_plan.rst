@@ -288,6 +288,29 @@ dequeues that leave a queue empty, so a share test can prove that both sides
 stayed backlogged over its window. Tests print their figures as ``RESULT``
 lines.
 
+The DRR share of two backlogged queues is measured over whole turns
+(``policy_share_window``, used by ``drr_class``, ``drr_node``,
+``jumbo_small_quantum``, ``config_midtraffic`` and ``batch_quantum_down``).
+When the window closes, the testbench takes the dequeues of the two queues
+in the order they left the port. A turn of the first queue starts where one
+of its packets follows a packet of the second, and the bytes of both are
+counted from the first such start in the window to the last. Both queues are
+then cut at the same point of the DRR round, so each received exactly one
+quantum per round in between, and the only error left is the change of the
+deficit each carries across the two edges. From the interface that change is
+less than one maximum packet per queue at class level, and less than one
+maximum packet plus the four packets in flight (46,080 B with no overhead)
+at node level. A window must be long enough for this to stay well under
+the 1% of the share target.
+
+Bytes counted between arbitrary cycles are not the interface's share. Such a
+window also holds part of a turn of either queue with its packets in flight,
+and it closed only at the next top-up, up to 64 cycles late. With node quanta
+of 27,648 B these terms came to 1.25% of a 3 MB window in
+``batch_quantum_down`` (0.9876 against 1.00) while every turn kept the DRR
+rules, and a shift of the block's timing by one decision slot was enough to
+move the figure across the limit.
+
 The slot breakdown of ``shape_mixed_port`` comes from a measurement hook,
 not from the pins. ``tb_top`` reads the top's internal nets ``slot_outcome``
 and ``slot_outcome_valid`` (the node scheduler's outcome of each decision
@@ -386,8 +409,8 @@ Tests
    * - ``batch_quantum_down``
      - subscribers 8 and 9 backlogged at 27,648 B each, then 41 batches that
        swap their quanta between 27,648 and 9,216 B under load
-     - shares 1:1 before and 1:3 after the last batch within 1%, no
-       assertion
+     - shares 1:1 before and 1:3 after the last batch within 1%, each over
+       whole turns and 30 MB of the lighter subscriber, no assertion
    * - ``batch_errors``
      - a batch with a subscriber move of a backlogged subscriber, one with a
        group move, a commit of nothing, a ninth stage, a commit, discard and
@@ -2275,10 +2298,10 @@ figures.
      - Measured
    * - ``drr_class`` byte ratio
      - 3.00 within 1%
-     - 2.9945
+     - 3.0087
    * - ``drr_node`` byte ratio
      - 3.00 within 1%
-     - 2.9977
+     - 2.9995
    * - ``drr_node`` share of the single-jumbo subscriber
      - 0.50 within 1%
      - 0.5000
@@ -2286,17 +2309,17 @@ figures.
      - 336 cycles with an empty strict queue
      - 336 cycles
    * - ``jumbo_small_quantum`` latency of a lone jumbo
-     - 27 cycles (a lone 64 B packet at 25 cycles, plus one slot)
-     - 27 cycles
+     - 31 cycles (a lone 64 B packet at 29 cycles, plus one slot)
+     - 31 cycles
    * - ``jumbo_small_quantum`` byte ratio
      - 3.00 within 1%
-     - 3.0007
+     - 2.9956
    * - ``empty_at_visit`` sibling packets between refills
      - 10
      - 10
    * - ``config_midtraffic`` ratios before, after and restored
      - 1.00, 3.00, 3.00 within 1%
-     - 1.0048, 2.9987, 2.9945
+     - 1.0002, 2.9998, 3.0015
    * - ``config_midtraffic`` bytes to the DRR class under strict
      - 0
      - 0
@@ -2371,7 +2394,7 @@ The statistics and batch tests measured these figures in the same run.
      - 110 cycles
    * - ``batch_quantum_down`` ratio before and after the swaps
      - 1.00 and 3.00 within 1%
-     - 0.9964 and 3.0003
+     - 0.9999 and 2.9988
    * - ``batch_rates`` class and node ratios before the batch
      - 3.00 within 1%
      - 2.9999 and 2.9988

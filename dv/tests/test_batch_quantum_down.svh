@@ -1,6 +1,10 @@
 task automatic test_batch_quantum_down(tu_env env);
   localparam int Port = 1;  // group 1, subscribers 8 and 9
-  localparam longint TargetBytes = 3_000_000;
+  // Across an edge of a window of whole turns each subscriber carries less
+  // than one maximum packet of deficit plus four packets in flight (46,080 B).
+  // Over 30 MB of the lighter one that moves the share by at most 0.31% at 1:1
+  // and 0.20% at 1:3.
+  localparam longint TargetBytes = 30_000_000;
   localparam int Swaps = 41;
   int queues[2] = '{64, 72};
   bit slverr;
@@ -9,7 +13,7 @@ task automatic test_batch_quantum_down(tu_env env);
   int code;
   real ratio;
 
-  env.set_cycle_limit(600_000);
+  env.set_cycle_limit(1_200_000);
   env.set_pool(Port, 65536);
   env.set_drain(Port, 256, 1);
   env.start();

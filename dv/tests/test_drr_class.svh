@@ -50,19 +50,63 @@ endtask
 
 // Bytes of the second queue over the first, measured after a settling time
 // with both kept backlogged.
+//
+// The bytes are counted over whole DRR rounds only, from the first packet of
+// a turn of the first queue to the first packet of its last turn, in the
+// order the two queues leave the port. Both queues are then cut at the same
+// point of the round, and only the deficit each carries across the edges is
+// left. Edges at arbitrary points would add up to a turn of either queue and
+// its packets in flight, which at node quanta is about 1% of a few megabytes.
 task automatic policy_share_window(tu_env env, int queues[2], int lengths[2],
                                    longint target_bytes, output real ratio);
+  longint opened;
+  int sender[longint];  // by dequeue cycle, index into queues
+  int length[longint];
+  longint running[2] = '{0, 0};
+  longint whole[2] = '{0, 0};
+  int turns = 0;
+  int previous = -1;
+
+  // SETTLING
   for (int round = 0; round < 30; round++) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 192, lengths[i]);
     env.wait_cycles(64);
   end
+
+  // WINDOW
   env.model.window_start();
+  opened = env.now();
   while (env.model.bytes_out(queues[0]) < target_bytes &&
          env.model.bytes_out(queues[1]) < 3 * target_bytes) begin
     foreach (queues[i]) policy_top_up(env, queues[i], 192, lengths[i]);
     env.wait_cycles(64);
   end
   foreach (queues[i]) policy_expect_backlogged(env, queues[i]);
-  ratio = env.model.bytes_out(queues[0]) == 0 ? 0.0 :
-      real'(env.model.bytes_out(queues[1])) / real'(env.model.bytes_out(queues[0]));
+
+  // DEQUEUES IN PORT ORDER
+  foreach (env.outcomes[handle]) begin
+    if (env.outcomes[handle].discard || env.outcomes[handle].cycle < opened) continue;
+    foreach (queues[i])
+    if (env.outcomes[handle].queue_id == queues[i]) begin
+      sender[env.outcomes[handle].cycle] = i;
+      length[env.outcomes[handle].cycle] = env.outcomes[handle].length;
+    end
+  end
+
+  // WHOLE ROUNDS
+  foreach (sender[cycle]) begin
+    if (sender[cycle] == 0 && previous == 1) begin
+      whole = running;
+      turns++;
+    end
+    if (turns > 0) running[sender[cycle]] += longint'(length[cycle]);
+    previous = sender[cycle];
+  end
+  if (turns < 2 || whole[0] == 0) begin
+    env.error($sformatf("share window of queues %0d and %0d holds %0d whole turns", queues[0],
+                        queues[1], turns - 1));
+    ratio = 0.0;
+  end else ratio = real'(whole[1]) / real'(whole[0]);
+  $display("RESULT share_window_%0d_%0d %0d B and %0d B over %0d turns of queue %0d", queues[0],
+           queues[1], whole[0], whole[1], turns - 1, queues[0]);
 endtask

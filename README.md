@@ -164,10 +164,10 @@ shaping measurements that are too long for CI on the top-level build, and
 | Enqueue rate, 200,000 random 64 B packets, all queues active | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
 | Dequeue rate, same run | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
 | One queue sending back to back | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`one_queue_line_rate`) |
-| Class DRR share at 1:3, mixed 64/500/1,500/9,216 B | 3.00 within 1% | 2.9922 | `make test-top` (`drr_class`) |
-| Node DRR share at 1:3, mixed sizes | 3.00 within 1% | 3.0004 | `make test-top` (`drr_node`) |
+| Class DRR share at 1:3, mixed 64/500/1,500/9,216 B | 3.00 within 1% | 3.0087 | `make test-top` (`drr_class`) |
+| Node DRR share at 1:3, mixed sizes | 3.00 within 1% | 2.9995 | `make test-top` (`drr_node`) |
 | Strict-priority wait, strict class at 10% of a 32 B per cycle port, empty strict queue | 336 cycles (one 9,216 B packet at the port rate plus 48) | 34 cycles at most | `make test-top` (`strict_wait`) |
-| 9,216 B packet behind a 64 B quantum, share | 3.00 within 1% | 3.0206 | `make test-top` (`jumbo_small_quantum`) |
+| 9,216 B packet behind a 64 B quantum, share | 3.00 within 1% | 2.9956 | `make test-top` (`jumbo_small_quantum`) |
 | Shaper rate, 100 Gb/s to 10 Mb/s by decade, shaper alone | within 1% | worst 0.006% | `make test-shaper` (`rate_decades`) |
 | Shaper rate, 1 Mb/s and 64 kb/s, 32 subscribers each, shaper alone | within 1% | 0.99983 and 0.99987 | `make test-shaper-rates` |
 | Shaper wheel return, every subscriber due in one tick, 64 subscribers | 24 + 2 × n cycles after the due step, n returns due ahead | 13 cycles at most | `make test-shaper` (`full_wheel`) |
