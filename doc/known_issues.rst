@@ -602,10 +602,11 @@ Verification gaps
 
   The other share tests keep windows that are short against what the
   interface lets the edges carry, and pass with one run on their fixed
-  seeds. Over whole turns the interface lets the carried deficits move ``drr_node``
-  by up to 1.5% (quanta of 9,216 and 27,648 B, 4 MB of the lighter
-  subscriber), ``config_midtraffic`` by up to 0.92% at 1:1 and 0.61% at 1:3,
-  ``jumbo_small_quantum`` by 0.82% and ``drr_class`` by 0.41%. The tests with
+  seeds. Over whole turns the interface lets the carried deficits move
+  ``drr_node`` by up to 1.5% (quanta of 9,216 and 27,648 B, 4 MB of the
+  lighter subscriber), ``config_midtraffic`` by up to 0.92% at 1:1 and
+  0.61% at 1:3, ``jumbo_small_quantum`` by 0.82% and ``drr_class`` by
+  0.41%. The tests with
   share windows of their own (``batch_weights``, ``batch_rates``,
   ``batch_atomic``, ``pause_parked``, ``shape_committed``,
   ``shape_drr_sibling_waiting``, ``shape_sibling_change`` and
