@@ -15,6 +15,18 @@ These tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
+- ``strict_group`` fails. With group 3 written strict and groups 19 and 35
+  backlogged with 9,216 B packets on port 3 (32 B per cycle), 85 of the 112
+  packets of its subscriber wait longer than the strict wait, the worst
+  1,519 cycles against 336 plus its backlog, and the model counts 228 bulk
+  packets sent ahead of them. Kept backlogged at 256 B per cycle, the group
+  gets 342,000 B and the other two 681,000 B in 4,000 cycles, the plain DRR
+  share, and clearing the bit changes nothing (0.9975 and 0.9995 of the
+  first bulk group). The subscriber control in the same test passes: worst
+  wait 367 cycles (306 inside its bound), no bulk byte while it is
+  backlogged, and 0.9990 and 1.0005 after the clear. This is the unused
+  group strict flag noted under the node scheduler below (``make
+  test-top``, the test alone with the state seed of ``make test-top``).
 - ``batch_quantum_down`` fails on this tree. The share of its two
   siblings before the batch is 0.9876 against 1.00 within 1%, and the share
   after the batch that lowers one quantum is 2.9955 (``make test-top``,
@@ -373,8 +385,9 @@ Decision pipeline
 - The strict bit of a group node entry is stored, but by our reading no
   pick uses it (``tu_node_sched`` marks the group strict flags unused), so a
   group configured strict is served in its port's tiers by the work of its
-  subscribers only, not as strict work as the interface states. No test
-  configures a strict group. Found by reading the RTL, not run.
+  subscribers only, not as strict work as the interface states. Found by
+  reading the RTL and shown by ``strict_group`` and ``strict_group_pause``
+  (see the failing tests above).
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
 - A group-map write is refused while any subscriber of the group's port is

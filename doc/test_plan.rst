@@ -630,6 +630,25 @@ Tests
        48 cycles of it, the strict wait with the write in place of the
        arrival. The test reports the bulk packets of the port that leave
        before the last of them
+   * - ``strict_group``
+     - Port 3 with a MAC at 32 B per cycle. Group 3 is written strict
+       (group node table) while groups 19 and 35 stay backlogged in class 0
+       with 9,216 B packets. Subscriber 24 of group 3 gets a hundred 256 B
+       packets in its bulk class 2 at 10% of the port rate, then twelve
+       1,500 B packets at once. The port then runs at 256 B per cycle with
+       all three groups backlogged with 1,500 B packets for 4,000 cycles,
+       and the strict bit is cleared under that backlog. The same is then
+       done with subscriber 24 written strict (subscriber node table) beside
+       its siblings 25 and 26, with group 3 the only group of the port
+     - Node levels of the interface set the tier and the strict wait sets
+       the figure. Every packet of the strict node within one 9,216 B packet
+       and the bytes of its queue ahead of it at the port rate plus 48
+       cycles, and no bulk packet of the port while it is backlogged (the
+       model's strict check). After the clear, the DRR rule sets the shares:
+       the node and its two bulk siblings 1:1:1 within 1% over a window in
+       which the first sibling sends 3,000,000 B, all three backlogged. The
+       test reports the bulk bytes while the node is backlogged and the
+       first bulk packet after the clear
    * - ``shape_drr_sibling_waiting``
      - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
        subscribers 49 and 50 of its group, unshaped, with 64 B packets and

@@ -66,6 +66,7 @@
 `include "test_admit_release_race.svh"
 `include "test_meter_tick.svh"
 `include "test_meter_fraction.svh"
+`include "test_strict_group.svh"
 
 task automatic run_test(string name, tu_env env);
   case (name)
@@ -146,6 +147,7 @@ task automatic run_test(string name, tu_env env);
     "admit_release_race": test_admit_release_race(env);
     "meter_tick": test_meter_tick(env);
     "meter_fraction": test_meter_fraction(env);
+    "strict_group": test_strict_group(env);
     default: env.error($sformatf("no test named %s", name));
   endcase
 endtask
