@@ -27,6 +27,12 @@ with the state seed of ``make test-top``.
   backlogged, and 0.9990 and 1.0005 after the clear. This is the unused
   group strict flag noted under the node scheduler below (``make
   test-top``, the test alone with the state seed of ``make test-top``).
+- ``strict_group_pause`` fails for the same cause. With group 3 strict and
+  class 2 of port 3 paused, the four 1,500 B packets of its unpaused class 0
+  wait up to 853 cycles (bound 477), and after the release the twelve
+  class 2 packets leave 918 to 2,466 cycles later (bound 898), with 41 bulk
+  packets of the port in between. No packet leaves during the pause, and
+  every packet leaves once and in order.
 - ``batch_quantum_down`` fails on this tree. The share of its two
   siblings before the batch is 0.9876 against 1.00 within 1%, and the share
   after the batch that lowers one quantum is 2.9955 (``make test-top``,

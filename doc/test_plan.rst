@@ -649,6 +649,19 @@ Tests
        which the first sibling sends 3,000,000 B, all three backlogged. The
        test reports the bulk bytes while the node is backlogged and the
        first bulk packet after the clear
+   * - ``strict_group_pause``
+     - Port 3 with a MAC at 32 B per cycle and group 3 strict, with groups 19
+       and 35 backlogged in class 0 with 1,500 B packets. Class 2 of the
+       port is paused, subscriber 24 of group 3 gets twelve 1,500 B packets
+       in class 2 and, 2,000 cycles later, four in class 0, and class 2 is
+       released 2,000 cycles after that
+     - The Pause section and the strict wait set the figures. No class 2
+       packet out during the pause. The class 0 packets, unpaused strict
+       work, each within one 9,216 B packet and the other three at the port
+       rate plus 48 cycles (477 cycles). After the release the twelve class
+       2 packets out within one 9,216 B packet and their 18,000 B at the port
+       rate plus 48 cycles (898 cycles), with no enqueue. The test reports
+       the bulk packets of the port between the release and the last
    * - ``shape_drr_sibling_waiting``
      - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
        subscribers 49 and 50 of its group, unshaped, with 64 B packets and

@@ -67,6 +67,7 @@
 `include "test_meter_tick.svh"
 `include "test_meter_fraction.svh"
 `include "test_strict_group.svh"
+`include "test_strict_group_pause.svh"
 
 task automatic run_test(string name, tu_env env);
   case (name)
@@ -148,6 +149,7 @@ task automatic run_test(string name, tu_env env);
     "meter_tick": test_meter_tick(env);
     "meter_fraction": test_meter_fraction(env);
     "strict_group": test_strict_group(env);
+    "strict_group_pause": test_strict_group_pause(env);
     default: env.error($sformatf("no test named %s", name));
   endcase
 endtask
