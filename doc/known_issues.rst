@@ -33,6 +33,25 @@ with the state seed of ``make test-top``.
   class 2 packets leave 918 to 2,466 cycles later (bound 898), with 41 bulk
   packets of the port in between. No packet leaves during the pause, and
   every packet leaves once and in order.
+- ``class_write_pair_flood`` fails. On port 3 (32 B per cycle), with intake
+  bringing an activation in nearly every slot (0.989 beats taken per slot
+  across the writes), two class writes set the strict bits of queues 210
+  and 197, each holding 10 to 12 packets of 1,500 B, back to back. Both end
+  with result 0, 42 and 39 cycles from ``TABLE_CMD`` to the status read
+  that showed done (the interface gives no bound). Neither class moves to
+  the strict tier at the node level. The port serves subscribers 25, 24 and
+  26 in their DRR turns, with the strict class ahead only inside its own
+  subscriber, and the last packet of queue 197 leaves 1,802 cycles after
+  its write (bound 1,368), with 17 bulk packets of the port after the
+  writes. With seven PIR-limited subscribers returning as well, queue 210
+  ends at 1,478 cycles (bound 1,415) and queue 197 at 1,950 (bound 1,368).
+  ``a_one_table_at_a_time`` fires at every second write. Without the flood
+  the same writes move both classes, which then alternate packet by packet
+  and end within their bounds. With the second write 3,000 cycles after
+  the first, the first class still moved only inside its subscriber and the
+  assertion still fired, so under such load the op of a class write was
+  not taken at all in that time. This is the unbounded wait noted under
+  the node scheduler below. No descriptor is lost or reordered.
 - ``batch_quantum_down`` fails on this tree. The share of its two
   siblings before the batch is 0.9876 against 1.00 within 1%, and the share
   after the batch that lowers one quantum is 2.9955 (``make test-top``,
@@ -375,9 +394,10 @@ Decision pipeline
   class write that reaches the node scheduler while the op of the first
   still waits overwrites it, which ``a_one_table_at_a_time`` flags.
   ``tu_cfg`` sends the next command once the class scheduler has answered
-  and does not wait for the node scheduler. No test drives either case,
-  and neither is fixed. Making the answer of a class write wait for the
-  node scheduler's op would bound both.
+  and does not wait for the node scheduler. ``class_write_pair_flood``
+  drives both cases and fails (see the failing tests above), and neither is
+  fixed. Making the answer of a class write wait for the node scheduler's
+  op would bound both.
 - A strict-bit write links its subscriber in the tier that gains the class
   without knowing which classes hold packets, so the linked tier can be
   empty or paused and its first decision is lost. Between the class

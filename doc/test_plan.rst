@@ -662,6 +662,27 @@ Tests
        2 packets out within one 9,216 B packet and their 18,000 B at the port
        rate plus 48 cycles (898 cycles), with no enqueue. The test reports
        the bulk packets of the port between the release and the last
+   * - ``class_write_pair_flood``
+     - Port 3 with a MAC at 32 B per cycle, class 0 of subscribers 25 and 26
+       backlogged with 1,500 B packets, and intake fed one 64 B beat per
+       slot, each to a queue of ports 8 to 15 unused for 16,384 beats (as in
+       ``shape_return_activations``). Queues 210 (subscriber 26, class 2)
+       and 197 (subscriber 24, class 5) get twelve 1,500 B packets each, and
+       300 cycles later two class writes set their strict bits, the second
+       ``TABLE_CMD`` sent on the first status read that shows the first
+       done. Only flood beats are taken from 100 cycles before the writes. A
+       second round adds seven subscribers of ports 0 to 7 held by PIRs of
+       0.6 to 1.2 Gb/s with a 1,500 B burst, so that wheel returns compete
+       with the activations
+     - Node levels of the interface: from the end of its write each class's
+       queued packets are strict work, so the last of them within one
+       9,216 B packet and the strict bytes of both classes (its own at its
+       write, the other's at the second write) at the port rate plus 48
+       cycles. Every packet out once and in order (the model). The
+       interface gives no bound for a class write, so the test reports the
+       cycles from each ``TABLE_CMD`` write to the status read that showed
+       done, the beats taken per slot across the writes and the bulk packets
+       of the port between the second write and the last strict packet
    * - ``shape_drr_sibling_waiting``
      - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
        subscribers 49 and 50 of its group, unshaped, with 64 B packets and

@@ -13,7 +13,7 @@ TOP_TESTS := smoke random throughput drops one_queue_line_rate credit pause_burs
   pause_parked shape_excess_committed shape_return_activations batch_shaper_crowded \
   shape_drr_sibling_waiting batch_pause_release shape_crowded_rewrite_delay pause_strict_write \
   batch_pause_release_strict pause_strict_write_active strict_write_backlogged \
-  strict_group strict_group_pause
+  strict_group strict_group_pause class_write_pair_flood
 # Shaping measurements too long for CI, run by test-shaping on the same build
 SHAPING_TESTS := shape_range_fast shape_range_fast_short_tick shape_range_slow shape_mixed_port shape_committed_refill_full \
   shape_sibling_change_full shape_idle_wrap_full

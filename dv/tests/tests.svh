@@ -68,6 +68,7 @@
 `include "test_meter_fraction.svh"
 `include "test_strict_group.svh"
 `include "test_strict_group_pause.svh"
+`include "test_class_write_pair_flood.svh"
 
 task automatic run_test(string name, tu_env env);
   case (name)
@@ -150,6 +151,7 @@ task automatic run_test(string name, tu_env env);
     "meter_fraction": test_meter_fraction(env);
     "strict_group": test_strict_group(env);
     "strict_group_pause": test_strict_group_pause(env);
+    "class_write_pair_flood": test_class_write_pair_flood(env);
     default: env.error($sformatf("no test named %s", name));
   endcase
 endtask
