@@ -595,6 +595,9 @@ Verification gaps
   alone with the build without coverage on the shared machine at a load of
   8 to 11, so ``test-top`` grows by about 2 CPU minutes. ``make ci`` has not
   been run with them.
+- ``strict_group``, ``strict_group_pause`` and ``class_write_pair_flood``
+  took 6.8, 3.2 and 4.0 s each, run alone with the build without coverage
+  on the shared machine. ``make ci`` has not been run with them.
 - Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
   ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
   takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
