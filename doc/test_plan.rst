@@ -643,8 +643,10 @@ Tests
      - Node levels of the interface set the tier and the strict wait sets
        the figure. Every packet of the strict node within one 9,216 B packet
        and the bytes of its queue ahead of it at the port rate plus 48
-       cycles, and no bulk packet of the port while it is backlogged (the
-       model's strict check). After the clear, the DRR rule sets the shares:
+       cycles. No bulk packet of the port leaves ahead of it (the model's
+       strict check), and at most four 1,500 B bulk packets, the decisions
+       in flight, leave over 4,000 cycles in which it stays backlogged.
+       After the clear, the DRR rule sets the shares:
        the node and its two bulk siblings 1:1:1 within 1% over a window in
        which the first sibling sends 3,000,000 B, all three backlogged. The
        test reports the bulk bytes while the node is backlogged and the

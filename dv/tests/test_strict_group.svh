@@ -21,6 +21,7 @@ localparam int StrictNodeBurst = 12;
 localparam int StrictNodeBurstLength = 1500;
 localparam int StrictNodeQuantum = 16_384;
 localparam longint StrictNodeShareBytes = 3_000_000;  // of the first bulk node
+localparam int InFlightDecisions = 4;  // bulk packets that may already be decided
 
 function automatic bit [127:0] strict_node_entry(bit strict);
   return (128'(strict) << 20) | 128'(StrictNodeQuantum);
@@ -103,6 +104,9 @@ task automatic strict_node_clear(tu_env env, string name, int table_id, int inde
   strict_bytes = env.model.bytes_out(StrictNodeQueue);
   $display("RESULT strict_group_%s_backlogged %0d B of bulk and %0d B of the strict node in 4,000 cycles",
            name, starved_bytes, strict_bytes);
+  if (starved_bytes > longint'(InFlightDecisions * StrictNodeBurstLength))
+    env.error($sformatf("%s: %0d B of bulk sent while the strict node was backlogged", name,
+                        starved_bytes));
 
   // CLEARED UNDER BACKLOG
   env.model.set_policy_checks(1'b0);
