@@ -24,8 +24,11 @@ with the state seed of ``make test-top``.
   share, and clearing the bit changes nothing (0.9975 and 0.9995 of the
   first bulk group). The subscriber control in the same test passes: worst
   wait 367 cycles (306 inside its bound), no bulk byte while it is
-  backlogged, and 0.9990 and 1.0005 after the clear. This is the unused
-  group strict flag noted under the node scheduler below (``make
+  backlogged, and 0.9990 and 1.0005 after the clear. In a run outside the
+  suite, subscriber 24 written strict against the bulk of groups 19 and 35
+  met the bound as well (worst 367 cycles), so the block takes a strict
+  subscriber as strict work of its port, as the model does. This is the
+  unused group strict flag noted under the node scheduler below (``make
   test-top``, the test alone with the state seed of ``make test-top``).
 - ``strict_group_pause`` fails for the same cause. With group 3 strict and
   class 2 of port 3 paused, the four 1,500 B packets of its unpaused class 0
