@@ -15,6 +15,46 @@ These tests fail and stay in the suite, listed in
 the tree with the reworked node scheduler and shaper, each test run alone
 with the state seed of ``make test-top``.
 
+- ``strict_group`` fails. With group 3 written strict and groups 19 and 35
+  backlogged with 9,216 B packets on port 3 (32 B per cycle), 85 of the 112
+  packets of its subscriber wait longer than the strict wait, the worst
+  1,519 cycles against 336 plus its backlog, and the model counts 228 bulk
+  packets sent ahead of them. Kept backlogged at 256 B per cycle, the group
+  gets 342,000 B and the other two 681,000 B in 4,000 cycles, the plain DRR
+  share, and clearing the bit changes nothing (0.9975 and 0.9995 of the
+  first bulk group). The subscriber control in the same test passes: worst
+  wait 367 cycles (306 inside its bound), no bulk byte while it is
+  backlogged, and 0.9990 and 1.0005 after the clear. In a run outside the
+  suite, subscriber 24 written strict against the bulk of groups 19 and 35
+  met the bound as well (worst 367 cycles), so the block takes a strict
+  subscriber as strict work of its port, as the model does. This is the
+  unused group strict flag noted under the node scheduler below (``make
+  test-top``, the test alone with the state seed of ``make test-top``).
+- ``strict_group_pause`` fails for the same cause. With group 3 strict and
+  class 2 of port 3 paused, the four 1,500 B packets of its unpaused class 0
+  wait up to 853 cycles (bound 477), and after the release the twelve
+  class 2 packets leave 918 to 2,466 cycles later (bound 898), with 41 bulk
+  packets of the port in between. No packet leaves during the pause, and
+  every packet leaves once and in order.
+- ``class_write_pair_flood`` fails. On port 3 (32 B per cycle), with intake
+  bringing an activation in nearly every slot (0.989 beats taken per slot
+  across the writes), two class writes set the strict bits of queues 210
+  and 197, each holding 10 to 12 packets of 1,500 B, back to back. Both end
+  with result 0, 42 and 39 cycles from ``TABLE_CMD`` to the status read
+  that showed done (the interface gives no bound). Neither class moves to
+  the strict tier at the node level. The port serves subscribers 25, 24 and
+  26 in their DRR turns, with the strict class ahead only inside its own
+  subscriber, and the last packet of queue 197 leaves 1,802 cycles after
+  its write (bound 1,368), with 17 bulk packets of the port after the
+  writes. With seven PIR-limited subscribers returning as well, queue 210
+  ends at 1,478 cycles (bound 1,415) and queue 197 at 1,950 (bound 1,368).
+  ``a_one_table_at_a_time`` fires at every second write. Without the flood
+  the same writes move both classes, which then alternate packet by packet
+  and end within their bounds. With the second write 3,000 cycles after
+  the first, the first class still moved only inside its subscriber and the
+  assertion still fired, so under such load the op of a class write was
+  not taken at all in that time. This is the unbounded wait noted under
+  the node scheduler below. No descriptor is lost or reordered.
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at
@@ -410,9 +450,10 @@ Decision pipeline
   class write that reaches the node scheduler while the op of the first
   still waits overwrites it, which ``a_one_table_at_a_time`` flags.
   ``tu_cfg`` sends the next command once the class scheduler has answered
-  and does not wait for the node scheduler. No test drives either case,
-  and neither is fixed. Making the answer of a class write wait for the
-  node scheduler's op would bound both.
+  and does not wait for the node scheduler. ``class_write_pair_flood``
+  drives both cases and fails (see the failing tests above), and neither is
+  fixed. Making the answer of a class write wait for the node scheduler's
+  op would bound both.
 - A strict-bit write links its subscriber in the tier that gains the class
   without knowing which classes hold packets, so the linked tier can be
   empty or paused and its first decision is lost. Between the class
@@ -426,8 +467,9 @@ Decision pipeline
 - The strict bit of a group node entry is stored, but by our reading no
   pick uses it (``tu_node_sched`` marks the group strict flags unused), so a
   group configured strict is served in its port's tiers by the work of its
-  subscribers only, not as strict work as the interface states. No test
-  configures a strict group. Found by reading the RTL, not run.
+  subscribers only, not as strict work as the interface states. Found by
+  reading the RTL and shown by ``strict_group`` and ``strict_group_pause``
+  (see the failing tests above).
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
 - A group-map write is refused while any subscriber of the group's port is
@@ -640,6 +682,9 @@ Verification gaps
   alone with the build without coverage on the shared machine at a load of
   8 to 11, so ``test-top`` grows by about 2 CPU minutes. ``make ci`` has not
   been run with them.
+- ``strict_group``, ``strict_group_pause`` and ``class_write_pair_flood``
+  took 6.8, 3.2 and 4.0 s each, run alone with the build without coverage
+  on the shared machine. ``make ci`` has not been run with them.
 - Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
   ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
   takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside

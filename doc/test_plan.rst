@@ -653,6 +653,61 @@ Tests
        48 cycles of it, the strict wait with the write in place of the
        arrival. The test reports the bulk packets of the port that leave
        before the last of them
+   * - ``strict_group``
+     - Port 3 with a MAC at 32 B per cycle. Group 3 is written strict
+       (group node table) while groups 19 and 35 stay backlogged in class 0
+       with 9,216 B packets. Subscriber 24 of group 3 gets a hundred 256 B
+       packets in its bulk class 2 at 10% of the port rate, then twelve
+       1,500 B packets at once. The port then runs at 256 B per cycle with
+       all three groups backlogged with 1,500 B packets for 4,000 cycles,
+       and the strict bit is cleared under that backlog. The same is then
+       done with subscriber 24 written strict (subscriber node table) beside
+       its siblings 25 and 26, with group 3 the only group of the port
+     - Node levels of the interface set the tier and the strict wait sets
+       the figure. Every packet of the strict node within one 9,216 B packet
+       and the bytes of its queue ahead of it at the port rate plus 48
+       cycles. No bulk packet of the port leaves ahead of it (the model's
+       strict check), and at most four 1,500 B bulk packets, the decisions
+       in flight, leave over 4,000 cycles in which it stays backlogged.
+       After the clear, the DRR rule sets the shares:
+       the node and its two bulk siblings 1:1:1 within 1% over a window in
+       which the first sibling sends 3,000,000 B, all three backlogged. The
+       test reports the bulk bytes while the node is backlogged and the
+       first bulk packet after the clear
+   * - ``strict_group_pause``
+     - Port 3 with a MAC at 32 B per cycle and group 3 strict, with groups 19
+       and 35 backlogged in class 0 with 1,500 B packets. Class 2 of the
+       port is paused, subscriber 24 of group 3 gets twelve 1,500 B packets
+       in class 2 and, 2,000 cycles later, four in class 0, and class 2 is
+       released 2,000 cycles after that
+     - The Pause section and the strict wait set the figures. No class 2
+       packet out during the pause. The class 0 packets, unpaused strict
+       work, each within one 9,216 B packet and the other three at the port
+       rate plus 48 cycles (477 cycles). After the release the twelve class
+       2 packets out within one 9,216 B packet and their 18,000 B at the port
+       rate plus 48 cycles (898 cycles), with no enqueue. The test reports
+       the bulk packets of the port between the release and the last
+   * - ``class_write_pair_flood``
+     - Port 3 with a MAC at 32 B per cycle, class 0 of subscribers 25 and 26
+       backlogged with 1,500 B packets, and intake fed one 64 B beat per
+       slot, each to a queue of ports 8 to 15 unused for 16,384 beats (as in
+       ``shape_return_activations``). Queues 210 (subscriber 26, class 2)
+       and 197 (subscriber 24, class 5) get twelve 1,500 B packets each, and
+       300 cycles later two class writes set their strict bits, the second
+       ``TABLE_CMD`` sent on the first status read that shows the first
+       done. Only flood beats are taken from 100 cycles before the writes. A
+       second round adds seven subscribers of ports 0 to 7 held by PIRs of
+       0.6 to 1.2 Gb/s with a 1,500 B burst, so that wheel returns compete
+       with the activations
+     - Node levels of the interface: from the end of its write each class's
+       queued packets are strict work, so the last of them within one
+       9,216 B packet and the strict bytes of both classes (its own at its
+       write, the other's at the second write) at the port rate plus 48
+       cycles. Every packet out once and in order (the model). The
+       interface gives no bound for a class write, so the test reports the
+       cycles from each ``TABLE_CMD`` write to the status read that showed
+       done, the beats taken per slot across the writes and the bulk packets
+       of the port between the second write and the last strict packet
    * - ``shape_drr_sibling_waiting``
      - Subscriber 48 sends 9,216 B packets under a 15 Gb/s PIR beside
        subscribers 49 and 50 of its group, unshaped, with 64 B packets and
