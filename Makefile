@@ -24,7 +24,8 @@ coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(CURDIR)/
 
 # Benches whose runs are shorter than their C++ compile build without optimization,
 # and those whose runs are far longer build their fast code with -O2, which ran the
-# shaper bench a fifth faster than the default -Os.
+# shaper bench a fifth faster than the default -Os and the top-level tests about 4%
+# faster for a tenth more compile time.
 QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 LONG_RUN_BUILD := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
 

@@ -19,7 +19,7 @@ TOP_STATE_SEED := 4099  # random initial state of the design, fixed so that ever
 TOP_RUN_SECONDS := 1800
 TOP_PARALLEL ?= 6  # runs at once; each needs one core and under 1 GB
 TOP_VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
-  --x-initial unique --x-assign unique $(COVERAGE_FLAGS)
+  --x-initial unique --x-assign unique $(LONG_RUN_BUILD) $(COVERAGE_FLAGS)
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_STATE_SEED) +verilator+error+limit+1000000
 
 .PHONY: build-top test-top test-shaping
