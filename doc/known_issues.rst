@@ -462,27 +462,26 @@ RAMs and timing
 Verification gaps
 -----------------
 
-- ``.ci/run`` on a clean clone of the tree before its last documentation
-  commits took 1,647 s (27.4 minutes) and 9,253 CPU seconds on the 8-core,
-  24 GiB machine with nothing else running, and passed 339 of 339 checks
-  (top-level tests 1,042 s, shaper cases 1,178 s, mutants 889 s). The
-  2-core case has not been run, so the 100-minute limit there is an
-  estimate only, from the CPU seconds (about 80 minutes).
-- The stage times in the README were measured one stage at a time with
-  ``JOBS=2`` on the shared 8-core machine at a load of 6 to 13, beside a
-  full-size synthesis and other builds. The totals there (about 27 minutes
-  on 8 cores and 80 on 2) are estimates from those times, not measurements,
-  and ``mutants`` was not timed again. The three top-level tests added
-  since (``shape_excess_committed``, ``shape_return_activations`` and
-  ``batch_shaper_crowded``) were not in the measured ``test-top``. The 8-core
-  estimate leaves little margin under the 30-minute target.
+- ``.ci/run`` on a clean clone of commit 244ea8d, pinned to 2 cores of the
+  shared 8-core, 24 GiB machine, took 4,063 s (67.7 minutes) and 7,322 CPU
+  seconds. It passed 339 checks and failed none besides the two top-level
+  tests listed as known failing above. Other builds and a full-size
+  synthesis ran beside it at a one-minute load average of 5.3 to 15.5, so
+  the figure is pessimistic, and an idle 2-core machine has not been tried.
+  The top-level tests set the end on 2 cores. They run one at a time on one
+  core, so the second core was idle for the last 310 s, once the other
+  targets were done.
+- The 8-core figure, 1,647 s (27.4 minutes) and 9,253 CPU seconds with 339
+  of 339 passed, is from a clean clone of an earlier tree, before the
+  top-level bench was built with ``-O2``. It has not been repeated, and it
+  leaves 2.6 minutes under the 30-minute target.
 - Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
   ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
   takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside
   one other top-level test. The whole shaper bench took 1,782 CPU seconds in
   one process, against 625 in the earlier measurement, and the 60 top-level
-  tests 4,022 against 1,965 for 55. On 2 cores the top-level tests alone take
-  about 4,000 s of one core.
+  tests 4,022 against 1,965 for 55. On 2 cores the top-level tests took
+  3,442 s of one core.
 - The queue-manager proof at the 16 descriptors of the requirements takes
   1,852 s (1,807 s CPU), so it runs outside CI in ``make formal-qm-long``.
   CI proves the same properties at 4 descriptors and the free list alone at

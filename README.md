@@ -109,44 +109,55 @@ which runs these targets:
 `build/coverage`, beside `lint` and `elab`. The top-level tests are methods of
 one class (`dv/tb/tu_tests_pkg.sv`), so Verilator writes each test as a C++
 function of its own and the top-level bench compiles on every core. The unit
-benches build side by side, two compile jobs each. The benches whose runs
-take seconds (configuration, statistics, port, shared cells) build without C++
-optimization, and the shaper bench, whose longest case runs for about 20
-minutes, builds with `-O2`. The tests, the formal targets and the mutants then
-run side by side on those builds, with half the cores for the top-level tests,
-a quarter for the mutants, two for the shaper cases (each case runs in a
-process of its own) and one for each other target, and `coverage` reports
-over the data files the tests wrote (`make coverage` does both on its own). A mutant is built in its own copy of the tree exactly as its bench was,
-and every build goes through ccache, so a mutant compiles only the C++ files
-its fault changed. `.ci/run` installs ccache when it is missing. The wall and
-CPU time of every stage are in `build/results/times.log` (`make times`).
+benches build side by side, at least two at a time, with two compile jobs
+each. The benches whose runs take seconds (configuration, statistics, port,
+shared cells) build without C++ optimization, and the shaper and top-level
+benches, whose runs take far longer than their compiles, build their fast code
+with `-O2`. The tests, the formal targets and the mutants then run side by
+side on those builds, with half the cores for the top-level tests, a quarter
+for the mutants, two for the shaper cases (each case runs in a process of its
+own) and one for each other target. On 2 cores the top-level tests run one at
+a time on one core, and the other targets take the second core in turn,
+longest first. `coverage` then reports over the data files the tests wrote
+(`make coverage` does both on its own). A mutant is built in its own copy of
+the tree exactly as its bench was, and every build goes through ccache, so a
+mutant compiles only the C++ files its fault changed. `.ci/run` installs
+ccache when it is missing. The wall and CPU time of every stage are in
+`build/results/times.log` (`make times`).
 
-We timed each stage alone with `JOBS=2` on the shared 8-core machine at a
-load of 6 to 13, so the wall times are longer than on an idle machine:
+We ran `.ci/run` on a clean clone of commit 244ea8d pinned to two cores of the
+shared 8-core, 24 GiB machine (`taskset -c 6,7`, so that `nproc` gave 2), with
+an empty HOME. It took 4,063 s (67.7 minutes) and 7,322 CPU s. It passed 339
+checks and failed none, and the two top-level tests listed as known failing
+(`shape_sibling_change` and `batch_quantum_down`) failed as listed. Other
+builds and a full-size synthesis ran on the machine throughout, at a
+one-minute load average of 5.3 to 15.5 (9.8 on average over 34 samples), so
+the times are longer than on an idle 2-core machine. The stages took:
 
 | Stage | Wall (s) | CPU (s) |
 |---|---|---|
-| `build-top`, the top-level bench with coverage | 228 | 300 |
-| the 14 unit bench binaries with coverage, one at a time | 992 | 1,224 |
-| `lint` | 73 | 43 |
-| `elab` | 33 | 22 |
-| `test-top`, 60 tests two at a time | 2,284 | 4,022 |
-| `test-shaper`, 17 cases in one process, built with `-Os` | 2,137 | 1,782 |
-| `timestamp_wrap` of `test-shaper` alone, built with `-O2` | 1,280 | 1,172 |
-| the other nine unit bench runs (`test-wheel` 53 of them) | 129 | 127 |
-| `formal-node` | 353 | 349 |
-| `formal-qm` | 176 | 193 |
-| `formal-batch` and `formal-fifo` | 62 | 58 |
-| `coverage-report` | 4 | 4 |
+| `build-top`, the top-level bench with coverage | 373 | 340 |
+| `build-benches`, the 14 unit bench binaries with coverage | 618 | 814 |
+| `lint` | 82 | 32 |
+| `elab` | 48 | 18 |
+| `test-top`, 63 tests one at a time | 3,442 | 3,214 |
+| `test-shaper`, 18 cases one at a time | 1,167 | 1,121 |
+| `mutants`, one row at a time | 1,370 | 1,234 |
+| `formal-node` | 251 | 234 |
+| `formal-qm` | 135 | 132 |
+| `test-wheel` | 102 | 89 |
+| the other eight unit bench runs | 73 | 61 |
+| `formal-batch` and `formal-fifo` | 35 | 29 |
+| `coverage-report` | 3 | 3 |
 
-`mutants` was not timed again. In the last clean-clone run its rows took
-about 1,300 CPU s on benches already built. A clean run therefore needs about
-9,100 CPU s. On 2 cores the top-level tests take one core for about 4,000 s
-while the other stages share the second, so we expect about 80 minutes. On 8
-cores the builds take about 5 minutes and the tests about 22 more, set by
-`timestamp_wrap` and `shape_idle_wrap`, so we expect about 27 minutes at the
-speeds above and less on an idle machine. Neither total has been measured
-(see the known issues).
+The builds took the first 618 s. The top-level tests then set the end, because
+the other targets were done 310 s before the last top-level test and the
+second core had nothing left to run. The 8-core figure in the measured results
+comes from an earlier run, before the top-level bench was built with `-O2`,
+and has not been repeated. In that run every core was busy and the same stages
+took about a third more CPU time (the unchanged shaper cases 1,476 CPU s
+against 1,121 here), so most of the difference between the two CPU totals
+comes from the machine, not from the build changes.
 
 `make formal-qm-long` runs the queue manager's k-induction proof at 16
 descriptors, which takes about half an hour, outside CI. `make
@@ -198,7 +209,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Meter byte rates at the top, color-blind and color-aware, police and mark, 64 to 9,216 B | within 1% of CIR, PIR − CIR and the rest | within 0.07% for all twelve | `make test-top` (`meter_accuracy`) |
 | Dynamic limit at the top, two queues at alpha 1 and at alpha 1/4, 1,000,000 B buffer | 0.3333 and 0.1667 of the buffer each, within 1% | 0.3330 and 0.1665 | `make test-top` (`admit_dynamic_limit`) |
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
-| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 27.4 min (1,647 s, 9,253 CPU s) on an 8-core, 24 GiB machine with nothing else running, 339 of 339 passed, coverage 98.1% of lines and 97.1% of branches; 2 cores not run, about 80 min expected from the CPU time | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 8 cores: 27.4 min (1,647 s, 9,253 CPU s) on an 8-core, 24 GiB machine with nothing else running, 339 of 339 passed, coverage 98.1% of lines and 97.1% of branches. 2 cores: 67.7 min (4,063 s, 7,322 CPU s) on commit 244ea8d pinned to 2 cores of the same machine at a load average of 5.3 to 15.5 from other work, 339 passed and none failed besides the two known failing, coverage 98.1% and 97.1% | `.ci/run` (`make ci`) |
 
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
