@@ -180,21 +180,20 @@ with the state seed of ``make test-top``.
   subscribers at each rate for 120 million cycles) measured 0.99983 and
   0.99987 of the rate, in 16 minutes on one core.
 - Timing at 400 MHz fails before placement. The full product top (``make
-  synth``), synthesized from the tree with the early charge sums of the
-  node pick and the 4,096-slot wheel, gave 643,675 cells, 1,377,032 um2,
-  128 SRAM and 3,143 register-file macros, and a worst slack of −994.8 ps
-  to flops and −796.7 ps to macro pins (−2,035 ps and −1,249 ps in the run
-  before). Every one of the twenty worst endpoints starts at the group
-  list's apply record and runs through its forwarding into the pick's view,
-  to the second group's in-flight charge or to the read addresses of the
-  group list's link and flag RAMs (see the timing notes of the
-  microarchitecture). The forwarding has since been cut in the RTL, and by
-  our count the longest path from the apply record now has 18 levels, but
-  the tree has not been synthesized since. The S4 loop at
-  product size meets timing by 133.6 ps. The excess fallback, the
-  insertion channel's event share and strict FIFO, the short-wait list
-  rework and the wheel's overdue scanner came after that run and have not
-  been synthesized.
+  synth``), synthesized from the tree with the excess fallback of the pick,
+  the insertion channel's event share and the wheel's overdue scanner, gave
+  644,560 cells, 1,379,166 um2, 128 SRAM and 3,151 register-file macros,
+  and a worst slack of −1,207.8 ps to flops and −977.6 ps to macro pins
+  (−994.8 ps and −796.7 ps in the run before the excess fallback). Every
+  one of the twenty worst endpoints starts at the group list's apply record
+  and runs through its forwarding into the pick's view, to the second
+  group's in-flight charge or to the read addresses of the group list's
+  link and flag RAMs (see the timing notes of the microarchitecture). The
+  forwarding has since been cut in the RTL, and by our count the longest
+  path from the apply record now has 18 levels, but the tree has not been
+  synthesized since. The S4 loop at product size meets timing by 138.8 ps.
+  The forwarding cut, the short-wait list rework, the S5 credit register
+  and the strict-bit writes came after that run.
 - Two layout runs have been made. ``tu_cfg_layout`` (``make pnr
   UNIT=tu_cfg_layout``) routed with no DRC violation and no negative slack
   at either corner. ``tu_port_layout`` (``make pnr UNIT=tu_port_layout``)
@@ -433,8 +432,8 @@ Decision pipeline
     committed list is served, and S3 finds nothing there, as before the
     fallback.
 
-  The fallback has not been synthesized, and the formal harness of the list
-  engine runs at subscriber level, where the excess view is not built, so
+  The fallback was synthesized only before the forwarding cut, in the last
+  full run, and the formal harness of the list engine runs at subscriber level, where the excess view is not built, so
   the fallback is checked only by the node bench and its assertions.
 - When the group being added to a port's strict list waits on the shaper
   wheel, S1's early pick of that port finds an empty list and wastes one slot.

@@ -2422,11 +2422,11 @@ the queue-row RAM to ``row_o``, 1,347 ps from ``row_i`` to ``link_req_o``
 pin, which sum to 2,253 ps against the 2,450 ps the macro allows, or +197 ps
 before placement.
 
-The whole top synthesized with the early charge sums of the pick and the
-4,096-slot wheel (``make synth``), the tree before the excess fallback, the
-insertion channel share and the short-wait list rework, fails before
-placement by less than half of the previous run. These are its ten worst
-endpoints in each group:
+The whole top synthesized with the excess fallback of the pick, the
+insertion channel's event share and the wheel's overdue scanner (``make
+synth``), the tree before the forwarding cut below and before the
+short-wait list rework, fails before placement by 1,207.8 ps to flops and
+977.6 ps to macro pins. These are its ten worst endpoints in each group:
 
 .. list-table::
    :header-rows: 1
@@ -2436,29 +2436,27 @@ endpoints in each group:
      - End points
      - Slack (ps)
    * - flops
-     - ``u_node_sched.u_group_list.record_apply[15]``
-     - ``u_node_sched.u_pipe.u_choose.group_second_charge_q`` bits 0, 1,
-       2, 8, 9, 11, 12, 14, 16 and 17
-     - −981.7 to −994.8
+     - ``u_node_sched.u_group_list.record_apply[22]``
+     - ``u_node_sched.u_pipe.u_choose.group_second_charge_q``, ten bits
+     - −1,204.0 to −1,207.8
    * - macros
      - the same
-     - read addresses of the group list's pick link RAMs (three copies) and
-       of its flag RAM copies 0 and 1, and the read enable of flag copy 0
-     - −759.0 to −796.7
+     - read addresses of the group list's apply link RAM (copy 1), of its
+       pick link RAMs (three copies) and of its flag RAM copy 1
+     - −960.4 to −977.6
 
 Both groups start at the group list's apply record and run through the
 list's forwarding of the apply into the pick's early view. The flop paths
 then select the second group's in-flight charge sum by node number, and
 the macro paths form the read address of the next link and flag read from
-the same view. The early charge sums took the adders off the path and
-halved the miss (−2,035 ps before), but the worst path still takes
-3,454 ps, about 40 levels of OR and AND-OR gates with buffered fan-out,
-nearly all of them in the forwarding and the view, so it does not fit a
-cycle. The subscriber flag path into
+the same view. The worst path takes 3,696 ps, against 3,454 ps in the run
+before the excess fallback, whose second copy of the merges adds to the
+fan-out of the same record. In the run before that (−2,035 ps) the adders
+of the charge sums were on the path too. The subscriber flag path into
 the old wheel's word write is gone with that wheel, and no path into the
 present wheel is among the worst. The S4 loop, timed at product size as
 one path from the class-state RAM through the class pick to the link RAM's
-enable (``1_synth_s4_loop.rpt``), now meets timing by 133.6 ps. Recovery
+enable (``1_synth_s4_loop.rpt``), meets timing by 138.8 ps. Recovery
 and removal are not in these figures.
 
 The path ran through two chains of merges in phase 0, one after the other.
@@ -2524,8 +2522,9 @@ carry-save sum and a single carry chain behind the node compares. Written
 as a conditional add per stage, as before, it could become a chain of
 adders with a mux after each.
 
-The excess fallback (see the node scheduler) adds to the pick, and has not
-been synthesized. Its excess view takes the same merges in phase 0 as the
+The excess fallback (see the node scheduler) adds to the pick. It was in
+the last full run above in its form before the cut, where none of its own
+endpoints was among the twenty worst. Its excess view takes the same merges in phase 0 as the
 pick's view, beside it, and ends in a register, whose head addresses the
 flag RAM in phase 1. It has no insertion append and no sum select after
 the merge, so its path ends 6 levels earlier than the pick's. In

@@ -234,26 +234,30 @@ Synthesis at 400 MHz, slow corner, before placement. Each unit below ran
 alone at product size through `make synth UNIT=<module>`, and the layout top
 at its reduced size (see the microarchitecture notes). Slack is to flop and to
 macro data pins after the synthesis buffers are replaced by the flow's
-pre-placement buffering. The full product top was synthesized five times.
-The latest run is of the tree with the early charge sums of the node pick
-and the 4,096-slot shaper wheel, before the excess fallback, the insertion
-channel's event share and the short-wait list rework, and took 2 hours 34
-minutes in Yosys and 21 minutes in the timing hook, with a peak of 5.5 GB.
+pre-placement buffering. The full product top was synthesized six times.
+The latest run is of the tree with the excess fallback of the node pick, the
+insertion channel's event share and the wheel's overdue scanner, before the
+forwarding of the pick was cut and before the short-wait list rework, and
+took 1 hour 51 minutes in Yosys, 11 minutes to map and 18 minutes in the
+timing hook, with a peak of 5.4 GB.
 
-The latest run fails timing by 994.8 ps to flops and 796.7 ps to macro
-pins, against 2,035 ps and 1,249 ps in the run before. Every one of the ten
-worst endpoints of both groups starts at the list apply record of the group
-list (`u_node_sched.u_group_list.record_apply`). The flop paths end at the
+The latest run fails timing by 1,207.8 ps to flops and 977.6 ps to macro
+pins, against 994.8 ps and 796.7 ps in the run before, which had no excess
+fallback. Every one of the ten worst endpoints of both groups still starts
+at the list apply record of the group list
+(`u_node_sched.u_group_list.record_apply`). The flop paths end at the
 second group's in-flight charge in the pick
 (`u_pipe.u_choose.group_second_charge_q`), and the macro paths at the read
-addresses of the group list's link and flag RAMs. The forwarding of the
-apply record into the pick's view has since been cut in the RTL, which has
-not been synthesized again (see the timing notes of the microarchitecture). The S4 loop from the class-state RAM to the
-link RAM now meets timing by 133.6 ps. The runs before the node scheduler
-rework had no failing data path.
+addresses of the group list's apply and pick link RAMs and a flag RAM. The
+forwarding of the apply record into the pick's view has since been cut in
+the RTL, which has not been synthesized yet (see the timing notes of the
+microarchitecture). The S4 loop from the class-state RAM to the link RAM
+meets timing by 138.8 ps. The runs before the node scheduler rework had no
+failing data path.
 
 | Top | Cells | Area (um2) | Macros | Slack to flops | Slack to macros | Make target |
 |---|---|---|---|---|---|---|
+| `tu_tm`, excess fallback, before the forwarding cut | 644,560 | 1,379,166 | 3,279 | −1,207.8 ps | −977.6 ps | `make synth` |
 | `tu_tm`, early charge sums, 4,096-slot wheel | 643,675 | 1,377,032 | 3,271 | −994.8 ps | −796.7 ps | `make synth` |
 | `tu_tm`, reworked node scheduler, 512-slot hashed wheel | 622,638 | 1,369,145 | 3,251 | −2,035.0 ps | −1,248.6 ps | `make synth` |
 | `tu_tm`, before the rework of the node scheduler and shaper | 530,913 | 1,317,730 | 3,106 | +134.9 ps | +81.2 ps | `make synth` |
