@@ -2346,8 +2346,11 @@ reasons and cover these paths:
 - the S5 credit check, which keeps the first two splits and ends at a flop in
   the port. That flop drives ``credit_ok_o`` with no logic after it, and the
   node scheduler's phase 1 logic continues the path, so the port's run gives
-  ``credit_ok_o`` an output delay of 2,200 ps and the node scheduler's run
-  takes ``credit_ok_i`` at 300 ps.
+  ``credit_ok_o`` an output delay of 2,000 ps and the node scheduler's run
+  takes ``credit_ok_i`` at 500 ps. The 500 ps hold the unit run's clock
+  tree (about 175 ps), the flop and its output buffer, which took 343 ps in
+  the second layout run of the port against the 300 ps of the other early
+  inputs.
 
 The slot phase, the control register and the pause levels come straight from
 flops and get 300 ps. Minimum delays keep their defaults in every run. The S5
@@ -2367,8 +2370,8 @@ the port. Its path, the port select and a
 (``make port-levels``), and from ``credit_check_i`` at 1,300 ps it has the
 rest of the cycle less setup, against the 720 ps that the same logic took in
 the layout run. ``credit_ok_i`` reaches the node scheduler from that flop at
-300 ps, when its squash logic already waits for ``s4_rsp_i``, so the node
-scheduler's side keeps the 1,000 ps it had.
+500 ps, while its squash logic still waits for ``s4_rsp_i``, so the node
+scheduler's side keeps more than the 1,000 ps it had.
 
 The stock final report gives the slack over both corners together, so a hook
 after it (``syn/final_report.tcl``) writes the worst setup and hold slack of

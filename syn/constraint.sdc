@@ -35,7 +35,9 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 #   S5 checks: class flops to the node scheduler by 300 ps and its decode by 1,300 ps.
 #   The shaper check answers by 1,800 ps and leaves 700 ps to capture in the node
 #   scheduler. The credit check ends at a flop in the port, whose output reaches the
-#   node scheduler by 300 ps, so the port's output delay is the period less 300 ps.
+#   node scheduler by 500 ps, so the port's output delay is the period less 500 ps.
+#   The 500 ps cover the unit run's clock tree (about 175 ps), the flop and the output
+#   buffer, and the node scheduler reads the result only at the end of phase 1.
 #   Early inputs: the slot phase, the control register and the pause levels come
 #   straight from flops and arrive by 300 ps.
 set unit_budgets {
@@ -51,7 +53,8 @@ set unit_budgets {
     input {phase_i pause_i} 300
   }
   tu_node_sched_layout {
-    input {s4_rsp_i s4_valid_i phase_i control_i pause_i credit_ok_i} 300
+    input {s4_rsp_i s4_valid_i phase_i control_i pause_i} 300
+    input {credit_ok_i} 500
     output {s3_req_o s3_valid_o s4_kill_o s5_squash_o} 1200
     output {credit_check_o credit_charge_valid_o credit_hold_valid_o credit_hold_o} 1200
     output {shaper_check_o shaper_check_valid_o} 1200
@@ -60,7 +63,7 @@ set unit_budgets {
   }
   tu_port_layout {
     input {credit_check_i credit_charge_valid_i credit_hold_valid_i credit_hold_i} 1300
-    output {credit_ok_o} 2200
+    output {credit_ok_o} 2000
   }
   tu_shaper_layout {
     input {s3_req_i s3_valid_i check_i check_valid_i s5_squash_i} 1300
