@@ -1319,6 +1319,12 @@ whose activation is repeated in every slot without a real one.
      - no paused packet sent, all eight sent within 40 slots of the release
        (400 when the class became bulk), and the subscriber neither parked
        nor on the pause list afterwards
+   * - ``pause_added_class``
+     - four 1,500 B packets of paused class 2 park their subscriber, then
+       four of class 3, also paused, with class 4 paused beside them, and
+       class 3 released alone
+     - class 3 sent within 400 slots of its release and class 2 not, then
+       class 2 sent within 400 slots of the release of classes 2 and 4
 
 Statistics and configuration benches
 ------------------------------------

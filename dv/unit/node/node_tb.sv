@@ -3004,6 +3004,37 @@ module node_tb;
     finish_test(name);
   endtask
 
+  // PAUSE CLASS ADDED WHILE PARKED
+  // Subscriber 22 parks on paused class 2 and then gets work in class 3, paused too. The
+  // release of class 3 alone must link it for class 3, while classes 2 and 4 stay paused.
+  task automatic test_pause_added_class();
+    reset_dut();
+    pause[0][2] = 1'b1;
+    pause[0][3] = 1'b1;
+    pause[0][4] = 1'b1;
+    keep_busy = 1'b1;
+    fork
+      keep_backlogged('{23});
+      begin
+        for (int i = 0; i < 4; i++) enqueue(22, 2, 1500);
+        wait_slots(100);
+        check(dut.u_pause_lists.parked_model[22] != 2'b00, "subscriber not parked");
+        for (int i = 0; i < 4; i++) enqueue(22, 3, 1500);
+        wait_slots(100);
+        check(sent_packets[22][3] == 0, "paused class sent");
+        pause[0][3] = 1'b0;
+        wait_class_sent(22, 3, 4, 400, "released class");
+        check(sent_packets[22][2] == 0, "class still paused sent");
+        pause[0][2] = 1'b0;
+        pause[0][4] = 1'b0;
+        wait_class_sent(22, 2, 4, 400, "class released last");
+        keep_busy = 1'b0;
+      end
+    join
+    drain_all(4000);
+    finish_test("pause_added_class");
+  endtask
+
   // SHAPED GROUP SHARE
   // The pair of resume_share one level up, groups 1 and 5 of port 1 with one subscriber
   // each, and CIR equal to PIR on the lighter group, so that every spend also moves it
@@ -3144,6 +3175,7 @@ module node_tb;
       strict_write_parked_run("strict_write_paused_active", 1'b0, 1'b1);
     end
     if (selected("group_resume_share")) test_group_resume_share();
+    if (selected("pause_added_class")) test_pause_added_class();
     if (passed + failed == 0) begin
       $display("node: no case named %s", case_name);
       failed = 1;
