@@ -414,12 +414,18 @@ Node levels
   At subscriber and group level a parent serves its children in three tiers,
   strict first, then committed, then excess. A child is in the strict tier
   while it has strict work, meaning an unpaused backlogged strict class below
-  it or, for a child configured strict, any unpaused backlogged class. A
-  write that sets or clears the strict bit of a backlogged class, or of a
-  subscriber, moves the packets already queued to the other tier with no
-  enqueue needed, once the node scheduler has taken the command behind the
-  enqueues accepted before it. The strict tier is round robin by
-  packet. The committed and excess tiers are
+  it or, for a subscriber configured strict, any unpaused backlogged class
+  of that subscriber. A write that sets or clears the strict bit of a
+  backlogged class, or of a subscriber, moves the packets already queued to
+  the other tier with no enqueue needed. The move is made by the time the
+  command ends for the subscriber, and 2 cycles later for its group. The
+  strict tier is round robin by packet.
+
+  The strict bit of a group (table 3) is stored and read back, but it does
+  not change service in this release. A group configured strict is in its
+  port's strict tier only while a subscriber below it has strict work, and
+  is served in the committed and excess tiers for the rest of its work, as
+  any other group. The committed and excess tiers are
   deficit round robin with a quantum per child of at least 9,216 B plus the
   overhead adjustment. The child at the head is charged length plus overhead
   after each packet and moves to the tail with one more quantum when its
@@ -550,7 +556,9 @@ Return lateness
   that waits for PIR at that step with its due step more than 32,768 steps
   after the start of its wait. Activations and table commands at the node
   scheduler add at most 6 cycles for the return itself, for each return
-  that the bound counts and for each table command of the level. A return
+  that the bound counts and for each table command of the level. A command
+  on tables 1 to 5 adds at most 8 cycles more, once, to a return offered
+  while it waits at the node scheduler. A return
   that falls due while a shadow-batch commit runs is late in addition by
   the rest of the commit. Each table command of the level and each refresh
   of the level adds 2 cycles. The refresh sweep of a level takes one
@@ -861,6 +869,16 @@ Table commands
   write in the cycle that a read command ends is lost, and the entry read is
   kept. A class write runs about 33 cycles longer than other commands while
   the block computes the reciprocal.
+
+  Commands on tables 1 to 5 pass through the node scheduler, which takes
+  each of them within 16 cycles of its request whatever the enqueue and
+  shaper load. A command on tables 2 to 5 therefore sets ``done`` at most 22
+  cycles after the access phase of its ``TABLE_CMD`` write, outside a batch
+  commit and once initialization has ended. A class write ends only once
+  both the class scheduler and the node scheduler have taken it, so it
+  takes at most 20 cycles after its reciprocal, except that the class
+  scheduler also waits while a decision for the write's subscriber that
+  skips empty rounds is in its last stage.
 
 .. list-table::
    :header-rows: 1

@@ -348,33 +348,31 @@ Decision pipeline
 - Without a credit hold while strict work waits, stale or paused entries in a
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
-- The node scheduler takes a class write as a table command behind every
-  activation waiting in its channel, and intake can bring one in every
-  slot, so the move of queued packets to their new tier after a strict-bit
-  write has no bound under such load. A packet that reaches a class just
-  made strict before that op is still linked as bulk work, and its strict
-  wait can exceed the interface's bound by the channel's wait. A second
-  class write that reaches the node scheduler while the op of the first
-  still waits overwrites it, which ``a_one_table_at_a_time`` flags.
-  ``tu_cfg`` sends the next command once the class scheduler has answered
-  and does not wait for the node scheduler. No test drives either case,
-  and neither is fixed. Making the answer of a class write wait for the
-  node scheduler's op would bound both.
+- A table command takes a due slot of the node scheduler's insertion
+  channel ahead of a shaper event that has already been passed over once,
+  so each command on tables 1 to 5 can add 8 cycles to one return. The
+  interface's return bound counts this.
 - A strict-bit write links its subscriber in the tier that gains the class
   without knowing which classes hold packets, so the linked tier can be
   empty or paused and its first decision is lost. Between the class
-  scheduler's write and the node scheduler's op, which waits behind the
-  activations in the channel, the two masks differ. A class made bulk then
+  scheduler's write and the node scheduler's op, which can come in either
+  order within the class write's command, the two masks differ. A class made bulk then
   still counts as strict work at the node level, and each strict decision
   of its subscriber in that window sends nothing. Neither was measured.
   ``strict_write_backlogged`` and ``pause_strict_write_active`` show no
   bulk packet of the port between the write or release and the last strict
   packet.
-- The strict bit of a group node entry is stored, but by our reading no
-  pick uses it (``tu_node_sched`` marks the group strict flags unused), so a
-  group configured strict is served in its port's tiers by the work of its
-  subscribers only, not as strict work as the interface states. No test
-  configures a strict group. Found by reading the RTL, not run.
+- Strict groups are not built. The strict bit of a group node entry is
+  stored and read back, but no pick or insertion uses it: S2 reads no
+  strict bit of a group, and a group insertion lists the group in the tiers
+  that its subscriber lists gain. A group configured strict is therefore
+  strict work of its port only while a subscriber below it has strict work,
+  which the interface now states. Building it needs S2 to take the
+  subscriber tier of a strict group from its summary bits, the group's list
+  apply and insertion to list a strict group in its port's strict tier for
+  any work, and a group strict-bit write to move the group between tiers.
+  This was found by reading the RTL, and no node bench case configures a
+  strict group.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
 - A group-map write is refused while any subscriber of the group's port is
@@ -440,9 +438,6 @@ Shaper engine
   below the throughput target of one per slot. The target's own traffic,
   with every queue backlogged, raises few activations. Each held slot also
   moves the admission slot of the descriptors behind it by one slot.
-- Table commands at the node scheduler wait behind activations, so a table
-  command has no bound on its wait while an activation arrives in every
-  slot, as before.
 - The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
   leaves every stored step rate as it is, so software rewrites every rate
   after it.

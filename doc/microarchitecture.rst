@@ -466,6 +466,11 @@ Tiers
   subscribers first, so the pick carries two tiers: the port list the group
   came from and the group list the subscriber comes from.
 
+  The strict bit of a group entry is kept in the group's flags and is read
+  back by a table read, but no pick or insertion uses it. A group is strict
+  work of its port only through the strict work of its subscribers, which
+  the interface specification states.
+
 Bounds at the pick
   The bound ``B`` of a child is the PIR bucket as of its last write by a
   decision or a wheel return, which refill can only raise. A pick charges
@@ -943,20 +948,26 @@ Excess fallback
 Insertion order
   The channel takes one operation per slot, in phase 1, in this order:
 
-  #. a shaper event that has been passed over in three slots,
+  #. a shaper event or a table command that is due (below),
   #. an activation of strict work,
   #. another activation,
   #. a table command,
   #. a shaper event,
   #. a pause drain.
 
-  The age of the offered event belongs to the channel. It counts the slots
-  in which an event was offered and another operation was taken, it clears
-  when an event is taken, and it does not count while ``batch_hold`` holds
-  events. The shaper holds an offered event until it is taken and changes
-  its turn between levels only on a take, so every offered event is taken
-  within four slots, and two events go ahead of activations at least four
-  slots apart.
+  Events and table commands share one age, which belongs to the channel.
+  It counts the slots in which an event was offered or a table command
+  waited and an activation was taken, and it clears when an event or a
+  table command is taken. An offered event counts only while
+  ``batch_hold`` does not hold events. At an age of three the next slot is
+  due and goes to the table command when one waits, unless the event was
+  passed over by the last due slot, and to the event otherwise. The shaper
+  holds an offered event until it is taken and changes its turn between
+  levels only on a take. So an offered event is taken within four slots
+  while no table command waits and within eight slots otherwise, a table
+  command is taken within eight slots of its request, and two operations go
+  ahead of activations at least four slots apart. Table commands come one
+  at a time, so each of them can cost an event one due slot at most.
 
   Activations wait in two eight-entry FIFOs. The subscriber's strict mask
   and strict bit are kept a second time in a RAM of 4,096 × 9 bits, written
@@ -965,31 +976,42 @@ Insertion order
   for the subscriber, and into the other FIFO otherwise. The op reads the
   configuration again, so the FIFO choice only orders the work. A strict
   activation waits at most for the strict activations ahead of it and one
-  forced event, so a strict packet's wait grows by at most 4 cycles while
+  due slot, so a strict packet's wait grows by at most 4 cycles while
   strict activations are sparse.
 
-  An event taken ahead of a waiting activation adds one entry to the
-  backlog, which clears in the next slot that brings no activation. When
-  such an event is taken with four or more activations waiting in the two
-  FIFOs together, the channel raises ``activation_hold_o`` for the next
-  cycle, which is phase 0 of the next slot. Admission pops no beat into E1
-  in that phase, so the activations of the queue manager have a gap about
-  five slots later. A hold follows only an event taken ahead of an
-  activation, so two holds are at least four slots apart and intake keeps
-  three slots in four. Holds come only while activations and events
-  together need more than one slot of the channel per slot. The
-  throughput target's traffic to backlogged queues raises few activations.
+  An event or table command taken ahead of a waiting activation adds one
+  entry to the backlog, which clears in the next slot that brings no
+  activation. When such an operation is taken with four or more
+  activations waiting in the two FIFOs together, the channel raises
+  ``activation_hold_o`` for the next cycle, which is phase 0 of the next
+  slot. Admission pops no beat into E1 in that phase, so the activations of
+  the queue manager have a gap about five slots later. A hold follows only
+  a due slot, so two holds are at least four slots apart and intake keeps
+  three slots in four. Holds come only while activations, events and
+  table commands together need more than one slot of the channel per slot.
+  The throughput target's traffic to backlogged queues raises few
+  activations.
 
-  The FIFO depth covers the worst case, with an activation in every slot and
-  an event offered in every slot. Worked slot by slot with the gap four to
-  eight slots after the hold, the FIFOs together hold at most one more
+  The FIFO depth covers the worst case, with an activation in every slot
+  and an event offered in every slot. Worked slot by slot with the gap four
+  to eight slots after the hold, the FIFOs together hold at most one more
   activation than the threshold of the hold, seven with the threshold of
-  four. With a threshold of three, ``throughput_shaped`` held intake often
-  enough to bring its enqueue rate under one per slot. ``a_activation_fifo`` checks that no activation meets a full
-  FIFO.
+  four. A waiting table command only changes which operation takes a due
+  slot, so it adds nothing to that count. With a threshold of three,
+  ``throughput_shaped`` held intake often enough to bring its enqueue rate
+  under one per slot. ``a_activation_fifo`` checks that no activation meets
+  a full FIFO, and ``a_table_taken_in_time`` and ``a_event_taken_in_time``
+  check the two waits.
 
-  Table commands keep their place behind activations. They take no slot
-  ahead of a waiting activation, so they give intake no hold.
+  A class write is answered by the class scheduler, and the node
+  scheduler only takes its strict bit. The channel pulses
+  ``class_write_taken_o`` in the phase 1 that takes the op of a class write,
+  and the class scheduler holds its answer until it has seen that pulse and
+  written its own entry, in either order. So the next table request never
+  reaches the node scheduler while the op of a class write still waits,
+  and the write's tier move (Strict-bit writes) is made at the
+  subscriber level in the cycle after the pulse, before ``tu_cfg`` can end
+  the command, and at the group level one slot later.
 
 Pause lists
   A list apply that finds the work of its tier all in paused classes parks
@@ -1043,10 +1065,11 @@ Strict-bit writes
   which costs one slot. The tier that lost the class keeps its listing until
   its next list apply finds no work there. A parked subscriber whose paused
   class changed tier is sorted again by the drain at the release, as above.
-  The class scheduler applies the write first and the op follows behind the
-  activations waiting in the channel, so in between a decision can find the
-  two masks apart. The list apply splits the backlog into tiers by the node
-  scheduler's own copy of the mask, which only the op writes, so until the
+  The op is taken within eight slots of the request (Insertion order), and
+  the class scheduler writes its entry when its RAM port is free, in either
+  order. In between a decision can find the two masks apart. The list
+  apply splits the backlog into tiers by the node scheduler's own copy of
+  the mask, which only the op writes, so until the
   op the packets still count as work of the old tier and the subscriber
   stays listed there. A class made strict is then served first in the bulk
   turns of its subscriber, as the class scheduler serves strict classes
@@ -1267,7 +1290,9 @@ refused leaves the mask as it was.
      - Answered by
    * - class
      - quantum from 64 to 65,536
-     - ``tu_class_sched``, in the cycle after the request
+     - ``tu_class_sched``, in the cycle after the request for a check or a
+       read, and for a write once it has written the entry and seen
+       ``class_write_taken_o`` of the node scheduler
    * - subscriber and group node
      - quantum at least 9,216 plus ``OVERHEAD``
      - the node scheduler's insertion channel
@@ -2094,7 +2119,8 @@ Return lateness
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
   refresh of the level, adds 2 cycles. The node scheduler passes over an
-  offered event in at most three slots in a row outside a shadow batch. A
+  offered event in at most three slots in a row outside a shadow batch, or
+  seven while a table command waits in its channel. A
   node spent with a short wait and nothing else due is therefore offered
   back within 24 cycles, inside the 32 cycles that the shaped throughput
   rules need.
@@ -2180,7 +2206,7 @@ Events
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
   activations and table commands, except that an event passed over in three
-  slots takes the next one (Node scheduler, Insertion order). A return costs
+  slots takes the next due slot (Node scheduler, Insertion order). A return costs
   one event, so the mixed port of the section on shaped throughput needs
   about 0.71 events per slot.
 
