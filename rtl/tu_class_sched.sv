@@ -22,6 +22,7 @@ module tu_class_sched
     input  table_req_t table_req_i,
     output logic       table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
+    input  logic       node_taken_i,  // the node scheduler has taken a class write
 
     input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
 
@@ -156,6 +157,7 @@ module tu_class_sched
   logic           table_read_q;
   logic           table_rsp_valid_q;
   table_rsp_t     table_rsp_q;
+  logic           node_wait_q;  // a class write not yet taken by the node scheduler
   subscriber_t    table_subscriber;
   class_t         table_class;
   logic           table_bad;
@@ -218,9 +220,18 @@ module tu_class_sched
       bypass_valid_q    <= 1'b0;
       bypass_class_q    <= '0;
       bypass_setting_q  <= '0;
+      node_wait_q       <= 1'b0;
     end else begin
-      table_rsp_valid_q <= 1'b0;
-      table_read_q      <= table_read;
+      if (table_req_valid_i && table_req_i.table_id == TableClass) begin
+        node_wait_q <= table_req_i.write && !table_req_i.check;
+      end else if (node_taken_i) begin
+        node_wait_q <= 1'b0;
+      end
+
+      table_read_q <= table_read;
+      if (table_rsp_valid_o) begin
+        table_rsp_valid_q <= 1'b0;
+      end
 
       if (table_req_valid_i && table_req_i.table_id == TableClass) begin
         table_busy_q <= 1'b1;
@@ -275,7 +286,9 @@ module tu_class_sched
           quantum: read_setting.quantum
       };
 
-  assign table_rsp_valid_o = table_rsp_valid_q;
+  // The answer of a class write waits until the node scheduler has taken the write, so the
+  // next table request cannot overwrite its op there.
+  assign table_rsp_valid_o = table_rsp_valid_q && !node_wait_q;
   assign table_rsp_o = table_rsp_q;
 
   // S3 REQUEST
@@ -680,6 +693,9 @@ module tu_class_sched
 `ifndef SYNTHESIS
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  a_node_takes_class_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) node_taken_i |-> node_wait_q);
+
   a_s3_in_phase_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> phase_i && init_done);
 
@@ -718,7 +734,12 @@ module tu_class_sched
       table_busy_q
   ) || $past(
       table_read_q
+  ) || $past(
+      table_rsp_valid_q && node_wait_q
   ));
+
+  a_table_response_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_rsp_valid_o |=> !table_rsp_valid_o);
 
   a_skip_needs_two_rounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

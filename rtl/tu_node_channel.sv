@@ -155,46 +155,63 @@ module tu_node_channel
   assign hold_events = batch_hold_i;
   assign hold_activations = batch_hold_i && hold_cycles_q == HoldCountWidth'(ActivationDrainCycles);
 
-  // EVENT SHARE
-  // The age of the offered event counts the slots in which another op was taken. At three
-  // the event takes the next slot ahead of activations and table commands. An event taken
-  // ahead of a waiting activation leaves it one slot behind. With four or more waiting,
-  // intake is held for the next phase 0 so that the enqueue path leaves a gap, which keeps
-  // the FIFOs short while activations come in every slot.
-  localparam int unsigned EventWaitSlots = 3;
+  // DUE SLOT
+  // Shaper events and table commands share one age, the slots in which either waited and
+  // another op was taken. At three the next slot is due and goes ahead of activations: to
+  // the table command unless the event was passed over by the last due slot, else to the
+  // event. An op taken ahead of a waiting activation leaves it one slot behind. With four
+  // or more waiting, intake is held for the next phase 0 so that the enqueue path leaves a
+  // gap, which keeps the FIFOs short while activations come in every slot.
+  localparam int unsigned DueSlots = 3;
   localparam int unsigned HoldWaiting = 4;
 
-  logic [1:0] event_age_q;
+  logic event_offered;
+  logic other_waiting;
+  logic [1:0] age_q;
+  logic event_owed_q;  // the last due slot went to a table command over this event
+  logic due;
+  logic table_due;
   logic event_due;
-  logic event_ahead;
+  logic op_ahead;
   logic activation_hold_q;
 
-  assign event_due = init_done_i && !hold_events && event_valid_i
-      && event_age_q == 2'(EventWaitSlots);
+  assign event_offered = event_valid_i && !hold_events;
+  assign other_waiting = event_offered || table_pending_i;
+  assign due = init_done_i && other_waiting && age_q == 2'(DueSlots);
+  assign table_due = due && table_pending_i && !(event_offered && event_owed_q);
+  assign event_due = due && !table_due;
 
-  assign take_activation_o = phase_i && init_done_i && act_valid && !hold_activations && !event_due;
-  assign take_table_o = phase_i && init_done_i && (!act_valid || hold_activations)
-      && table_pending_i && !event_due;
+  assign take_activation_o = phase_i && init_done_i && act_valid && !hold_activations && !due;
+  assign take_table_o = phase_i && init_done_i && table_pending_i
+      && (table_due || (!due && (!act_valid || hold_activations)));
   assign event_ready_o = phase_i && init_done_i && !hold_events
-      && (event_due || (!act_valid && !table_pending_i));
+      && (event_due || (!due && !act_valid && !table_pending_i));
   assign take_event_o = event_ready_o && event_valid_i;
   assign take_drain_o = phase_i && init_done_i && !take_table_o && !act_valid && !hold_events
       && !event_valid_i && drain_valid_i;
-  assign event_ahead = take_event_o && act_valid && !hold_activations;
+  assign op_ahead = (take_event_o || take_table_o) && act_valid && !hold_activations;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_age_q <= '0;
+      age_q <= '0;
+      event_owed_q <= 1'b0;
       activation_hold_q <= 1'b0;
     end else begin
       if (phase_i) begin
-        if (take_event_o || !event_valid_i) begin
-          event_age_q <= '0;
-        end else if (init_done_i && !hold_events && event_age_q != 2'(EventWaitSlots)) begin
-          event_age_q <= event_age_q + 1'b1;
+        // A table command taken outside a due slot passes over the event behind it.
+        if (take_event_o || (take_table_o && (table_due || !event_offered)) || !other_waiting)
+        begin
+          age_q <= '0;
+        end else if ((take_activation_o || take_table_o) && age_q != 2'(DueSlots)) begin
+          age_q <= age_q + 1'b1;
+        end
+        if (take_event_o || !event_offered) begin
+          event_owed_q <= 1'b0;
+        end else if (table_due) begin
+          event_owed_q <= 1'b1;
         end
       end
-      activation_hold_q <= event_ahead && waiting >= WaitingWidth'(HoldWaiting);
+      activation_hold_q <= op_ahead && waiting >= WaitingWidth'(HoldWaiting);
     end
   end
 
@@ -211,8 +228,32 @@ module tu_node_channel
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       incoming_valid_q |-> (incoming_strict ? strict_push_ready : bulk_push_ready));
 
-  a_event_taken_when_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_i && event_due |-> take_event_o);
+  a_due_slot_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_i && due |-> (table_due ? take_table_o : take_event_o));
+
+  // Waits in slots, for the bounds of the insertion order.
+  logic [3:0] table_wait_q;
+  logic [3:0] event_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_wait_q <= '0;
+      event_wait_q <= '0;
+    end else if (phase_i) begin
+      table_wait_q <= table_pending_i && !take_table_o ? table_wait_q + 1'b1 : '0;
+      event_wait_q <= event_offered && !take_event_o && init_done_i ? event_wait_q + 1'b1 : '0;
+    end
+  end
+
+  a_table_taken_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_i && init_done_i && table_wait_q == 4'd7 && table_pending_i |-> take_table_o);
+
+  a_event_taken_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_i && event_offered && event_wait_q == (table_pending_i || event_owed_q ? 4'd7 : 4'd3)
+      |-> take_event_o);
 
   a_holds_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

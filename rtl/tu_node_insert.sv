@@ -28,6 +28,7 @@ module tu_node_insert
     input table_req_t table_req_i,
     output logic table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
+    output logic class_write_taken_o,  // phase 1, the op of a class write is taken
 
     // TREE MAP LOOKUP
     input logic map_req_valid_i,
@@ -589,6 +590,7 @@ module tu_node_insert
   end
 
   assign table_rsp_valid_o = sub_table_rsp || group_table_rsp;
+  assign class_write_taken_o = take_table && table_q.table_id == TableClass;
   assign table_rsp_o = sub_table_rsp ? sub_table_rsp_data : group_table_rsp_data;
 
   // STRICT ARRIVAL

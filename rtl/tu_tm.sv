@@ -91,6 +91,7 @@ module tu_tm
   table_rsp_t                                   class_table_rsp;
   logic                                         node_table_rsp_valid;
   table_rsp_t                                   node_table_rsp;
+  logic                                         class_write_taken;
   logic                                         port_table_rsp_valid;
   table_rsp_t                                   port_table_rsp;
   logic                                         stats_table_rsp_valid;
@@ -343,6 +344,7 @@ module tu_tm
       .table_req_i      (table_req),
       .table_rsp_valid_o(class_table_rsp_valid),
       .table_rsp_o      (class_table_rsp),
+      .node_taken_i     (class_write_taken),
       .pause_i          (pause),
       .s3_valid_i       (s3_valid),
       .s3_req_i         (s3_req),
@@ -385,6 +387,7 @@ module tu_tm
       .table_req_i          (table_req),
       .table_rsp_valid_o    (node_table_rsp_valid),
       .table_rsp_o          (node_table_rsp),
+      .class_write_taken_o  (class_write_taken),
       .map_req_valid_i      (map_req_valid),
       .map_req_i            (map_req),
       .map_group_o          (map_group),

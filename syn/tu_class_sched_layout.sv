@@ -13,6 +13,7 @@ module tu_class_sched_layout
     input  table_req_t table_req_i,
     output logic       table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
+    input  logic       node_taken_i,
 
     input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
 
@@ -42,6 +43,7 @@ module tu_class_sched_layout
       .table_req_i      (table_req_i),
       .table_rsp_valid_o(table_rsp_valid_o),
       .table_rsp_o      (table_rsp_o),
+      .node_taken_i     (node_taken_i),
       .pause_i          (pause_i),
       .s3_valid_i       (s3_valid_i),
       .s3_req_i         (s3_req_i),

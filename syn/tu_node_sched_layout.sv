@@ -13,6 +13,7 @@ module tu_node_sched_layout
     input  table_req_t table_req_i,
     output logic       table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
+    output logic       class_write_taken_o,
 
     // TREE MAP LOOKUP
     input  logic        map_req_valid_i,
@@ -77,6 +78,7 @@ module tu_node_sched_layout
       .table_req_i          (table_req_i),
       .table_rsp_valid_o    (table_rsp_valid_o),
       .table_rsp_o          (table_rsp_o),
+      .class_write_taken_o  (class_write_taken_o),
       .map_req_valid_i      (map_req_valid_i),
       .map_req_i            (map_req_i),
       .map_group_o          (map_group_o),

@@ -80,6 +80,7 @@ module tb_class;
   table_req_t                                table_req;
   logic                                      table_rsp_valid;
   table_rsp_t                                table_rsp;
+  logic                                      node_taken;
   logic       [MaxPorts-1:0][ClassSlots-1:0] pause;
   logic                                      s3_valid;
   class_req_t                                s3_req;
@@ -105,6 +106,7 @@ module tb_class;
       .table_req_i      (table_req),
       .table_rsp_valid_o(table_rsp_valid),
       .table_rsp_o      (table_rsp),
+      .node_taken_i     (node_taken),
       .pause_i          (pause),
       .s3_valid_i       (s3_valid),
       .s3_req_i         (s3_req),
@@ -155,6 +157,7 @@ module tb_class;
       .table_req_i      (table_req),
       .table_rsp_valid_o(four_table_rsp_valid),
       .table_rsp_o      (four_table_rsp),
+      .node_taken_i     (node_taken),
       .pause_i          (pause),
       .s3_valid_i       (s3_valid),
       .s3_req_i         (s3_req),
@@ -216,6 +219,28 @@ module tb_class;
   table_rsp_t last_table_rsp;
   pointer_t link_request_q;
   int trace_class[$];
+
+  // NODE SCHEDULER
+  // The node scheduler takes each class write node_delay cycles after its request, at the
+  // earliest in the cycle after it. node_seen records a take since the last answer.
+  int node_delay = 1;
+  int node_countdown;
+  bit node_seen;
+
+  always @(posedge clk) begin
+    node_taken <= 1'b0;
+    if (node_taken) node_seen = 1'b1;
+    if (!rst_n) begin
+      node_countdown = 0;
+    end else if (table_req_valid && table_req.table_id == TableClass && table_req.write
+        && !table_req.check) begin
+      node_countdown = node_delay - 1;
+      if (node_countdown == 0) node_taken <= 1'b1;
+    end else if (node_countdown > 0) begin
+      node_countdown--;
+      if (node_countdown == 0) node_taken <= 1'b1;
+    end
+  end
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -810,6 +835,27 @@ module tb_class;
     finish_test("table_access", ok);
   endtask
 
+  // A class write is answered only after the node scheduler has taken it, whether the take
+  // comes before or after the class scheduler writes the entry. Reads are not held.
+  task automatic test_answer_after_node();
+    int delays[5] = '{1, 2, 3, 7, 14};
+    bit ok = 1'b1;
+    reset_bench();
+    foreach (delays[i]) begin
+      node_delay = delays[i];
+      node_seen  = 1'b0;
+      table_access(2 * ClassSlots + 1, 1'b1, 1000 + 64 * i, i % 2 == 0);
+      ok &= last_table_rsp.status == TableOk && node_seen;
+      node_seen = 1'b0;
+      table_access(2 * ClassSlots + 1, 1'b0, 64, 1'b0);
+      ok &= last_table_rsp.data[ClassQuantumWidth-1:0] == ClassQuantumWidth'(1000 + 64 * i)
+          && !node_seen;
+    end
+    node_delay = 1;
+    ok &= table_responses == 2 * $size(delays);
+    finish_test("answer_after_node", ok);
+  endtask
+
   // Quanta 1:3, heads of 64, 500, 1,500 and 9,216 B, one subscriber every slot.
   task automatic test_drr_share();
     traffic_t traffic = quiet_traffic(0);
@@ -1078,6 +1124,7 @@ module tb_class;
     cycles = 0;
     if (selected("recip_exact")) test_recip_exact();
     if (selected("table_access")) test_table_access();
+    if (selected("answer_after_node")) test_answer_after_node();
     if (selected("drr_share")) test_drr_share();
     if (selected("drr_share_squashed")) test_drr_share_squashed();
     if (selected("jumbo_small_quantum")) test_jumbo_small_quantum();

@@ -31,6 +31,7 @@ module node_tb;
   // a squash of the bulk decision ahead of it.
   localparam int StrictSendCycles = 24;
   localparam int ResumeBound = 8;  // six decisions past S2 and two slots of insertion
+  localparam int ClassTakeCycles = 16;  // request to the node scheduler's take of a class write
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
@@ -68,6 +69,7 @@ module node_tb;
   table_req_t table_req;
   logic table_rsp_valid;
   table_rsp_t table_rsp;
+  logic class_write_taken;
   logic map_req_valid;
   subscriber_t map_req;
   group_t map_group;
@@ -117,6 +119,7 @@ module node_tb;
       .table_req_i          (table_req),
       .table_rsp_valid_o    (table_rsp_valid),
       .table_rsp_o          (table_rsp),
+      .class_write_taken_o  (class_write_taken),
       .map_req_valid_i      (map_req_valid),
       .map_req_i            (map_req),
       .map_group_o          (map_group),
@@ -628,6 +631,8 @@ module node_tb;
     @(posedge clk);
   endtask
 
+  int class_take_worst;
+
   task automatic table_access(table_e id, int index, bit write, logic [127:0] data,
                               output table_status_e status, output logic [127:0] read_data,
                               input bit check_only = 1'b0);
@@ -645,6 +650,20 @@ module node_tb;
     table_req_valid <= 1'b0;
     status = TableOk;
     read_data = '0;
+    // The class scheduler answers a class write once the node scheduler has taken it, and
+    // the next command follows no sooner than 8 cycles after the request.
+    if (id == TableClass && write && !check_only) begin
+      for (int i = 0; i <= ClassTakeCycles; i++) begin
+        if (class_write_taken) begin
+          if (i > class_take_worst) class_take_worst = i;
+          repeat (i < 6 ? 8 - i : 2) @(posedge clk);
+          return;
+        end
+        @(posedge clk);
+      end
+      check(0, $sformatf("class write not taken within %0d cycles", ClassTakeCycles));
+      return;
+    end
     if (id == TableClass) begin
       repeat (8) @(posedge clk);
       return;
@@ -2975,6 +2994,76 @@ module node_tb;
     finish_test("strict_write_backlogged");
   endtask
 
+  // Two class writes in consecutive commands under an activation in every slot and a return
+  // offered in every slot. Each write must be taken within its bound, the second must not
+  // overwrite the first (a_one_table_at_a_time), and both moves must take effect.
+  task automatic test_class_write_pair_flood();
+    int shaped_subs[16];
+    int refill_subs[18];
+    int filler;
+    int target;
+    int sibling;
+    reset_dut();
+    filler = 3 * SubsPerGroup;  // group 3, port 3
+    target = 2 * SubsPerGroup + 5;  // group 2, port 2
+    sibling = target + 1;
+    class_take_worst = 0;
+    for (int i = 0; i < 16; i++) shaped_subs[i] = i;  // group 0, port 0
+    foreach (shaped_subs[i]) begin
+      shaped.push_back(shaped_subs[i]);
+      pir_on[shaped_subs[i]] = 1'b1;
+      pir_rate[shaped_subs[i]] = 1500 + 20 * i;
+      pir_burst[shaped_subs[i]] = 1500 * Milli;
+      pir_bucket[shaped_subs[i]] = longint'(1 + (i * 997) % 1500) * Milli;
+      refill_subs[i] = shaped_subs[i];
+    end
+    refill_subs[16] = filler;
+    refill_subs[17] = sibling;
+    set_class_strict(target, 5, 1'b1);
+    set_class_strict(target, 6, 1'b1);
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (shaped_subs[i]) if (queues[shaped_subs[i]][0].size() < 8) enqueue(shaped_subs[i], 0, 64);
+          if (queues[filler][0].size() < 8) enqueue(filler, 0, 64);
+          if (queues[sibling][0].size() < 8) enqueue(sibling, 0, 1500);
+        end
+      end
+      begin
+        wait_slots(200);
+        filler_queue = filler * ClassSlots;
+        wait_slots(100);
+        for (int i = 0; i < 10; i++) begin
+          enqueue(target, 2, 1500);
+          enqueue(target, 3, 1500);
+        end
+        wait_slots(20);
+        set_class_strict(target, 2, 1'b1);
+        set_class_strict(target, 3, 1'b1);
+        wait_class_sent(target, 2, 10, 80, "first class made strict in a pair");
+        wait_class_sent(target, 3, 10, 80, "second class made strict in a pair");
+        for (int i = 0; i < 30; i++) begin
+          enqueue(target, 5, 500);
+          enqueue(target, 6, 500);
+        end
+        wait_slots(4);
+        set_class_strict(target, 5, 1'b0);
+        set_class_strict(target, 6, 1'b0);
+        check(sent_packets[target][5] + sent_packets[target][6] < 60,
+              "strict classes drained before the writes");
+        wait_class_sent(target, 5, 30, 600, "first class made bulk in a pair");
+        wait_class_sent(target, 6, 30, 600, "second class made bulk in a pair");
+        filler_queue = -1;
+      end
+    join_any
+    disable refill;
+    $display("node: class_write_pair_flood class writes taken at most %0d cycles after the request",
+             class_take_worst);
+    clear_queues(refill_subs);
+    finish_test("class_write_pair_flood");
+  endtask
+
   // A parked subscriber whose paused class is made strict, or bulk, before the release.
   task automatic strict_write_parked_run(string name, bit strict_before, bit active);
     int busy[];
@@ -3080,6 +3169,7 @@ module node_tb;
     if (selected("strict_behind_returns")) test_strict_behind_returns();
     if (selected("parked_group_move")) test_parked_group_move();
     if (selected("strict_write_backlogged")) test_strict_write_backlogged();
+    if (selected("class_write_pair_flood")) test_class_write_pair_flood();
     if (selected("strict_write_parked")) strict_write_parked_run("strict_write_parked", 1'b0, 1'b0);
     if (selected("strict_clear_parked")) strict_write_parked_run("strict_clear_parked", 1'b1, 1'b0);
     if (selected("strict_write_paused_active")) begin
