@@ -957,8 +957,9 @@ Insertion order
 
   Events and table commands share one age, which belongs to the channel.
   It counts the slots in which an event was offered or a table command
-  waited and an activation was taken, and it clears when an event or a
-  table command is taken. An offered event counts only while
+  waited and another operation was taken. It clears when an event is
+  taken, when a table command is taken in a due slot or with no event
+  offered, and when neither waits. An offered event counts only while
   ``batch_hold`` does not hold events. At an age of three the next slot is
   due and goes to the table command when one waits, unless the event was
   passed over by the last due slot, and to the event otherwise. The shaper
