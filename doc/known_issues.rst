@@ -362,17 +362,13 @@ Decision pipeline
   ``strict_write_backlogged`` and ``pause_strict_write_active`` show no
   bulk packet of the port between the write or release and the last strict
   packet.
-- Strict groups are not built. The strict bit of a group node entry is
-  stored and read back, but no pick or insertion uses it: S2 reads no
-  strict bit of a group, and a group insertion lists the group in the tiers
-  that its subscriber lists gain. A group configured strict is therefore
-  strict work of its port only while a subscriber below it has strict work,
-  which the interface now states. Building it needs S2 to take the
-  subscriber tier of a strict group from its summary bits, the group's list
-  apply and insertion to list a strict group in its port's strict tier for
-  any work, and a group strict-bit write to move the group between tiers.
-  This was found by reading the RTL, and no node bench case configures a
-  strict group.
+- An activation of bulk work under a strict group raises no
+  ``strict_pending`` for S1, because the group's strict bit is read only at
+  its group-level commit. S1 then sees the port's strict work one slot
+  later than for a strict class.
+- When the subscriber list that S2 hands S3 for a strict group holds only a
+  decision in flight, S3 finds nothing to serve and the slot is idle. The
+  excess fallback covers this case only in the committed tier.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
 - A group-map write is refused while any subscriber of the group's port is
