@@ -326,20 +326,20 @@ Order of updates
 Intake holds
   Descriptors in the intake FIFO leave it one per slot. ``batch_hold``
   stops them for as long as it is high. The node scheduler also stops them
-  for a single slot when activations queue up behind shaper returns, which
-  happens only while nearly every descriptor makes a queue non-empty and
-  shaped nodes return. There is at most one such slot in any four
-  consecutive slots, so intake keeps at least three descriptors in four
-  slots (150 M/s). A
+  for a single slot when activations queue up behind shaper returns or
+  behind its own share of class writes and commands on tables 2 to 5,
+  which happens only while nearly every descriptor makes a queue non-empty
+  and shaped nodes return or such commands follow one another. There is at
+  most one such slot in any four consecutive slots, so intake keeps at
+  least three descriptors in four slots (150 M/s). A
   descriptor that
   left the FIFO before ``batch_hold`` rose reads every profile, meter,
   threshold and WRED entry it uses within the cycle of the rise and the two
   cycles after it. A batch whose writes take effect after those three cycles
   is therefore seen by none of these descriptors, and a descriptor that
   leaves the FIFO after ``batch_hold`` falls sees every write completed
-  before the fall. Table commands of
-  every kind, ``CONTROL`` writes and the refresh sweep never delay a
-  descriptor. With enqueue enable low the FIFO takes no new beat but still
+  before the fall. Other table commands, ``CONTROL`` writes and the
+  refresh sweep never delay a descriptor. With enqueue enable low the FIFO takes no new beat but still
   passes on the ones it holds.
 
 Table writes
@@ -557,9 +557,10 @@ Return lateness
   that waits for PIR at that step with its due step more than 32,768 steps
   after the start of its wait. Activations and table commands at the node
   scheduler add at most 6 cycles for the return itself, for each return
-  that the bound counts and for each table command of the level. A command
-  on tables 1 to 5 adds at most 8 cycles more, once, to a return offered
-  while it waits at the node scheduler. A return
+  that the bound counts and for each table command of the level. Each class
+  write and each command on tables 2 to 5 that is busy at any time between
+  the start of the due step and the return adds at most 8 cycles more. A
+  return
   that falls due while a shadow-batch commit runs is late in addition by
   the rest of the commit. Each table command of the level and each refresh
   of the level adds 2 cycles. The refresh sweep of a level takes one
@@ -871,15 +872,24 @@ Table commands
   kept. A class write runs about 33 cycles longer than other commands while
   the block computes the reciprocal.
 
-  Commands on tables 1 to 5 pass through the node scheduler, which takes
-  each of them within 16 cycles of its request whatever the enqueue and
-  shaper load. A command on tables 2 to 5 therefore sets ``done`` at most 22
-  cycles after the access phase of its ``TABLE_CMD`` write, outside a batch
-  commit and once initialization has ended. A class write ends only once
-  both the class scheduler and the node scheduler have taken it, so it
-  takes at most 20 cycles after its reciprocal, except that the class
-  scheduler also waits while a decision for the write's subscriber that
-  skips empty rounds is in its last stage.
+  Class writes and commands on tables 2 to 5 pass through the node
+  scheduler. Outside a batch commit and once initialization has ended,
+  ``done`` is set within these times of the access phase of the
+  ``TABLE_CMD`` write, whatever the enqueue and shaper load:
+
+  - a command on tables 2 and 3, or a read of table 4 or 5, within 22
+    cycles;
+  - a class write within 55 cycles, of which the reciprocal takes 33,
+    unless decisions of the written subscriber that skip empty rounds
+    follow one another, which holds the write with no bound;
+  - a write of table 4 or 5 with no bound, because it waits until the
+    activations of earlier enqueues that have reached the node scheduler
+    are linked, and it can wait without end while nearly every descriptor
+    makes a queue non-empty.
+
+  A class write ends only once both the class scheduler and the node
+  scheduler have taken it, so the tier move of a strict-bit write is made
+  when the command ends.
 
 .. list-table::
    :header-rows: 1

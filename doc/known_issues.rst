@@ -371,6 +371,11 @@ Decision pipeline
   excess fallback covers this case only in the committed tier.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
+- Writes and checks of the subscriber and group maps keep their place
+  behind the activations waiting at the node scheduler, so their check sees
+  every activation that has reached it. They have no bound on their wait
+  while an activation arrives in every slot, unlike the other commands
+  that the node scheduler takes.
 - A group-map write is refused while any subscriber of the group's port is
   parked, in whatever group, so one long pause on a port blocks every group
   move from it.

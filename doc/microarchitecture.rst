@@ -976,9 +976,26 @@ Insertion order
   holds an offered event until it is taken and changes its turn between
   levels only on a take. So an offered event is taken within four slots
   while no table command waits and within eight slots otherwise, a table
-  command is taken within eight slots of its request, and two operations go
-  ahead of activations at least four slots apart. Table commands come one
-  at a time, so each of them can cost an event one due slot at most.
+  command is taken within eight slots of the point where it may be taken,
+  and two operations go ahead of activations at least four slots apart.
+  Table commands come one at a time, so each of them can cost an event one
+  due slot at most.
+
+  A write or check of the subscriber or group map takes no due slot. Its
+  check must see every activation of an enqueue accepted before the
+  command (Tree-map checks), so it keeps its place behind the activations
+  waiting in the FIFOs, as every table command did before the due slot was
+  shared. It therefore has no bound on its wait while an activation
+  arrives in every slot. A node table command, a map read and a class
+  write are not ordered against activations, because an activation's op
+  reads the configuration at its own turn.
+
+  The op of a class write may be taken only once the class scheduler has
+  written or refused its entry, which ``tu_class_sched`` signals with
+  ``class_write_done_o`` in that cycle. The node scheduler registers the
+  pulse, so the op is taken at the earliest in the next phase 1. The class
+  scheduler's mask therefore always changes first, and the window in which
+  the two masks differ is the one described under Strict-bit writes.
 
   Activations wait in two eight-entry FIFOs. The subscriber's strict mask
   and strict bit are kept a second time in a RAM of 4,096 × 9 bits, written
@@ -1017,8 +1034,8 @@ Insertion order
   A class write is answered by the class scheduler, and the node
   scheduler only takes its strict bit. The channel pulses
   ``class_write_taken_o`` in the phase 1 that takes the op of a class write,
-  and the class scheduler holds its answer until it has seen that pulse and
-  written its own entry, in either order. So the next table request never
+  and the class scheduler holds its answer until it has seen that pulse.
+  So the next table request never
   reaches the node scheduler while the op of a class write still waits,
   and the write's tier move (Strict-bit writes) is made at the
   subscriber level in the cycle after the pulse, before ``tu_cfg`` can end
@@ -1076,9 +1093,9 @@ Strict-bit writes
   which costs one slot. The tier that lost the class keeps its listing until
   its next list apply finds no work there. A parked subscriber whose paused
   class changed tier is sorted again by the drain at the release, as above.
-  The op is taken within eight slots of the request (Insertion order), and
-  the class scheduler writes its entry when its RAM port is free, in either
-  order. In between a decision can find the two masks apart. The list
+  The class scheduler writes its entry when its RAM port is free, and the op
+  follows within eight slots of that (Insertion order). In between a
+  decision can find the two masks apart. The list
   apply splits the backlog into tiers by the node scheduler's own copy of
   the mask, which only the op writes, so until the
   op the packets still count as work of the old tier and the subscriber
@@ -1565,7 +1582,9 @@ Time resolution
   Buckets refill from a time of at most 8 cycles of resolution at every
   ``TICK`` setting, so one step of refill at 100 Gb/s is 250 B, a sixth of
   the smallest burst. A node whose bucket turns positive within one wheel
-  slot of its spend is pickable again within 32 cycles of that. A 1,500 B
+  slot of its spend is pickable again within 32 cycles of that while no
+  table command waits at the node scheduler, and within 40 cycles when one
+  takes the return's due slot. A 1,500 B
   burst lasts 48 cycles at 100 Gb/s, so such a node never reaches its cap
   while it waits.
 
