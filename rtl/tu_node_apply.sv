@@ -41,8 +41,8 @@ module tu_node_apply
     output logic     [2:0] popped_o      // child left the tier
 );
 
-  function automatic logic [2:0] serving(logic [2:0] listed, logic excess);
-    return serving_tiers(listed, excess, SharedBulk);
+  function automatic logic [2:0] serving(logic [2:0] listed, logic excess, logic strict);
+    return serving_tiers(listed, excess, SharedBulk, strict);
   endfunction
 
   // SERVED TIER
@@ -96,11 +96,11 @@ module tu_node_apply
       listed[TierCommitted] = bulk_listed && !excess_new;
       listed[TierExcess] = bulk_listed && excess_new;
     end
-    serving_new = serving(listed, excess_new);
+    serving_new = serving(listed, excess_new, flags_i.strict);
     if (!SharedBulk) begin
       work_left = serving_new[tier_i];
     end
-    serving_old = serving(flags_i.listed, flags_i.excess);
+    serving_old = serving(flags_i.listed, flags_i.excess, flags_i.strict);
     live_now = flags_i.entry[tier_i] && serving_old[tier_i] && !flags_i.wheel;
     live_after = flags_i.entry[tier_i] && serving_new[tier_i] && !wheel_new;
 
