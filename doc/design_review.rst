@@ -1339,11 +1339,16 @@ was fixed for each fault below, or the fault is listed in the known issues.
        made strict can miss the strict wait, and a second class write can
        overwrite an op that still waits.
      - medium
-     - Not fixed. The interface now says that the move follows once the node
-       scheduler has taken the command, and the unbounded wait and the
-       overwrite are in the known issues with the fix that would bound
-       them (a class write answered only after the node scheduler's op).
-     - none
+     - Fixed in a later change. Events and table commands share a due slot
+       of the insertion channel, so the node scheduler takes a table command
+       within eight slots, and the class scheduler answers a class write only
+       once the node scheduler has taken its op. The interface gives the
+       bound of a table command and says that the move is made by the time
+       the command ends.
+     - ``test-node`` case ``class_write_pair_flood`` (with
+       ``a_one_table_at_a_time`` and ``a_table_taken_in_time``),
+       ``test-class`` case ``answer_after_node``, top test
+       ``class_write_pair_flood``
    * - S3
      - In a batch, a subscriber on the wheel that is listed but has no
        entry, with its group in no list of its port, passes the group-map
@@ -1379,7 +1384,8 @@ was fixed for each fault below, or the fault is listed in the known issues.
      - A group node write of the strict bit on a backlogged group leaves the
        group in its bulk tier, the same fault one level up.
      - medium
-     - Not fixed. By our reading the node scheduler does not use a group's
-       strict bit at all, so a group configured strict is never strict work
-       of its port. This is listed in the known issues.
-     - none
+     - Fixed in a later change. The reading was confirmed, since no pick or
+       insertion used the group's strict bit. A strict group now serves all
+       of its work in its port's strict list, and a write of its strict bit
+       moves it between the port's tiers through the insertion's link logic.
+     - ``test-node`` case ``strict_group``, top test ``strict_group``
