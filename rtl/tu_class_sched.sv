@@ -23,6 +23,7 @@ module tu_class_sched
     output logic       table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
     input  logic       node_taken_i,  // the node scheduler has taken a class write
+    output logic       write_done_o,  // a class write is written or refused
 
     input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
 
@@ -289,6 +290,8 @@ module tu_class_sched
   // The answer of a class write waits until the node scheduler has taken the write, so the
   // next table request cannot overwrite its op there.
   assign table_rsp_valid_o = table_rsp_valid_q && !node_wait_q;
+  assign write_done_o = table_write || (table_busy_q && init_done && table_bad && table_q.write
+      && !table_q.check);
   assign table_rsp_o = table_rsp_q;
 
   // S3 REQUEST

@@ -25,6 +25,7 @@ module tu_node_channel
 
     // OTHER WORK OFFERED
     input logic table_pending_i,
+    input logic table_shares_i,  // the waiting command may take a due slot
     input logic event_valid_i,
     input logic drain_valid_i,
 
@@ -166,6 +167,7 @@ module tu_node_channel
   localparam int unsigned HoldWaiting = 4;
 
   logic event_offered;
+  logic table_shares;
   logic other_waiting;
   logic [1:0] age_q;
   logic event_owed_q;  // the last due slot went to a table command over this event
@@ -176,9 +178,10 @@ module tu_node_channel
   logic activation_hold_q;
 
   assign event_offered = event_valid_i && !hold_events;
-  assign other_waiting = event_offered || table_pending_i;
+  assign table_shares = table_pending_i && table_shares_i;
+  assign other_waiting = event_offered || table_shares;
   assign due = init_done_i && other_waiting && age_q == 2'(DueSlots);
-  assign table_due = due && table_pending_i && !(event_offered && event_owed_q);
+  assign table_due = due && table_shares && !(event_offered && event_owed_q);
   assign event_due = due && !table_due;
 
   assign take_activation_o = phase_i && init_done_i && act_valid && !hold_activations && !due;
@@ -241,18 +244,18 @@ module tu_node_channel
       table_wait_q <= '0;
       event_wait_q <= '0;
     end else if (phase_i) begin
-      table_wait_q <= table_pending_i && !take_table_o ? table_wait_q + 1'b1 : '0;
+      table_wait_q <= table_shares && !take_table_o ? table_wait_q + 1'b1 : '0;
       event_wait_q <= event_offered && !take_event_o && init_done_i ? event_wait_q + 1'b1 : '0;
     end
   end
 
   a_table_taken_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_i && init_done_i && table_wait_q == 4'd7 && table_pending_i |-> take_table_o);
+      phase_i && init_done_i && table_wait_q == 4'd7 && table_shares |-> take_table_o);
 
   a_event_taken_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_i && event_offered && event_wait_q == (table_pending_i || event_owed_q ? 4'd7 : 4'd3)
+      phase_i && event_offered && event_wait_q == (table_shares || event_owed_q ? 4'd7 : 4'd3)
       |-> take_event_o);
 
   a_holds_apart :

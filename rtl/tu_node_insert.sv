@@ -29,6 +29,7 @@ module tu_node_insert
     output logic table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
     output logic class_write_taken_o,  // phase 1, the op of a class write is taken
+    input logic class_write_done_i,  // the class scheduler has written or refused its entry
 
     // TREE MAP LOOKUP
     input logic map_req_valid_i,
@@ -189,6 +190,9 @@ module tu_node_insert
   // their subscribers listed and is refused.
   logic table_pending_q;
   table_req_t table_q;
+  logic class_written_q;
+  logic table_ready;
+  logic table_shares;
   logic table_ours;
   activation_t act_head;
   logic take_table;
@@ -205,6 +209,13 @@ module tu_node_insert
   assign table_ours = table_req_i.table_id inside {TableSubscriberNode, TableGroupNode,
       TableSubscriberMap, TableGroupMap} || (table_req_i.table_id == TableClass
       && table_req_i.write && !table_req_i.check);
+
+  // The op of a class write follows the class scheduler's own write, so the class mask
+  // always changes first. A map write or check never takes a due slot, because its check
+  // must see the activations of the enqueues accepted before it.
+  assign table_ready = table_pending_q && (table_q.table_id != TableClass || class_written_q);
+  assign table_shares = !(table_q.table_id inside {TableSubscriberMap, TableGroupMap}
+      && (table_q.write || table_q.check));
 
   // ORDER OF THE CHANNEL
   localparam int unsigned StrictCopyWidth = ClassSlots + 1;
@@ -230,7 +241,8 @@ module tu_node_insert
       .copy_waddr_i      (copy_waddr),
       .copy_wdata_i      (copy_wdata),
       .copy_wmask_i      (copy_wmask),
-      .table_pending_i   (table_pending_q),
+      .table_pending_i   (table_ready),
+      .table_shares_i    (table_shares),
       .event_valid_i     (shaper_event_valid_i),
       .drain_valid_i     (drain_valid_i),
       .activation_o      (act_head),
@@ -291,6 +303,7 @@ module tu_node_insert
     if (!rst_ni) begin
       table_pending_q <= 1'b0;
       table_q <= '0;
+      class_written_q <= 1'b0;
       op_valid_q <= 1'b0;
       op_q <= '0;
     end else begin
@@ -299,6 +312,11 @@ module tu_node_insert
         table_q <= table_req_i;
       end else if (take_table) begin
         table_pending_q <= 1'b0;
+      end
+      if (table_req_valid_i && table_ours) begin
+        class_written_q <= 1'b0;
+      end else if (class_write_done_i) begin
+        class_written_q <= 1'b1;
       end
       if (phase_i) begin
         op_valid_q <= op_take;
@@ -743,6 +761,14 @@ module tu_node_insert
   a_one_table_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_req_valid_i && table_ours |-> !table_pending_q);
+
+  a_class_op_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) class_write_taken_o |-> class_written_q);
+
+  a_class_write_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      class_write_done_i |-> table_pending_q && table_q.table_id == TableClass
+      && !class_written_q);
 
   a_table_rsp_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(sub_table_rsp && group_table_rsp));

@@ -31,6 +31,7 @@ module tu_node_sched
     output logic       table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
     output logic       class_write_taken_o,
+    input  logic       class_write_done_i,
 
     // TREE MAP LOOKUP
     input  logic        map_req_valid_i,
@@ -407,6 +408,7 @@ module tu_node_sched
       .table_rsp_valid_o(table_rsp_valid_o),
       .table_rsp_o(table_rsp_o),
       .class_write_taken_o(class_write_taken_o),
+      .class_write_done_i(class_write_done_i),
       .map_req_valid_i(map_req_valid_i),
       .map_req_i(map_req_i),
       .map_group_o(map_group_o),

@@ -92,6 +92,7 @@ module tu_tm
   logic                                         node_table_rsp_valid;
   table_rsp_t                                   node_table_rsp;
   logic                                         class_write_taken;
+  logic                                         class_write_done;
   logic                                         port_table_rsp_valid;
   table_rsp_t                                   port_table_rsp;
   logic                                         stats_table_rsp_valid;
@@ -345,6 +346,7 @@ module tu_tm
       .table_rsp_valid_o(class_table_rsp_valid),
       .table_rsp_o      (class_table_rsp),
       .node_taken_i     (class_write_taken),
+      .write_done_o     (class_write_done),
       .pause_i          (pause),
       .s3_valid_i       (s3_valid),
       .s3_req_i         (s3_req),
@@ -388,6 +390,7 @@ module tu_tm
       .table_rsp_valid_o    (node_table_rsp_valid),
       .table_rsp_o          (node_table_rsp),
       .class_write_taken_o  (class_write_taken),
+      .class_write_done_i   (class_write_done),
       .map_req_valid_i      (map_req_valid),
       .map_req_i            (map_req),
       .map_group_o          (map_group),

@@ -14,6 +14,7 @@ module tu_class_sched_layout
     output logic       table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
     input  logic       node_taken_i,
+    output logic       write_done_o,
 
     input logic [MaxPorts-1:0][ClassSlots-1:0] pause_i,
 
@@ -44,6 +45,7 @@ module tu_class_sched_layout
       .table_rsp_valid_o(table_rsp_valid_o),
       .table_rsp_o      (table_rsp_o),
       .node_taken_i     (node_taken_i),
+      .write_done_o     (write_done_o),
       .pause_i          (pause_i),
       .s3_valid_i       (s3_valid_i),
       .s3_req_i         (s3_req_i),

@@ -14,6 +14,7 @@ module tu_node_sched_layout
     output logic       table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
     output logic       class_write_taken_o,
+    input  logic       class_write_done_i,
 
     // TREE MAP LOOKUP
     input  logic        map_req_valid_i,
@@ -79,6 +80,7 @@ module tu_node_sched_layout
       .table_rsp_valid_o    (table_rsp_valid_o),
       .table_rsp_o          (table_rsp_o),
       .class_write_taken_o  (class_write_taken_o),
+      .class_write_done_i   (class_write_done_i),
       .map_req_valid_i      (map_req_valid_i),
       .map_req_i            (map_req_i),
       .map_group_o          (map_group_o),

@@ -81,6 +81,8 @@ module tb_class;
   logic                                      table_rsp_valid;
   table_rsp_t                                table_rsp;
   logic                                      node_taken;
+  logic                                      write_done;
+  logic                                      four_write_done;
   logic       [MaxPorts-1:0][ClassSlots-1:0] pause;
   logic                                      s3_valid;
   class_req_t                                s3_req;
@@ -107,6 +109,7 @@ module tb_class;
       .table_rsp_valid_o(table_rsp_valid),
       .table_rsp_o      (table_rsp),
       .node_taken_i     (node_taken),
+      .write_done_o     (write_done),
       .pause_i          (pause),
       .s3_valid_i       (s3_valid),
       .s3_req_i         (s3_req),
@@ -158,6 +161,7 @@ module tb_class;
       .table_rsp_valid_o(four_table_rsp_valid),
       .table_rsp_o      (four_table_rsp),
       .node_taken_i     (node_taken),
+      .write_done_o     (four_write_done),
       .pause_i          (pause),
       .s3_valid_i       (s3_valid),
       .s3_req_i         (s3_req),
@@ -174,8 +178,8 @@ module tb_class;
   );
 
   always @(negedge clk) begin
-    if (lockstep && rst_n && {four_init_done, four_table_rsp_valid, four_table_rsp,
-        four_link_req_valid, four_link_req, four_s4_valid, four_s4_rsp} !== {init_done,
+    if (lockstep && rst_n && {four_write_done, four_init_done, four_table_rsp_valid, four_table_rsp,
+        four_link_req_valid, four_link_req, four_s4_valid, four_s4_rsp} !== {write_done, init_done,
         table_rsp_valid, table_rsp, link_req_valid, link_req, s4_valid, s4_rsp}) begin
       lockstep_mismatches++;
       fail("four-class build differs from the eight-class build");
@@ -222,10 +226,17 @@ module tb_class;
 
   // NODE SCHEDULER
   // The node scheduler takes each class write node_delay cycles after its request, at the
-  // earliest in the cycle after it. node_seen records a take since the last answer.
+  // earliest in the cycle after it. It waits for write_done in the block, but here it may
+  // also come first, so that the answer is checked in either order. node_seen records a
+  // take since the last answer.
   int node_delay = 1;
   int node_countdown;
   bit node_seen;
+  int write_dones;
+
+  always @(posedge clk) begin
+    if (rst_n && write_done) write_dones++;
+  end
 
   always @(posedge clk) begin
     node_taken <= 1'b0;
@@ -841,6 +852,7 @@ module tb_class;
     int delays[5] = '{1, 2, 3, 7, 14};
     bit ok = 1'b1;
     reset_bench();
+    write_dones = 0;
     foreach (delays[i]) begin
       node_delay = delays[i];
       node_seen  = 1'b0;
@@ -852,7 +864,7 @@ module tb_class;
           && !node_seen;
     end
     node_delay = 1;
-    ok &= table_responses == 2 * $size(delays);
+    ok &= table_responses == 2 * $size(delays) && write_dones == $size(delays);
     finish_test("answer_after_node", ok);
   endtask
 

@@ -31,7 +31,7 @@ module node_tb;
   // a squash of the bulk decision ahead of it.
   localparam int StrictSendCycles = 24;
   localparam int ResumeBound = 8;  // six decisions past S2 and two slots of insertion
-  localparam int ClassTakeCycles = 16;  // request to the node scheduler's take of a class write
+  localparam int ClassTakeCycles = 16;  // class scheduler's write to the node scheduler's take
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
@@ -70,6 +70,7 @@ module node_tb;
   logic table_rsp_valid;
   table_rsp_t table_rsp;
   logic class_write_taken;
+  logic class_write_done = 1'b0;
   logic map_req_valid;
   subscriber_t map_req;
   group_t map_group;
@@ -120,6 +121,7 @@ module node_tb;
       .table_rsp_valid_o    (table_rsp_valid),
       .table_rsp_o          (table_rsp),
       .class_write_taken_o  (class_write_taken),
+      .class_write_done_i   (class_write_done),
       .map_req_valid_i      (map_req_valid),
       .map_req_i            (map_req),
       .map_group_o          (map_group),
@@ -650,10 +652,14 @@ module node_tb;
     table_req_valid <= 1'b0;
     status = TableOk;
     read_data = '0;
-    // The class scheduler answers a class write once the node scheduler has taken it, and
-    // the next command follows no sooner than 8 cycles after the request.
+    // The class scheduler writes a class entry in the cycle after the request and answers
+    // once the node scheduler has taken the write. The next command follows no sooner than
+    // 8 cycles after the request.
     if (id == TableClass && write && !check_only) begin
-      for (int i = 0; i <= ClassTakeCycles; i++) begin
+      class_write_done <= 1'b1;
+      @(posedge clk);
+      class_write_done <= 1'b0;
+      for (int i = 1; i <= ClassTakeCycles + 1; i++) begin
         if (class_write_taken) begin
           if (i > class_take_worst) class_take_worst = i;
           repeat (i < 6 ? 8 - i : 2) @(posedge clk);
@@ -3064,6 +3070,69 @@ module node_tb;
     finish_test("class_write_pair_flood");
   endtask
 
+  // Map writes under an activation in every slot and a return offered in every slot. Each
+  // write names a subscriber whose first activation has just reached the node scheduler
+  // behind others, so its check must see that activation and refuse the move.
+  task automatic test_map_write_behind_activations();
+    int shaped_subs[16];
+    int filler;
+    int refused;
+    reset_dut();
+    filler = 3 * SubsPerGroup;  // group 3, port 3
+    refused = 0;
+    for (int i = 0; i < 16; i++) shaped_subs[i] = i;  // group 0, port 0
+    foreach (shaped_subs[i]) begin
+      shaped.push_back(shaped_subs[i]);
+      pir_on[shaped_subs[i]] = 1'b1;
+      pir_rate[shaped_subs[i]] = 1500 + 20 * i;
+      pir_burst[shaped_subs[i]] = 1500 * Milli;
+      pir_bucket[shaped_subs[i]] = longint'(1 + (i * 997) % 1500) * Milli;
+    end
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (shaped_subs[i]) if (queues[shaped_subs[i]][0].size() < 8) enqueue(shaped_subs[i], 0, 64);
+          if (queues[filler][0].size() < 8) enqueue(filler, 0, 64);
+        end
+      end
+      begin
+        wait_slots(200);
+        filler_queue = filler * ClassSlots;
+        wait_slots(100);
+        for (int n = 0; n < 10; n++) begin
+          int sub;
+          table_status_e status;
+          sub = 2 * SubsPerGroup + 10 + n;  // group 2, port 2
+          enqueue(sub, 1, 64);
+          while (!(activation_valid && int'(activation.queue) == sub * ClassSlots + 1)) begin
+            @(posedge clk);
+          end
+          @(posedge clk);
+          // The write waits for every activation ahead of it, so the flood stops after a
+          // few slots to let them drain.
+          fork
+            set_group(sub, 6, status);
+            begin
+              wait_slots(5);
+              filler_queue = -1;
+            end
+          join
+          filler_queue = filler * ClassSlots;
+          check(status == TableBusy, $sformatf("subscriber %0d moved with an activation waiting",
+                                                sub));
+          if (status == TableBusy) refused++;
+          wait_slots(20);
+        end
+        filler_queue = -1;
+      end
+    join_any
+    disable refill;
+    $display("node: map_write_behind_activations %0d of 10 moves refused", refused);
+    drain_all(8000);
+    finish_test("map_write_behind_activations");
+  endtask
+
   task automatic set_group_strict(int group, bit strict);
     table_status_e status;
     logic [127:0] data;
@@ -3231,6 +3300,7 @@ module node_tb;
     if (selected("strict_write_backlogged")) test_strict_write_backlogged();
     if (selected("class_write_pair_flood")) test_class_write_pair_flood();
     if (selected("strict_group")) test_strict_group();
+    if (selected("map_write_behind_activations")) test_map_write_behind_activations();
     if (selected("strict_write_parked")) strict_write_parked_run("strict_write_parked", 1'b0, 1'b0);
     if (selected("strict_clear_parked")) strict_write_parked_run("strict_clear_parked", 1'b1, 1'b0);
     if (selected("strict_write_paused_active")) begin
