@@ -1389,3 +1389,97 @@ was fixed for each fault below, or the fault is listed in the known issues.
        of its work in its port's strict list, and a write of its strict bit
        moves it between the port's tiers through the insertion's link logic.
      - ``test-node`` case ``strict_group``, top test ``strict_group``
+
+Table-command share
+-------------------
+
+The change that gives table commands a share of the node scheduler's
+insertion channel and answers a class write only after the node scheduler
+has taken it (see the insertion order and the tables of the
+microarchitecture) was written up before its RTL and read by one reviewer
+who had no part in it. The reviewer worked the text only. The text and the
+RTL were fixed for each fault below, or the fault is listed in the known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A table command taken in a slot without activations cleared the
+       shared age, so an event offered beside it and then passed over by a
+       second command's due slot waited 11 slots, past the stated eight.
+     - medium
+     - A table command taken outside a due slot while an event is offered
+       counts as a pass of the event. The age clears only when an event is
+       taken, when a command takes a due slot or no event is offered, and
+       when nothing waits.
+     - ``a_event_taken_in_time`` in every node bench case, among them
+       ``class_write_pair_flood`` with a return offered in every slot
+   * - D2
+     - The return bound's term for table commands counted only the return
+       that a command meets, while the returns queued behind it are late by
+       as much, and the term could not be counted at the pins.
+     - medium
+     - The interface adds 8 cycles for each class write and each command on
+       tables 2 to 5 that is busy at any time between the start of the due
+       step and the return.
+     - text only. No test measures return lateness while node table
+       commands run
+   * - D3
+     - Table commands that take a due slot ahead of activations raise the
+       intake hold, but the interface said that table commands never delay
+       a descriptor.
+     - medium
+     - The interface names class writes and commands on tables 2 to 5 among
+       the causes of an intake hold, still at most one slot in four.
+     - the node bench's check of intake holds at least four slots apart, in
+       ``class_write_pair_flood``. No test counts intake holds under table
+       traffic alone
+   * - D4
+     - A subscriber-map write taken in a due slot ahead of the waiting
+       activation of its subscriber passed its check and moved a subscriber
+       whose packet had been admitted against the old port.
+     - medium
+     - Writes and checks of the two map tables take no due slot and keep
+       their place behind the activations. Their wait has no bound under
+       full activation load, which the interface and the known issues say.
+     - ``test-node`` case ``map_write_behind_activations``, which fails when
+       the map write may take a due slot
+   * - D5
+     - With the node scheduler's op ahead of the class scheduler's write, a
+       class made strict links its subscriber in the strict list while the
+       class scheduler still sees the class as bulk, and the empty strict
+       decisions hold the head of the port's strict list.
+     - low
+     - The node scheduler takes the op of a class write only after
+       ``write_done_o`` of the class scheduler, so the class mask always
+       changes first.
+     - ``a_class_op_after_write`` and ``a_class_write_done_once``,
+       ``test-class`` case ``answer_after_node``
+   * - D6
+     - The class write's bound was given from internal events (the
+       reciprocal's end, a stage of the class scheduler), and the command
+       classes named included class reads and checks, which the node
+       scheduler does not take.
+     - low
+     - The interface gives the bounds from the access phase of the
+       ``TABLE_CMD`` write (22 cycles for tables 2 and 3 and map reads, 55
+       for a class write), says that a class write has no bound while skip
+       decisions of its subscriber follow one another, and names class
+       writes and tables 2 to 5 only.
+     - ``a_table_taken_in_time``, and the node bench's bound of 16 cycles
+       from the class scheduler's write to the take. No test measures the
+       time to ``done``
+   * - D7
+     - A node returned with a short wait was still said to be pickable
+       within 32 cycles, although a table command in its due slot adds 8.
+     - low
+     - The time is 32 cycles while no table command waits at the node
+       scheduler and 40 cycles when one takes the return's due slot.
+     - text only

@@ -355,8 +355,8 @@ Decision pipeline
 - A strict-bit write links its subscriber in the tier that gains the class
   without knowing which classes hold packets, so the linked tier can be
   empty or paused and its first decision is lost. Between the class
-  scheduler's write and the node scheduler's op, which can come in either
-  order within the class write's command, the two masks differ. A class made bulk then
+  scheduler's write and the node scheduler's op, which follows it within
+  eight slots, the two masks differ. A class made bulk then
   still counts as strict work at the node level, and each strict decision
   of its subscriber in that window sends nothing. Neither was measured.
   ``strict_write_backlogged`` and ``pause_strict_write_active`` show no

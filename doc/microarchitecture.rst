@@ -992,7 +992,7 @@ Insertion order
 
   The op of a class write may be taken only once the class scheduler has
   written or refused its entry, which ``tu_class_sched`` signals with
-  ``class_write_done_o`` in that cycle. The node scheduler registers the
+  ``write_done_o`` in that cycle. The node scheduler registers the
   pulse, so the op is taken at the earliest in the next phase 1. The class
   scheduler's mask therefore always changes first, and the window in which
   the two masks differ is the one described under Strict-bit writes.

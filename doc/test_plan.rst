@@ -1236,6 +1236,27 @@ whose activation is repeated in every slot without a real one.
      - no paused packet sent, all eight sent within 40 slots of the release
        (400 when the class became bulk), and the subscriber neither parked
        nor on the pause list afterwards
+   * - ``class_write_pair_flood``
+     - a filler activation in every slot and an event offered in every
+       slot, then two class writes in consecutive commands that make two
+       backlogged bulk classes strict, and two more that make two backlogged
+       strict classes bulk
+     - each write taken within 16 cycles of the class scheduler's write, no
+       op overwritten (``a_one_table_at_a_time``), no two intake holds
+       within four slots, the classes made strict sent within 80 slots and
+       those made bulk within 600
+   * - ``map_write_behind_activations``
+     - the same flood, with ten subscriber-map writes each sent just after
+       the first activation of its subscriber reached the node scheduler
+     - every write refused with result 2
+   * - ``strict_group``
+     - two groups of port 1 with a bulk subscriber each kept backlogged,
+       one group made strict, ten strict packets of another subscriber of
+       that group, then the group made bulk again
+     - no packet of the other group in 200 slots while the strict group is
+       backlogged, the strict class within the strict group sent within 40
+       slots with at most 6 bulk packets of its group, and the other group
+       served again once the write clears the bit
 
 Statistics and configuration benches
 ------------------------------------
