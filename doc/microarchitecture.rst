@@ -984,9 +984,8 @@ Insertion order
   A write or check of the subscriber or group map takes no due slot. Its
   check must see every activation of an enqueue accepted before the
   command (Tree-map checks), so it keeps its place behind the activations
-  waiting in the FIFOs, as every table command did before the due slot was
-  shared. It therefore has no bound on its wait while an activation
-  arrives in every slot. A node table command, a map read and a class
+  waiting in the FIFOs. It therefore has no bound on its wait while an
+  activation arrives in every slot. A node table command, a map read and a class
   write are not ordered against activations, because an activation's op
   reads the configuration at its own turn.
 
