@@ -369,6 +369,9 @@ Decision pipeline
 - When the subscriber list that S2 hands S3 for a strict group holds only a
   decision in flight, S3 finds nothing to serve and the slot is idle. The
   excess fallback covers this case only in the committed tier.
+- The tier choice for a strict group adds a select after S2's excess rule
+  in phase 1, and the insertion channel's due slot adds a few gates to the
+  take of its op. Neither has been synthesized.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
 - Writes and checks of the subscriber and group maps keep their place
