@@ -369,6 +369,9 @@ Decision pipeline
 - When the subscriber list that S2 hands S3 for a strict group holds only a
   decision in flight, S3 finds nothing to serve and the slot is idle. The
   excess fallback covers this case only in the committed tier.
+- The strict-group change (its text in the node scheduler's tiers and
+  strict-bit writes) has not yet been read by a reviewer who had no part in
+  it, so the design review has no rows of its own for it.
 - The tier choice for a strict group adds a select after S2's excess rule
   in phase 1, and the insertion channel's due slot adds a few gates to the
   take of its op. Neither has been synthesized.
