@@ -326,21 +326,21 @@ Order of updates
 Intake holds
   Descriptors in the intake FIFO leave it one per slot. ``batch_hold``
   stops them for as long as it is high. The node scheduler also stops them
-  for a single slot when activations queue up behind shaper returns, which
-  happens only while nearly every descriptor makes a queue non-empty and
-  shaped nodes return. There is at most one such slot in any four
-  consecutive slots, so intake keeps at least three descriptors in four
-  slots (150 M/s). A
+  for a single slot when activations queue up behind shaper returns or
+  behind its own share of class writes and commands on tables 2 to 5,
+  which happens only while nearly every descriptor makes a queue non-empty
+  and shaped nodes return or such commands follow one another. There is at
+  most one such slot in any four consecutive slots, so intake keeps at
+  least three descriptors in four slots (150 M/s). A
   descriptor that
   left the FIFO before ``batch_hold`` rose reads every profile, meter,
   threshold and WRED entry it uses within the cycle of the rise and the two
   cycles after it. A batch whose writes take effect after those three cycles
   is therefore seen by none of these descriptors, and a descriptor that
   leaves the FIFO after ``batch_hold`` falls sees every write completed
-  before the fall. Table commands of
-  every kind, ``CONTROL`` writes and the refresh sweep never delay a
-  descriptor. With enqueue enable low the FIFO takes no new beat but still
-  passes on the ones it holds.
+  before the fall. Other table commands, ``CONTROL`` writes and the
+  refresh sweep never delay a descriptor. With enqueue enable low the FIFO
+  takes no new beat but still passes on the ones it holds.
 
 Table writes
   A descriptor reads the threshold and WRED entries at one moment, at the end
@@ -414,14 +414,15 @@ Node levels
   At subscriber and group level a parent serves its children in three tiers,
   strict first, then committed, then excess. A child is in the strict tier
   while it has strict work, meaning an unpaused backlogged strict class below
-  it or, for a child configured strict, any unpaused backlogged class. A
-  write that sets or clears the strict bit of a backlogged class, or of a
-  subscriber, moves the packets already queued to the other tier with no
-  enqueue needed, once the node scheduler has taken the command behind the
-  enqueues accepted before it. The strict tier is round robin by
-  packet. The committed and excess tiers are
-  deficit round robin with a quantum per child of at least 9,216 B plus the
-  overhead adjustment. The child at the head is charged length plus overhead
+  it or, for a child configured strict, any unpaused backlogged class below
+  it. A write that sets or clears the strict bit of a backlogged class, or
+  of a subscriber, moves the packets already queued to the other tier with
+  no enqueue needed. The move is made by the time the command ends for the
+  subscriber, and 2 cycles later for its group. A write of a group's strict
+  bit moves the group between its port's tiers in the same way, 2 cycles
+  after the command ends. The strict tier is round robin by packet. The
+  committed and excess tiers are deficit round robin with a quantum per
+  child of at least 9,216 B plus the overhead adjustment. The child at the head is charged length plus overhead
   after each packet and moves to the tail with one more quantum when its
   deficit is no longer positive. A child that goes idle loses a positive
   deficit and keeps a negative one.
@@ -442,6 +443,12 @@ Node levels
   its own CIR is spent. A group in the excess tier for its own CIR serves its
   committed subscribers before its excess ones. A node whose PIR is spent is
   served in no tier until its PIR turns positive again.
+
+  A group configured strict is served only in its port's strict tier. Its
+  own subscribers are served in their tiers as in any group, strict first,
+  then committed, then excess, and a subscriber's deficit is charged in its
+  bulk tiers. The group's quantum and its CIR do not change its service,
+  and its PIR limits it as in any tier.
 
 Shaping
   Every subscriber, group and port has a CIR and a PIR bucket, described
@@ -550,7 +557,10 @@ Return lateness
   that waits for PIR at that step with its due step more than 32,768 steps
   after the start of its wait. Activations and table commands at the node
   scheduler add at most 6 cycles for the return itself, for each return
-  that the bound counts and for each table command of the level. A return
+  that the bound counts and for each table command of the level. Each class
+  write and each command on tables 2 to 5 that is busy at any time between
+  the start of the due step and the return adds at most 8 cycles more. A
+  return
   that falls due while a shadow-batch commit runs is late in addition by
   the rest of the commit. Each table command of the level and each refresh
   of the level adds 2 cycles. The refresh sweep of a level takes one
@@ -861,6 +871,25 @@ Table commands
   write in the cycle that a read command ends is lost, and the entry read is
   kept. A class write runs about 33 cycles longer than other commands while
   the block computes the reciprocal.
+
+  Class writes and commands on tables 2 to 5 pass through the node
+  scheduler. Outside a batch commit and once initialization has ended,
+  ``done`` is set within these times of the access phase of the
+  ``TABLE_CMD`` write, whatever the enqueue and shaper load:
+
+  - a command on tables 2 and 3, or a read of table 4 or 5, within 22
+    cycles;
+  - a class write within 55 cycles, of which the reciprocal takes 33,
+    unless decisions of the written subscriber that skip empty rounds
+    follow one another, which holds the write with no bound;
+  - a write of table 4 or 5 with no bound, because it waits until the
+    activations of earlier enqueues that have reached the node scheduler
+    are linked, and it can wait without end while nearly every descriptor
+    makes a queue non-empty.
+
+  A class write ends only once both the class scheduler and the node
+  scheduler have taken it, so the tier move of a strict-bit write is made
+  when the command ends.
 
 .. list-table::
    :header-rows: 1

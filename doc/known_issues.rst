@@ -440,37 +440,40 @@ Decision pipeline
 - Without a credit hold while strict work waits, stale or paused entries in a
   strict list cost a few extra picks until they are popped.
 - The pause drain serves ports in fixed priority, lowest port first.
-- The node scheduler takes a class write as a table command behind every
-  activation waiting in its channel, and intake can bring one in every
-  slot, so the move of queued packets to their new tier after a strict-bit
-  write has no bound under such load. A packet that reaches a class just
-  made strict before that op is still linked as bulk work, and its strict
-  wait can exceed the interface's bound by the channel's wait. A second
-  class write that reaches the node scheduler while the op of the first
-  still waits overwrites it, which ``a_one_table_at_a_time`` flags.
-  ``tu_cfg`` sends the next command once the class scheduler has answered
-  and does not wait for the node scheduler. ``class_write_pair_flood``
-  drives both cases and fails (see the failing tests above), and neither is
-  fixed. Making the answer of a class write wait for the node scheduler's
-  op would bound both.
+- A table command takes a due slot of the node scheduler's insertion
+  channel ahead of a shaper event that has already been passed over once,
+  so each command on tables 1 to 5 can add 8 cycles to one return. The
+  interface's return bound counts this.
 - A strict-bit write links its subscriber in the tier that gains the class
   without knowing which classes hold packets, so the linked tier can be
   empty or paused and its first decision is lost. Between the class
-  scheduler's write and the node scheduler's op, which waits behind the
-  activations in the channel, the two masks differ. A class made bulk then
+  scheduler's write and the node scheduler's op, which follows it within
+  eight slots, the two masks differ. A class made bulk then
   still counts as strict work at the node level, and each strict decision
   of its subscriber in that window sends nothing. Neither was measured.
   ``strict_write_backlogged`` and ``pause_strict_write_active`` show no
   bulk packet of the port between the write or release and the last strict
   packet.
-- The strict bit of a group node entry is stored, but by our reading no
-  pick uses it (``tu_node_sched`` marks the group strict flags unused), so a
-  group configured strict is served in its port's tiers by the work of its
-  subscribers only, not as strict work as the interface states. Found by
-  reading the RTL and shown by ``strict_group`` and ``strict_group_pause``
-  (see the failing tests above).
+- An activation of bulk work under a strict group raises no
+  ``strict_pending`` for S1, because the group's strict bit is read only at
+  its group-level commit. S1 then sees the port's strict work one slot
+  later than for a strict class.
+- When the subscriber list that S2 hands S3 for a strict group holds only a
+  decision in flight, S3 finds nothing to serve and the slot is idle. The
+  excess fallback covers this case only in the committed tier.
+- The strict-group change (its text in the node scheduler's tiers and
+  strict-bit writes) has not yet been read by a reviewer who had no part in
+  it, so the design review has no rows of its own for it.
+- The tier choice for a strict group adds a select after S2's excess rule
+  in phase 1, and the insertion channel's due slot adds a few gates to the
+  take of its op. Neither has been synthesized.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
+- Writes and checks of the subscriber and group maps keep their place
+  behind the activations waiting at the node scheduler, so their check sees
+  every activation that has reached it. They have no bound on their wait
+  while an activation arrives in every slot, unlike the other commands
+  that the node scheduler takes.
 - A group-map write is refused while any subscriber of the group's port is
   parked, in whatever group, so one long pause on a port blocks every group
   move from it.
@@ -534,9 +537,6 @@ Shaper engine
   below the throughput target of one per slot. The target's own traffic,
   with every queue backlogged, raises few activations. Each held slot also
   moves the admission slot of the descriptors behind it by one slot.
-- Table commands at the node scheduler wait behind activations, so a table
-  command has no bound on its wait while an activation arrives in every
-  slot, as before.
 - The shaper treats ``TICK`` below 8 as 8 in the rate unit. A ``TICK`` change
   leaves every stored step rate as it is, so software rewrites every rate
   after it.

@@ -466,6 +466,21 @@ Tiers
   subscribers first, so the pick carries two tiers: the port list the group
   came from and the group list the subscriber comes from.
 
+  A group configured strict serves in its port's strict list for all of its
+  work. The group's flags keep its strict bit, and the tiers a child serves
+  in are taken from its listing and its excess flag by ``serving_tiers``.
+  At group level a set strict bit maps a listing in any tier to the strict
+  tier alone, so the committed and excess entries of a strict group are
+  stale and are popped when they reach the head. S2 takes a strict group
+  from the strict list and hands S3 the group's strict subscriber list when
+  its summary bit shows work, else its committed list, else its excess
+  list. The subscriber is served in its own tier and charged in a bulk
+  tier as usual. The decision keeps the strict port tier, so the group's
+  list apply rotates it to the tail after each packet and charges no group
+  deficit, and a squash for credit holds the port as for any strict packet.
+  Subscriber levels ignore the mapping, because a strict subscriber already
+  has all of its classes strict.
+
 Bounds at the pick
   The bound ``B`` of a child is the PIR bucket as of its last write by a
   decision or a wheel return, which refill can only raise. A pick charges
@@ -952,20 +967,43 @@ Excess fallback
 Insertion order
   The channel takes one operation per slot, in phase 1, in this order:
 
-  #. a shaper event that has been passed over in three slots,
+  #. a shaper event or a table command that is due (below),
   #. an activation of strict work,
   #. another activation,
   #. a table command,
   #. a shaper event,
   #. a pause drain.
 
-  The age of the offered event belongs to the channel. It counts the slots
-  in which an event was offered and another operation was taken, it clears
-  when an event is taken, and it does not count while ``batch_hold`` holds
-  events. The shaper holds an offered event until it is taken and changes
-  its turn between levels only on a take, so every offered event is taken
-  within four slots, and two events go ahead of activations at least four
-  slots apart.
+  Events and table commands share one age, which belongs to the channel.
+  It counts the slots in which an event was offered or a table command
+  waited and another operation was taken. It clears when an event is
+  taken, when a table command is taken in a due slot or with no event
+  offered, and when neither waits. An offered event counts only while
+  ``batch_hold`` does not hold events. At an age of three the next slot is
+  due and goes to the table command when one waits, unless the event was
+  passed over by the last due slot, and to the event otherwise. The shaper
+  holds an offered event until it is taken and changes its turn between
+  levels only on a take. So an offered event is taken within four slots
+  while no table command waits and within eight slots otherwise, a table
+  command is taken within eight slots of the point where it may be taken,
+  and two operations go ahead of activations at least four slots apart.
+  Table commands come one at a time, so each of them can cost an event one
+  due slot at most.
+
+  A write or check of the subscriber or group map takes no due slot. Its
+  check must see every activation of an enqueue accepted before the
+  command (Tree-map checks), so it keeps its place behind the activations
+  waiting in the FIFOs. It therefore has no bound on its wait while an
+  activation arrives in every slot. A node table command, a map read and a class
+  write are not ordered against activations, because an activation's op
+  reads the configuration at its own turn.
+
+  The op of a class write may be taken only once the class scheduler has
+  written or refused its entry, which ``tu_class_sched`` signals with
+  ``write_done_o`` in that cycle. The node scheduler registers the
+  pulse, so the op is taken at the earliest in the next phase 1. The class
+  scheduler's mask therefore always changes first, and the window in which
+  the two masks differ is the one described under Strict-bit writes.
 
   Activations wait in two eight-entry FIFOs. The subscriber's strict mask
   and strict bit are kept a second time in a RAM of 4,096 × 9 bits, written
@@ -974,31 +1012,42 @@ Insertion order
   for the subscriber, and into the other FIFO otherwise. The op reads the
   configuration again, so the FIFO choice only orders the work. A strict
   activation waits at most for the strict activations ahead of it and one
-  forced event, so a strict packet's wait grows by at most 4 cycles while
+  due slot, so a strict packet's wait grows by at most 4 cycles while
   strict activations are sparse.
 
-  An event taken ahead of a waiting activation adds one entry to the
-  backlog, which clears in the next slot that brings no activation. When
-  such an event is taken with four or more activations waiting in the two
-  FIFOs together, the channel raises ``activation_hold_o`` for the next
-  cycle, which is phase 0 of the next slot. Admission pops no beat into E1
-  in that phase, so the activations of the queue manager have a gap about
-  five slots later. A hold follows only an event taken ahead of an
-  activation, so two holds are at least four slots apart and intake keeps
-  three slots in four. Holds come only while activations and events
-  together need more than one slot of the channel per slot. The
-  throughput target's traffic to backlogged queues raises few activations.
+  An event or table command taken ahead of a waiting activation adds one
+  entry to the backlog, which clears in the next slot that brings no
+  activation. When such an operation is taken with four or more
+  activations waiting in the two FIFOs together, the channel raises
+  ``activation_hold_o`` for the next cycle, which is phase 0 of the next
+  slot. Admission pops no beat into E1 in that phase, so the activations of
+  the queue manager have a gap about five slots later. A hold follows only
+  a due slot, so two holds are at least four slots apart and intake keeps
+  three slots in four. Holds come only while activations, events and
+  table commands together need more than one slot of the channel per slot.
+  The throughput target's traffic to backlogged queues raises few
+  activations.
 
-  The FIFO depth covers the worst case, with an activation in every slot and
-  an event offered in every slot. Worked slot by slot with the gap four to
-  eight slots after the hold, the FIFOs together hold at most one more
+  The FIFO depth covers the worst case, with an activation in every slot
+  and an event offered in every slot. Worked slot by slot with the gap four
+  to eight slots after the hold, the FIFOs together hold at most one more
   activation than the threshold of the hold, seven with the threshold of
-  four. With a threshold of three, ``throughput_shaped`` held intake often
-  enough to bring its enqueue rate under one per slot. ``a_activation_fifo`` checks that no activation meets a full
-  FIFO.
+  four. A waiting table command only changes which operation takes a due
+  slot, so it adds nothing to that count. With a threshold of three,
+  ``throughput_shaped`` held intake often enough to bring its enqueue rate
+  under one per slot. ``a_activation_fifo`` checks that no activation meets
+  a full FIFO, and ``a_table_taken_in_time`` and ``a_event_taken_in_time``
+  check the two waits.
 
-  Table commands keep their place behind activations. They take no slot
-  ahead of a waiting activation, so they give intake no hold.
+  A class write is answered by the class scheduler, and the node
+  scheduler only takes its strict bit. The channel pulses
+  ``class_write_taken_o`` in the phase 1 that takes the op of a class write,
+  and the class scheduler holds its answer until it has seen that pulse.
+  So the next table request never
+  reaches the node scheduler while the op of a class write still waits,
+  and the write's tier move (Strict-bit writes) is made at the
+  subscriber level in the cycle after the pulse, before ``tu_cfg`` can end
+  the command, and at the group level one slot later.
 
 Pause lists
   A list apply that finds the work of its tier all in paused classes parks
@@ -1052,35 +1101,50 @@ Strict-bit writes
   which costs one slot. The tier that lost the class keeps its listing until
   its next list apply finds no work there. A parked subscriber whose paused
   class changed tier is sorted again by the drain at the release, as above.
-  The class scheduler applies the write first and the op follows behind the
-  activations waiting in the channel, so in between a decision can find the
-  two masks apart. The list apply splits the backlog into tiers by the node
-  scheduler's own copy of the mask, which only the op writes, so until the
+  The class scheduler writes its entry when its RAM port is free, and the op
+  follows within eight slots of that (Insertion order). In between a
+  decision can find the two masks apart. The list
+  apply splits the backlog into tiers by the node scheduler's own copy of
+  the mask, which only the op writes, so until the
   op the packets still count as work of the old tier and the subscriber
   stays listed there. A class made strict is then served first in the bulk
   turns of its subscriber, as the class scheduler serves strict classes
   first in any decision. A class made bulk is not served by the strict
   decisions of that window, which send nothing.
 
+  A group node write that changes the strict bit commits at group level,
+  one slot after the op, and writes the strict bit through the insertion's
+  link logic. That logic links a child in every tier where it serves after
+  the write and has no entry, so a group with work that is made strict is
+  linked in its port's strict list, and one made bulk in the committed or
+  excess list that its own CIR gives it. The entries of the tier it left
+  are stale from the write on. A group on the wheel keeps its listing and
+  is linked by its return. A group that becomes live in the strict tier
+  through the write pulses ``strict_arrival_o``, as does a strict group
+  that becomes live there through bulk work of a subscriber.
+
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
   shaper event and no pause drain, and from the 28th cycle of the hold no
   activation, so no node is linked into a list that a tree-map check has
-  read. Table commands still pass. The only link they make is that of a
-  strict-bit write, for a subscriber that is listed or parked, whose own map
-  check fails. A subscriber on the wheel is not linked, and neither is its
+  read. Table commands still pass. The only links they make are those of
+  strict-bit writes. A subscriber written so is listed or parked, and its
+  own map check fails. A subscriber on the wheel is not linked, and neither is its
   group. A parked one sits on its port's pause list, which fails the
   group's map check. A subscriber live in a list of its group keeps the
   group listed in that tier of its port, with an entry there unless the
   group is on the wheel, where no insertion from below links it. Either way
-  a group-map entry that passed its check passes its write. The held events wait in the shaper's
+  a group-map entry that passed its check passes its write. A group whose
+  own strict bit is written is linked only while it has work and is off
+  the wheel, when it already has an entry in its port's lists and its own
+  map check fails. The held events wait in the shaper's
   event queues and the pause lists, and the activations in the channel's
   FIFOs, and all of them go in order once the hold drops. The activations
   of enqueues that were in flight when the hold rose are taken in its first
   28 cycles, ahead of the first check at 32 cycles, because intake is held
   from the first cycle and events are not taken. The FIFOs hold at most seven
   activations when the hold rises, about five more reach them, and the
-  units see the hold up to one cycle late, so one forced event can still
+  units see the hold up to one cycle late, so one due slot can still
   come first. That is 13 slots (26 cycles). An activation taken in the 28th
   cycle has its group-level commit three cycles later, before the first
   check reads a flag.
@@ -1276,7 +1340,9 @@ refused leaves the mask as it was.
      - Answered by
    * - class
      - quantum from 64 to 65,536
-     - ``tu_class_sched``, in the cycle after the request
+     - ``tu_class_sched``, in the cycle after the request for a check or a
+       read, and for a write once it has written the entry and seen
+       ``class_write_taken_o`` of the node scheduler
    * - subscriber and group node
      - quantum at least 9,216 plus ``OVERHEAD``
      - the node scheduler's insertion channel
@@ -1524,7 +1590,9 @@ Time resolution
   Buckets refill from a time of at most 8 cycles of resolution at every
   ``TICK`` setting, so one step of refill at 100 Gb/s is 250 B, a sixth of
   the smallest burst. A node whose bucket turns positive within one wheel
-  slot of its spend is pickable again within 32 cycles of that. A 1,500 B
+  slot of its spend is pickable again within 32 cycles of that while no
+  table command waits at the node scheduler, and within 40 cycles when one
+  takes the return's due slot. A 1,500 B
   burst lasts 48 cycles at 100 Gb/s, so such a node never reaches its cap
   while it waits.
 
@@ -2103,7 +2171,8 @@ Return lateness
   step and not yet offered, and L is the wheel's share below. Each slot in
   which the node scheduler takes no shaper event, and each table command or
   refresh of the level, adds 2 cycles. The node scheduler passes over an
-  offered event in at most three slots in a row outside a shadow batch. A
+  offered event in at most three slots in a row outside a shadow batch, or
+  seven while a table command waits in its channel. A
   node spent with a short wait and nothing else due is therefore offered
   back within 24 cycles, inside the 32 cycles that the shaped throughput
   rules need.
@@ -2189,7 +2258,7 @@ Events
   ``ShaperPirReturn`` in the same entry. The two levels share the event channel
   and take turns, and the channel takes one event per slot behind
   activations and table commands, except that an event passed over in three
-  slots takes the next one (Node scheduler, Insertion order). A return costs
+  slots takes the next due slot (Node scheduler, Insertion order). A return costs
   one event, so the mixed port of the section on shaped throughput needs
   about 0.71 events per slot.
 

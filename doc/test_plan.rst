@@ -1325,6 +1325,33 @@ whose activation is repeated in every slot without a real one.
        class 3 released alone
      - class 3 sent within 400 slots of its release and class 2 not, then
        class 2 sent within 400 slots of the release of classes 2 and 4
+   * - ``class_write_pair_flood``
+     - a filler activation in every slot and an event offered in every
+       slot, then two class writes in consecutive commands that make two
+       backlogged bulk classes strict, and two more that make two backlogged
+       strict classes bulk
+     - each write taken within 16 cycles of the class scheduler's write, no
+       op overwritten (``a_one_table_at_a_time``), no two intake holds
+       within four slots, the classes made strict sent within 80 slots and
+       those made bulk within 600
+   * - ``map_write_behind_activations``
+     - the same flood, with ten subscriber-map writes each sent just after
+       the first activation of its subscriber reached the node scheduler
+     - every write refused with result 2
+   * - ``strict_group``
+     - two groups of port 1 with a bulk subscriber each kept backlogged,
+       one group made strict, ten strict packets of another subscriber of
+       that group, then the group made bulk again
+     - no packet of the other group in 200 slots while the strict group is
+       backlogged, the strict class within the strict group sent within 40
+       slots with at most 6 bulk packets of its group, and the other group
+       served again once the write clears the bit
+   * - ``strict_group_on_wheel``
+     - a group spent and waiting on the wheel with 21 packets of its bulk
+       subscriber queued, written strict, then returned beside another group
+       of its port kept backlogged
+     - nothing of the waiting group sent, and after the return its packets
+       all sent within 100 slots with at most 4 packets of the other group
 
 Statistics and configuration benches
 ------------------------------------

@@ -28,6 +28,8 @@ module tu_node_insert
     input table_req_t table_req_i,
     output logic table_rsp_valid_o,
     output table_rsp_t table_rsp_o,
+    output logic class_write_taken_o,  // phase 1, the op of a class write is taken
+    input logic class_write_done_i,  // the class scheduler has written or refused its entry
 
     // TREE MAP LOOKUP
     input logic map_req_valid_i,
@@ -188,6 +190,9 @@ module tu_node_insert
   // their subscribers listed and is refused.
   logic table_pending_q;
   table_req_t table_q;
+  logic class_written_q;
+  logic table_ready;
+  logic table_shares;
   logic table_ours;
   activation_t act_head;
   logic take_table;
@@ -204,6 +209,13 @@ module tu_node_insert
   assign table_ours = table_req_i.table_id inside {TableSubscriberNode, TableGroupNode,
       TableSubscriberMap, TableGroupMap} || (table_req_i.table_id == TableClass
       && table_req_i.write && !table_req_i.check);
+
+  // The op of a class write follows the class scheduler's own write, so the class mask
+  // always changes first. A map write or check never takes a due slot, because its check
+  // must see the activations of the enqueues accepted before it.
+  assign table_ready = table_pending_q && (table_q.table_id != TableClass || class_written_q);
+  assign table_shares = !(table_q.table_id inside {TableSubscriberMap, TableGroupMap}
+      && (table_q.write || table_q.check));
 
   // ORDER OF THE CHANNEL
   logic channel_event_ready;
@@ -227,7 +239,8 @@ module tu_node_insert
       .copy_waddr_i      (copy_waddr),
       .copy_wdata_i      (copy_wdata),
       .copy_wmask_i      (copy_wmask),
-      .table_pending_i   (table_pending_q),
+      .table_pending_i   (table_ready),
+      .table_shares_i    (table_shares),
       .event_valid_i     (shaper_event_valid_i),
       .drain_valid_i     (drain_valid_i),
       .activation_o      (act_head),
@@ -288,6 +301,7 @@ module tu_node_insert
     if (!rst_ni) begin
       table_pending_q <= 1'b0;
       table_q <= '0;
+      class_written_q <= 1'b0;
       op_valid_q <= 1'b0;
       op_q <= '0;
     end else begin
@@ -296,6 +310,11 @@ module tu_node_insert
         table_q <= table_req_i;
       end else if (take_table) begin
         table_pending_q <= 1'b0;
+      end
+      if (table_req_valid_i && table_ours) begin
+        class_written_q <= 1'b0;
+      end else if (class_write_done_i) begin
+        class_written_q <= 1'b1;
       end
       if (phase_i) begin
         op_valid_q <= op_take;
@@ -587,6 +606,7 @@ module tu_node_insert
   end
 
   assign table_rsp_valid_o = sub_table_rsp || group_table_rsp;
+  assign class_write_taken_o = take_table && table_q.table_id == TableClass;
   assign table_rsp_o = sub_table_rsp ? sub_table_rsp_data : group_table_rsp_data;
 
   // STRICT ARRIVAL
@@ -608,9 +628,12 @@ module tu_node_insert
     end
   end
 
+  // A group whose strict bit is written, or a strict group that gains bulk work, becomes
+  // strict work of its port without a strict class.
   always_comb begin
     group_arrival = '0;
-    if (!phase_i && group_op_valid_q && group_op_q.kind == OpGroupEvent) begin
+    if (!phase_i && group_op_valid_q && (group_op_q.kind == OpGroupEvent
+        || group_op_q.kind == OpGroupTable || !group_op_q.tiers[TierStrict])) begin
       group_arrival[group_port_q[group_index]] = group_ins_strict_live_i;
     end
   end
@@ -736,6 +759,14 @@ module tu_node_insert
   a_one_table_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_req_valid_i && table_ours |-> !table_pending_q);
+
+  a_class_op_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) class_write_taken_o |-> class_written_q);
+
+  a_class_write_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      class_write_done_i |-> table_pending_q && table_q.table_id == TableClass
+      && !class_written_q);
 
   a_table_rsp_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(sub_table_rsp && group_table_rsp));

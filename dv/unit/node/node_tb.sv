@@ -31,6 +31,7 @@ module node_tb;
   // a squash of the bulk decision ahead of it.
   localparam int StrictSendCycles = 24;
   localparam int ResumeBound = 8;  // six decisions past S2 and two slots of insertion
+  localparam int ClassTakeCycles = 16;  // class scheduler's write to the node scheduler's take
 
   // SEEDS
   localparam int unsigned SeedRandomTraffic = 32'h0de0_0001;
@@ -68,6 +69,8 @@ module node_tb;
   table_req_t table_req;
   logic table_rsp_valid;
   table_rsp_t table_rsp;
+  logic class_write_taken;
+  logic class_write_done = 1'b0;
   logic map_req_valid;
   subscriber_t map_req;
   group_t map_group;
@@ -117,6 +120,8 @@ module node_tb;
       .table_req_i          (table_req),
       .table_rsp_valid_o    (table_rsp_valid),
       .table_rsp_o          (table_rsp),
+      .class_write_taken_o  (class_write_taken),
+      .class_write_done_i   (class_write_done),
       .map_req_valid_i      (map_req_valid),
       .map_req_i            (map_req),
       .map_group_o          (map_group),
@@ -628,6 +633,8 @@ module node_tb;
     @(posedge clk);
   endtask
 
+  int class_take_worst;
+
   task automatic table_access(table_e id, int index, bit write, logic [127:0] data,
                               output table_status_e status, output logic [127:0] read_data,
                               input bit check_only = 1'b0);
@@ -645,6 +652,24 @@ module node_tb;
     table_req_valid <= 1'b0;
     status = TableOk;
     read_data = '0;
+    // The class scheduler writes a class entry in the cycle after the request and answers
+    // once the node scheduler has taken the write. The next command follows no sooner than
+    // 8 cycles after the request.
+    if (id == TableClass && write && !check_only) begin
+      class_write_done <= 1'b1;
+      @(posedge clk);
+      class_write_done <= 1'b0;
+      for (int i = 1; i <= ClassTakeCycles + 1; i++) begin
+        if (class_write_taken) begin
+          if (i > class_take_worst) class_take_worst = i;
+          repeat (i < 6 ? 8 - i : 2) @(posedge clk);
+          return;
+        end
+        @(posedge clk);
+      end
+      check(0, $sformatf("class write not taken within %0d cycles", ClassTakeCycles));
+      return;
+    end
     if (id == TableClass) begin
       repeat (8) @(posedge clk);
       return;
@@ -2975,6 +3000,238 @@ module node_tb;
     finish_test("strict_write_backlogged");
   endtask
 
+  // Two class writes in consecutive commands under an activation in every slot and a return
+  // offered in every slot. Each write must be taken within its bound, the second must not
+  // overwrite the first (a_one_table_at_a_time), and both moves must take effect.
+  task automatic test_class_write_pair_flood();
+    int shaped_subs[16];
+    int refill_subs[18];
+    int filler;
+    int target;
+    int sibling;
+    reset_dut();
+    filler = 3 * SubsPerGroup;  // group 3, port 3
+    target = 2 * SubsPerGroup + 5;  // group 2, port 2
+    sibling = target + 1;
+    class_take_worst = 0;
+    for (int i = 0; i < 16; i++) shaped_subs[i] = i;  // group 0, port 0
+    foreach (shaped_subs[i]) begin
+      shaped.push_back(shaped_subs[i]);
+      pir_on[shaped_subs[i]] = 1'b1;
+      pir_rate[shaped_subs[i]] = 1500 + 20 * i;
+      pir_burst[shaped_subs[i]] = 1500 * Milli;
+      pir_bucket[shaped_subs[i]] = longint'(1 + (i * 997) % 1500) * Milli;
+      refill_subs[i] = shaped_subs[i];
+    end
+    refill_subs[16] = filler;
+    refill_subs[17] = sibling;
+    set_class_strict(target, 5, 1'b1);
+    set_class_strict(target, 6, 1'b1);
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (shaped_subs[i]) if (queues[shaped_subs[i]][0].size() < 8) enqueue(shaped_subs[i], 0, 64);
+          if (queues[filler][0].size() < 8) enqueue(filler, 0, 64);
+          if (queues[sibling][0].size() < 8) enqueue(sibling, 0, 1500);
+        end
+      end
+      begin
+        wait_slots(200);
+        filler_queue = filler * ClassSlots;
+        wait_slots(100);
+        for (int i = 0; i < 10; i++) begin
+          enqueue(target, 2, 1500);
+          enqueue(target, 3, 1500);
+        end
+        wait_slots(20);
+        set_class_strict(target, 2, 1'b1);
+        set_class_strict(target, 3, 1'b1);
+        wait_class_sent(target, 2, 10, 80, "first class made strict in a pair");
+        wait_class_sent(target, 3, 10, 80, "second class made strict in a pair");
+        for (int i = 0; i < 30; i++) begin
+          enqueue(target, 5, 500);
+          enqueue(target, 6, 500);
+        end
+        wait_slots(4);
+        set_class_strict(target, 5, 1'b0);
+        set_class_strict(target, 6, 1'b0);
+        check(sent_packets[target][5] + sent_packets[target][6] < 60,
+              "strict classes drained before the writes");
+        wait_class_sent(target, 5, 30, 600, "first class made bulk in a pair");
+        wait_class_sent(target, 6, 30, 600, "second class made bulk in a pair");
+        filler_queue = -1;
+      end
+    join_any
+    disable refill;
+    $display("node: class_write_pair_flood class writes taken at most %0d cycles after the request",
+             class_take_worst);
+    clear_queues(refill_subs);
+    finish_test("class_write_pair_flood");
+  endtask
+
+  // Map writes under an activation in every slot and a return offered in every slot. Each
+  // write names a subscriber whose first activation has just reached the node scheduler
+  // behind others, so its check must see that activation and refuse the move.
+  task automatic test_map_write_behind_activations();
+    int shaped_subs[16];
+    int filler;
+    int refused;
+    reset_dut();
+    filler = 3 * SubsPerGroup;  // group 3, port 3
+    refused = 0;
+    for (int i = 0; i < 16; i++) shaped_subs[i] = i;  // group 0, port 0
+    foreach (shaped_subs[i]) begin
+      shaped.push_back(shaped_subs[i]);
+      pir_on[shaped_subs[i]] = 1'b1;
+      pir_rate[shaped_subs[i]] = 1500 + 20 * i;
+      pir_burst[shaped_subs[i]] = 1500 * Milli;
+      pir_bucket[shaped_subs[i]] = longint'(1 + (i * 997) % 1500) * Milli;
+    end
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (shaped_subs[i]) if (queues[shaped_subs[i]][0].size() < 8) enqueue(shaped_subs[i], 0, 64);
+          if (queues[filler][0].size() < 8) enqueue(filler, 0, 64);
+        end
+      end
+      begin
+        wait_slots(200);
+        filler_queue = filler * ClassSlots;
+        wait_slots(100);
+        for (int n = 0; n < 10; n++) begin
+          int sub;
+          table_status_e status;
+          sub = 2 * SubsPerGroup + 10 + n;  // group 2, port 2
+          enqueue(sub, 1, 64);
+          while (!(activation_valid && int'(activation.queue) == sub * ClassSlots + 1)) begin
+            @(posedge clk);
+          end
+          @(posedge clk);
+          // The write waits for every activation ahead of it, so the flood stops after a
+          // few slots to let them drain.
+          fork
+            set_group(sub, 6, status);
+            begin
+              wait_slots(5);
+              filler_queue = -1;
+            end
+          join
+          filler_queue = filler * ClassSlots;
+          check(status == TableBusy, $sformatf("subscriber %0d moved with an activation waiting",
+                                                sub));
+          if (status == TableBusy) refused++;
+          wait_slots(20);
+        end
+        filler_queue = -1;
+      end
+    join_any
+    disable refill;
+    $display("node: map_write_behind_activations %0d of 10 moves refused", refused);
+    drain_all(8000);
+    finish_test("map_write_behind_activations");
+  endtask
+
+  task automatic set_group_strict(int group, bit strict);
+    table_status_e status;
+    logic [127:0] data;
+    table_access(TableGroupNode, group, 1'b1,
+                 128'(MinQuantum) | (128'(strict) << NodeQuantumWidth), status, data);
+    check(status == TableOk, "group strict write refused");
+  endtask
+
+  function automatic int sent_of(int sub);
+    int total = 0;
+    for (int c = 0; c < ClassSlots; c++) total += sent_packets[sub][c];
+    return total;
+  endfunction
+
+  // Groups 1 and 5 share port 1. A strict group takes the port for all its work, its own
+  // strict subscriber ahead of its bulk one, and a write of the group's strict bit moves
+  // it between the port's tiers while both groups are backlogged. The decisions already
+  // past S2 at a write may still go to the other group.
+  task automatic test_strict_group();
+    int bulk_sub;
+    int strict_sub;
+    int other_sub;
+    int busy[];
+    int other_before;
+    int bulk_before;
+    reset_dut();
+    bulk_sub = 1 * SubsPerGroup + 3;
+    strict_sub = 1 * SubsPerGroup + 4;
+    other_sub = 5 * SubsPerGroup + 3;
+    busy = '{bulk_sub, other_sub};
+    set_strict_class(strict_sub, 7);
+    keep_busy = 1'b1;
+    fork
+      keep_backlogged(busy);
+      begin
+        wait_slots(100);
+        check(sent_of(other_sub) > 20 && sent_of(bulk_sub) > 20, "groups not sharing the port");
+        set_group_strict(1, 1'b1);
+        wait_slots(4);
+        other_before = sent_of(other_sub);
+        wait_slots(200);
+        check(sent_of(other_sub) == other_before,
+              $sformatf("bulk group served %0d packets beside a backlogged strict group",
+                        sent_of(other_sub) - other_before));
+        bulk_before = sent_of(bulk_sub);
+        for (int i = 0; i < 10; i++) enqueue(strict_sub, 7, 1500);
+        wait_class_sent(strict_sub, 7, 10, 40, "strict class inside a strict group");
+        check(sent_of(bulk_sub) - bulk_before <= 6,
+              "bulk subscriber of a strict group served ahead of its strict class");
+        set_group_strict(1, 1'b0);
+        other_before = sent_of(other_sub);
+        wait_slots(200);
+        check(sent_of(other_sub) - other_before > 50, "group made bulk still holds the port");
+        keep_busy = 1'b0;
+      end
+    join
+    drain_all(4000);
+    finish_test("strict_group");
+  endtask
+
+  // A group written strict while it waits on the wheel keeps its listing only, and comes
+  // back into its port's strict list at its return.
+  task automatic test_strict_group_on_wheel();
+    int bulk_sub;
+    int other_sub;
+    int busy[];
+    int other_before;
+    int bulk_before;
+    reset_dut();
+    bulk_sub = 1 * SubsPerGroup + 3;
+    other_sub = 5 * SubsPerGroup + 3;
+    busy = '{other_sub};
+    keep_busy = 1'b1;
+    fork
+      keep_backlogged(busy);
+      begin
+        spend_node(group_node(1), bulk_sub, 2);
+        for (int i = 0; i < 20; i++) enqueue(bulk_sub, 0, 1000);
+        wait_slots(20);
+        bulk_before = sent_of(bulk_sub);
+        set_group_strict(1, 1'b1);
+        wait_slots(50);
+        check(sent_of(bulk_sub) == bulk_before, "strict group served while on the wheel");
+        pir_rate[group_node(1)] = 100_000 * Milli;
+        pir_bucket[group_node(1)] = 1_000_000 * Milli;
+        while (on_wheel[group_node(1)]) @(posedge clk);
+        wait_slots(4);
+        other_before = sent_of(other_sub);
+        wait_class_sent(bulk_sub, 0, 22, 100, "strict group after its return");
+        check(sent_of(other_sub) - other_before <= 4,
+              $sformatf("bulk group served %0d packets beside a returned strict group",
+                        sent_of(other_sub) - other_before));
+        keep_busy = 1'b0;
+      end
+    join
+    drain_all(4000);
+    finish_test("strict_group_on_wheel");
+  endtask
+
   // A parked subscriber whose paused class is made strict, or bulk, before the release.
   task automatic strict_write_parked_run(string name, bit strict_before, bit active);
     int busy[];
@@ -3169,6 +3426,10 @@ module node_tb;
     if (selected("strict_behind_returns")) test_strict_behind_returns();
     if (selected("parked_group_move")) test_parked_group_move();
     if (selected("strict_write_backlogged")) test_strict_write_backlogged();
+    if (selected("class_write_pair_flood")) test_class_write_pair_flood();
+    if (selected("strict_group")) test_strict_group();
+    if (selected("strict_group_on_wheel")) test_strict_group_on_wheel();
+    if (selected("map_write_behind_activations")) test_map_write_behind_activations();
     if (selected("strict_write_parked")) strict_write_parked_run("strict_write_parked", 1'b0, 1'b0);
     if (selected("strict_clear_parked")) strict_write_parked_run("strict_clear_parked", 1'b1, 1'b0);
     if (selected("strict_write_paused_active")) begin
