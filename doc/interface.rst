@@ -462,7 +462,9 @@ Overlap
   is kept, so the long-run byte share is exact. The reference model allows
   this excess and nothing more. A node whose PIR bucket, as of its last
   charge or return, less the packets in flight through it is not positive is
-  passed over, and the next node of the list may be served first. This
+  passed over, and the next node of the list may be served first. A group
+  whose subscribers in the tier are all passed over in this way, or whose
+  only work in the tier is decisions in flight, is passed over as well. This
   changes the order of service only, and the charges keep the shares.
 
 Strict wait

@@ -533,24 +533,45 @@ Pick rules
   send only bulk packets, because its bulk pick is always one slot ahead of
   the strict one.
 
-  S2 also prefers a ready second group for four slots after S3 found no
-  ready subscriber in the head group. The group's next subscribers have
-  decisions in flight until their list applies, and S3 sees only two entries
-  of a list.
+  S2 passes over a live head group that has no rotation or pop in flight
+  only when the group has no subscriber ready in the port tier. Such a
+  group is not eligible, so serving a ready second group in its place keeps
+  the DRR order, which lets a ready head be passed over only for its PIR
+  bound. S2 takes the ready second group when one of these shows that the
+  head has nothing ready:
 
-  S2 also prefers a ready second group while S3 is serving the head group
-  from a list with no second entry. When that subscriber is a last packet,
-  the group has no work left for the next decision.
+  - The group's work in the tier is exhausted. This is the condition of the
+    excess fallback (below) taken in the port tier: a decision from S4 to S7
+    took the only subscriber of that list on its last packet or drained its
+    tier, or S3's view of that list in the same slot is empty, or holds one
+    entry, which S3 predicted in the slot before to be a last packet.
+  - In the last four slots S3 found no ready subscriber in that list, and
+    its view held the whole list. The view was empty with its work held in
+    flight, or its one entry was stale, drained by a decision in flight or
+    not ready by its bound. These decisions stay in flight until their list
+    applies, four slots later.
+  - The list apply of the same slot spends the PIR of a subscriber that S3
+    took as the only entry of that list (``sole``). The apply writes in
+    phase 1 while S2 reads the group's flags in phase 0, so S3 would find
+    the list empty in the next slot and spend it on a group pop. A
+    subscriber served in every slot is never popped at its pick, because
+    the apply of the same child refuses the pop, so under 64 B traffic this
+    is the usual way a group loses its last subscriber.
 
-  S2 also prefers a ready second group while the list apply of the same
-  slot spends a subscriber's PIR through the head group. The apply writes in
-  phase 1 while S2 reads the group's flags in phase 0, so when that
-  subscriber was the group's last work S3 would find the group's list empty
-  in the next slot and spend it on a group pop. A subscriber served in every
-  slot is never popped at its pick, because the apply of the same child
-  refuses the pop, so this is the usual way a group loses its last
-  subscriber under 64 B traffic. In ``spend_mixed_groups`` of the node
-  bench the rule lowered the stale-head slots from 2.45% to 0.53%.
+  Only decisions whose subscriber tier is the port tier count. In the
+  excess tier a group whose own CIR is spent serves its committed
+  subscribers first, so it is passed over only when it has no committed
+  work or that work is exhausted too.
+
+  S3 can also find nothing to serve in a group that still has work. Its
+  view may have a second entry, and S3 cannot see the entries behind it,
+  or its one subscriber may have a rotation in flight and get a new quantum
+  at its list apply. S2 keeps such a group at the head, and its slots are
+  idle until the list applies, because DRR would serve that group next.
+
+  A subscriber linked into the head group after the decision that exhausted
+  it is not seen until that decision's list apply, so the group can be
+  passed over for up to four slots while the new subscriber waits.
 
   A served head that is a last packet is also popped by its own pick (a held
   pop), whatever else of it is in flight. A served second entry is never
@@ -722,7 +743,9 @@ Late group pop
   set ``included`` on the record whose pop is added, and readers of later
   slots hold that write's link in their word, so they merge the late pop
   after it. From then on the group is held like a
-  group whose own pick was a last packet. Its list apply clears the entry
+  group whose own pick was a last packet. When the late pop is dropped, the
+  group stays at the head of the port list, and S2 passes over it as
+  exhausted until the decision's list apply. Its list apply clears the entry
   when the group has no work left, and otherwise pushes it back at the head
   or appends it after a rotation, so a wrong guess only keeps the group out
   of the port list until that apply.
@@ -881,10 +904,10 @@ Excess fallback
   Each decision carries two bits from its S3 pick: ``sole``, set when S3
   served the head of a list with no second entry, and ``last``, set when
   that pick was also a last packet by its bound. S3 also registers a
-  prediction for the next slot when it serves such a sole head with a bound
-  that leaves room for exactly one more decision (``B − F − 2 × MinCharge ≤
-  0``). The committed work of a group is taken as exhausted when one of these
-  holds:
+  prediction for the next slot, with the subscriber tier, when it serves
+  such a sole head with a bound that leaves room for exactly one more
+  decision (``B − F − 2 × MinCharge ≤ 0``). The committed work of a group is
+  taken as exhausted when one of these holds:
 
   - a decision from S4 to S7 through the group, in its committed subscriber
     list, has ``sole`` and ``last`` set, or has ``sole`` set and its class
@@ -892,16 +915,14 @@ Excess fallback
   - the decision at S3 in the same slot is in the group's committed list,
     and S3's view of that list is empty (S3 then pops the group or finds
     nothing), or holds one entry, which is the subscriber predicted by the
-    S3 pick of the slot before.
+    S3 pick of the slot before in the committed tier.
 
   Both conditions come from flops and from S3's registered view, so S2 has
   them early in phase 1. In a committed tier, an empty view or an exhausted
   head group with no ready second group gives way to the head of the port's
-  excess view. An exhausted head beside a ready second group is taken by the
-  pick rules as before. Giving way to the second group there raised the
-  stale-head slots of ``spend_mixed_groups`` in the node bench from 0.53% to
-  1.20% with the same load carried, because that group is often exhausted
-  too. S2 takes the excess head when that view is nonempty, the group
+  excess view. An exhausted head beside a ready second group gives way to
+  that group by the pick rules. S2 takes the excess head when that view is
+  nonempty, the group
   has no rotation or pop in flight in the excess tier (an
   ``ActGroupRotate`` decided by a fallback at S3 counts), and the summary
   bits of its subscriber lists show excess work. They must also show no
