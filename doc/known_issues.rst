@@ -110,7 +110,14 @@ with the state seed of ``make test-top``.
   10 Mb/s subscribers at 0.9999 to 1.0001 and the 120 Mb/s ones at 1.0001
   to 1.0007. Per slot, 0.0142 pop a stale head (limit 0.02), 0.2700 are
   idle and none is squashed. On the 512-slot wheel the same tree gave
-  0.0246 stale-head slots before the S2 change and 0.0143 after it.
+  0.0246 stale-head slots before the S2 change and 0.0143 after it. These
+  figures are from before S2 passed over a head group only when it has
+  nothing ready, and the test was not run after that change.
+- ``spend_every_decision`` and ``spend_cir_and_pir`` (``make test-node``)
+  carry 0.9895 of their summed PIR against 99%. They passed with 1.0418
+  while S2 passed over a group whose first two subscribers had decisions in
+  flight, which the DRR order does not allow (see the S3 item under the
+  decision pipeline).
 - ``batch_group_returns`` (design-review finding B1) passes now that the
   node scheduler holds insertions during a commit: 200 commits, 166 written,
   34 refused, none with result 2, and 108 with a return due inside the
@@ -318,10 +325,15 @@ Decision pipeline
   (``make test-node``, ``drr_minimum_quantum``).
 - S3 sees only the head and the second entry of a list. When both have
   decisions in flight the slot is idle even if entries further back are
-  ready, and S2 then prefers the second group for four slots. In the node
-  bench (``spend_every_decision``, 256 PIR-limited subscribers at 75% of the
-  slot rate) this is the only loss, and the subscribers carry 104% of their
-  summed PIR in the window because backlog from the start is drained in it.
+  ready, and S2 keeps the group at the head until those decisions reach
+  their list applies, because the group still has ready subscribers.
+  ``spend_every_decision`` and ``spend_cir_and_pir`` of the node bench
+  (256 PIR-limited subscribers at 75% of the slot rate, ``make test-node``)
+  fail for this. They carry 0.9895 of their summed PIR against 99%, with
+  74.2% of slots sent and 25.8% idle. When S2 also passed over such a group
+  for four slots, a scratch build of the same bench gave 1.0428 carried and
+  78.2% sent, with backlog from the start drained in the window. Letting S3
+  reach the entry behind the second would recover these slots.
 - The list apply unlinks a spent child only from the head or the second
   entry. A child served deeper in the list cannot be, because only the head
   and the second entry are picked, but a child that was pushed over twice
@@ -335,22 +347,17 @@ Decision pipeline
   the siblings 2.9987. With the same subscriber at its quantum share under
   its PIR, the shares were 1.0017 and 2.9952 of 1:1:3. The pins do not show
   how often the rule fired in either window.
-- S2 passes over a ready head group for a ready second group in three
-  cases, which the DRR order of the interface does not allow, since it lets
-  a head be passed over only for its PIR bound:
-
-  - while S3 serves the head group from a subscriber list of one entry,
-    also when that subscriber is deep in backlog;
-  - for four slots after S3 found no ready subscriber in the head group;
-  - while the list apply of the slot spends a subscriber through the head
-    group.
-
-  A second entry in a bulk tier is served only while its deficit is
-  positive, so the pass-over changes the order and not the quanta. A group
-  that has just ended its turn can start the next one ahead of its sibling
-  (see ``shape_sibling_group`` above). In the share window of the same
-  test, with both groups unshaped and backlogged, S2 took group 6 ahead of
-  the ready group 22 in 65,404 picks, and the share was 3.0009.
+- S2 still takes a ready second group while a subscriber pop through the
+  head group is in flight and none through the second group. The head group
+  can have ready subscribers behind the stale one, and the DRR order of the
+  interface does not allow passing over it then. This was found by reading,
+  and no case measures how often it happens. The other S2 preferences now
+  pass over a head group only when it has nothing ready in the port tier
+  (Node scheduler, Pick rules). ``group_drr_order`` of the node bench checks
+  every turn of two unshaped groups at 1:3 with one deep subscriber each.
+- A subscriber linked into a head group after the decision that exhausted
+  the group is not seen until that decision's list apply, so S2 can pass
+  over the group for up to four slots while that subscriber is ready.
 - A group loses its positive deficit and its place when its last listed
   subscriber goes on the wheel or is parked, because the list apply then
   finds its subscriber lists empty. When the subscriber returns or its
@@ -383,13 +390,13 @@ Decision pipeline
   late group pop (0.9998 carried), so it did not reproduce the loss that
   ``shape_mixed_port`` showed before the wheel rework. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
-- Passing over a thin head group at S2 raised the stale-head slots of
-  ``spend_every_decision`` in the node bench from 0.85% to 1.73% (1.19% with
-  the late pop alone), and the cause is not traced. With the second group
-  also preferred while the apply spends a subscriber of the head group, the
-  case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
-  the same figures (1.0420 carried). Since the bench's activations pass
-  through its five-slot intake pipe, both give 1.54% (1.0418 carried).
+- With S2 passing over a head group only when it has nothing ready, the
+  stale-head slots of the node bench (``make test-node``) are 0.06% in
+  ``spend_every_decision`` and ``spend_cir_and_pir``, 0.40% in
+  ``spend_small_groups`` and 0.66% in ``spend_mixed_groups``, against
+  1.54%, 0.10% and 0.47% before, all within their 2% limit.
+  ``spend_small_groups`` and ``spend_mixed_groups`` carry 1.0000 and
+  1.0002 of their summed PIR.
 - The excess fallback serves the slot that S3 lost behind a committed
   decision in flight, and ``excess_behind_committed`` passes (committed
   1.0000 and excess 1.0001 of their PIR, ``make test-node``). These slots

@@ -568,6 +568,13 @@ Pick rules
   or its one subscriber may have a rotation in flight and get a new quantum
   at its list apply. S2 keeps such a group at the head, and its slots are
   idle until the list applies, because DRR would serve that group next.
+  Where every decision spends its subscriber this costs slots. In
+  ``spend_every_decision`` of the node bench (``make test-node``) 74.2% of
+  the slots send and the port carries 0.9895 of its offered load, against
+  78.2% and 1.0428 in a scratch build that also passed over a group whose
+  first two entries had decisions in flight. The stale-head slots of that
+  case, ``spend_small_groups`` and ``spend_mixed_groups`` are 0.06%, 0.40%
+  and 0.66%.
 
   A subscriber linked into the head group after the decision that exhausted
   it is not seen until that decision's list apply, so the group can be

@@ -1187,6 +1187,12 @@ whose activation is repeated in every slot without a real one.
        1,500 B packets, the port at 40 B per cycle, group 1 with CIR equal
        to PIR at twice its share
      - 1:3 within 1% over 150,000 slots, more than 1,000 wheel turns
+   * - ``group_drr_order``
+     - groups 1 and 5 of port 1 with quanta 1:3, unshaped, one subscriber
+       each that never runs dry, 1,500 B packets, the port unlimited
+     - every turn of a group, read from the commit order over 40,000 slots,
+       within five packets of its quantum, at least 100 turns of each, and
+       1:3 within 1%
    * - ``spent_map_write``
      - a subscriber with nothing queued and a group with one subscriber
        queued, each spent and waiting on the wheel, moved to another group

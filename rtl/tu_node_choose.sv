@@ -200,6 +200,16 @@ module tu_node_choose
     return hit;
   endfunction
 
+  function automatic logic subscriber_rotating(subscriber_t subscriber, tier_e tier);
+    logic hit;
+    hit = 1'b0;
+    for (int s = FlightS4; s <= FlightApply; s++) begin
+      hit |= flight_valid_i[s] && flight_i[s].subscriber == subscriber && flight_i[s].tier == tier
+          && flight_i[s].action == ActSubRotate;
+    end
+    return hit;
+  endfunction
+
   // Subscriber pops through a group, from S4 on.
   function automatic logic group_popping(group_t group);
     logic hit;
@@ -210,11 +220,11 @@ module tu_node_choose
     return hit;
   endfunction
 
-  // A subscriber spent by the list apply of this slot may be the last work of its group,
-  // and S3 would then find the group empty.
+  // A subscriber that S3 took as the only entry of its list and that the list apply of
+  // this slot spends leaves the group empty, and S3 would find that list empty next.
   function automatic logic group_spending(group_t group, tier_e tier);
     return flight_valid_i[FlightApply] && apply_spends_i && flight_i[FlightApply].group == group
-        && flight_i[FlightApply].port_tier == tier;
+        && flight_i[FlightApply].tier == tier && flight_i[FlightApply].sole;
   endfunction
 
   // A class response that drained the tier, from S5 on.
@@ -228,37 +238,44 @@ module tu_node_choose
     return hit;
   endfunction
 
-  // EXHAUSTED COMMITTED WORK
-  // A group whose committed list held only the subscriber taken by a decision in flight,
+  // EXHAUSTED WORK
+  // A group whose list in a tier held only the subscriber taken by a decision in flight,
   // on its last packet or with the last packet of the tier, has nothing for a younger
-  // committed pick until that decision's list apply. S3 predicts the same for its own
+  // pick in that tier until that decision's list apply. S3 predicts the same for its own
   // pick from the pick before, so that S2 never waits for S3's compares.
   logic predict_q;
   subscriber_t predict_subscriber_q;
+  tier_e predict_tier_q;
   logic s3_predict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       predict_q <= 1'b0;
       predict_subscriber_q <= '0;
+      predict_tier_q <= TierStrict;
     end else if (phase_i) begin
       predict_q <= s3_predict;
       predict_subscriber_q <= s3_pick_o.subscriber;
+      predict_tier_q <= s3_i.tier;
     end
   end
 
-  function automatic logic committed_exhausted(group_t group);
+  function automatic logic work_exhausted(group_t group, tier_e tier);
     logic hit;
     hit = flight_valid_i[FlightS3] && flight_i[FlightS3].action == ActServe
-        && flight_i[FlightS3].group == group && flight_i[FlightS3].tier == TierCommitted
-        && (!sub_nonempty_i || (!sub_has_second_i && predict_q
+        && flight_i[FlightS3].group == group && flight_i[FlightS3].tier == tier
+        && (!sub_nonempty_i || (!sub_has_second_i && predict_q && predict_tier_q == tier
         && subscriber_t'(sub_head_i) == predict_subscriber_q));
     for (int s = FlightS4; s <= FlightApply; s++) begin
       hit |= flight_valid_i[s] && flight_i[s].action == ActServe && flight_i[s].group == group
-          && flight_i[s].tier == TierCommitted && flight_i[s].sole
+          && flight_i[s].tier == tier && flight_i[s].sole
           && (flight_i[s].last || (s >= FlightS5 && flight_drained_i[s]));
     end
     return hit;
+  endfunction
+
+  function automatic logic committed_exhausted(group_t group);
+    return work_exhausted(group, TierCommitted);
   endfunction
 
   // EXCESS FALLBACK CHECK
@@ -301,24 +318,30 @@ module tu_node_choose
   assign unused = ^{excess_flags_i.excess, excess_flags_i.strict};
 
   // GROUP WITHOUT A READY SUBSCRIBER
-  // When S3 finds no ready subscriber in a group, the group's next picks have decisions in
-  // flight until their list applies, so S2 prefers the second group for as many slots.
+  // When S3 finds nothing ready in a list that its view holds whole, the group's next
+  // picks meet the same decisions in flight until their list applies, so S2 passes over
+  // the group for as many slots. A list with a second entry may hold ready entries that
+  // S3 does not see, and a subscriber with a rotation in flight still has work.
   localparam int unsigned WaitSlots = FlightApply - FlightS3;
 
   logic waiting_q;
   group_t waiting_group_q;
+  tier_e waiting_tier_q;
   logic [$clog2(WaitSlots+1)-1:0] waiting_count_q;
   logic s3_found_none;
+  logic s3_nothing_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= 1'b0;
       waiting_group_q <= '0;
+      waiting_tier_q <= TierStrict;
       waiting_count_q <= '0;
     end else if (phase_i) begin
-      if (s3_found_none) begin
+      if (s3_found_none && s3_nothing_ready) begin
         waiting_q <= 1'b1;
         waiting_group_q <= s3_i.group;
+        waiting_tier_q <= s3_i.port_tier;
         waiting_count_q <= $bits(waiting_count_q)'(WaitSlots);
       end else if (waiting_count_q != 0) begin
         waiting_count_q <= waiting_count_q - 1'b1;
@@ -327,14 +350,6 @@ module tu_node_choose
       end
     end
   end
-
-  // A head group that S3 serves from a list of one entry is likely to have no work left,
-  // and a late pop at S3 hides it only from the picks after this one.
-  logic head_thin_in_s3;
-
-  assign head_thin_in_s3 = flight_valid_i[FlightS3] && flight_i[FlightS3].action == ActServe
-      && flight_i[FlightS3].group == group_t'(group_head_i)
-      && flight_i[FlightS3].port_tier == s2_tier_i && !sub_has_second_i;
 
   // S2 GROUP
   // A head with a subscriber pop in flight gives way to a ready second group, because
@@ -351,6 +366,8 @@ module tu_node_choose
     logic   head_exhausted;
     logic   second_exhausted;
     logic   second_ready;
+    logic   head_other_work;
+    logic   head_idle;
     logic   prefer_second;
     logic   fallback_ready;
     logic   take_fallback;
@@ -369,9 +386,14 @@ module tu_node_choose
     second_ready = group_has_second_i && group_second_live_i && !group_turning(second, s2_tier_i) &&
         bulk_ready(group_second_flags_i, group_second_charge_q, s2_tier_i) &&
         (!bulk || group_second_flags_i.positive);
-    prefer_second = ((group_popping(head) && !group_popping(second)) ||
-                     group_spending(head, s2_tier_i) || (waiting_q && waiting_group_q == head) ||
-                     head_thin_in_s3) &&
+    // A group taken from the excess list with its own CIR spent serves its committed
+    // subscribers first, so the state of its excess list alone does not decide.
+    head_other_work = s2_tier_i == TierExcess && group_head_flags_i.excess &&
+        sub_parent_nonempty_i[group_head_i][TierCommitted] && !head_exhausted;
+    head_idle = !head_other_work && (work_exhausted(head, s2_tier_i) ||
+        group_spending(head, s2_tier_i) ||
+        (waiting_q && waiting_group_q == head && waiting_tier_q == s2_tier_i));
+    prefer_second = ((group_popping(head) && !group_popping(second)) || head_idle) &&
         second_ready;
     fallback_ready = excess_nonempty_i && !group_turning(excess_head, TierExcess) &&
         sub_parent_nonempty_i[excess_head_i][TierExcess] &&
@@ -516,10 +538,10 @@ module tu_node_choose
     end
   end
 
-  // A committed head served alone with room for one more decision makes the next pick of
-  // it a last packet.
+  // A head served alone with room for one more decision makes the next pick of it a last
+  // packet.
   assign s3_predict = flight_valid_i[FlightS3] && s3_ok_o && s3_pick_o.action == ActServe
-      && s3_pick_o.sole && !s3_pick_o.last && s3_i.tier == TierCommitted
+      && s3_pick_o.sole && !s3_pick_o.last
       && charge_t'(sub_head_flags_i.bound) <= sub_head_charge_q + min_charge + min_charge;
 
   // A held pop of the only subscriber listed leaves the group without work in that tier.
@@ -528,6 +550,13 @@ module tu_node_choose
 
   assign s3_found_none = flight_valid_i[FlightS3] && (!s3_ok_o || s3_fallback_fail_o)
       && s3_i.action == ActServe;
+
+  // A fallback group fails by its own flags. Otherwise the view must hold the whole list in
+  // the port tier: empty with its work held in flight, or one entry that is stale, drained
+  // or spent by the decisions in flight.
+  assign s3_nothing_ready = s3_fallback_fail_o || (s3_i.tier == s3_i.port_tier
+      && (!sub_nonempty_i || (!sub_has_second_i
+      && !subscriber_rotating(subscriber_t'(sub_head_i), s3_i.tier))));
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -3062,6 +3062,97 @@ module node_tb;
     finish_test("group_resume_share");
   endtask
 
+  // DRR ORDER OF GROUPS
+  // Runs of consecutive commits of one group, taken while order_watch is set. The run in
+  // progress when the watch ends is left out.
+  bit order_watch;
+  int order_group;
+  longint order_bytes;
+  int run_group[$];
+  longint run_bytes[$];
+
+  always @(posedge clk) begin
+    if (rst_n && order_watch && commit_valid && commit.kind == DecSend) begin
+      if (int'(commit.group) != order_group && order_bytes != 0) begin
+        run_group.push_back(order_group);
+        run_bytes.push_back(order_bytes);
+        order_bytes = 0;
+      end
+      order_group = int'(commit.group);
+      order_bytes += longint'(commit.length) + Overhead;
+    end
+  end
+
+  // Groups 1 and 5 of port 1 at 1:3, unshaped, one subscriber each that never runs dry,
+  // 1,500 B packets. Each group's turn takes its quantum, less the debt of its last turn
+  // and the packets charged ahead of it, plus the packet that ends it and the packets in
+  // flight behind that one: within five packets of the quantum either way. A pick of the
+  // second group while the head still has work splits a turn and fails the bound.
+  task automatic test_group_drr_order();
+    localparam int Packet = 1500;
+    int groups[2] = '{1, 5};
+    int quantum[2] = '{12000, 36000};
+    int subs[2];
+    longint bytes[2];
+    longint low[2];
+    longint high[2];
+    int turns[2];
+    int outside;
+    real ratio;
+    reset_dut();
+    foreach (groups[i]) begin
+      subs[i] = groups[i] * SubsPerGroup;
+      set_quantum(groups[i], quantum[i], 1'b1);
+      bytes[i] = 0;
+      low[i] = longint'(quantum[i]) * 4;
+      high[i] = 0;
+      turns[i] = 0;
+    end
+    run_group.delete();
+    run_bytes.delete();
+    order_bytes = 0;
+    order_group = -1;
+    fork
+      begin : refill
+        forever begin
+          @(posedge clk);
+          foreach (subs[i]) if (queues[subs[i]][0].size() < 8) enqueue(subs[i], 0, Packet);
+        end
+      end
+      begin
+        wait_slots(2000);
+        order_watch = 1'b1;
+        wait_slots(40000);
+        order_watch = 1'b0;
+      end
+    join_any
+    disable refill;
+
+    // The first run may have started before the watch.
+    outside = 0;
+    for (int r = 1; r < run_group.size(); r++) begin
+      int i;
+      i = run_group[r] == groups[0] ? 0 : 1;
+      check(run_group[r] == groups[i], "commit of a group outside the case");
+      bytes[i] += run_bytes[r];
+      turns[i]++;
+      if (run_bytes[r] < low[i]) low[i] = run_bytes[r];
+      if (run_bytes[r] > high[i]) high[i] = run_bytes[r];
+      if (run_bytes[r] < quantum[i] - 5 * (Packet + Overhead) ||
+          run_bytes[r] > quantum[i] + 5 * (Packet + Overhead)) begin
+        outside++;
+      end
+    end
+    ratio = real'(bytes[1]) / real'(bytes[0]);
+    $display("node: group_drr_order %0d : %0d turns, %0d to %0d : %0d to %0d bytes per turn, ratio %f, %0d turns out of bound",
+             turns[0], turns[1], low[0], high[0], low[1], high[1], ratio, outside);
+    check(turns[0] >= 100 && turns[1] >= 100, "too few turns");
+    check(outside == 0, "a group turn split or stretched beyond the overlap");
+    check(near(ratio, 3.0, 0.01), "group share off by more than 1%");
+    clear_queues(subs);
+    finish_test("group_drr_order");
+  endtask
+
   // +CASE=<name> runs only the named case.
   string case_name;
   bit case_given;
@@ -3144,6 +3235,7 @@ module node_tb;
       strict_write_parked_run("strict_write_paused_active", 1'b0, 1'b1);
     end
     if (selected("group_resume_share")) test_group_resume_share();
+    if (selected("group_drr_order")) test_group_drr_order();
     if (passed + failed == 0) begin
       $display("node: no case named %s", case_name);
       failed = 1;
