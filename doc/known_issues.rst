@@ -53,35 +53,30 @@ with the state seed of ``make test-top``.
   and pushed at the head. The other 161 ended a turn, each with a new
   quantum at the tail behind the rest of its sibling's turn, against 327
   turns of the sibling.
-- ``shape_sibling_group``, the same case one level up, passes (1.0000 of the
-  rate, then 3.0009 after the fix below, ``make test-top``), but only
-  through two departures from the DRR rules of the interface. The first is
-  fixed. The list apply took a group for idle when its charge spent its CIR,
-  because its work moved to the other bulk tier, and cleared its positive
-  deficit, so group 6 came back from each of its 14,003 wheel returns with a
-  fresh quantum, against 321 turns of group 22. A group now keeps its
-  deficit across its own CIR spend, and the node bench case
-  ``group_resume_share`` (two groups 1:3, the lighter one with CIR equal to
-  PIR at twice its share) gives 3.006 where it gave 23.69. The shaped run
-  gives the same rate after the fix (``make test-top``), and group 6 now
-  takes 129 new quanta against 329 turns of group 22, as the subscriber
-  does. It still meets its rate because of the second departure. When it
-  ends a turn on a wheel return, S2 serves it as the second entry of the
-  port's list ahead of the ready head, group 22, since S3 is serving that
-  head from a subscriber list of one entry. Over the shaped run S2 took
-  group 6 ahead of the ready group 22 in 456 picks, every one by that
-  preference (see the S2 item under the decision pipeline). Its next return
-  then finds its deficit positive and pushes it at the head, so group 6
-  never waits out its sibling's turn. The interface lets a ready head be
-  passed over only for its PIR bound. The preference belongs to the S2 pick
-  and is not changed in this release. Without it group 6 would wait out its
-  sibling's turn as the subscriber does.
+- ``shape_sibling_group``, the same case one level up, gives the shaped
+  group 0.9604 of its rate and then 2.9982 for the share (``make
+  test-top``), the miss of ``shape_sibling_change`` for the same reason. It
+  passed with 1.0000 and 3.0009 only through two departures from the DRR
+  rules of the interface, both now fixed. The list apply took a group for
+  idle when its charge spent its CIR and cleared its positive deficit, so
+  group 6 came back from each of its 14,003 wheel returns with a fresh
+  quantum, against 321 turns of group 22. A group now keeps its deficit
+  across its own CIR spend, and the node bench case ``group_resume_share``
+  (two groups 1:3, the lighter one with CIR equal to PIR at twice its
+  share) gives 3.006 where it gave 23.69. S2 also served group 6 as the
+  second entry of the port's list ahead of the ready head, group 22,
+  whenever S3 served group 22 from a subscriber list of one entry, 456
+  times over the shaped run and 65,404 times in the share window. So group
+  6 never waited out its sibling's turn. S2 now passes over a head group
+  only when it has nothing ready in the port tier, and group 6 waits out
+  group 22's turn as the subscriber does.
 - A shaped sibling whose PIR is above its DRR share misses the 1:3 share
   when its burst runs out within its turn. With the PIR of
   ``shape_sibling_change`` and ``shape_sibling_group`` raised to 20 Gb/s,
   above a quarter of the port, a scratch copy of the bench measured 3.17 for
   the subscribers and 3.14 for the groups for the bytes of the sibling over
-  those of the shaped node during the shaped run. While the shaped node
+  those of the shaped node during the shaped run. The group figure was
+  taken while S2 still served the shaped group ahead of a ready head. While the shaped node
   waits on the wheel its sibling is served and charged and rotates with new
   quanta, and after its own turn the shaped node waits out the sibling's
   turn. No test of the suite runs this configuration. The share holds within

@@ -194,7 +194,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Eleven 1,500 B packets of a backlogged class after a write of its strict bit, port at 32 B per cycle | 842 cycles (one 9,216 B packet and the backlog at the port rate, plus 48) | 494 cycles, no bulk packet of the port before the last | `make test-top` (`strict_write_backlogged`) |
 | Batch of eight (five shaper entries) with a pause release inside the commit, and the released strict backlog after it | busy within 944 cycles, backlog out within 898 cycles of the end | 417 cycles; the backlog of the class made strict by the batch out within 149 cycles | `make test-top` (`batch_pause_release`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
-| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 3.0009 | `make test-top` (`shape_sibling_group`) |
+| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9604 of the rate, then 2.9982 | `make test-top` (`shape_sibling_group`) |
 | Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
