@@ -561,7 +561,9 @@ Pick rules
   Only decisions whose subscriber tier is the port tier count. In the
   excess tier a group whose own CIR is spent serves its committed
   subscribers first, so it is passed over only when it has no committed
-  work or that work is exhausted too.
+  work or that work is exhausted too. The one other pass-over is the
+  subscriber pop in flight of Resumed turns, which can pass over a group
+  with ready subscribers behind the popped one (known issues).
 
   S3 can also find nothing to serve in a group that still has work. Its
   view may have a second entry, and S3 cannot see the entries behind it,
