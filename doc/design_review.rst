@@ -1464,3 +1464,82 @@ only brings the group level to the rules the interface already stated.
        known issue names all three preferences.
      - ``test-node`` cases ``group_resume_share`` and ``drr_one_to_three``
        for the shares. The order itself is not checked
+
+Group pass-over at S2
+---------------------
+
+S2 passed over a ready head group in three cases that the DRR order of the
+interface does not allow. The notes that limit the pass-over to a head group
+with nothing ready in the port tier were read by a reviewer who had no part
+in them, while the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Group G with subscribers [A, B, C], A stale, B and C ready, beside a
+       ready group G2. S3 serves B and pops A, and for the next four slots
+       S2 took G2 because a subscriber pop through G was in flight, although
+       S3 sees A as turning and would serve B.
+     - high
+     - The preference is removed, and S3 serves the entry behind a stale
+       head whose pop is in flight.
+     - no directed case builds the stale head beside a ready group.
+       ``test-node`` and the top tests ``drr_node``, ``throughput`` and
+       ``random`` pass with the preference removed
+   * - O2
+     - The conditions use decisions up to four slots old. A subscriber
+       pushed at the head of G by a wheel return after the pick of a sole
+       subscriber, an activation after a drained sole pick, or a stale entry
+       revived after S3 found nothing, leaves G passed over while it has
+       ready work.
+     - medium
+     - Not fixed. The interface now states a wait of up to four decision
+       slots for a subscriber linked into a passed-over group. Clearing the
+       conditions at an insertion into the group needs a bit from the
+       insertion channel. Listed in the known issues.
+     - none. Worked by reading only
+   * - O3
+     - G with two subscribers, both not ready by their bounds, beside a
+       ready G2. The view holds the whole list, but S2 keeps G and the
+       slots idle, against the interface sentence that such a group is
+       passed over.
+     - medium
+     - The interface now says that a group whose first two subscribers are
+       not ready is neither served nor passed over. The pick is not told
+       that the second entry is the tail, so a list of two is kept at the
+       head too. Listed in the known issues.
+     - none. Worked by reading only
+   * - O4
+     - The interface sentence did not say on which state a checker judges a
+       group, that a last packet is counted with one minimum packet and may
+       turn out empty, that a new subscriber can wait, or that the design
+       may idle instead of passing over.
+     - medium
+     - Overlap lists the three cases with their count, the four-slot wait
+       and the idle case.
+     - ``group_drr_order`` in ``test-node``
+   * - O5
+     - With 64 B packets and one packet per subscriber, a group whose first
+       two subscribers are drained or in flight idles one slot in five, and
+       these slots are in no budget.
+     - medium
+     - Not fixed. The notes and the known issues say that these slots are
+       idle and outside the slot budget. ``throughput`` takes one dequeue
+       every 2 cycles. Letting S3 reach the entry behind the second would
+       recover them.
+     - ``throughput`` (top), ``spend_every_decision`` (known failing, 0.9845
+       carried)
+   * - O6
+     - The notes said a sole subscriber with a rotation in flight idles the
+       slot, while pick rule 6 served a head whose rotation is in flight.
+     - low
+     - Rule 6 states that in a bulk tier the head's deficit flag must still
+       be positive, as the RTL checks, so a rotated sole head is not served.
+     - ``group_drr_order`` in ``test-node``

@@ -462,10 +462,26 @@ Overlap
   is kept, so the long-run byte share is exact. The reference model allows
   this excess and nothing more. A node whose PIR bucket, as of its last
   charge or return, less the packets in flight through it is not positive is
-  passed over, and the next node of the list may be served first. A group
-  whose subscribers in the tier are all passed over in this way, or whose
-  only work in the tier is decisions in flight, is passed over as well. This
+  passed over, and the next node of the list may be served first. This
   changes the order of service only, and the charges keep the shares.
+
+  A group is passed over in the same way in the cases below. They are
+  judged on the decisions in flight, with a length not yet known counted as
+  one minimum packet plus ``OVERHEAD`` and empty class decisions included.
+
+  - Every decision in flight through the group in the tier took its only
+    subscriber there on its last packet by that count, or drained the tier.
+  - A decision found the group's subscriber list in the tier empty, or
+    holding one subscriber that was not ready, in the last four decision
+    slots.
+  - The PIR spend of the subscriber that a decision took as the only one of
+    the group's list in the tier is applied in that slot.
+
+  A subscriber linked into such a group in those slots can wait up to four
+  decision slots. A group whose first two listed subscribers in the tier
+  are not ready is neither served nor passed over, whatever stands behind
+  them, and those decision slots send nothing until a decision in flight
+  through the group reaches its list apply.
 
 Strict wait
   A strict packet arriving at an idle strict queue of a port whose credit

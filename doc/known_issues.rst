@@ -109,7 +109,7 @@ with the state seed of ``make test-top``.
   figures are from before S2 passed over a head group only when it has
   nothing ready, and the test was not run after that change.
 - ``spend_every_decision`` and ``spend_cir_and_pir`` (``make test-node``)
-  carry 0.9895 of their summed PIR against 99%. They passed with 1.0418
+  carry 0.9845 of their summed PIR against 99%. They passed with 1.0418
   while S2 passed over a group whose first two subscribers had decisions in
   flight, which the DRR order does not allow (see the S3 item under the
   decision pipeline).
@@ -324,8 +324,8 @@ Decision pipeline
   their list applies, because the group still has ready subscribers.
   ``spend_every_decision`` and ``spend_cir_and_pir`` of the node bench
   (256 PIR-limited subscribers at 75% of the slot rate, ``make test-node``)
-  fail for this. They carry 0.9895 of their summed PIR against 99%, with
-  74.2% of slots sent and 25.8% idle. When S2 also passed over such a group
+  fail for this. They carry 0.9845 of their summed PIR against 99%, with
+  73.8% of slots sent and 26.2% idle. When S2 also passed over such a group
   for four slots, a scratch build of the same bench gave 1.0428 carried and
   78.2% sent, with backlog from the start drained in the window. Letting S3
   reach the entry behind the second would recover these slots.
@@ -342,17 +342,31 @@ Decision pipeline
   the siblings 2.9987. With the same subscriber at its quantum share under
   its PIR, the shares were 1.0017 and 2.9952 of 1:1:3. The pins do not show
   how often the rule fired in either window.
-- S2 still takes a ready second group while a subscriber pop through the
-  head group is in flight and none through the second group. The head group
-  can have ready subscribers behind the stale one, and the DRR order of the
-  interface does not allow passing over it then. This was found by reading,
-  and no case measures how often it happens. The other S2 preferences now
-  pass over a head group only when it has nothing ready in the port tier
-  (Node scheduler, Pick rules). ``group_drr_order`` of the node bench checks
-  every turn of two unshaped groups at 1:3 with one deep subscriber each.
-- A subscriber linked into a head group after the decision that exhausted
-  the group is not seen until that decision's list apply, so S2 can pass
-  over the group for up to four slots while that subscriber is ready.
+- S2 passes over a head group only when it has nothing ready in the port
+  tier (Node scheduler, Pick rules), and ``group_drr_order`` of the node
+  bench checks every turn of two unshaped groups at 1:3 with one deep
+  subscriber each. The conditions are formed from decisions in flight up to
+  four slots old, so a group that gains ready work in that time is still
+  passed over. A subscriber activated or returned from the wheel into the
+  group, or a stale entry revived, waits up to four slots. A spend applied
+  to a subscriber that was the only one at its pick passes over the group
+  although a subscriber pushed at the head since then is ready. A last
+  packet by one minimum packet that turns out to be an empty class decision
+  leaves the group passed over until its list apply. The interface states
+  the four-slot wait. Clearing the conditions when an insertion commits
+  into the group's list needs a bit from the insertion channel, which is
+  not built. These cases were worked by reading, and no test runs them.
+- A group whose first two subscribers in the tier are not ready is kept at
+  the head, and S3 finds nothing until a decision through the group reaches
+  its list apply. With 64 B packets and one packet per subscriber this can
+  idle one slot in five, and with two 1,500 B packets per subscriber bucket
+  two in six, by reading. A list of exactly two entries is also kept,
+  although S3 then sees all of it, because the pick is not told that the
+  second entry is the tail. These idle slots are not counted in the slot
+  budget, which has empty decisions and squashes only. ``throughput`` still
+  takes one dequeue every 2 cycles, and ``shape_mixed_port`` was not run
+  after this change. Letting S3 reach the entry behind the second would
+  recover them.
 - A group loses its positive deficit and its place when its last listed
   subscriber goes on the wheel or is parked, because the list apply then
   finds its subscriber lists empty. When the subscriber returns or its
@@ -386,12 +400,12 @@ Decision pipeline
   ``shape_mixed_port`` showed before the wheel rework. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
 - With S2 passing over a head group only when it has nothing ready, the
-  stale-head slots of the node bench (``make test-node``) are 0.06% in
+  stale-head slots of the node bench (``make test-node``) are 0.02% in
   ``spend_every_decision`` and ``spend_cir_and_pir``, 0.40% in
-  ``spend_small_groups`` and 0.66% in ``spend_mixed_groups``, against
+  ``spend_small_groups`` and 0.63% in ``spend_mixed_groups``, against
   1.54%, 0.10% and 0.47% before, all within their 2% limit.
   ``spend_small_groups`` and ``spend_mixed_groups`` carry 1.0000 and
-  1.0002 of their summed PIR.
+  0.9999 of their summed PIR.
 - The excess fallback serves the slot that S3 lost behind a committed
   decision in flight, and ``excess_behind_committed`` passes (committed
   1.0000 and excess 1.0001 of their PIR, ``make test-node``). These slots

@@ -524,7 +524,7 @@ Pick rules
      takes its quantum in place, because the head may keep its place for a
      long time while it waits for its bucket.
   #. Otherwise a live head whose rotation is in flight is served if its
-     bound allows.
+     bound allows and, in a bulk tier, its deficit flag is still positive.
   #. Otherwise the pick makes no decision, and the slot is reported idle.
 
   In a bulk tier, a child with a live strict entry is not ready when the
@@ -561,22 +561,25 @@ Pick rules
   Only decisions whose subscriber tier is the port tier count. In the
   excess tier a group whose own CIR is spent serves its committed
   subscribers first, so it is passed over only when it has no committed
-  work or that work is exhausted too. The one other pass-over is the
-  subscriber pop in flight of Resumed turns, which can pass over a group
-  with ready subscribers behind the popped one (known issues).
+  work or that work is exhausted too.
 
   S3 can also find nothing to serve in a group that still has work. Its
   view may have a second entry, and S3 cannot see the entries behind it,
   or its one subscriber may have a rotation in flight and get a new quantum
-  at its list apply. S2 keeps such a group at the head, and its slots are
+  at its list apply (its deficit flag is then not positive, so rule 6 does
+  not serve it). A subscriber pop in flight through the group does not pass
+  it over either, because S3 sees that stale head as turning and serves the
+  entry behind it. S2 keeps such a group at the head, and its slots are
   idle until the list applies, because DRR would serve that group next.
+  These idle slots are not in the slot budget, which counts empty
+  decisions and squashes only.
   Where every decision spends its subscriber this costs slots. In
-  ``spend_every_decision`` of the node bench (``make test-node``) 74.2% of
-  the slots send and the port carries 0.9895 of its offered load, against
+  ``spend_every_decision`` of the node bench (``make test-node``) 73.8% of
+  the slots send and the port carries 0.9845 of its offered load, against
   78.2% and 1.0428 in a scratch build that also passed over a group whose
   first two entries had decisions in flight. The stale-head slots of that
-  case, ``spend_small_groups`` and ``spend_mixed_groups`` are 0.06%, 0.40%
-  and 0.66%.
+  case, ``spend_small_groups`` and ``spend_mixed_groups`` are 0.02%, 0.40%
+  and 0.63%.
 
   A subscriber linked into the head group after the decision that exhausted
   it is not seen until that decision's list apply, so the group can be
@@ -878,11 +881,6 @@ Resumed turns
   A push ahead of a head that is close to its own PIR limit no longer blocks
   the pick, because a last packet pops its head at the pick and the pick
   sees the entry behind it.
-
-  S2 also takes the second group while a subscriber pop through the head
-  group is in flight (S4 to S7) and none is in flight through the second
-  group. Until that pop is applied, S3 would see the same stale subscriber
-  at the head and spend the slot popping it again.
 
 Port tiers
   S1 takes ports with strict work first, then ports with ``cir_ok``, then

@@ -210,16 +210,6 @@ module tu_node_choose
     return hit;
   endfunction
 
-  // Subscriber pops through a group, from S4 on.
-  function automatic logic group_popping(group_t group);
-    logic hit;
-    hit = 1'b0;
-    for (int s = FlightS4; s <= FlightApply; s++) begin
-      hit |= flight_valid_i[s] && flight_i[s].group == group && flight_i[s].action == ActSubPop;
-    end
-    return hit;
-  endfunction
-
   // A subscriber that S3 took as the only entry of its list and that the list apply of
   // this slot spends leaves the group empty, and S3 would find that list empty next.
   function automatic logic group_spending(group_t group, tier_e tier);
@@ -352,10 +342,9 @@ module tu_node_choose
   end
 
   // S2 GROUP
-  // A head with a subscriber pop in flight gives way to a ready second group, because
-  // until that pop is applied S3 sees the same stale subscriber and would spend the slot
-  // popping it again. A committed head whose committed work is exhausted gives way to the
-  // port's excess head when no second group is ready.
+  // A head with nothing ready in the port tier gives way to a ready second group. A
+  // committed head whose committed work is exhausted gives way to the port's excess head
+  // when no second group is ready.
   always_comb begin
     group_t head;
     group_t second;
@@ -393,8 +382,7 @@ module tu_node_choose
     head_idle = !head_other_work && (work_exhausted(head, s2_tier_i) ||
         group_spending(head, s2_tier_i) ||
         (waiting_q && waiting_group_q == head && waiting_tier_q == s2_tier_i));
-    prefer_second = ((group_popping(head) && !group_popping(second)) || head_idle) &&
-        second_ready;
+    prefer_second = head_idle && second_ready;
     fallback_ready = excess_nonempty_i && !group_turning(excess_head, TierExcess) &&
         sub_parent_nonempty_i[excess_head_i][TierExcess] &&
         (!sub_parent_nonempty_i[excess_head_i][TierCommitted] ||
