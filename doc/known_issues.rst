@@ -68,35 +68,30 @@ with the state seed of ``make test-top``.
   and pushed at the head. The other 161 ended a turn, each with a new
   quantum at the tail behind the rest of its sibling's turn, against 327
   turns of the sibling.
-- ``shape_sibling_group``, the same case one level up, passes (1.0000 of the
-  rate, then 3.0009 after the fix below, ``make test-top``), but only
-  through two departures from the DRR rules of the interface. The first is
-  fixed. The list apply took a group for idle when its charge spent its CIR,
-  because its work moved to the other bulk tier, and cleared its positive
-  deficit, so group 6 came back from each of its 14,003 wheel returns with a
-  fresh quantum, against 321 turns of group 22. A group now keeps its
-  deficit across its own CIR spend, and the node bench case
-  ``group_resume_share`` (two groups 1:3, the lighter one with CIR equal to
-  PIR at twice its share) gives 3.006 where it gave 23.69. The shaped run
-  gives the same rate after the fix (``make test-top``), and group 6 now
-  takes 129 new quanta against 329 turns of group 22, as the subscriber
-  does. It still meets its rate because of the second departure. When it
-  ends a turn on a wheel return, S2 serves it as the second entry of the
-  port's list ahead of the ready head, group 22, since S3 is serving that
-  head from a subscriber list of one entry. Over the shaped run S2 took
-  group 6 ahead of the ready group 22 in 456 picks, every one by that
-  preference (see the S2 item under the decision pipeline). Its next return
-  then finds its deficit positive and pushes it at the head, so group 6
-  never waits out its sibling's turn. The interface lets a ready head be
-  passed over only for its PIR bound. The preference belongs to the S2 pick
-  and is not changed in this release. Without it group 6 would wait out its
-  sibling's turn as the subscriber does.
+- ``shape_sibling_group``, the same case one level up, gives the shaped
+  group 0.9604 of its rate and then 2.9982 for the share (``make
+  test-top``), the miss of ``shape_sibling_change`` for the same reason. It
+  passed with 1.0000 and 3.0009 only through two departures from the DRR
+  rules of the interface, both now fixed. The list apply took a group for
+  idle when its charge spent its CIR and cleared its positive deficit, so
+  group 6 came back from each of its 14,003 wheel returns with a fresh
+  quantum, against 321 turns of group 22. A group now keeps its deficit
+  across its own CIR spend, and the node bench case ``group_resume_share``
+  (two groups 1:3, the lighter one with CIR equal to PIR at twice its
+  share) gives 3.006 where it gave 23.69. S2 also served group 6 as the
+  second entry of the port's list ahead of the ready head, group 22,
+  whenever S3 served group 22 from a subscriber list of one entry, 456
+  times over the shaped run and 65,404 times in the share window. So group
+  6 never waited out its sibling's turn. S2 now passes over a head group
+  only when it has nothing ready in the port tier, and group 6 waits out
+  group 22's turn as the subscriber does.
 - A shaped sibling whose PIR is above its DRR share misses the 1:3 share
   when its burst runs out within its turn. With the PIR of
   ``shape_sibling_change`` and ``shape_sibling_group`` raised to 20 Gb/s,
   above a quarter of the port, a scratch copy of the bench measured 3.17 for
   the subscribers and 3.14 for the groups for the bytes of the sibling over
-  those of the shaped node during the shaped run. While the shaped node
+  those of the shaped node during the shaped run. The group figure was
+  taken while S2 still served the shaped group ahead of a ready head. While the shaped node
   waits on the wheel its sibling is served and charged and rotates with new
   quanta, and after its own turn the shaped node waits out the sibling's
   turn. No test of the suite runs this configuration. The share holds within
@@ -125,7 +120,14 @@ with the state seed of ``make test-top``.
   10 Mb/s subscribers at 0.9999 to 1.0001 and the 120 Mb/s ones at 1.0001
   to 1.0007. Per slot, 0.0142 pop a stale head (limit 0.02), 0.2700 are
   idle and none is squashed. On the 512-slot wheel the same tree gave
-  0.0246 stale-head slots before the S2 change and 0.0143 after it.
+  0.0246 stale-head slots before the S2 change and 0.0143 after it. These
+  figures are from before S2 passed over a head group only when it has
+  nothing ready, and the test was not run after that change.
+- ``spend_every_decision`` and ``spend_cir_and_pir`` (``make test-node``)
+  carry 0.9845 of their summed PIR against 99%. They passed with 1.0418
+  while S2 passed over a group whose first two subscribers had decisions in
+  flight, which the DRR order does not allow (see the S3 item under the
+  decision pipeline).
 - ``batch_group_returns`` (design-review finding B1) passes now that the
   node scheduler holds insertions during a commit: 200 commits, 166 written,
   34 refused, none with result 2, and 108 with a return due inside the
@@ -332,10 +334,15 @@ Decision pipeline
   (``make test-node``, ``drr_minimum_quantum``).
 - S3 sees only the head and the second entry of a list. When both have
   decisions in flight the slot is idle even if entries further back are
-  ready, and S2 then prefers the second group for four slots. In the node
-  bench (``spend_every_decision``, 256 PIR-limited subscribers at 75% of the
-  slot rate) this is the only loss, and the subscribers carry 104% of their
-  summed PIR in the window because backlog from the start is drained in it.
+  ready, and S2 keeps the group at the head until those decisions reach
+  their list applies, because the group still has ready subscribers.
+  ``spend_every_decision`` and ``spend_cir_and_pir`` of the node bench
+  (256 PIR-limited subscribers at 75% of the slot rate, ``make test-node``)
+  fail for this. They carry 0.9845 of their summed PIR against 99%, with
+  73.8% of slots sent and 26.2% idle. When S2 also passed over such a group
+  for four slots, a scratch build of the same bench gave 1.0428 carried and
+  78.2% sent, with backlog from the start drained in the window. Letting S3
+  reach the entry behind the second would recover these slots.
 - The list apply unlinks a spent child only from the head or the second
   entry. A child served deeper in the list cannot be, because only the head
   and the second entry are picked, but a child that was pushed over twice
@@ -349,22 +356,31 @@ Decision pipeline
   the siblings 2.9987. With the same subscriber at its quantum share under
   its PIR, the shares were 1.0017 and 2.9952 of 1:1:3. The pins do not show
   how often the rule fired in either window.
-- S2 passes over a ready head group for a ready second group in three
-  cases, which the DRR order of the interface does not allow, since it lets
-  a head be passed over only for its PIR bound:
-
-  - while S3 serves the head group from a subscriber list of one entry,
-    also when that subscriber is deep in backlog;
-  - for four slots after S3 found no ready subscriber in the head group;
-  - while the list apply of the slot spends a subscriber through the head
-    group.
-
-  A second entry in a bulk tier is served only while its deficit is
-  positive, so the pass-over changes the order and not the quanta. A group
-  that has just ended its turn can start the next one ahead of its sibling
-  (see ``shape_sibling_group`` above). In the share window of the same
-  test, with both groups unshaped and backlogged, S2 took group 6 ahead of
-  the ready group 22 in 65,404 picks, and the share was 3.0009.
+- S2 passes over a head group only when it has nothing ready in the port
+  tier (Node scheduler, Pick rules), and ``group_drr_order`` of the node
+  bench checks every turn of two unshaped groups at 1:3 with one deep
+  subscriber each. The conditions are formed from decisions in flight up to
+  four slots old, so a group that gains ready work in that time is still
+  passed over. A subscriber activated or returned from the wheel into the
+  group, or a stale entry revived, waits up to four slots. A spend applied
+  to a subscriber that was the only one at its pick passes over the group
+  although a subscriber pushed at the head since then is ready. A last
+  packet by one minimum packet that turns out to be an empty class decision
+  leaves the group passed over until its list apply. The interface states
+  the four-slot wait. Clearing the conditions when an insertion commits
+  into the group's list needs a bit from the insertion channel, which is
+  not built. These cases were worked by reading, and no test runs them.
+- A group whose first two subscribers in the tier are not ready is kept at
+  the head, and S3 finds nothing until a decision through the group reaches
+  its list apply. With 64 B packets and one packet per subscriber this can
+  idle one slot in five, and with two 1,500 B packets per subscriber bucket
+  two in six, by reading. A list of exactly two entries is also kept,
+  although S3 then sees all of it, because the pick is not told that the
+  second entry is the tail. These idle slots are not counted in the slot
+  budget, which has empty decisions and squashes only. ``throughput`` still
+  takes one dequeue every 2 cycles, and ``shape_mixed_port`` was not run
+  after this change. Letting S3 reach the entry behind the second would
+  recover them.
 - A group loses its positive deficit and its place when its last listed
   subscriber goes on the wheel or is parked, because the list apply then
   finds its subscriber lists empty. When the subscriber returns or its
@@ -397,13 +413,13 @@ Decision pipeline
   late group pop (0.9998 carried), so it did not reproduce the loss that
   ``shape_mixed_port`` showed before the wheel rework. At 96% of the slot rate the same port carried 0.931
   without the late pop and 0.985 with it.
-- Passing over a thin head group at S2 raised the stale-head slots of
-  ``spend_every_decision`` in the node bench from 0.85% to 1.73% (1.19% with
-  the late pop alone), and the cause is not traced. With the second group
-  also preferred while the apply spends a subscriber of the head group, the
-  case gives 1.82%, close to its 2% limit, and ``spend_cir_and_pir`` gives
-  the same figures (1.0420 carried). Since the bench's activations pass
-  through its five-slot intake pipe, both give 1.54% (1.0418 carried).
+- With S2 passing over a head group only when it has nothing ready, the
+  stale-head slots of the node bench (``make test-node``) are 0.02% in
+  ``spend_every_decision`` and ``spend_cir_and_pir``, 0.40% in
+  ``spend_small_groups`` and 0.63% in ``spend_mixed_groups``, against
+  1.54%, 0.10% and 0.47% before, all within their 2% limit.
+  ``spend_small_groups`` and ``spend_mixed_groups`` carry 1.0000 and
+  0.9999 of their summed PIR.
 - The excess fallback serves the slot that S3 lost behind a committed
   decision in flight, and ``excess_behind_committed`` passes (committed
   1.0000 and excess 1.0001 of their PIR, ``make test-node``). These slots

@@ -211,7 +211,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Last packet of the second written class after its write, in that run | 1,368 cycles (one 9,216 B packet and the strict bytes of both classes at 32 B per cycle, plus 48) | 1,802 cycles, neither class moved to the strict tier (known failing) | `make test-top` (`class_write_pair_flood`) |
 | Batch of eight (five shaper entries) with a pause release inside the commit, and the released strict backlog after it | busy within 944 cycles, backlog out within 898 cycles of the end | 417 cycles; the backlog of the class made strict by the batch out within 149 cycles | `make test-top` (`batch_pause_release`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
-| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 1.0000 of the rate, then 3.0009 | `make test-top` (`shape_sibling_group`) |
+| Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9604 of the rate, then 2.9982 | `make test-top` (`shape_sibling_group`) |
 | Enqueue and dequeue rate of the 200,000-packet run with every subscriber's PIR at 1.25 times its share and a 1,500 B burst | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles, with 6,983 of the 160,000 departures of the window leaving a bucket spent (0.013 per departure in the first quarter, 0.077 in the last) | `make test-top` (`throughput_shaped`) |
 | Strict-priority wait with the strict subscriber held to 10% of its port by its PIR | 336 cycles | 34 cycles at most | `make test-top` (`shape_strict_wait`) |
 | Meter green bytes against RFC 2698, color-blind, CIR 80 Gb/s, 64 to 9,216 B | within 1% | 0.9984 | `make test-admit` (`meter_blind_mark`) |
