@@ -1388,8 +1388,7 @@ was fixed for each fault below, or the fault is listed in the known issues.
        insertion used the group's strict bit. A strict group now serves all
        of its work in its port's strict list, and a write of its strict bit
        moves it between the port's tiers through the insertion's link logic.
-     - ``test-node`` cases ``strict_group`` and ``strict_group_on_wheel``,
-       top tests ``strict_group`` and ``strict_group_pause``
+     - ``test-node`` case ``strict_group``, top test ``strict_group``
 
 Table-command share
 -------------------

@@ -1352,12 +1352,6 @@ whose activation is repeated in every slot without a real one.
        backlogged, the strict class within the strict group sent within 40
        slots with at most 6 bulk packets of its group, and the other group
        served again once the write clears the bit
-   * - ``strict_group_on_wheel``
-     - a group spent and waiting on the wheel with 21 packets of its bulk
-       subscriber queued, written strict, then returned beside another group
-       of its port kept backlogged
-     - nothing of the waiting group sent, and after the return its packets
-       all sent within 100 slots with at most 4 packets of the other group
 
 Statistics and configuration benches
 ------------------------------------

@@ -41,8 +41,8 @@ module tu_node_apply
     output logic     [2:0] popped_o      // child left the tier
 );
 
-  function automatic logic [2:0] serving(logic [2:0] listed, logic excess, logic strict);
-    return serving_tiers(listed, excess, SharedBulk, strict);
+  function automatic logic [2:0] serving(logic [2:0] listed, logic excess);
+    return serving_tiers(listed, excess, SharedBulk);
   endfunction
 
   // SERVED TIER
@@ -96,12 +96,12 @@ module tu_node_apply
       listed[TierCommitted] = bulk_listed && !excess_new;
       listed[TierExcess] = bulk_listed && excess_new;
     end
-    serving_new = serving(listed, excess_new, flags_i.strict);
+    serving_new = serving(listed, excess_new);
     if (!SharedBulk) begin
       // A group whose own CIR spend moves its work to the excess tier keeps its turn.
       work_left = serving_new[tier_i] || (bulk && sent_i && cir_spent_i && serving_new[TierExcess]);
     end
-    serving_old = serving(flags_i.listed, flags_i.excess, flags_i.strict);
+    serving_old = serving(flags_i.listed, flags_i.excess);
     live_now = flags_i.entry[tier_i] && serving_old[tier_i] && !flags_i.wheel;
     live_after = flags_i.entry[tier_i] && serving_new[tier_i] && !wheel_new;
 

@@ -364,8 +364,6 @@ module tu_node_choose
     logic   exhausted;
     logic   committed_work;
     logic   excess_work;
-    logic   strict_group;
-    logic   strict_work;
     head = group_t'(group_head_i);
     second = group_t'(group_second_i);
     excess_head = group_t'(excess_head_i);
@@ -449,12 +447,6 @@ module tu_node_choose
     excess_work = sub_parent_nonempty_i[s2_pick_o.group[GroupIndexWidth-1:0]][TierExcess];
     if (s2_tier_i == TierExcess && excess && committed_work && !(exhausted && excess_work)) begin
       s2_pick_o.tier = TierCommitted;
-    end
-    // A strict group serves its strict subscribers first, then its committed and excess ones.
-    strict_group = s2_pick_o.second ? group_second_flags_i.strict : group_head_flags_i.strict;
-    strict_work = sub_parent_nonempty_i[s2_pick_o.group[GroupIndexWidth-1:0]][TierStrict];
-    if (s2_tier_i == TierStrict && strict_group && !strict_work) begin
-      s2_pick_o.tier = committed_work ? TierCommitted : TierExcess;
     end
   end
 

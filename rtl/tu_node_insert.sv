@@ -628,12 +628,9 @@ module tu_node_insert
     end
   end
 
-  // A group whose strict bit is written, or a strict group that gains bulk work, becomes
-  // strict work of its port without a strict class.
   always_comb begin
     group_arrival = '0;
-    if (!phase_i && group_op_valid_q && (group_op_q.kind == OpGroupEvent
-        || group_op_q.kind == OpGroupTable || !group_op_q.tiers[TierStrict])) begin
+    if (!phase_i && group_op_valid_q && group_op_q.kind == OpGroupEvent) begin
       group_arrival[group_port_q[group_index]] = group_ins_strict_live_i;
     end
   end

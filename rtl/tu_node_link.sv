@@ -35,21 +35,19 @@ module tu_node_link
   logic [2:0] live_old;
   logic [2:0] live_new;
   logic resume;
-  logic strict;
 
   always_comb begin
     logic bulk;
     excess = to_excess_i ? 1'b1 : to_committed_i ? 1'b0 : flags_i.excess;
     wheel  = wheel_set_i ? 1'b1 : wheel_clear_i ? 1'b0 : flags_i.wheel;
-    strict = strict_we_i ? strict_i : flags_i.strict;
     listed = flags_i.listed | set_listed_i;
     if (SharedBulk) begin
       bulk = listed[TierCommitted] || listed[TierExcess] || set_bulk_i;
       listed[TierCommitted] = bulk && !excess;
       listed[TierExcess] = bulk && excess;
     end
-    serving = serving_tiers(listed, excess, SharedBulk, strict);
-    serving_old = serving_tiers(flags_i.listed, flags_i.excess, SharedBulk, flags_i.strict);
+    serving = serving_tiers(listed, excess, SharedBulk);
+    serving_old = serving_tiers(flags_i.listed, flags_i.excess, SharedBulk);
     for (int t = 0; t < 3; t++) begin
       live_old[t] = flags_i.entry[t] && serving_old[t] && !flags_i.wheel;
       link_o[t]   = commit_i && serving[t] && !wheel && !flags_i.entry[t];
@@ -79,7 +77,9 @@ module tu_node_link
     if (deficit_write_o) begin
       flags_o.positive = deficit_o > 0;
     end
-    flags_o.strict = strict;
+    if (strict_we_i) begin
+      flags_o.strict = strict_i;
+    end
   end
 
   assign became_live_o = commit_i ? live_new & ~live_old : '0;

@@ -127,8 +127,8 @@ module tu_node_list
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [2:0] serving(logic [2:0] listed, logic excess, logic strict);
-    return serving_tiers(listed, excess, SharedBulk, strict);
+  function automatic logic [2:0] serving(logic [2:0] listed, logic excess);
+    return serving_tiers(listed, excess, SharedBulk);
   endfunction
 
   function automatic logic live(flags_t flags, tier_e tier);
@@ -736,7 +736,7 @@ module tu_node_list
   // work is never lost from its parent while its bucket allows it to send.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic membership_kept(flags_t flags);
-    return flags.wheel || (serving(flags.listed, flags.excess, flags.strict) & ~flags.entry) == '0;
+    return flags.wheel || (serving(flags.listed, flags.excess) & ~flags.entry) == '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

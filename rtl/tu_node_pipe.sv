@@ -433,10 +433,9 @@ module tu_node_pipe
   assign squash_group_o = squash && fail_group;
   assign credit_charge_valid_o = phase_i && s5_send && !squash;
   // A bulk packet is not held while strict work waits at its port, since the hold would
-  // end at a strict arrival that has already happened. The port tier counts, because a
-  // strict group sends its bulk subscribers' packets as strict work.
+  // end at a strict arrival that has already happened.
   assign credit_hold_valid_o = squash && !credit_ok_i
-      && (s5_q.port_tier == TierStrict || !port_strict[s5_q.port]);
+      && (s5_q.tier == TierStrict || !port_strict[s5_q.port]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -223,18 +223,12 @@ package tu_node_pkg;
 
   // Lists a child serves in. A group keeps the tiers of its subscribers' work, and while
   // its own CIR is spent its committed work is served from its port's excess list.
-  // A group configured strict serves all of its work in its port's strict list.
-  function automatic logic [2:0] serving_tiers(logic [2:0] listed, logic excess, bit shared_bulk,
-                                               logic strict = 1'b0);
+  function automatic logic [2:0] serving_tiers(logic [2:0] listed, logic excess, bit shared_bulk);
     logic [2:0] result;
     result = listed;
     if (!shared_bulk) begin
       result[TierCommitted] = listed[TierCommitted] && !excess;
       result[TierExcess] = listed[TierExcess] || (listed[TierCommitted] && excess);
-      if (strict) begin
-        result = '0;
-        result[TierStrict] = |listed;
-      end
     end
     return result;
   endfunction
@@ -243,7 +237,7 @@ package tu_node_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic node_live(flags_t flags, tier_e tier, bit shared_bulk);
     logic [2:0] lists;
-    lists = serving_tiers(flags.listed, flags.excess, shared_bulk, flags.strict);
+    lists = serving_tiers(flags.listed, flags.excess, shared_bulk);
     return flags.entry[tier] && lists[tier] && !flags.wheel;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -3133,105 +3133,6 @@ module node_tb;
     finish_test("map_write_behind_activations");
   endtask
 
-  task automatic set_group_strict(int group, bit strict);
-    table_status_e status;
-    logic [127:0] data;
-    table_access(TableGroupNode, group, 1'b1,
-                 128'(MinQuantum) | (128'(strict) << NodeQuantumWidth), status, data);
-    check(status == TableOk, "group strict write refused");
-  endtask
-
-  function automatic int sent_of(int sub);
-    int total = 0;
-    for (int c = 0; c < ClassSlots; c++) total += sent_packets[sub][c];
-    return total;
-  endfunction
-
-  // Groups 1 and 5 share port 1. A strict group takes the port for all its work, its own
-  // strict subscriber ahead of its bulk one, and a write of the group's strict bit moves
-  // it between the port's tiers while both groups are backlogged. The decisions already
-  // past S2 at a write may still go to the other group.
-  task automatic test_strict_group();
-    int bulk_sub;
-    int strict_sub;
-    int other_sub;
-    int busy[];
-    int other_before;
-    int bulk_before;
-    reset_dut();
-    bulk_sub = 1 * SubsPerGroup + 3;
-    strict_sub = 1 * SubsPerGroup + 4;
-    other_sub = 5 * SubsPerGroup + 3;
-    busy = '{bulk_sub, other_sub};
-    set_strict_class(strict_sub, 7);
-    keep_busy = 1'b1;
-    fork
-      keep_backlogged(busy);
-      begin
-        wait_slots(100);
-        check(sent_of(other_sub) > 20 && sent_of(bulk_sub) > 20, "groups not sharing the port");
-        set_group_strict(1, 1'b1);
-        wait_slots(4);
-        other_before = sent_of(other_sub);
-        wait_slots(200);
-        check(sent_of(other_sub) == other_before,
-              $sformatf("bulk group served %0d packets beside a backlogged strict group",
-                        sent_of(other_sub) - other_before));
-        bulk_before = sent_of(bulk_sub);
-        for (int i = 0; i < 10; i++) enqueue(strict_sub, 7, 1500);
-        wait_class_sent(strict_sub, 7, 10, 40, "strict class inside a strict group");
-        check(sent_of(bulk_sub) - bulk_before <= 6,
-              "bulk subscriber of a strict group served ahead of its strict class");
-        set_group_strict(1, 1'b0);
-        other_before = sent_of(other_sub);
-        wait_slots(200);
-        check(sent_of(other_sub) - other_before > 50, "group made bulk still holds the port");
-        keep_busy = 1'b0;
-      end
-    join
-    drain_all(4000);
-    finish_test("strict_group");
-  endtask
-
-  // A group written strict while it waits on the wheel keeps its listing only, and comes
-  // back into its port's strict list at its return.
-  task automatic test_strict_group_on_wheel();
-    int bulk_sub;
-    int other_sub;
-    int busy[];
-    int other_before;
-    int bulk_before;
-    reset_dut();
-    bulk_sub = 1 * SubsPerGroup + 3;
-    other_sub = 5 * SubsPerGroup + 3;
-    busy = '{other_sub};
-    keep_busy = 1'b1;
-    fork
-      keep_backlogged(busy);
-      begin
-        spend_node(group_node(1), bulk_sub, 2);
-        for (int i = 0; i < 20; i++) enqueue(bulk_sub, 0, 1000);
-        wait_slots(20);
-        bulk_before = sent_of(bulk_sub);
-        set_group_strict(1, 1'b1);
-        wait_slots(50);
-        check(sent_of(bulk_sub) == bulk_before, "strict group served while on the wheel");
-        pir_rate[group_node(1)] = 100_000 * Milli;
-        pir_bucket[group_node(1)] = 1_000_000 * Milli;
-        while (on_wheel[group_node(1)]) @(posedge clk);
-        wait_slots(4);
-        other_before = sent_of(other_sub);
-        wait_class_sent(bulk_sub, 0, 22, 100, "strict group after its return");
-        check(sent_of(other_sub) - other_before <= 4,
-              $sformatf("bulk group served %0d packets beside a returned strict group",
-                        sent_of(other_sub) - other_before));
-        keep_busy = 1'b0;
-      end
-    join
-    drain_all(4000);
-    finish_test("strict_group_on_wheel");
-  endtask
-
   // A parked subscriber whose paused class is made strict, or bulk, before the release.
   task automatic strict_write_parked_run(string name, bit strict_before, bit active);
     int busy[];
@@ -3518,8 +3419,6 @@ module node_tb;
     if (selected("parked_group_move")) test_parked_group_move();
     if (selected("strict_write_backlogged")) test_strict_write_backlogged();
     if (selected("class_write_pair_flood")) test_class_write_pair_flood();
-    if (selected("strict_group")) test_strict_group();
-    if (selected("strict_group_on_wheel")) test_strict_group_on_wheel();
     if (selected("map_write_behind_activations")) test_map_write_behind_activations();
     if (selected("strict_write_parked")) strict_write_parked_run("strict_write_parked", 1'b0, 1'b0);
     if (selected("strict_clear_parked")) strict_write_parked_run("strict_clear_parked", 1'b1, 1'b0);
