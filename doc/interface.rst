@@ -339,8 +339,8 @@ Intake holds
   is therefore seen by none of these descriptors, and a descriptor that
   leaves the FIFO after ``batch_hold`` falls sees every write completed
   before the fall. Other table commands, ``CONTROL`` writes and the
-  refresh sweep never delay a descriptor. With enqueue enable low the FIFO
-  takes no new beat but still passes on the ones it holds.
+  refresh sweep never delay a descriptor. With enqueue enable low the FIFO takes no new beat but still
+  passes on the ones it holds.
 
 Table writes
   A descriptor reads the threshold and WRED entries at one moment, at the end
@@ -414,15 +414,20 @@ Node levels
   At subscriber and group level a parent serves its children in three tiers,
   strict first, then committed, then excess. A child is in the strict tier
   while it has strict work, meaning an unpaused backlogged strict class below
-  it or, for a child configured strict, any unpaused backlogged class below
-  it. A write that sets or clears the strict bit of a backlogged class, or
-  of a subscriber, moves the packets already queued to the other tier with
-  no enqueue needed. The move is made by the time the command ends for the
-  subscriber, and 2 cycles later for its group. A write of a group's strict
-  bit moves the group between its port's tiers in the same way, 2 cycles
-  after the command ends. The strict tier is round robin by packet. The
-  committed and excess tiers are deficit round robin with a quantum per
-  child of at least 9,216 B plus the overhead adjustment. The child at the head is charged length plus overhead
+  it or, for a subscriber configured strict, any unpaused backlogged class
+  of that subscriber. A write that sets or clears the strict bit of a
+  backlogged class, or of a subscriber, moves the packets already queued to
+  the other tier with no enqueue needed. The move is made by the time the
+  command ends for the subscriber, and 2 cycles later for its group. The
+  strict tier is round robin by packet.
+
+  The strict bit of a group (table 3) is stored and read back, but it does
+  not change service in this release. A group configured strict is in its
+  port's strict tier only while a subscriber below it has strict work, and
+  is served in the committed and excess tiers for the rest of its work, as
+  any other group. The committed and excess tiers are
+  deficit round robin with a quantum per child of at least 9,216 B plus the
+  overhead adjustment. The child at the head is charged length plus overhead
   after each packet and moves to the tail with one more quantum when its
   deficit is no longer positive. A child that goes idle loses a positive
   deficit and keeps a negative one.
@@ -443,12 +448,6 @@ Node levels
   its own CIR is spent. A group in the excess tier for its own CIR serves its
   committed subscribers before its excess ones. A node whose PIR is spent is
   served in no tier until its PIR turns positive again.
-
-  A group configured strict is served only in its port's strict tier. Its
-  own subscribers are served in their tiers as in any group, strict first,
-  then committed, then excess, and a subscriber's deficit is charged in its
-  bulk tiers. The group's quantum and its CIR do not change its service,
-  and its PIR limits it as in any tier.
 
 Shaping
   Every subscriber, group and port has a CIR and a PIR bucket, described

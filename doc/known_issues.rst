@@ -470,19 +470,24 @@ Decision pipeline
   ``strict_write_backlogged`` and ``pause_strict_write_active`` show no
   bulk packet of the port between the write or release and the last strict
   packet.
-- An activation of bulk work under a strict group raises no
-  ``strict_pending`` for S1, because the group's strict bit is read only at
-  its group-level commit. S1 then sees the port's strict work one slot
-  later than for a strict class.
-- When the subscriber list that S2 hands S3 for a strict group holds only a
-  decision in flight, S3 finds nothing to serve and the slot is idle. The
-  excess fallback covers this case only in the committed tier.
-- The strict-group change (its text in the node scheduler's tiers and
-  strict-bit writes) has not yet been read by a reviewer who had no part in
-  it, so the design review has no rows of its own for it.
-- The tier choice for a strict group adds a select after S2's excess rule
-  in phase 1, and the insertion channel's due slot adds a few gates to the
-  take of its op. Neither has been synthesized.
+- Strict groups are not built. The strict bit of a group node entry is
+  stored and read back, but no pick or insertion uses it: S2 reads no
+  strict bit of a group, and a group insertion lists the group in the tiers
+  that its subscriber lists gain. A group configured strict is therefore
+  strict work of its port only while a subscriber below it has strict work,
+  which the interface states. ``strict_group`` and ``strict_group_pause``
+  (``make test-top``) check the interface as it was written before and fail,
+  and they stay in the suite. A build of strict groups, in which a strict
+  group served all its work in its port's strict list, passed the node
+  bench and those two tests, but its review found that a strict group could
+  leave every list while a subscriber still held work (S2 chose the
+  subscriber list from summary bits that still counted a stale entry, and
+  S3's group pop then took the group off its port's strict list), and that
+  strict-class packets of other groups waited behind its bulk packets
+  beyond the strict-wait bound. It was taken out. A later build needs a
+  second strict list per port or another order between strict-class work
+  and a strict group's bulk work, and a group pop made only when every
+  subscriber list of the group is empty.
 - A subscriber-map write checks the node scheduler's own state only, so an
   activation still inside the queue manager is not seen.
 - Writes and checks of the subscriber and group maps keep their place

@@ -466,20 +466,10 @@ Tiers
   subscribers first, so the pick carries two tiers: the port list the group
   came from and the group list the subscriber comes from.
 
-  A group configured strict serves in its port's strict list for all of its
-  work. The group's flags keep its strict bit, and the tiers a child serves
-  in are taken from its listing and its excess flag by ``serving_tiers``.
-  At group level a set strict bit maps a listing in any tier to the strict
-  tier alone, so the committed and excess entries of a strict group are
-  stale and are popped when they reach the head. S2 takes a strict group
-  from the strict list and hands S3 the group's strict subscriber list when
-  its summary bit shows work, else its committed list, else its excess
-  list. The subscriber is served in its own tier and charged in a bulk
-  tier as usual. The decision keeps the strict port tier, so the group's
-  list apply rotates it to the tail after each packet and charges no group
-  deficit, and a squash for credit holds the port as for any strict packet.
-  Subscriber levels ignore the mapping, because a strict subscriber already
-  has all of its classes strict.
+  The strict bit of a group entry is kept in the group's flags and is read
+  back by a table read, but no pick or insertion uses it. A group is strict
+  work of its port only through the strict work of its subscribers, which
+  the interface specification states.
 
 Bounds at the pick
   The bound ``B`` of a child is the PIR bucket as of its last write by a
@@ -1140,39 +1130,25 @@ Strict-bit writes
   first in any decision. A class made bulk is not served by the strict
   decisions of that window, which send nothing.
 
-  A group node write that changes the strict bit commits at group level,
-  one slot after the op, and writes the strict bit through the insertion's
-  link logic. That logic links a child in every tier where it serves after
-  the write and has no entry, so a group with work that is made strict is
-  linked in its port's strict list, and one made bulk in the committed or
-  excess list that its own CIR gives it. The entries of the tier it left
-  are stale from the write on. A group on the wheel keeps its listing and
-  is linked by its return. A group that becomes live in the strict tier
-  through the write pulses ``strict_arrival_o``, as does a strict group
-  that becomes live there through bulk work of a subscriber.
-
 Batch hold
   While ``control_i.batch_hold`` is high the insertion channel takes no
   shaper event and no pause drain, and from the 28th cycle of the hold no
   activation, so no node is linked into a list that a tree-map check has
-  read. Table commands still pass. The only links they make are those of
-  strict-bit writes. A subscriber written so is listed or parked, and its
-  own map check fails. A subscriber on the wheel is not linked, and neither is its
+  read. Table commands still pass. The only link they make is that of a
+  strict-bit write, for a subscriber that is listed or parked, whose own map
+  check fails. A subscriber on the wheel is not linked, and neither is its
   group. A parked one sits on its port's pause list, which fails the
   group's map check. A subscriber live in a list of its group keeps the
   group listed in that tier of its port, with an entry there unless the
   group is on the wheel, where no insertion from below links it. Either way
-  a group-map entry that passed its check passes its write. A group whose
-  own strict bit is written is linked only while it has work and is off
-  the wheel, when it already has an entry in its port's lists and its own
-  map check fails. The held events wait in the shaper's
+  a group-map entry that passed its check passes its write. The held events wait in the shaper's
   event queues and the pause lists, and the activations in the channel's
   FIFOs, and all of them go in order once the hold drops. The activations
   of enqueues that were in flight when the hold rose are taken in its first
   28 cycles, ahead of the first check at 32 cycles, because intake is held
   from the first cycle and events are not taken. The FIFOs hold at most seven
   activations when the hold rises, about five more reach them, and the
-  units see the hold up to one cycle late, so one due slot can still
+  units see the hold up to one cycle late, so one forced event can still
   come first. That is 13 slots (26 cycles). An activation taken in the 28th
   cycle has its group-level commit three cycles later, before the first
   check reads a flag.
