@@ -1384,11 +1384,11 @@ was fixed for each fault below, or the fault is listed in the known issues.
      - A group node write of the strict bit on a backlogged group leaves the
        group in its bulk tier, the same fault one level up.
      - medium
-     - Fixed in a later change. The reading was confirmed, since no pick or
-       insertion used the group's strict bit. A strict group now serves all
-       of its work in its port's strict list, and a write of its strict bit
-       moves it between the port's tiers through the insertion's link logic.
-     - ``test-node`` case ``strict_group``, top test ``strict_group``
+     - Not fixed. The reading was confirmed, since no pick or insertion uses
+       the group's strict bit. A build of strict groups was made and taken
+       out again after its own review (see strict groups below), so the
+       interface states that a group's strict bit does not change service.
+     - top tests ``strict_group`` and ``strict_group_pause``, known failing
 
 Table-command share
 -------------------
@@ -1644,3 +1644,60 @@ in them, while the RTL was written.
      - Rule 6 states that in a bulk tier the head's deficit flag must still
        be positive, as the RTL checks, so a rotated sole head is not served.
      - ``group_drr_order`` in ``test-node``
+
+Strict groups
+-------------
+
+A build of strict groups, in which a group configured strict served all of
+its work in its port's strict list, was read by one reviewer after its RTL
+had been written. The findings below were not fixed, and the build was
+taken out, so none of them applies to the released RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Row
+     - Finding
+     - Severity
+     - Resolution
+     - Covering test
+   * - X1
+     - Strict-class packets of other groups share the port's strict list
+       with a strict group's bulk packets, round robin by packet, so three
+       strict groups of 9,216 B packets make a 64 B strict packet wait about
+       725 cycles against the strict-wait bound of about 343.
+     - high
+     - Build taken out. A later build needs a second strict list per port
+       or another order between the two kinds of strict work.
+     - none
+   * - X2
+     - S2 chose a strict group's subscriber list from summary bits that
+       still counted a stale entry, so S3 found the list empty and its group
+       pop took the group off its port's strict list while another
+       subscriber still held committed work, which nothing would relink.
+     - high
+     - Build taken out. A group pop must need every subscriber list of the
+       group empty, with the view that merges the pops in flight.
+     - none
+   * - X3
+     - A group made strict keeps a stale entry in its port's committed list,
+       which is popped only when that list is served, so a group-map write
+       can be refused for as long as other strict groups keep the port busy.
+     - medium
+     - Build taken out.
+     - none
+   * - X4
+     - A strict group's excess flag did not follow its CIR, because the
+       flag is set only by a CIR spend in the committed tier.
+     - low
+     - Build taken out.
+     - none
+   * - X5
+     - The interface did not say whether a bulk-class packet under a
+       strict group counts as a strict packet for the strict-wait rule, nor
+       whether an idle strict group loses a positive deficit.
+     - low
+     - Build taken out. The interface states that a group's strict bit does
+       not change service.
+     - none
