@@ -196,15 +196,16 @@ with the state seed of ``make test-top``.
   synthesized since. The S4 loop at product size meets timing by 138.8 ps.
   The forwarding cut, the short-wait list rework, the S5 credit register
   and the strict-bit writes came after that run.
-- Two layout runs have been made. ``tu_cfg_layout`` (``make pnr
-  UNIT=tu_cfg_layout``) routed with no DRC violation and no negative slack
-  at either corner. ``tu_port_layout`` (``make pnr UNIT=tu_port_layout``)
-  routed with no DRC violation but missed setup at the slow corner by 221
-  ps, on the path from ``credit_check_i`` to ``credit_ok_o``. The SDC gave
-  that S5 credit check 500 ps between its input and output budgets, and it
-  took 720 ps. The check now ends at a flop in the port, with 1,200 ps less
-  setup after its input budget (see the timing notes of the
-  microarchitecture), and the layout run has not been repeated. The whole
+- Two units have been laid out, and both meet timing.
+  ``tu_cfg_layout`` (``make pnr UNIT=tu_cfg_layout``) routed with no DRC
+  violation and no negative slack at either corner. ``tu_port_layout``
+  (``make pnr UNIT=tu_port_layout``) first missed setup at the slow corner
+  by 221 ps on its S5 credit check, which now ends at a flop in the port,
+  and then by 42.5 ps on that flop's path to ``credit_ok_o``, after which
+  the SDC's split of the path between the port and the node scheduler
+  moved from 300 to 500 ps. The third run routed with no DRC violation and
+  +161.8 ps of setup slack at the slow corner. The node scheduler's run,
+  which would time the other side of that split, has not been made. The whole
   layout top comes to about 357,000 cells by a word-level estimate (``make
   layout-stat UNIT=tu_tm_layout``), because most of its logic does not
   shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a

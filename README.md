@@ -284,17 +284,20 @@ pnr UNIT=<run>` runs one). The three shaper levels are runs of one top,
 run's cells, area, worst setup and hold slack per corner, DRC count and
 unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
 netlist-reset` check a layout netlist in simulation and from X in Icarus.
-Two runs have been made so far. The configuration unit routed clean at both
-corners in 39 minutes. The port unit routed with no DRC violation in 30
-minutes but misses setup at the slow corner on its S5 credit check, from
-`credit_check_i` (input budget 1,300 ps) to `credit_ok_o` (output budget 700
-ps), whose 720 ps of logic do not fit the 500 ps that the SDC's first split of
-that path leaves it:
+Two units have been laid out. The configuration unit routed clean at both
+corners in 39 minutes. The port unit first missed setup at the slow corner by
+220.9 ps on its S5 credit check, whose 720 ps of logic did not fit the 500 ps
+that the SDC's first split of that path left it. The check now ends at a flop
+in the port. The second run then missed by 42.5 ps on that flop's own path to
+`credit_ok_o`, because the unit run's clock tree, the flop and its output
+buffer take 343 ps against the 300 ps first given to the node scheduler's
+early inputs, and the split moved to 500 ps. The third run, below, routed in
+12 minutes with no DRC violation and no negative slack at either corner:
 
 | Run | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `tu_cfg_layout` | 12,236 | 1,494.0 | +21.9 ps | +22.2 ps | +279.5 ps | +36.2 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
-| `tu_port_layout` | 13,760 | 1,522.0 | −220.9 ps | +28.0 ps | +147.6 ps | +36.5 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
+| `tu_port_layout` | 13,793 | 1,521.0 | +161.8 ps | +25.5 ps | +329.4 ps | +36.7 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
 
 The other runs, `make netlist-smoke` and `make netlist-reset` have not been
 run yet (see the known issues).
