@@ -36,25 +36,18 @@ with the state seed of ``make test-top``.
   class 2 packets leave 918 to 2,466 cycles later (bound 898), with 41 bulk
   packets of the port in between. No packet leaves during the pause, and
   every packet leaves once and in order.
-- ``class_write_pair_flood`` fails. On port 3 (32 B per cycle), with intake
-  bringing an activation in nearly every slot (0.989 beats taken per slot
-  across the writes), two class writes set the strict bits of queues 210
-  and 197, each holding 10 to 12 packets of 1,500 B, back to back. Both end
-  with result 0, 42 and 39 cycles from ``TABLE_CMD`` to the status read
-  that showed done (the interface gives no bound). Neither class moves to
-  the strict tier at the node level. The port serves subscribers 25, 24 and
-  26 in their DRR turns, with the strict class ahead only inside its own
-  subscriber, and the last packet of queue 197 leaves 1,802 cycles after
-  its write (bound 1,368), with 17 bulk packets of the port after the
-  writes. With seven PIR-limited subscribers returning as well, queue 210
-  ends at 1,478 cycles (bound 1,415) and queue 197 at 1,950 (bound 1,368).
-  ``a_one_table_at_a_time`` fires at every second write. Without the flood
-  the same writes move both classes, which then alternate packet by packet
-  and end within their bounds. With the second write 3,000 cycles after
-  the first, the first class still moved only inside its subscriber and the
-  assertion still fired, so under such load the op of a class write was
-  not taken at all in that time. This is the unbounded wait noted under
-  the node scheduler below. No descriptor is lost or reordered.
+- ``class_write_pair_flood`` passes since the class scheduler holds the
+  answer of a class write until the node scheduler has taken its op, and
+  table commands share the insertion channel's due slot with shaper
+  events. On port 3 (32 B per cycle), with intake bringing an activation in
+  every slot, the two back-to-back class writes took 48 and 48 cycles from
+  ``TABLE_CMD`` to the status read that showed done (bound 55), queue 210
+  was out by 804 cycles after its write (bound 1,368) and queue 197 by 939
+  (bound 1,321), with no bulk packet of the port between the second write
+  and the last strict packet, and the same with seven PIR-limited
+  subscribers returning (918 and 1,007 cycles). Before that change neither
+  write moved its class at the node level and ``a_one_table_at_a_time``
+  fired at every second write (``make test-top``, build without coverage).
 - ``shape_sibling_change``: a subscriber at 10 Gb/s with 64 B packets and a
   1,500 B burst, beside a backlogged sibling with three times its quantum on
   a port limited by its MAC, gets 0.9603 of its rate. The sibling's turn at

@@ -207,8 +207,8 @@ shaping measurements that are too long for CI on the top-level build, and
 | The same with the subscriber written strict beside two bulk siblings | 336 cycles plus its backlog, for every packet | worst 367 cycles, every packet within, 306 cycles inside at worst | `make test-top` (`strict_group`) |
 | Share of that group and that subscriber after their strict bit is cleared under backlog, equal quanta | 1.00 within 1% | group 0.9975 and 0.9995 (it was never served as strict), subscriber 0.9990 and 1.0005 | `make test-top` (`strict_group`) |
 | Paused class of a strict group's subscriber, twelve 1,500 B packets after the release | 898 cycles (one 9,216 B packet and the backlog at the port rate, plus 48) | 2,466 cycles (known failing) | `make test-top` (`strict_group_pause`) |
-| Two class writes back to back while nearly every slot brings an activation, `TABLE_CMD` to the status read that shows done | none given | 42 and 39 cycles | `make test-top` (`class_write_pair_flood`) |
-| Last packet of the second written class after its write, in that run | 1,368 cycles (one 9,216 B packet and the strict bytes of both classes at 32 B per cycle, plus 48) | 1,802 cycles, neither class moved to the strict tier (known failing) | `make test-top` (`class_write_pair_flood`) |
+| Two class writes back to back while every slot brings an activation, `TABLE_CMD` to the status read that shows done | 55 cycles | 48 and 48 cycles | `make test-top` (`class_write_pair_flood`) |
+| Last packet of each written class after its write, in that run | 1,368 and 1,321 cycles (one 9,216 B packet and the strict bytes at 32 B per cycle, plus 48) | 804 and 939 cycles, no bulk packet of the port in between | `make test-top` (`class_write_pair_flood`) |
 | Batch of eight (five shaper entries) with a pause release inside the commit, and the released strict backlog after it | busy within 944 cycles, backlog out within 898 cycles of the end | 417 cycles; the backlog of the class made strict by the batch out within 149 cycles | `make test-top` (`batch_pause_release`) |
 | Shaped subscriber at 10 Gb/s, 64 B, beside a DRR sibling, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9603 of the rate, then 2.9982 | `make test-top` (`shape_sibling_change`) |
 | Shaped group at 10 Gb/s, 64 B, beside a DRR sibling group, then its PIR opened | rate within 1%, then 1:3 within 1% | 0.9604 of the rate, then 2.9982 | `make test-top` (`shape_sibling_group`) |
