@@ -558,10 +558,10 @@ Shaper engine
 - The CIR bucket is charged in the excess tier too, and is held at −1 MB
   (less one packet) at worst. A node that has sent far above its CIR returns
   to the committed tier only after that debt is refilled.
-- ``tu_node_list`` has 593 non-blank, non-comment lines ahead of its
-  assertions, after its merged views moved to ``tu_node_view``, and
-  ``tu_shaper_level`` has 565 between its port list and its assertions, so
-  both are close to the 600-line split.
+- Counted as non-blank, non-comment lines between the port list and the
+  assertions, the largest modules are ``tu_node_sched`` (578),
+  ``tu_shaper_level`` (565), ``tu_node_insert`` (558) and
+  ``tu_class_sched`` (556), all close to the 600-line split.
 - The wheel's valid bits (two levels × 4,096), the short-wait lists (two
   levels × 32 records and due steps) and the port buckets are in flops. The
   wheel heads are in a register-file RAM of 4,096 entries per level.
