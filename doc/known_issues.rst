@@ -781,9 +781,10 @@ Verification gaps
   by twice the subscriber count, and the group level reads only the low
   ``GroupNodeWidth`` bits, so by arithmetic the fault is equivalent at every
   size where the subscriber count is a multiple of the group count's power
-  of two. No eqy proof was made, because eqy could not read the shaper top
-  with its levels as black boxes (a level has a type parameter), and the
-  whole top at product size was not tried. It survived every shaper bench
+  of two. No eqy proof was made. Eqy could not read the shaper top with its
+  levels as black boxes (a level has a type parameter), and a proof of the
+  whole shaper at the layout size was stopped after 6 minutes in a
+  partition of the wait multiplier, which the fault does not reach. It survived every shaper bench
   case but ``timestamp_wrap``, which was not run on it, and ``top:shape_table``.
 - A mutant row whose line has moved is applied to the nearest line whose
   code equals its old text. A deleted line whose text also appears elsewhere
