@@ -2364,11 +2364,12 @@ floor of the check.
      - 18 of 18, and 19 of 19 in the RTL
    * - Mutant rows (``make mutants``)
      - each killed by its case or proved equivalent, at most two waived
-     - 38 killed, 5 proved equivalent by eqy, 2 waived (m04, m08) and 1
-       survived (m40), of 46. On the present tree m40 survives
-       ``exact_check`` and is killed by ``stale_reads``, run by hand. Row m46
-       left the table after that run, because a later change removed its
-       line
+     - 53 rows. Of the 45 in the last whole run, 38 killed, 5 proved
+       equivalent by eqy and 2 waived (m04, m08), with m40 killed since by
+       ``stale_reads``. The eight rows added since (m55 to m60, and m15 and
+       m23 back at their lines in ``tu_node_pipe.sv``) were run one by one:
+       seven killed, and m59 survives and is listed as known failing (see
+       the known issues)
 
 Results
 -------
