@@ -55,14 +55,16 @@ all: lint elab test
 # coverage report reads the data the tests wrote. Half the cores go to the top-level
 # tests, a quarter to the mutants, two to the shaper cases and one each to the other
 # targets, so that every run keeps a core to itself and meets its time limit on two
-# cores too.
+# cores too. The shaper's second core is free once its short cases are done, while the
+# three-wheel-wrap case still runs, so where the shaper gets two cores the wheel bench
+# takes a stage slot of its own from the start.
 CI_BUILDS := build-top build-benches lint elab
 CI_STAGES := test-top $(UNIT_TESTS) $(filter-out coverage-report,$(SIGNOFF))
 CI_TOP_PARALLEL = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 CI_MUTANT_JOBS = $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
 CI_SHAPER_PARALLEL = $(shell echo $$(( $(JOBS) / 4 > 1 ? 2 : 1 )))
-CI_PARALLEL = $(shell echo $$(( $(JOBS) - $(CI_TOP_PARALLEL) - $(CI_MUTANT_JOBS) - $(CI_SHAPER_PARALLEL) + 3 > 2 \
-  ? $(JOBS) - $(CI_TOP_PARALLEL) - $(CI_MUTANT_JOBS) - $(CI_SHAPER_PARALLEL) + 3 : 2 )))
+CI_PARALLEL = $(shell echo $$(( $(JOBS) - $(CI_TOP_PARALLEL) - $(CI_MUTANT_JOBS) - 1 + 3 > 2 \
+  ? $(JOBS) - $(CI_TOP_PARALLEL) - $(CI_MUTANT_JOBS) - 1 + 3 : 2 )))
 
 ci:
 	rm -rf $(RESULTS) $(COVERAGE_DATA)
@@ -105,7 +107,7 @@ elab:
 STAGE_PARALLEL ?= 1
 STAGE_LOGS ?= $(RESULTS)
 STAGE_TIMES = $(RESULTS)/times.log
-LONG_TESTS := build-top build-benches test-top test-shaper mutants formal-node formal-qm  # started first, longest first
+LONG_TESTS := build-top build-benches test-top test-shaper mutants test-wheel formal-node formal-qm  # started first, longest first
 timed = /usr/bin/time -a -o $(STAGE_TIMES) -f "$(1) %e %U %S"
 
 test:
