@@ -683,21 +683,13 @@ Verification gaps
   The top-level tests set the end on 2 cores. They run one at a time on one
   core, so the second core was idle for the last 310 s, once the other
   targets were done.
-- The 8-core figure, 1,647 s (27.4 minutes) and 9,253 CPU seconds with 339
-  of 339 passed, is from a clean clone of an earlier tree, before the
-  top-level bench was built with ``-O2``. It has not been repeated, and it
-  leaves 2.6 minutes under the 30-minute target.
-- The seven top-level tests added after the ``.ci/run`` measurement
-  (``shape_drr_sibling_waiting``, ``shape_crowded_rewrite_delay``,
-  ``batch_pause_release``, ``batch_pause_release_strict``,
-  ``pause_strict_write``, ``pause_strict_write_active`` and
-  ``strict_write_backlogged``) took 69, 35, 11, 3, 3, 1 and 1 s each, run
-  alone with the build without coverage on the shared machine at a load of
-  8 to 11, so ``test-top`` grows by about 2 CPU minutes. ``make ci`` has not
-  been run with them.
-- ``strict_group``, ``strict_group_pause`` and ``class_write_pair_flood``
-  took 6.8, 3.2 and 4.0 s each, run alone with the build without coverage
-  on the shared machine. ``make ci`` has not been run with them.
+- On 8 cores, ``.ci/run`` on a clean clone of commit 3da2e30 took 1,407 s
+  (23.5 minutes) and 9,329 CPU seconds with nothing else running, and
+  passed 374 checks. The 2-core figure above is from the earlier commit
+  244ea8d. The tree has grown since by about 35 CPU minutes in the same
+  stages (the wheel bench now 566 s, six more top-level tests, eight more
+  mutant rows), so the 2-core time of the present tree is estimated at 80
+  to 90 minutes and has not been measured.
 - Two tests now set the end of ``make ci`` on 8 cores. ``timestamp_wrap`` of
   ``test-shaper`` idles through three timestamp wraps (3,145,728 steps) and
   takes 1,172 CPU seconds alone, and ``shape_idle_wrap`` took 1,035 s beside

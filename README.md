@@ -152,12 +152,16 @@ the times are longer than on an idle 2-core machine. The stages took:
 
 The builds took the first 618 s. The top-level tests then set the end, because
 the other targets were done 310 s before the last top-level test and the
-second core had nothing left to run. The 8-core figure in the measured results
-comes from an earlier run, before the top-level bench was built with `-O2`,
-and has not been repeated. In that run every core was busy and the same stages
-took about a third more CPU time (the unchanged shaper cases 1,476 CPU s
-against 1,121 here), so most of the difference between the two CPU totals
-comes from the machine, not from the build changes.
+second core had nothing left to run. The tree has grown since that run (the
+wheel bench now takes 566 s, and there are six more top-level tests and eight
+more mutant rows), and the 2-core run has not been repeated on it.
+
+On 8 cores, a clean clone of commit 3da2e30 took 1,407 s (23.5 minutes) and
+9,329 CPU s with nothing else running, and passed 374 checks. The shaper
+cases set the end (1,130 s), with the top-level tests (1,019 s), the mutants
+(993 s) and the wheel bench (566 s, in a stage slot of its own from the
+start) beside them. The run of the commit before, in which the wheel bench
+started last, took 34.4 minutes.
 
 `make formal-qm-long` runs the queue manager's k-induction proof at 16
 descriptors, which takes about half an hour, outside CI. `make
@@ -222,7 +226,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Meter byte rates at the top, color-blind and color-aware, police and mark, 64 to 9,216 B | within 1% of CIR, PIR − CIR and the rest | within 0.07% for all twelve | `make test-top` (`meter_accuracy`) |
 | Dynamic limit at the top, two queues at alpha 1 and at alpha 1/4, 1,000,000 B buffer | 0.3333 and 0.1667 of the buffer each, within 1% | 0.3330 and 0.1665 | `make test-top` (`admit_dynamic_limit`) |
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
-| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 8 cores: 27.4 min (1,647 s, 9,253 CPU s) on an 8-core, 24 GiB machine with nothing else running, 339 of 339 passed, coverage 98.1% of lines and 97.1% of branches. 2 cores: 67.7 min (4,063 s, 7,322 CPU s) on commit 244ea8d pinned to 2 cores of the same machine at a load average of 5.3 to 15.5 from other work, 339 passed and none failed besides the two known failing, coverage 98.1% and 97.1% | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 8 cores: 23.5 min (1,407 s, 9,329 CPU s) on commit 3da2e30 on the 8-core, 24 GiB machine with nothing else running, 374 checks passed, none failed, coverage 98.1% of lines and 97.1% of branches. 2 cores: 67.7 min (4,063 s, 7,322 CPU s) on the earlier commit 244ea8d, pinned to two cores of the shared machine at a load of 5 to 15 | `.ci/run` (`make ci`) |
 
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
