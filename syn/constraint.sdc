@@ -38,8 +38,9 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 #   node scheduler by 500 ps, so the port's output delay is the period less 500 ps.
 #   The 500 ps cover the unit run's clock tree (about 175 ps), the flop and the output
 #   buffer, and the node scheduler reads the result only at the end of phase 1.
-#   Early inputs: the slot phase, the control register and the pause levels come
-#   straight from flops and arrive by 300 ps.
+#   Early inputs: the control register and the pause levels leave the configuration
+#   and port units from flops, with at most a small decode after them, so both
+#   units drive them by 500 ps, the same allowance as credit_ok.
 set unit_budgets {
   tu_qm_layout {
     output {row_o} 1800
@@ -50,10 +51,10 @@ set unit_budgets {
     input {row_i} 700
     output {link_req_o link_req_valid_o} 400
     input {s3_req_i s3_valid_i s4_kill_i s5_squash_i} 1300
-    input {phase_i pause_i} 300
+    input {phase_i pause_i} 500
   }
   tu_node_sched_layout {
-    input {s4_rsp_i s4_valid_i phase_i control_i pause_i} 300
+    input {s4_rsp_i s4_valid_i phase_i control_i pause_i} 500
     input {credit_ok_i} 500
     output {s3_req_o s3_valid_o s4_kill_o s5_squash_o} 1200
     output {credit_check_o credit_charge_valid_o credit_hold_valid_o credit_hold_o} 1200
@@ -63,7 +64,10 @@ set unit_budgets {
   }
   tu_port_layout {
     input {credit_check_i credit_charge_valid_i credit_hold_valid_i credit_hold_i} 1300
-    output {credit_ok_o} 2000
+    output {credit_ok_o pause_o} 2000
+  }
+  tu_cfg_layout {
+    output {control_o} 2000
   }
   tu_shaper_layout {
     input {s3_req_i s3_valid_i check_i check_valid_i s5_squash_i} 1300
@@ -74,7 +78,7 @@ set unit_budgets {
     output {ok_o hold_o} 700
   }
   tu_admit_layout {
-    input {phase_i control_i start_i} 300
+    input {phase_i control_i start_i} 500
     output {enq_valid_o discard_valid_o stat_valid_o meter_req_valid_o map_req_valid_o} 1500
   }
 }
