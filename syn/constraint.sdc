@@ -32,7 +32,7 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # drives it, so the unit runs together time the whole path.
 #   S4 loop: queue-row RAM to row_o by 700 ps, class pick by 2,100 ps, then the link
 #   RAM address and setup, which the synthesis segments (610, 1,347 and 296 ps) fit.
-#   S5 checks: class flops to the node scheduler by 300 ps and its decode by 1,300 ps.
+#   S5 checks: class flops to the node scheduler by 500 ps and its decode by 1,300 ps.
 #   The shaper check answers by 1,800 ps and leaves 700 ps to capture in the node
 #   scheduler. The credit check ends at a flop in the port, whose output reaches the
 #   node scheduler by 500 ps, so the port's output delay is the period less 500 ps.
@@ -50,6 +50,7 @@ set unit_budgets {
   tu_class_sched_layout {
     input {row_i} 700
     output {link_req_o link_req_valid_o} 400
+    output {s4_rsp_o s4_valid_o} 2000
     input {s3_req_i s3_valid_i s4_kill_i s5_squash_i} 1300
     input {phase_i pause_i} 500
   }
