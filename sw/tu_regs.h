@@ -113,8 +113,7 @@
 #define TU_TABLE_THRESHOLD      9u
 #define TU_TABLE_WRED           10u
 
-/* Reserved numbers of tables that are not built in this release. A command to
- * any of them, or to 7 or 15, completes with PSLVERR. */
+/* Shaper and statistics */
 #define TU_TABLE_SHAPER         11u
 #define TU_TABLE_QUEUE_COUNTER  12u
 #define TU_TABLE_DROP_COUNTER   13u
