@@ -42,6 +42,11 @@ Sizes
      - 1 to 9,216 B
      -
 
+A reduced build has the counts of its configuration struct (``tu_cfg_t``).
+Profile and meter numbers that it lacks are bad indices and give result 3 in
+a queue-profile write, and its subscriber map resets to subscriber × groups /
+subscribers.
+
 Ports
 -----
 
@@ -344,8 +349,10 @@ Intake holds
 
 Table writes
   A descriptor reads the threshold and WRED entries at one moment, at the end
-  of its meter slot, so it sees either the old or the new entry whole. A write
-  that has completed before a descriptor is taken always applies to it. A
+  of its meter slot, so it sees either the old or the new entry whole. A
+  descriptor reads the subscriber and group maps once, in the slot before its
+  meter slot, and counts on the port it finds there. A write that has
+  completed before a descriptor is taken always applies to it. A
   meter write is ordered with the meter's arrivals like an arrival, so each
   descriptor sees either the old or the new meter entry whole.
 
@@ -404,11 +411,21 @@ Class level
   The other classes share by deficit round robin, with a quantum per class of
   64 to 65,536 B, as written in the section on deficit round robin of the
   reference document "Priority and Fair Queueing for Mixed Traffic". Visits
-  follow class order from the subscriber's round-robin pointer. A class is
-  served while its deficit covers its head length, and the deficit is charged
-  with the length (no overhead at this level). A class that empties has its
-  deficit set to zero. After every visit the deficit of a backlogged class is
-  less than its head length, and an idle class's deficit is zero.
+  go in ascending class order from the subscriber's round-robin pointer and
+  wrap to class 0. After reset the pointer is at class 0 with its visit over,
+  so class 1 is visited first. A class is served while its deficit covers its
+  head length, and the deficit is charged with the length (no overhead at
+  this level). A class emptied by a dequeue has its deficit set to zero. A
+  descriptor of the class taken no later than the cycle in which that dequeue
+  leaves the bus may keep the class backlogged, with its deficit and its
+  visit. Which of the two happens is free. After every visit the deficit of a
+  backlogged class is less than its head length, and an idle class's deficit
+  is zero.
+
+  A decision refused at its check (credit, PIR or a table command on its
+  node), and any decision killed behind it, changes no class state. Empty
+  rounds are skipped by a decision of their own that sends nothing, and their
+  quanta stay.
 
 Node levels
   At subscriber and group level a parent serves its children in three tiers,
@@ -459,7 +476,9 @@ Port level
   eligible while it is enabled, it has work, its credit is positive, its PIR
   is positive and it is not held. No decision starts while dequeue enable is
   low or a shadow batch is being applied, and decisions already started
-  finish.
+  finish, the last leaving the bus within 16 cycles of the ``CONTROL`` or
+  ``BATCH_CMD`` write, or of the end of the port-table command that disables
+  the port.
 
 Overlap
   Up to five decisions are in flight between the group choice and the list
@@ -566,6 +585,10 @@ Tiers and returns
   have no returns. A port's state is re-examined at least once every 32
   cycles while no decision passes through it, and at every decision that
   does.
+
+  A node gets its full CIR only while its CBS covers what its CIR refills
+  while it waits for its turn and for its parent's PIR. A capped bucket loses
+  the rest.
 
 Return lateness
   A PIR return is late by at most 24 + 2 × n cycles after the start of its
@@ -1007,9 +1030,7 @@ the fields above are ignored and read as zero.
 
 A class write with a quantum outside 64 to 65,536, or a node write with a
 quantum under 9,216 plus the current overhead, ends with result 3 and changes
-nothing. So does a queue-profile write whose meter number is at or above the
-number of meters, which can happen only in a build with fewer than 4,096
-meters. A subscriber-map write for a subscriber that is backlogged or still
+nothing. A subscriber-map write for a subscriber that is backlogged or still
 has an entry in any list of its group, and a group-map write for a group that
 has an entry in any list of its port, end with result 2 and change nothing.
 Software retries them once the node has drained and been passed over.
