@@ -2405,29 +2405,205 @@ counted before the buffering and the area includes the macros.
 Every synthesis figure in this section was taken before the period in the SDC
 reached ABC, which therefore mapped without a delay target.
 
-A unit laid out alone keeps these delays on the ports that a flop drives or
-captures on the far side. A port on a path that crosses units without a flop
-gets a budget instead, so that its input delay is the period less the output
-delay of the port that drives it. The budgets sit in the SDC with their
-reasons and cover these paths:
+A unit laid out alone sees its neighbors only through its port delays, so every
+path between units is timed in two runs. The defaults hold where a flop drives
+the port on the far side, through at most a small decode (an AND of flops or a
+compare of one field), or where a flop captures it within a few gates. A unit
+run measured 343 ps from the clock to a flop's output pin (clock tree, flop and
+output buffer), so a signal from a flop arrives well before the 1,000 ps that
+the receiving run assumes, and a capture needs far less than the 1,000 ps that
+the driving run leaves.
 
-- the S4 loop, split at 700 ps after the queue-row RAM and 2,100 ps after the
-  class pick, which the synthesis segments below fit,
-- the S5 shaper check, from the class scheduler's flops through the node
-  scheduler's decode and the shaper check back to the node scheduler, split
-  at 300, 1,300 and 1,800 ps,
-- the S5 credit check, which keeps the first two splits and ends at a flop in
-  the port. That flop drives ``credit_ok_o`` with no logic after it, and the
-  node scheduler's phase 1 logic continues the path, so the port's run gives
-  ``credit_ok_o`` an output delay of 2,000 ps and the node scheduler's run
-  takes ``credit_ok_i`` at 500 ps. The 500 ps hold the unit run's clock
-  tree (about 175 ps), the flop and its output buffer, which took 343 ps in
-  the second layout run of the port against the 300 ps of the other early
-  inputs.
+A path with logic on both sides is split between the two runs. The input delay
+of the receiving port is the period less the output delay of the driving port,
+so the runs together time the whole path. A flop output that logic reads early
+in the cycle is driven by 500 ps and taken at 500 ps. The budgets sit in the SDC
+with their reasons. Minimum delays keep their defaults in every run.
 
-The slot phase, the control register and the pause levels come straight from
-flops and get 300 ps. Minimum delays keep their defaults in every run. The S5
-split is a first allocation that the unit runs must confirm.
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Driver
+     - Output delay (ps)
+     - Receivers
+     - Input delay (ps)
+     - Between the runs
+   * - S3 request
+     - node ``s3_req_o``, ``s3_valid_o``
+     - 1,000
+     - queue manager, class scheduler, shaper levels (``dec_node_i``,
+       ``dec_valid_i``)
+     - 1,500
+     - wires
+   * - S4 queue row
+     - queue manager ``row_o``
+     - 1,800
+     - class ``row_i``
+     - 700
+     - wire
+   * - S4 link request
+     - class ``link_req_o``, ``link_req_valid_o``
+     - 400
+     - queue manager
+     - 2,100
+     - wire
+   * - S4 answer
+     - class ``s4_rsp_o``, ``s4_valid_o`` (flops)
+     - 2,000
+     - node
+     - 500
+     - wire
+   * - S4 kill, S5 squash
+     - node ``s4_kill_o``, ``s5_squash_o``
+     - 1,200
+     - class, shaper levels (``squash_i``)
+     - 1,300
+     - wires
+   * - S5 credit check
+     - node ``credit_check_o``, ``credit_charge_valid_o``,
+       ``credit_hold_valid_o``, ``credit_hold_o``
+     - 1,200
+     - port
+     - 1,300
+     - wires
+   * - S5 credit answer
+     - port ``credit_ok_o`` (flop)
+     - 2,000
+     - node
+     - 500
+     - wire
+   * - S5 shaper check
+     - node ``shaper_check_o``, ``shaper_check_valid_o``
+     - 1,200
+     - shaper levels (``check_length_i``, ``check_valid_i``)
+     - 1,300
+     - wires
+   * - Control register
+     - configuration ``control_o`` (flops and a small decode)
+     - 2,000
+     - node, admission
+     - 500
+     - wires
+   * - Pause levels
+     - port ``pause_o`` (AND of two flops)
+     - 2,000
+     - class, node
+     - 500
+     - wires
+   * - Activation hold
+     - node ``activation_hold_o`` (flop)
+     - 2,000
+     - admission
+     - 500
+     - wire
+   * - Intake valids
+     - admission ``enq_valid_o``, ``discard_valid_o``, ``stat_valid_o``,
+       ``meter_req_valid_o``, ``map_req_valid_o``
+     - 1,500
+     - queue manager, port, statistics, meter bank, node
+     - 1,000
+     - wires
+   * - Commit
+     - node ``commit_valid_o``
+     - 1,500
+     - queue manager, class, shaper control
+     - 1,000
+     - wires
+   * - Shaper events
+     - shaper levels ``event_valid_o``, ``event_o``
+     - 1,900
+     - shaper control
+     - 600
+     - wires
+   * - Shaper event offer
+     - shaper control ``event_valid_o``, ``event_o``
+     - 1,700
+     - node
+     - 800
+     - wires
+   * - Shaper event ready
+     - node ``shaper_event_ready_o``
+     - 1,100
+     - shaper control
+     - 1,400
+     - wire
+   * - Level event ready
+     - shaper control ``subscriber_event_ready_o``, ``group_event_ready_o``
+     - 1,000
+     - shaper levels (``event_ready_i``)
+     - 1,500
+     - wires
+
+Every other port between units has a flop on one side and keeps the defaults.
+The slot phase reaches every run from a flop of its own (below) and is taken
+at 500 ps by the class scheduler, the node scheduler and admission, where logic
+follows it, and at the default by the other runs. The shaper levels answer the
+S5 check from flops (E3 of ``tu_shaper_check``), and the node scheduler
+captures ``shaper_ok_i`` in a flop at the end of phase 0, so that crossing
+needs no budget either.
+
+Nothing but wires lies between the runs, apart from three groups of flops at
+the top:
+
+- One phase flop per unit (admission, meter bank, queue manager, class
+  scheduler, node scheduler, port and shaper engine). They toggle from the
+  synchronized reset together, and each drives the ``phase_i`` of one unit
+  only, so no run sees the fan-out of another. The shaper's flop drives the
+  three level runs. The copies never merge in synthesis, because each flop
+  takes its own inverted output.
+- ``init_done_q``, which registers the AND of the units' ``init_done``
+  outputs and drives ``start_i`` of admission and ``init_done_i`` of the
+  configuration unit. ``STATUS[0]`` and ``s_axis_tready`` therefore rise one
+  cycle after the last sweep ends, or two after the shaper's, which registers
+  the AND of its levels. The interface specification fixes no cycle for
+  either.
+- The table answer register, which takes the OR of the seven units' answers
+  and drives ``table_rsp_i`` of the configuration unit, so every table
+  command takes one cycle more.
+
+No run times these flops, or the AND and the OR in front of them. Every path
+into them starts at a unit flop or at the node scheduler's table answer, which
+its run drives by 1,500 ps, and passes one gate tree before the flop.
+
+The shaper engine keeps in ``tu_shaper`` only its four instances and the wires
+between them. Its own logic is the unit ``tu_shaper_control``, laid out as
+``tu_shaper_control_layout``: the step count, the tick scale, the table
+commands with the rate and reciprocal units, the charge decode, the registered
+AND of the levels' ``init_done`` and the event channel, which takes turns
+between the subscriber and group levels and offers one event to the node
+scheduler. A decision through a node that a table command holds is refused at
+port level. ``shaper_ok_t`` carries each level's ``ok`` and ``hold`` bits, and
+the node scheduler folds the hold bits into the port result from its
+``shaper_ok_q`` flops in phase 1.
+
+We split the paths as follows:
+
+- The S4 loop is split at 700 ps after the queue-row RAM and at 2,100 ps
+  after the class pick. Its segments, from the unit syntheses below, are 610,
+  1,347 and 296 ps against the 700, 1,400 and 350 ps that the splits and the
+  link macro's setup leave.
+- The S3 request leaves the node scheduler by 1,500 ps. Its receivers only
+  address a RAM or load a flop within a few gates, and the unit syntheses of
+  the queue manager and the class scheduler, timed with every input at
+  1,000 ps, leave 754 and 917 ps of slack to macro pins, more than the
+  500 ps that the later split takes from them. Their paths from the S3
+  ports to flops are at most a dozen word-level cells by our count of the
+  RTL, against about forty from ``row_i`` in the class scheduler. The node
+  scheduler keeps 1,000 ps from ``s4_rsp_i`` and ``control_i`` (500 ps) to
+  the request.
+- The S5 outputs leave the node scheduler by 1,300 ps, 800 ps after
+  ``s4_rsp_i`` and ``credit_ok_i`` arrive. The check fields are wires from
+  the class flops and ``s5_q``, and the valid, kill and squash terms are a
+  few gates.
+- The event channel crosses three runs and back. A level offers its event by
+  600 ps from flops, the shaper control picks a level and offers the event by
+  800 ps, the node scheduler answers ready by 1,400 ps, and the level has
+  1,000 ps to take it.
+
+The node scheduler and the shaper control have not yet been laid out, so
+their shares of these paths are a first allocation that their runs must
+confirm.
 
 The port's credit check first ended in the node scheduler, with 500 ps
 between its budgets, and took 720 ps in the first layout run of
@@ -2437,14 +2613,12 @@ the clock period as a target. A 14-bit compare takes about nine generic gate
 levels and a 16 to 1 select four more, in either order, and comparing every
 port's credit with the length before the select counted 14 levels as written
 but 20 after Yosys's own ABC pass, against 18 for the select and compare
-(``make port-levels`` on each form). The check therefore ends at a flop in
-the port. Its path, the port select and a
-20-bit compare, counts 20 levels as written and 18 after Yosys's ABC pass
-(``make port-levels``), and from ``credit_check_i`` at 1,300 ps it has the
-rest of the cycle less setup, against the 720 ps that the same logic took in
-the layout run. ``credit_ok_i`` reaches the node scheduler from that flop at
-500 ps, while its squash logic still waits for ``s4_rsp_i``, so the node
-scheduler's side keeps more than the 1,000 ps it had.
+(``make port-levels`` on each form). The check therefore ends at a flop in the
+port. Its path, the port select and a 20-bit compare, counts 20 levels as
+written and 18 after Yosys's ABC pass, and from ``credit_check_i`` at 1,300 ps
+it has the rest of the cycle less setup, against the 720 ps that the same
+logic took in the layout run. That flop drives ``credit_ok_o`` with no logic
+after it, and the node scheduler's phase 1 logic continues from it at 500 ps.
 
 The stock final report gives the slack over both corners together, so a hook
 after it (``syn/final_report.tcl``) writes the worst setup and hold slack of
