@@ -4,12 +4,14 @@ set clk_period 2500
 set input_max 1000
 set input_min 100
 set output_max 1000
-set output_min -20
+set output_min -100
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # PORT DELAYS
-# A negative minimum output delay is the hold time of the receiving flop.
+# A negative minimum output delay is the time for which a run keeps its outputs
+# stable after the clock. It equals the minimum input delay, so a receiving run
+# never assumes a later change than its driver guarantees.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $input_max -clock clk_i $data_inputs
@@ -45,23 +47,28 @@ set unit_budgets {
   tu_qm_layout {
     output {row_o} 1800
     input {link_req_i link_req_valid_i} 2100
-    input {s3_req_i s3_valid_i} 1300
+    input {s3_req_i s3_valid_i} 1500
   }
   tu_class_sched_layout {
     input {row_i} 700
     output {link_req_o link_req_valid_o} 400
     output {s4_rsp_o s4_valid_o} 2000
-    input {s3_req_i s3_valid_i s4_kill_i s5_squash_i} 1300
+    input {s3_req_i s3_valid_i} 1500
+    input {s4_kill_i s5_squash_i} 1300
+    input {node_taken_i} 1500
     input {phase_i pause_i} 500
   }
   tu_node_sched_layout {
     input {s4_rsp_i s4_valid_i phase_i control_i pause_i} 500
     input {credit_ok_i} 500
-    output {s3_req_o s3_valid_o s4_kill_o s5_squash_o} 1200
+    output {s3_req_o s3_valid_o} 1000
+    output {s4_kill_o s5_squash_o} 1200
+    output {activation_hold_o} 2000
+    output {class_write_taken_o} 1000
     output {credit_check_o credit_charge_valid_o credit_hold_valid_o credit_hold_o} 1200
     output {shaper_check_o shaper_check_valid_o} 1200
     input {shaper_ok_i} 1800
-    output {table_rsp_o table_rsp_valid_o commit_valid_o shaper_event_ready_o} 1500
+    output {commit_valid_o shaper_event_ready_o} 1500
   }
   tu_port_layout {
     input {credit_check_i credit_charge_valid_i credit_hold_valid_i credit_hold_i} 1300
@@ -79,7 +86,7 @@ set unit_budgets {
     output {ok_o hold_o} 700
   }
   tu_admit_layout {
-    input {phase_i control_i start_i} 500
+    input {phase_i control_i start_i activation_hold_i} 500
     output {enq_valid_o discard_valid_o stat_valid_o meter_req_valid_o map_req_valid_o} 1500
   }
 }
