@@ -852,6 +852,20 @@ Tests
      - result 0 and the same fields read back, then one dequeue per slot
        (134 Gb/s with the overhead) measured from cycle 240,000 on, where
        even a 1 MB burst at 100 Gb/s would have run out
+   * - ``throughput``
+     - 200,000 64 B packets offered one every 2 cycles, each to a random queue
+       of all 32,768, with every shaper at its open reset entry and a
+       262,144 B pool and 64 B per cycle of drain on every port
+     - one enqueue and one dequeue every 2 cycles (0.9995 or more) over
+       packets 20,000 to 180,000 of each, the dequeue window closed before
+       the source stops, no discard
+   * - ``one_queue_line_rate``
+     - 2,000 64 B packets on queue 9 with dequeue disabled, then dequeue
+       enabled and a beat to the same queue every 2 cycles until 20,000
+       packets are out
+     - one enqueue and one dequeue every 2 cycles (0.9995 or more), both
+       counted over the cycles from the 500th to the 18,000th dequeue, no
+       discard
    * - ``throughput_shaped``
      - the ``throughput`` run with every subscriber's PIR at 1.25 times its
        share of the offered charges (41.0 Mb/s for 84 B per slot over 4,096
@@ -1023,10 +1037,9 @@ the same build.
      - average above the maximum after the burst, every trickle packet
        admitted
 
-The other top-level tests (``smoke``, ``random``, ``throughput``, ``drops``,
-``one_queue_line_rate``, ``credit``, ``pause_burst``, ``reset_mid_traffic``,
-``first_cycle``) run under the same model, so every check above applies to
-them as well.
+The other top-level tests (``smoke``, ``random``, ``drops``, ``credit``,
+``pause_burst``, ``reset_mid_traffic``, ``first_cycle``) run under the same
+model, so every check above applies to them as well.
 
 Admission bench
 ---------------

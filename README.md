@@ -178,7 +178,7 @@ shaping measurements that are too long for CI on the top-level build, and
 |---|---|---|---|
 | Enqueue rate, 200,000 random 64 B packets, all queues active | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
 | Dequeue rate, same run | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
-| One queue sending back to back | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`one_queue_line_rate`) |
+| One queue sending back to back while it takes a beat every 2 cycles, enqueue and dequeue rate | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles | `make test-top` (`one_queue_line_rate`) |
 | Class DRR share at 1:3, mixed 64/500/1,500/9,216 B | 3.00 within 1% | 3.0087 | `make test-top` (`drr_class`) |
 | Node DRR share at 1:3, mixed sizes | 3.00 within 1% | 2.9995 | `make test-top` (`drr_node`) |
 | Strict-priority wait, strict class at 10% of a 32 B per cycle port, empty strict queue | 336 cycles (one 9,216 B packet at the port rate plus 48) | 34 cycles at most | `make test-top` (`strict_wait`) |
