@@ -9,4 +9,5 @@ rtl/tu_shaper_events.sv
 rtl/tu_shaper_wheel.sv
 rtl/tu_shaper_returns.sv
 rtl/tu_shaper_level.sv
+rtl/tu_shaper_control.sv
 rtl/tu_shaper.sv

@@ -1,10 +1,9 @@
-// Shaper engine alone at the layout size.
+// Shaper engine alone at the layout size, with the slot phase flop that the top gives it.
 module tu_shaper_layout
   import tu_pkg::*;
 (
     input  logic     clk_i,
     input  logic     rst_ni,
-    input  logic     phase_i,
     output logic     init_done_o,
     input  control_t control_i,
 
@@ -33,12 +32,23 @@ module tu_shaper_layout
     output shaper_port_t  port_o
 );
 
+  // SLOT PHASE
+  logic phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= ~phase_q;
+    end
+  end
+
   tu_shaper #(
       .Cfg(TuLayoutCfg)
   ) u_shaper (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .phase_i          (phase_i),
+      .phase_i          (phase_q),
       .init_done_o      (init_done_o),
       .control_i        (control_i),
       .table_req_valid_i(table_req_valid_i),
