@@ -767,17 +767,6 @@ Verification gaps
   checked by the top-level tests.
 - The unit benches of the port and configuration units run only at the
   product size.
-- Mutant row m59 of ``tu_shaper`` survives and is listed in
-  ``dv/tests/known_failing.txt``. It adds the subscriber count to a group
-  entry's table index where the design subtracts it. The two results differ
-  by twice the subscriber count, and the group level reads only the low
-  ``GroupNodeWidth`` bits, so by arithmetic the fault is equivalent at every
-  size where the subscriber count is a multiple of the group count's power
-  of two. No eqy proof was made. Eqy could not read the shaper top with its
-  levels as black boxes (a level has a type parameter), and a proof of the
-  whole shaper at the layout size was stopped after 6 minutes in a
-  partition of the wait multiplier, which the fault does not reach. It survived every shaper bench
-  case but ``timestamp_wrap``, which was not run on it, and ``top:shape_table``.
 - A mutant row whose line has moved is applied to the nearest line whose
   code equals its old text. A deleted line whose text also appears elsewhere
   in the file (a reset assignment, say) therefore moves to that line

@@ -2380,9 +2380,9 @@ floor of the check.
      - 53 rows. Of the 45 in the last whole run, 38 killed, 5 proved
        equivalent by eqy and 2 waived (m04, m08), with m40 killed since by
        ``stale_reads``. The eight rows added since (m55 to m60, and m15 and
-       m23 back at their lines in ``tu_node_pipe.sv``) were run one by one:
-       seven killed, and m59 survives and is listed as known failing (see
-       the known issues)
+       m23 back at their lines in ``tu_node_pipe.sv``) were run one by one.
+       Seven were killed, and m59 was proved equivalent by eqy on
+       ``tu_shaper_control``
 
 Results
 -------
