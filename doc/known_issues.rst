@@ -208,8 +208,10 @@ with the state seed of ``make test-top``.
   subscriber shaper level (about 44,400 with the wheel at 128 slots, ``make
   layout-stat UNIT=tu_shaper_subscriber_layout``). Most of that level is its
   bucket datapath, and its wheel words (64 × 39 bits, about 6,700 cells)
-  stay in flops under the 4,096-bit flop limit. The shaper's logic outside
-  its three levels (about 7,000 cells) is in no run. ``netlist-smoke`` and
+  stay in flops under the 4,096-bit flop limit. The shaper control, the
+  shaper's logic outside its three levels (about 9,300 cells, ``make
+  layout-stat UNIT=tu_shaper_control_layout``), has its own run, which has
+  not been made. ``netlist-smoke`` and
   ``netlist-reset`` have not been run, because no netlist of a layout top
   exists yet.
 - The sizes of the node scheduler are fixed by constants rather than

@@ -47,7 +47,9 @@ Units
    * - ``tu_port``
      - byte credits, credit hold, registered pause, the output bus
    * - ``tu_shaper``
-     - CIR and PIR buckets per level in ``tu_shaper_level``, the S5 check in
+     - step count, table commands and event channel in
+       ``tu_shaper_control``, CIR and PIR buckets per level in
+       ``tu_shaper_level``, the S5 check in
        ``tu_shaper_check``, the E5 update in ``tu_shaper_update``, event
        queues in ``tu_shaper_events``, returns in ``tu_shaper_returns``
        (``tu_shaper_arm``, ``tu_shaper_short``, ``tu_shaper_wheel``), step
@@ -1361,7 +1363,7 @@ refused leaves the mask as it was.
      - ``tu_meter``, after the product and compare steps of a write
    * - shaper
      - rates and bursts in range
-     - ``tu_shaper``
+     - ``tu_shaper_control``
    * - port, threshold, WRED
      - none
      - the owning unit, as for a write
@@ -1621,9 +1623,11 @@ per slot instead of the 1.43 that spends and returns needed together.
 Shaper engine
 -------------
 
-``tu_shaper`` holds the step counter, the table front end with its
-reciprocal dividers (``tu_shaper_recip``) and one ``tu_shaper_level`` per
-level. A level keeps its state RAM, op pipeline and write history in
+``tu_shaper`` holds ``tu_shaper_control`` and one ``tu_shaper_level`` per
+level, and only wires between them. The control holds the step counter, the
+table front end with its rate units (``tu_shaper_rate``) and reciprocal
+dividers (``tu_shaper_recip``), and the event channel of the levels. A level
+keeps its state RAM, op pipeline and write history in
 ``tu_shaper_level``, the S5 check in ``tu_shaper_check``, the E5 update and
 its flags in ``tu_shaper_update``, its event queue in ``tu_shaper_events``
 and its returns in ``tu_shaper_returns``, which holds ``tu_shaper_arm`` (the
@@ -1650,7 +1654,7 @@ Fine time
 Step rate
   The refill per step of a bucket is kept as a 16-bit mantissa ``Ms`` (bit
   15 set) and a 5-bit exponent ``Es``, in units of 2^-32 B, so one step adds
-  ``Ms << Es``. When ``TICK`` changes, ``tu_shaper`` computes
+  ``Ms << Es``. When ``TICK`` changes, ``tu_shaper_control`` computes
   S = floor(2^27 / T) with T = max(``TICK``, 8) in a restoring divider (28
   cycles). A rate write forms M × S (37 bits) and keeps its 16 leading bits
   as ``Ms``, with ``Es`` = E + L − 32 where L is the bit length of M × S.
@@ -2474,15 +2478,34 @@ with their reasons. Minimum delays keep their defaults in every run.
      - 500
      - wire
    * - S5 shaper check
-     - node ``shaper_check_o``, ``shaper_check_valid_o``
+     - node ``shaper_check_o`` (wires from ``s4_rsp_i`` and flops)
+     - 1,600
+     - shaper levels (``check_length_i``)
+     - 900
+     - wires
+   * - S5 shaper check valid
+     - node ``shaper_check_valid_o``
      - 1,200
-     - shaper levels (``check_length_i``, ``check_valid_i``)
+     - shaper levels (``check_valid_i``)
      - 1,300
      - wires
+   * - S5 level answers
+     - shaper levels ``ok_o``, ``hold_o`` (flops)
+     - 2,000
+     - shaper control, node
+     - 500, 1,000
+     - wires
+   * - S5 shaper answer
+     - shaper control ``port_ok_o``
+     - 1,500
+     - node (``shaper_ok_i``)
+     - 1,000
+     - wire
    * - Control register
      - configuration ``control_o`` (flops and a small decode)
      - 2,000
-     - node, admission
+     - node, admission, shaper control, shaper levels (``overhead_i``,
+       ``batch_i``)
      - 500
      - wires
    * - Pause levels
@@ -2510,38 +2533,71 @@ with their reasons. Minimum delays keep their defaults in every run.
      - queue manager, class, shaper control
      - 1,000
      - wires
-   * - Shaper events
-     - shaper levels ``event_valid_o``, ``event_o``
+   * - Shaper event valids
+     - shaper levels ``event_valid_o``
      - 1,900
      - shaper control
      - 600
      - wires
+   * - Shaper events
+     - shaper levels ``event_o``
+     - 1,750
+     - shaper control
+     - 750
+     - wires
    * - Shaper event offer
-     - shaper control ``event_valid_o``, ``event_o``
-     - 1,700
+     - shaper control ``event_valid_o``
+     - 1,600
      - node
-     - 800
+     - 900
+     - wire
+   * - Shaper event
+     - shaper control ``event_o``
+     - 1,450
+     - node
+     - 1,050
      - wires
    * - Shaper event ready
      - node ``shaper_event_ready_o``
-     - 1,100
+     - 850
      - shaper control
-     - 1,400
+     - 1,650
      - wire
    * - Level event ready
      - shaper control ``subscriber_event_ready_o``, ``group_event_ready_o``
-     - 1,000
+     - 550
      - shaper levels (``event_ready_i``)
-     - 1,500
+     - 1,950
      - wires
+   * - Shaper table entry
+     - shaper levels ``table_entry_o``
+     - 500
+     - shaper control
+     - 2,000
+     - wires
+   * - Shaper level phase
+     - shaper control ``level_phase_o`` (flop)
+     - 2,000
+     - shaper levels (``phase_i``)
+     - 500
+     - wires
+   * - Shaper init done
+     - shaper levels ``init_done_o`` (flops)
+     - 2,000
+     - shaper control
+     - 500
+     - wires
+   * - Shaper init done
+     - shaper control ``init_done_o`` (AND of three)
+     - 1,500
+     - configuration
+     - 1,000
+     - wire
 
 Every other port between units has a flop on one side and keeps the defaults.
 The slot phase reaches every run from a flop of its own (below) and is taken
 at 500 ps by the class scheduler, the node scheduler and admission, where logic
-follows it, and at the default by the other runs. The shaper levels answer the
-S5 check from flops (E3 of ``tu_shaper_check``), and the node scheduler
-captures ``shaper_ok_i`` in a flop at the end of phase 0, so that crossing
-needs no budget either.
+follows it, and at the default by the other runs.
 
 Nothing but wires lies between the runs, apart from three groups of flops at
 the top:
@@ -2550,14 +2606,14 @@ the top:
   scheduler, node scheduler, port and shaper engine). They toggle from the
   synchronized reset together, and each drives the ``phase_i`` of one unit
   only, so no run sees the fan-out of another. The shaper's flop drives the
-  three level runs. The copies never merge in synthesis, because each flop
+  shaper control, which registers a copy for the three levels. The copies
+  never merge in synthesis, because each flop
   takes its own inverted output.
 - ``init_done_q``, which registers the AND of the units' ``init_done``
   outputs and drives ``start_i`` of admission and ``init_done_i`` of the
   configuration unit. ``STATUS[0]`` and ``s_axis_tready`` therefore rise one
-  cycle after the last sweep ends, or two after the shaper's, which registers
-  the AND of its levels. The interface specification fixes no cycle for
-  either.
+  cycle after the last sweep ends. The interface specification fixes no cycle
+  for either.
 - The table answer register, which takes the OR of the seven units' answers
   and drives ``table_rsp_i`` of the configuration unit, so every table
   command takes one cycle more.
@@ -2566,16 +2622,23 @@ No run times these flops, or the AND and the OR in front of them. Every path
 into them starts at a unit flop or at the node scheduler's table answer, which
 its run drives by 1,500 ps, and passes one gate tree before the flop.
 
-The shaper engine keeps in ``tu_shaper`` only its four instances and the wires
-between them. Its own logic is the unit ``tu_shaper_control``, laid out as
-``tu_shaper_control_layout``: the step count, the tick scale, the table
-commands with the rate and reciprocal units, the charge decode, the registered
-AND of the levels' ``init_done`` and the event channel, which takes turns
-between the subscriber and group levels and offers one event to the node
-scheduler. A decision through a node that a table command holds is refused at
-port level. ``shaper_ok_t`` carries each level's ``ok`` and ``hold`` bits, and
-the node scheduler folds the hold bits into the port result from its
-``shaper_ok_q`` flops in phase 1.
+The shaper engine keeps in ``tu_shaper`` only ``tu_shaper_control``, its three
+levels and the wires between them. The control is laid out as
+``tu_shaper_control_layout`` and holds the shaper's own logic:
+
+- the step count and the tick scale,
+- the table commands with the rate and reciprocal units,
+- the charge decode and the AND of the levels' ``init_done``,
+- the event channel, which takes turns between the subscriber and group
+  levels and offers one event to the node scheduler,
+- the AND that folds the three levels' hold bits into ``ok_o.port_ok``, so
+  that a decision through a node that a table command holds is refused at
+  port level,
+- the levels' phase, a flop that loads the inverse of ``phase_i`` and so
+  equals it in every cycle.
+
+The control's thin top holds a copy of the top's shaper phase flop, and the
+level runs take their phase from the control's flop at 500 ps.
 
 We split the paths as follows:
 
@@ -2595,15 +2658,42 @@ We split the paths as follows:
 - The S5 outputs leave the node scheduler by 1,300 ps, 800 ps after
   ``s4_rsp_i`` and ``credit_ok_i`` arrive. The check fields are wires from
   the class flops and ``s5_q``, and the valid, kill and squash terms are a
-  few gates.
-- The event channel crosses three runs and back. A level offers its event by
-  600 ps from flops, the shaper control picks a level and offers the event by
-  800 ps, the node scheduler answers ready by 1,400 ps, and the level has
-  1,000 ps to take it.
+  few gates. The shaper's check fields leave by 900 ps instead, because the
+  level's E1 arithmetic (the overhead add, the subtract from the bucket and
+  the exponent shift) follows the length.
+- The levels answer the S5 check from flops (E3 of ``tu_shaper_check``) by
+  500 ps. The shaper control folds the hold bits into the port result with
+  one gate level and drives it by 1,000 ps, and the node scheduler captures
+  ``shaper_ok_i`` in a flop at the end of phase 0.
+- A table command's answer leaves a level's E5 adders, which also feed its
+  RAM write and spend flops, by 2,000 ps, and the shaper control selects it
+  into ``entry_q`` within three gate levels.
+- The event channel crosses three runs and back. We count about 40 ps a gate
+  level, as the credit check took in the port run, and about 170 ps for the
+  input and output buffers of a run together:
 
-The node scheduler and the shaper control have not yet been laid out, so
-their shares of these paths are a first allocation that their runs must
-confirm.
+  - A level drives its valid by 600 ps, a compare of the FIFO count with
+    zero after the 343 ps of a flop to its pin (about 460 ps). It drives the
+    event by 750 ps, the buffered read pointer, the FIFO read mux and the
+    select of the second event of a pair (8 levels at 16 entries, 9 at 32,
+    about 700 ps).
+  - The shaper control picks a level from the valids (2 levels, and 2 buffer
+    levels for a select of 33 loads) and offers the valid by 900 ps, one OR
+    (about 810 ps), and the event by 1,050 ps, one mux after the pick
+    (about 970 ps).
+  - The node scheduler answers ready by 1,650 ps. The due-slot order after
+    the valid takes about 9 levels (about 1,430 ps), and the compare of a
+    pair's node after the event about 8 (about 1,540 ps).
+    ``class_write_taken_o`` follows the same order and leaves at about
+    1,390 ps against its 1,500 ps.
+  - The shaper control passes ready to the chosen level through one AND
+    with the settled pick, by 1,950 ps (about 1,860 ps).
+  - The level takes ready into its FIFO pointers and count within 5 levels
+    and setup, about 310 ps of the 550 ps left.
+
+The node scheduler, the shaper control and the shaper levels have not yet
+been laid out, so their shares of these paths are a first allocation from our
+count of the RTL that their runs must confirm.
 
 The port's credit check first ended in the node scheduler, with 500 ps
 between its budgets, and took 720 ps in the first layout run of
@@ -2818,10 +2908,10 @@ value) picks the level. The runs keep their own names
 ``DESIGN_NICKNAME``, and ``syn/config.mk`` then builds the shared top at that
 level and files the reports and results under the run name. The name must
 come on the command line, because the flow passes only command-line
-variables to its steps. The shaper's own logic around the levels (the two
-reciprocal units, the tick and the table decode, about 7,000 cells) is in no
-run until the engine fits in one, and ``tu_shaper_layout`` is kept for that
-run.
+variables to its steps. The shaper's own logic around the levels is the unit
+``tu_shaper_control`` and has a run of its own,
+``tu_shaper_control_layout``. ``tu_shaper_layout`` is kept for a run of the
+whole engine once it fits in one.
 
 .. list-table::
    :header-rows: 1
@@ -2829,6 +2919,9 @@ run.
    * - Run
      - Estimated cells
      - Macros
+   * - ``tu_shaper_control_layout``
+     - 9,300
+     - none
    * - ``tu_cfg_layout``
      - 9,800
      - none
@@ -2863,8 +2956,10 @@ run.
      - 83,600
      - none
 
-The three shaper rows were measured with ``make layout-stat UNIT=<run>`` on
-the tree with the shaper sizes wired to the configuration (below). The node
+The three shaper level rows were measured with ``make layout-stat
+UNIT=<run>`` on the tree with the shaper sizes wired to the configuration
+(below), and the shaper control row with ``make layout-stat
+UNIT=tu_shaper_control_layout`` on the present tree. The node
 scheduler is over the limit, because its sizes are fixed by constants in its
 own RTL, and the fields that would shrink it are listed below. The
 subscriber shaper level is over by about 10%. Most of it is the bucket

@@ -284,7 +284,8 @@ most of its logic is not sized by the configuration. `make pnr` therefore lays
 out the units one at a time at the layout sizes, through thin tops in `syn/`
 from the one config and SDC, with the per-unit port budgets in the SDC (`make
 pnr UNIT=<run>` runs one). The three shaper levels are runs of one top,
-`tu_shaper_level_layout`, at three levels. `syn/flow_report.py` prints each
+`tu_shaper_level_layout`, at three levels, and the shaper's own logic around
+them is the run `tu_shaper_control_layout`. `syn/flow_report.py` prints each
 run's cells, area, worst setup and hold slack per corner, DRC count and
 unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
 netlist-reset` check a layout netlist in simulation and from X in Icarus.
