@@ -720,13 +720,10 @@ Verification gaps
   head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
   pop record loses its node. That case has not been reproduced from reset,
   and the proof has not been run without the hold.
-- The group level's idle clear in ``tu_node_apply`` was changed after the
-  last proof of the node list engine. The change was checked by ``make
-  test-node`` and by the four harness runs of ``make formal-node`` (run as
-  ``make formal-node NODE_FORMAL_TASKS=``, which leaves the proof out). The
-  proof and ``make elab`` were not rerun, because both run Yosys and the
-  machine was held by a full-size synthesis. The proof and the harness run
-  the engine at subscriber level, where the changed term is constant.
+- The proof and the harness runs of the node list engine (``make
+  formal-node``) run the engine at subscriber level, where the group
+  level's idle clear in ``tu_node_apply`` is constant, so that term is
+  checked by simulation only.
 - Some terms of the interface's bounds cannot be seen at the pins, so the
   top-level tests leave them out or bound them from above. The return
   lateness adds 2 cycles for each refresh of the level, whose rate the

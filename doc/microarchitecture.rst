@@ -422,8 +422,7 @@ State and RAM ports
   nonempty bits per tier of each port (read by S1) and of each
   group (read by S2 for the group it takes), the group-to-port map and the
   heads and tails of the 16 pause lists are plain flops, and all of them are
-  reset. Every RAM, the wheel and membership bits included, is cleared by
-  the initialization sweep.
+  reset.
 
   .. list-table::
      :header-rows: 1
@@ -455,6 +454,22 @@ State and RAM ports
        - 16
        - list apply of a ``DecSend`` (``spend_o``), wheel return (event),
          65,535 at initialization
+
+Initialization sweep
+  The scheduler's sweep visits every number below the largest of the
+  subscriber, group and port counts once, one per cycle (4,096 cycles at
+  product size, 32 at the layout size). At each number a list engine clears
+  the child entry of that number (flags, deficit and configuration) where
+  the level has such a child, and the three lists of the parent of that
+  number where it has such a parent. Every list word is therefore cleared
+  whatever the relation between the counts, including the lists of a port
+  that no group sits on after reset. The same sweep writes the subscriber
+  map with its reset tree, the second copy of the strict bits and class
+  masks, and the parked tiers, pause-list membership and pause classes. The
+  next pointers of the lists and of the pause lists are not cleared, because
+  a pointer is read only behind an entry whose link wrote it. Each list
+  engine asserts that the sweep wrote every list word and every child entry
+  before ``init_done_o`` rises (``a_sweep_complete``).
 
 Tiers
   A subscriber is listed committed or excess by its own CIR. A group records

@@ -9,8 +9,9 @@ module tu_node_insert
     parameter type table_rsp_t = tu_pkg::table_rsp_t,
     localparam int unsigned SubWidth = (Cfg.NumSubscribers > 1) ? $clog2(Cfg.NumSubscribers) : 1,
     localparam int unsigned GroupIndexWidth = (Cfg.NumGroups > 1) ? $clog2(Cfg.NumGroups) : 1,
-    localparam int unsigned InitCount =
-        (Cfg.NumSubscribers > Cfg.NumGroups) ? Cfg.NumSubscribers : Cfg.NumGroups,
+    localparam int unsigned InitCount = tu_node_pkg::init_entries(
+        Cfg.NumSubscribers, Cfg.NumGroups, Cfg.NumPorts
+    ),
     localparam int unsigned InitWidth = (InitCount > 1) ? $clog2(InitCount) : 1,
     localparam int unsigned GroupConfigWidth = NodeQuantumWidth + 1,
     localparam int unsigned SubConfigWidth = GroupConfigWidth + ClassSlots

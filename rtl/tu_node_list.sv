@@ -11,8 +11,10 @@ module tu_node_list
     parameter int unsigned PopStages = 4,  // slots from the pick to the list apply
     parameter int unsigned MaxPacketBytes = 9216,
     parameter bit ExcessFallback = 1'b0,  // a view of the excess list beside a committed pick
+    parameter int unsigned InitEntries = (NumParents > NumChildren) ? NumParents : NumChildren,
     localparam int unsigned ParentWidth = (NumParents > 1) ? $clog2(NumParents) : 1,
     localparam int unsigned ChildWidth = (NumChildren > 1) ? $clog2(NumChildren) : 1,
+    localparam int unsigned InitWidth = (InitEntries > 1) ? $clog2(InitEntries) : 1,
     localparam int unsigned EarlyNodes = early_nodes(PopStages)
 ) (
     input logic clk_i,
@@ -21,8 +23,8 @@ module tu_node_list
     input logic init_done_i,
 
     // INITIALIZATION
-    input logic                  init_valid_i,
-    input logic [ChildWidth-1:0] init_child_i,
+    input logic                 init_valid_i,
+    input logic [InitWidth-1:0] init_index_i,  // a parent and a child number
 
     // PICK
     input  logic      [ParentWidth-1:0]      pick_read_parent_i,     // phase 1 of the slot before
@@ -580,18 +582,18 @@ module tu_node_list
       list_wmask[t] = {$bits(list_t) {deferred_link_q[t]}};
     end
     if (init_valid_i) begin
-      list_we = 32'(init_child_i) < NumParents;
-      list_waddr = parent_t'(init_child_i);
+      list_we = 32'(init_index_i) < NumParents;
+      list_waddr = parent_t'(init_index_i);
       list_wdata = '0;
       list_wmask = '1;
-      flags_we = 1'b1;
-      flags_waddr = init_child_i;
+      flags_we = 32'(init_index_i) < NumChildren;
+      flags_waddr = child_t'(init_index_i);
       flags_wdata = FlagsReset;
-      deficit_we = 1'b1;
-      deficit_waddr = init_child_i;
+      deficit_we = 32'(init_index_i) < NumChildren;
+      deficit_waddr = child_t'(init_index_i);
       deficit_wdata = '0;
-      config_we = 1'b1;
-      config_waddr = init_child_i;
+      config_we = 32'(init_index_i) < NumChildren;
+      config_waddr = child_t'(init_index_i);
       config_wdata = ConfigReset;
       config_wmask = '1;
     end else if (!phase_i) begin
@@ -708,6 +710,28 @@ module tu_node_list
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  if (InitEntries < NumParents || InitEntries < NumChildren) begin : gen_sweep_check
+    $error("tu_node_list needs a sweep over every parent and every child number");
+  end
+
+  // The sweep writes every list word and every child entry before the engine starts.
+  logic [NumParents-1:0] parent_swept_q;
+  logic [NumChildren-1:0] child_swept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parent_swept_q <= '0;
+      child_swept_q  <= '0;
+    end else if (init_valid_i) begin
+      if (list_we) parent_swept_q[list_waddr] <= 1'b1;
+      if (flags_we && deficit_we && config_we) child_swept_q[flags_waddr] <= 1'b1;
+    end
+  end
+
+  a_sweep_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(init_done_i) |-> &parent_swept_q && &child_swept_q);
+
   property list_shape(list_t list);
     @(posedge clk_i) disable iff (!rst_ni || !init_done_i)
         list.nonempty |-> (list.has_second ? list.head != list.second : list.head == list.tail);

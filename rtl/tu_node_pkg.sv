@@ -47,6 +47,17 @@ package tu_node_pkg;
   localparam int unsigned GroupEarlyNodes = early_nodes(FlightApply - FlightS3 + 1);
   localparam int unsigned SubEarlyNodes = early_nodes(FlightApply - FlightS4 + 1);
 
+  // The initialization sweep visits every subscriber, group and port number, so that each
+  // list engine clears both its child entries and its parents' list words.
+  function automatic int unsigned init_entries(int unsigned subscribers, int unsigned groups,
+                                               int unsigned ports);
+    int unsigned entries;
+    entries = subscribers;
+    if (groups > entries) entries = groups;
+    if (ports > entries) entries = ports;
+    return entries;
+  endfunction
+
   // Copy of a subscriber's strict bit and class mask read when an activation arrives
   localparam int unsigned StrictCopyWidth = ClassSlots + 1;  // strict bit, then the class mask
 

@@ -91,7 +91,7 @@ module tu_node_sched
   localparam int unsigned SubWidth = (NumSubscribers > 1) ? $clog2(NumSubscribers) : 1;
   localparam int unsigned GroupIndexWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned PortIndexWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned InitCount = (NumSubscribers > NumGroups) ? NumSubscribers : NumGroups;
+  localparam int unsigned InitCount = init_entries(NumSubscribers, NumGroups, NumPorts);
   localparam int unsigned InitWidth = (InitCount > 1) ? $clog2(InitCount) : 1;
 
   // Node configuration words: quantum, strict flag and, for subscribers, the strict class mask.
@@ -482,14 +482,15 @@ module tu_node_sched
       .ConfigReset(SubConfigReset),
       .SharedBulk(1'b1),
       .PopStages(FlightApply - FlightS4 + 1),
-      .MaxPacketBytes(Cfg.MaxPacketBytes)
+      .MaxPacketBytes(Cfg.MaxPacketBytes),
+      .InitEntries(InitCount)
   ) u_subscriber_list (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .phase_i                  (phase_i),
       .init_done_i              (init_done),
-      .init_valid_i             (init_valid && 32'(init_index) < NumSubscribers),
-      .init_child_i             (init_index[SubWidth-1:0]),
+      .init_valid_i             (init_valid),
+      .init_index_i             (init_index),
       .pick_read_parent_i       (s2_pick.group[GroupIndexWidth-1:0]),
       .pick_parent_i            (s3_q.group[GroupIndexWidth-1:0]),
       .pick_tier_i              (s3_q.tier),
@@ -567,14 +568,15 @@ module tu_node_sched
       .SharedBulk(1'b0),
       .PopStages(FlightApply - FlightS3 + 1),
       .MaxPacketBytes(Cfg.MaxPacketBytes),
-      .ExcessFallback(1'b1)
+      .ExcessFallback(1'b1),
+      .InitEntries(InitCount)
   ) u_group_list (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .phase_i(phase_i),
       .init_done_i(init_done),
-      .init_valid_i(init_valid && 32'(init_index) < NumGroups),
-      .init_child_i(init_index[GroupIndexWidth-1:0]),
+      .init_valid_i(init_valid),
+      .init_index_i(init_index),
       .pick_read_parent_i(s1_port[PortIndexWidth-1:0]),
       .pick_parent_i(s2_port[PortIndexWidth-1:0]),
       .pick_tier_i(s2_tier),

@@ -52,8 +52,11 @@ module node_formal_tb
   localparam int unsigned QuantumFloor = MaxPacketBytes + Overhead;
   localparam logic [ConfigWidth-1:0] ConfigReset = ConfigWidth'(16384);
   localparam int unsigned InitCount = (NumChildren > NumParents) ? NumChildren : NumParents;
+  localparam int unsigned InitWidth = (InitCount > 1) ? $clog2(InitCount) : 1;
   localparam int unsigned StageS5 = PopStages - 3;  // the squash and the class response
   localparam int unsigned StageApply = PopStages - 1;
+
+  typedef logic [InitWidth-1:0] index_t;
 
   typedef enum logic [1:0] {
     DoServe  = 2'd0,
@@ -176,7 +179,7 @@ module node_formal_tb
       .phase_i                  (phase_q),
       .init_done_i              (init_done),
       .init_valid_i             (rst_n && !init_done),
-      .init_child_i             (child_t'(init_count_q)),
+      .init_index_i             (index_t'(init_count_q)),
       .pick_read_parent_i       (next_parent),
       .pick_parent_i            (pick_parent_q),
       .pick_tier_i              (pick_tier_q),
