@@ -173,7 +173,7 @@ include dv/mutants/mutants.mk
 # files included above. The benches build side by side with two compile jobs each,
 # because the Verilator run of each one is serial and the C++ of most is small. Two
 # build at once even on two cores, so that one compiles while the other verilates.
-BENCH_BINARIES = $(CFG_DIR)/Vtb_cfg $(SHAPER_DIR)/Vtb_shaper $(NODE_DIR)/Vnode_tb $(CLASS_DIR)/Vtb_class \
+BENCH_BINARIES = $(CFG_DIR)/Vtb_cfg $(SHAPER_DIR)/Vtb_shaper $(NODE_BINARIES) $(CLASS_DIR)/Vtb_class \
   $(WHEEL_DIR)/Vtb_wheel $(PORT_DIR)/Vtb_port $(ADMIT_DIR)/Vtb_admit \
   $(foreach config,$(QM_CONFIGS),$(QM_BUILD)/$(config)/Vqm_tb) \
   $(foreach size,$(STATS_SIZES),$(STATS_DIR)/$(size)/Vtb_stats) \

@@ -759,6 +759,10 @@ Verification gaps
   adds the pick to the bound, in ``shape_return_activations``,
   ``batch_shaper_crowded``, ``shape_spent_writes`` and the shaping tests
   before them.
+- The top-level tests run only the product size, where every port has
+  groups after reset. The layout counts (32 subscribers, 2 groups and 16
+  ports) are run by the second build of the node bench in one case,
+  ``group_move_empty_port`` (``make test-node``), and by no top-level test.
 - The statistics bench runs at 8 and 1,024 queues. The counter index decode
   at the product size and the side of a counter command at the pins are
   checked by the top-level tests.

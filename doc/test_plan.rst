@@ -1136,6 +1136,13 @@ scheduler leaves a gap five slots later. A case can name a filler queue,
 whose activation is repeated in every slot without a real one.
 ``+CASE=<name>`` runs one case.
 
+A second build of the bench has 32 subscribers, 2 groups and 16 ports, as
+the layout build, so that ports 2 to 15 have no group after reset. It runs
+only the cases written for that size, marked below. Both builds start from
+random initial state on a fixed seed (``NODE_STATE_SEED`` in
+``dv/unit/node/node.mk``), so a list word that the initialization sweep
+missed reads as garbage rather than zero.
+
 .. list-table::
    :header-rows: 1
 
@@ -1299,6 +1306,12 @@ whose activation is repeated in every slot without a real one.
      - a group spent and waiting while a subscriber of its port is parked
      - the group write refused until the pause falls, then taken, and the
        group served on its new port
+   * - ``group_move_empty_port`` (second build)
+     - group 0 moved in turn to each of ports 2 to 15, none of which has had
+       a group since reset, with 20 packets of 100 B of its subscribers
+       after each move
+     - every move taken, and all 20 packets of each round sent on the new
+       port, with the list read assertions on
    * - ``returns_behind_activations``
      - a filler activation in every slot while 16 PIR-limited subscribers
        spend and return at a fifth of the slot rate

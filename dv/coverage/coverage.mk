@@ -4,7 +4,7 @@
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_REPORT := $(COVERAGE_BUILD)/report
 
-COVERAGE_UNIT_RUNS = cfg class node port admit wheel $(addprefix shaper-,$(SHAPER_CASES)) $(addprefix qm-,$(QM_CONFIGS)) \
+COVERAGE_UNIT_RUNS = cfg class $(NODE_BUILDS) port admit wheel $(addprefix shaper-,$(SHAPER_CASES)) $(addprefix qm-,$(QM_CONFIGS)) \
   $(addprefix stats-,$(STATS_SIZES))
 # A known-failing test stops early and leaves no data, so coverage takes the
 # top-level tests that pass. The known-issues list names the others.

@@ -78,7 +78,7 @@ case $bench in
   test-ram) binaries=(ram/macros/Vram_tb ram/behavioral/Vram_tb) ;;
   test-qm) binaries=(qm/unit/Vqm_tb qm/proof/Vqm_tb qm/product/Vqm_tb) ;;
   test-class) binaries=(class/Vtb_class) ;;
-  test-node) binaries=(node/Vnode_tb) ;;
+  test-node) binaries=(node/Vnode_tb node-few-groups/Vnode_tb) ;;
   test-cfg) binaries=(cfgport/cfg/Vtb_cfg) ;;
   test-port) binaries=(cfgport/port/Vtb_port) ;;
   test-stats) binaries=(stats/8/Vtb_stats stats/256/Vtb_stats) ;;
@@ -97,6 +97,7 @@ run_flags() {
     top) variable=TOP_RUN_FLAGS ;;
     test-qm) variable=QM_RUN_FLAGS ;;
     test-ram) variable=RAM_RUN_FLAGS ;;
+    test-node) variable=NODE_RUN_FLAGS ;;
     *) echo +verilator+quiet; return ;;
   esac
   make -C "$tree" -s --no-print-directory --eval "run-flags: ; @echo \$($variable)" run-flags

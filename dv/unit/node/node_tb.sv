@@ -2,6 +2,27 @@
 module node_tb;
   import tu_pkg::*;
 
+`ifdef NODE_FEW_GROUPS
+  // Fewer groups than ports, as in the layout build, so that most ports have no group
+  // after reset.
+  localparam tu_cfg_t NodeCfg = '{
+      NumQueues: 256,
+      NumClasses: 8,
+      NumSubscribers: 32,
+      NumGroups: 2,
+      NumPorts: 16,
+      NumDescriptors: 65536,
+      NumMeters: 32,
+      MaxPacketBytes: 9216,
+      InFifoDepth: 4,
+      NumThresholdProfiles: 16,
+      NumWredProfiles: 16,
+      BatchEntries: 8,
+      ShaperWheelSlots: 4096,
+      ShaperShortEntries: 32,
+      ShaperEventDepth: 32
+  };
+`else
   localparam tu_cfg_t NodeCfg = '{
       NumQueues: 8192,
       NumClasses: 8,
@@ -19,6 +40,7 @@ module node_tb;
       ShaperShortEntries: 32,
       ShaperEventDepth: 32
   };
+`endif
 
   localparam int SubscriberCount = NodeCfg.NumSubscribers;
   localparam int PortCount = NodeCfg.NumPorts;
@@ -2944,6 +2966,28 @@ module node_tb;
     finish_test("parked_group_move");
   endtask
 
+  // Group 0 moves in turn to each port that has had no group since reset, where only the
+  // initialization sweep has written the port's lists, and its packets leave there.
+  task automatic test_group_move_empty_port();
+    table_status_e status;
+    logic [127:0] data;
+    longint sends_before;
+    reset_dut();
+    for (int port = NodeCfg.NumGroups; port < PortCount; port++) begin
+      table_access(TableGroupMap, 0, 1'b1, 128'(port), status, data);
+      check(status == TableOk, $sformatf("move of group 0 to port %0d refused", port));
+      if (status == TableOk) port_of_group[0] = port;
+      wait_slots(100);
+      sends_before = port_sends[port];
+      for (int n = 0; n < 20; n++) enqueue(n % SubsPerGroup, n % ClassSlots, 100);
+      drain_all(20000);
+      check(port_sends[port] == sends_before + 20,
+            $sformatf("%0d of 20 packets of group 0 sent on port %0d", port_sends[port] - sends_before,
+                      port));
+    end
+    finish_test("group_move_empty_port");
+  endtask
+
   // STRICT-BIT WRITES
   task automatic set_class_strict(int sub, int class_id, bit strict);
     table_status_e status;
@@ -3342,12 +3386,16 @@ module node_tb;
     finish_test("group_drr_order");
   endtask
 
-  // +CASE=<name> runs only the named case.
+  // +CASE=<name> runs only the named case. A case written for the build with fewer groups
+  // than ports runs only there, and the other cases only in the default build.
+  localparam bit FewGroups = NodeCfg.NumGroups < NodeCfg.NumPorts;
   string case_name;
   bit case_given;
+  bit case_known;
 
-  function automatic bit selected(string name);
-    return !case_given || case_name == name;
+  function automatic bit selected(string name, bit few_groups = 1'b0);
+    if (case_given && case_name == name) case_known = 1'b1;
+    return few_groups == FewGroups && (!case_given || case_name == name);
   endfunction
 
   initial begin
@@ -3428,7 +3476,8 @@ module node_tb;
     if (selected("group_resume_share")) test_group_resume_share();
     if (selected("pause_added_class")) test_pause_added_class();
     if (selected("group_drr_order")) test_group_drr_order();
-    if (passed + failed == 0) begin
+    if (selected("group_move_empty_port", 1'b1)) test_group_move_empty_port();
+    if (!case_known && passed + failed == 0) begin
       $display("node: no case named %s", case_name);
       failed = 1;
     end
