@@ -51,8 +51,16 @@ module tu_tm
 );
 
   // RESET AND SLOT PHASE
+  // Every unit takes the phase from a flop of its own, so that no unit's layout run
+  // sees the fan-out of another. The copies toggle together from the same reset.
   logic rst_n;
-  logic phase_q;
+  logic admit_phase_q;
+  logic meter_phase_q;
+  logic qm_phase_q;
+  logic class_phase_q;
+  logic node_phase_q;
+  logic port_phase_q;
+  logic shaper_phase_q;
 
   tu_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -62,9 +70,21 @@ module tu_tm
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= 1'b0;
+      admit_phase_q  <= 1'b0;
+      meter_phase_q  <= 1'b0;
+      qm_phase_q     <= 1'b0;
+      class_phase_q  <= 1'b0;
+      node_phase_q   <= 1'b0;
+      port_phase_q   <= 1'b0;
+      shaper_phase_q <= 1'b0;
     end else begin
-      phase_q <= ~phase_q;
+      admit_phase_q  <= ~admit_phase_q;
+      meter_phase_q  <= ~meter_phase_q;
+      qm_phase_q     <= ~qm_phase_q;
+      class_phase_q  <= ~class_phase_q;
+      node_phase_q   <= ~node_phase_q;
+      port_phase_q   <= ~port_phase_q;
+      shaper_phase_q <= ~shaper_phase_q;
     end
   end
 
@@ -227,7 +247,7 @@ module tu_tm
   ) u_meter (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .phase_i          (phase_q),
+      .phase_i          (meter_phase_q),
       .init_done_o      (meter_init_done),
       .control_i        (control),
       .req_valid_i      (meter_req_valid),
@@ -256,7 +276,7 @@ module tu_tm
   ) u_admit (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .phase_i          (phase_q),
+      .phase_i          (admit_phase_q),
       .start_i          (init_done),
       .init_done_o      (admit_init_done),
       .control_i        (control),
@@ -302,7 +322,7 @@ module tu_tm
   ) u_qm (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .phase_i           (phase_q),
+      .phase_i           (qm_phase_q),
       .init_done_o       (qm_init_done),
       .enq_valid_i       (qm_enq_valid),
       .enq_i             (qm_enq),
@@ -339,7 +359,7 @@ module tu_tm
   ) u_class_sched (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .phase_i          (phase_q),
+      .phase_i          (class_phase_q),
       .init_done_o      (class_init_done),
       .table_req_valid_i(table_req_valid),
       .table_req_i      (table_req),
@@ -382,7 +402,7 @@ module tu_tm
   ) u_node_sched (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
-      .phase_i              (phase_q),
+      .phase_i              (node_phase_q),
       .init_done_o          (node_init_done),
       .control_i            (control),
       .table_req_valid_i    (table_req_valid),
@@ -444,7 +464,7 @@ module tu_tm
   ) u_shaper (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .phase_i          (phase_q),
+      .phase_i          (shaper_phase_q),
       .init_done_o      (shaper_init_done),
       .control_i        (control),
       .table_req_valid_i(table_req_valid),
@@ -480,7 +500,7 @@ module tu_tm
   ) u_port (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
-      .phase_i              (phase_q),
+      .phase_i              (port_phase_q),
       .init_done_o          (port_init_done),
       .table_req_valid_i    (table_req_valid),
       .table_req_i          (table_req),
@@ -557,6 +577,10 @@ module tu_tm
         shaper_table_rsp_valid
       }
   ));
+  a_phases_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n) {
+    admit_phase_q, meter_phase_q, qm_phase_q, class_phase_q, node_phase_q, port_phase_q
+  } == {6{shaper_phase_q}});
   a_no_output_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_n) !init_done |-> !deq_valid_o);
   a_no_intake_before_init :

@@ -4,7 +4,6 @@ module tu_admit_layout
 (
     input  logic     clk_i,
     input  logic     rst_ni,
-    input  logic     phase_i,
     input  logic     start_i,
     output logic     init_done_o,
     input  control_t control_i,
@@ -44,12 +43,25 @@ module tu_admit_layout
     input  release_t    release_i
 );
 
+  // SLOT PHASE
+  // The phase flop of the top is laid out with the unit, so this run times it and its
+  // net.
+  logic phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= ~phase_q;
+    end
+  end
+
   tu_admit #(
       .Cfg(TuLayoutCfg)
   ) u_admit (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .phase_i          (phase_i),
+      .phase_i          (phase_q),
       .start_i          (start_i),
       .init_done_o      (init_done_o),
       .control_i        (control_i),

@@ -4,7 +4,6 @@ module tu_class_sched_layout
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic phase_i,
 
     output logic init_done_o,
 
@@ -33,12 +32,25 @@ module tu_class_sched_layout
     input  commit_t    commit_i
 );
 
+  // SLOT PHASE
+  // The phase flop of the top is laid out with the unit, so this run times it and its
+  // net.
+  logic phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= ~phase_q;
+    end
+  end
+
   tu_class_sched #(
       .Cfg(TuLayoutCfg)
   ) u_class_sched (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .phase_i          (phase_i),
+      .phase_i          (phase_q),
       .init_done_o      (init_done_o),
       .table_req_valid_i(table_req_valid_i),
       .table_req_i      (table_req_i),

@@ -4,7 +4,6 @@ module tu_meter_layout
 (
     input  logic     clk_i,
     input  logic     rst_ni,
-    input  logic     phase_i,
     output logic     init_done_o,
     input  control_t control_i,
 
@@ -21,12 +20,25 @@ module tu_meter_layout
     output table_rsp_t table_rsp_o
 );
 
+  // SLOT PHASE
+  // The phase flop of the top is laid out with the unit, so this run times it and its
+  // net.
+  logic phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= ~phase_q;
+    end
+  end
+
   tu_meter #(
       .Cfg(TuLayoutCfg)
   ) u_meter (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .phase_i          (phase_i),
+      .phase_i          (phase_q),
       .init_done_o      (init_done_o),
       .control_i        (control_i),
       .req_valid_i      (req_valid_i),

@@ -4,7 +4,6 @@ module tu_qm_layout
 (
     input  logic clk_i,
     input  logic rst_ni,
-    input  logic phase_i,
     output logic init_done_o,
 
     // ENQUEUE
@@ -36,12 +35,25 @@ module tu_qm_layout
     output release_t   release_o
 );
 
+  // SLOT PHASE
+  // The phase flop of the top is laid out with the unit, so this run times it and its
+  // net.
+  logic phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= ~phase_q;
+    end
+  end
+
   tu_qm #(
       .Cfg(TuLayoutCfg)
   ) u_qm (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .phase_i           (phase_i),
+      .phase_i           (phase_q),
       .init_done_o       (init_done_o),
       .enq_valid_i       (enq_valid_i),
       .enq_i             (enq_i),
