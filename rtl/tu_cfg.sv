@@ -6,7 +6,9 @@ module tu_cfg
     parameter logic [15:0] BuiltTables = 16'h3F7F,  // tables with a unit to answer them
     parameter type table_req_t = tu_pkg::table_req_t,
     parameter type table_rsp_t = tu_pkg::table_rsp_t,
-    parameter bit LateRefusalFatal = 1'b1
+    parameter bit LateRefusalFatal = 1'b1,
+    parameter int unsigned TableSources = 7,  // units that answer table requests
+    parameter int unsigned InitSources = 8  // units with an initialization sweep
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,13 +26,14 @@ module tu_cfg
     output logic                    pslverr_o,
 
     // UNITS
-    input  logic                      init_done_i,
-    output control_t                  control_o,
-    output logic                      table_req_valid_o,
-    output table_req_t                table_req_o,
-    input  logic                      table_rsp_valid_i,
-    input  table_rsp_t                table_rsp_i,
-    input  logic       [MaxPorts-1:0] credit_overflow_i
+    input  logic       [ InitSources-1:0] init_done_i,
+    output logic                          start_o,
+    output control_t                      control_o,
+    output logic                          table_req_valid_o,
+    output table_req_t                    table_req_o,
+    input  logic       [TableSources-1:0] table_rsp_valid_i,
+    input  table_rsp_t [TableSources-1:0] table_rsp_i,
+    input  logic       [    MaxPorts-1:0] credit_overflow_i
 );
 
   localparam int unsigned DataWords = TableDataWidth / ApbDataWidth;
@@ -166,6 +169,37 @@ module tu_cfg
 
   assign prdata_o = prdata_q;
   assign pslverr_o = pready_o && access && access_error;
+
+  // INITIALIZATION
+  // The AND of the sweeps is registered, so that intake starts from a flop.
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= &init_done_i;
+    end
+  end
+
+  assign start_o = init_done_q;
+
+  // TABLE ANSWERS
+  // At most one unit answers in a cycle, so the answers are merged by an AND-OR
+  // select. They are not registered, to keep every command at its length.
+  logic table_rsp_valid;
+  table_rsp_t table_rsp;
+  logic [$bits(table_rsp_t)-1:0] table_rsp_bits;
+
+  always_comb begin
+    table_rsp_bits = '0;
+    for (int s = 0; s < TableSources; s++) begin
+      table_rsp_bits |= table_rsp_i[s] & {$bits(table_rsp_t) {table_rsp_valid_i[s]}};
+    end
+  end
+
+  assign table_rsp_valid = |table_rsp_valid_i;
+  assign table_rsp = table_rsp_t'(table_rsp_bits);
 
   // CONTROL REGISTERS
   logic [1:0] control_q;
@@ -308,7 +342,7 @@ module tu_cfg
   assign class_entry = class_entry_t'(data_flat[ClassEntryWidth-1:0]);
   assign quantum_ok = 32'(class_entry.quantum) >= MinClassQuantum
       && 32'(class_entry.quantum) <= MaxClassQuantum;
-  assign response = state_q == CmdResponse && table_rsp_valid_i;
+  assign response = state_q == CmdResponse && table_rsp_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,14 +402,14 @@ module tu_cfg
           state_q <= CmdIdle;
         end
         CmdWait: begin
-          if (init_done_i) begin
+          if (init_done_q) begin
             request_valid_q <= 1'b1;
             state_q <= CmdResponse;
           end
         end
         CmdResponse: begin
-          if (table_rsp_valid_i) begin
-            result_q <= table_rsp_i.status;
+          if (table_rsp_valid) begin
+            result_q <= table_rsp.status;
             done_q   <= 1'b1;
             state_q  <= CmdIdle;
           end
@@ -405,7 +439,7 @@ module tu_cfg
   ) u_batch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .init_done_i      (init_done_i),
+      .init_done_i      (init_done_q),
       .stage_valid_i    (stage_valid),
       .stage_i          (request_q),
       .commit_i         (batch_commit),
@@ -420,8 +454,8 @@ module tu_cfg
       .hold_o           (batch_hold),
       .table_req_valid_o(batch_req_valid),
       .table_req_o      (batch_req),
-      .table_rsp_valid_i(table_rsp_valid_i),
-      .table_rsp_i      (table_rsp_i)
+      .table_rsp_valid_i(table_rsp_valid),
+      .table_rsp_i      (table_rsp)
   );
 
   // The single command and the batch never run together, so their requests are
@@ -446,7 +480,7 @@ module tu_cfg
       if (!rst_ni) begin
         data_q[w] <= '0;
       end else if (response && !command_write_q) begin
-        data_q[w] <= table_rsp_i.data[w*ApbDataWidth+:ApbDataWidth];
+        data_q[w] <= table_rsp.data[w*ApbDataWidth+:ApbDataWidth];
       end else if (write_access && select_q == RegTableData && word_select_q == 2'(w)) begin
         for (int b = 0; b < ApbDataWidth / 8; b++) begin
           if (pstrb_i[b]) data_q[w][b*8+:8] <= pwdata_i[b*8+:8];
@@ -464,7 +498,7 @@ module tu_cfg
       RegSize1: read_value = Size1Value;
       RegControl: read_value[1:0] = control_q;
       RegOverhead: read_value[OverheadWidth-1:0] = overhead_q;
-      RegStatus: read_value[0] = init_done_i;
+      RegStatus: read_value[0] = init_done_q;
       RegError: read_value[MaxPorts-1:0] = error_q;
       RegTick: read_value[TickWidth-1:0] = tick_q;
       RegTableIndex: read_value[TableIndexWidth-1:0] = table_index_q;
@@ -496,9 +530,12 @@ module tu_cfg
 `ifndef SYNTHESIS
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET // assertions sample the asynchronous reset as a disable condition
+  one_answer_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(table_rsp_valid_i));
+
   response_only_when_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_rsp_valid_i |-> state_q == CmdResponse || batch_busy);
+      table_rsp_valid |-> state_q == CmdResponse || batch_busy);
 
   command_and_batch_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy && batch_busy));
@@ -507,7 +544,7 @@ module tu_cfg
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_valid_q && batch_req_valid));
 
   request_after_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_req_valid_o |-> init_done_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_req_valid_o |-> init_done_q);
 
   class_request_has_recip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -119,8 +119,6 @@ module tu_tm
   table_rsp_t                                   stats_table_rsp;
   logic                                         shaper_table_rsp_valid;
   table_rsp_t                                   shaper_table_rsp;
-  logic                                         table_rsp_valid;
-  table_rsp_t                                   table_rsp;
 
   logic                                         map_req_valid;
   subscriber_t                                  map_req;
@@ -187,34 +185,54 @@ module tu_tm
 
   out_desc_t                                    out_desc;
 
-  assign init_done = admit_init_done & meter_init_done & qm_init_done & class_init_done
-      & node_init_done & port_init_done & stats_init_done & shaper_init_done;
-
-  // Exactly one unit answers each table request.
-  assign table_rsp_valid = admit_table_rsp_valid | meter_table_rsp_valid | class_table_rsp_valid
-      | node_table_rsp_valid | port_table_rsp_valid | stats_table_rsp_valid
-      | shaper_table_rsp_valid;
-  always_comb begin
-    table_rsp = '0;
-    if (admit_table_rsp_valid) table_rsp = admit_table_rsp;
-    if (meter_table_rsp_valid) table_rsp = meter_table_rsp;
-    if (class_table_rsp_valid) table_rsp = class_table_rsp;
-    if (node_table_rsp_valid) table_rsp = node_table_rsp;
-    if (port_table_rsp_valid) table_rsp = port_table_rsp;
-    if (stats_table_rsp_valid) table_rsp = stats_table_rsp;
-    if (shaper_table_rsp_valid) table_rsp = shaper_table_rsp;
-  end
-
   // Every table but the reserved 7, 14 and 15 has a unit to answer it.
   localparam logic [15:0] BuiltTables = 16'h3F7F;
 
+  // ANSWERS AND SWEEPS TO CONFIGURATION
+  localparam int unsigned TableSources = 7;
+  localparam int unsigned InitSources = 8;
+
+  logic [InitSources-1:0] unit_init_done;
+  logic [TableSources-1:0] unit_table_rsp_valid;
+  table_rsp_t [TableSources-1:0] unit_table_rsp;
+
+  assign unit_init_done = {
+    admit_init_done,
+    meter_init_done,
+    qm_init_done,
+    class_init_done,
+    node_init_done,
+    port_init_done,
+    stats_init_done,
+    shaper_init_done
+  };
+  assign unit_table_rsp_valid = {
+    admit_table_rsp_valid,
+    meter_table_rsp_valid,
+    class_table_rsp_valid,
+    node_table_rsp_valid,
+    port_table_rsp_valid,
+    stats_table_rsp_valid,
+    shaper_table_rsp_valid
+  };
+  assign unit_table_rsp = {
+    admit_table_rsp,
+    meter_table_rsp,
+    class_table_rsp,
+    node_table_rsp,
+    port_table_rsp,
+    stats_table_rsp,
+    shaper_table_rsp
+  };
 
   // CONFIGURATION
   tu_cfg #(
       .Cfg(Cfg),
       .BuiltTables(BuiltTables),
       .table_req_t(table_req_t),
-      .table_rsp_t(table_rsp_t)
+      .table_rsp_t(table_rsp_t),
+      .TableSources(TableSources),
+      .InitSources(InitSources)
   ) u_cfg (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -228,12 +246,13 @@ module tu_tm
       .prdata_o         (prdata_o),
       .pready_o         (pready_o),
       .pslverr_o        (pslverr_o),
-      .init_done_i      (init_done),
+      .init_done_i      (unit_init_done),
+      .start_o          (init_done),
       .control_o        (control),
       .table_req_valid_o(table_req_valid),
       .table_req_o      (table_req),
-      .table_rsp_valid_i(table_rsp_valid),
-      .table_rsp_i      (table_rsp),
+      .table_rsp_valid_i(unit_table_rsp_valid),
+      .table_rsp_i      (unit_table_rsp),
       .credit_overflow_i(credit_overflow)
   );
 
@@ -565,18 +584,6 @@ module tu_tm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_one_table_rsp :
-  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
-      {
-        admit_table_rsp_valid,
-        meter_table_rsp_valid,
-        class_table_rsp_valid,
-        node_table_rsp_valid,
-        port_table_rsp_valid,
-        stats_table_rsp_valid,
-        shaper_table_rsp_valid
-      }
-  ));
   a_phases_agree :
   assert property (@(posedge clk_i) disable iff (!rst_n) {
     admit_phase_q, meter_phase_q, qm_phase_q, class_phase_q, node_phase_q, port_phase_q

@@ -1,7 +1,10 @@
 // Configuration unit alone at the layout size.
 module tu_cfg_layout
   import tu_pkg::*;
-(
+#(
+    localparam int unsigned TableSources = 7,
+    localparam int unsigned InitSources  = 8
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -18,17 +21,20 @@ module tu_cfg_layout
     output logic                    pslverr_o,
 
     // UNITS
-    input  logic                      init_done_i,
-    output control_t                  control_o,
-    output logic                      table_req_valid_o,
-    output table_req_t                table_req_o,
-    input  logic                      table_rsp_valid_i,
-    input  table_rsp_t                table_rsp_i,
-    input  logic       [MaxPorts-1:0] credit_overflow_i
+    input  logic       [ InitSources-1:0] init_done_i,
+    output logic                          start_o,
+    output control_t                      control_o,
+    output logic                          table_req_valid_o,
+    output table_req_t                    table_req_o,
+    input  logic       [TableSources-1:0] table_rsp_valid_i,
+    input  table_rsp_t [TableSources-1:0] table_rsp_i,
+    input  logic       [    MaxPorts-1:0] credit_overflow_i
 );
 
   tu_cfg #(
-      .Cfg(TuLayoutCfg)
+      .Cfg(TuLayoutCfg),
+      .TableSources(TableSources),
+      .InitSources(InitSources)
   ) u_cfg (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -43,6 +49,7 @@ module tu_cfg_layout
       .pready_o         (pready_o),
       .pslverr_o        (pslverr_o),
       .init_done_i      (init_done_i),
+      .start_o          (start_o),
       .control_o        (control_o),
       .table_req_valid_o(table_req_valid_o),
       .table_req_o      (table_req_o),

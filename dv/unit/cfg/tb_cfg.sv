@@ -26,6 +26,8 @@ module tb_cfg;
   localparam logic [11:0] AddrBatchStatus = 12'h064;
   localparam int unsigned BatchEntries = 8;
   localparam int unsigned DrainCycles = 32;
+  localparam int unsigned TableSources = 7;
+  localparam int unsigned InitSources = 8;
 
   // REGISTER HEADER
   import "DPI-C" function int unsigned tu_regs_value(input string name);
@@ -55,12 +57,25 @@ module tb_cfg;
   logic main_pready;
   logic main_pslverr;
   logic init_done = 1'b0;
+  logic [InitSources-1:0] init_partial = '0;  // sweeps done while init_done is low
+  logic [InitSources-1:0] unit_init_done;
+  logic start;
   control_t control;
   logic table_req_valid;
   table_req_t table_req;
-  logic table_rsp_valid = 1'b0;
-  table_rsp_t table_rsp = '0;
+  logic [TableSources-1:0] table_rsp_valid = '0;
+  table_rsp_t [TableSources-1:0] table_rsp = '0;
   logic [MaxPorts-1:0] credit_overflow = '0;
+
+  assign unit_init_done = init_done ? '1 : init_partial;
+
+  // The unit registers the AND of the sweeps, so STATUS follows it a cycle later.
+  logic init_done_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_done_seen <= 1'b0;
+    else init_done_seen <= &unit_init_done;
+  end
 
   always #5 clk = ~clk;
 
@@ -71,6 +86,7 @@ module tb_cfg;
   logic reduced_pready;
   logic reduced_pslverr;
   control_t reduced_control;
+  logic reduced_start;
   logic reduced_req_valid;
   table_req_t reduced_req;
 
@@ -96,11 +112,12 @@ module tb_cfg;
       .prdata_o         (reduced_prdata),
       .pready_o         (reduced_pready),
       .pslverr_o        (reduced_pslverr),
-      .init_done_i      (1'b0),
+      .init_done_i      ('0),
+      .start_o          (reduced_start),
       .control_o        (reduced_control),
       .table_req_valid_o(reduced_req_valid),
       .table_req_o      (reduced_req),
-      .table_rsp_valid_i(1'b0),
+      .table_rsp_valid_i('0),
       .table_rsp_i      ('0),
       .credit_overflow_i('0)
   );
@@ -123,7 +140,8 @@ module tb_cfg;
       .prdata_o         (main_prdata),
       .pready_o         (main_pready),
       .pslverr_o        (main_pslverr),
-      .init_done_i      (init_done),
+      .init_done_i      (unit_init_done),
+      .start_o          (start),
       .control_o        (control),
       .table_req_valid_o(table_req_valid),
       .table_req_o      (table_req),
@@ -163,7 +181,8 @@ module tb_cfg;
 
   // TABLE RESPONDER
   // Stands for the unit that owns each table. It keeps every entry written and
-  // answers once per request after a random delay.
+  // answers once per request after a random delay, on a random one of the answer
+  // inputs. The others carry random data with their valid low.
   logic [TableDataWidth-1:0] table_memory[bit [23:0]];
   table_req_t requests[$];
   logic [TableDataWidth-1:0] read_entries[$];
@@ -197,32 +216,40 @@ module tb_cfg;
 
   initial begin
     forever begin
+      table_rsp_t answer;
+      int unsigned source;
       @(negedge clk);
-      table_rsp_valid = 1'b0;
-      table_rsp = '0;
+      table_rsp_valid = '0;
+      for (int s = 0; s < TableSources; s++) begin
+        table_rsp[s] = table_rsp_t'($bits(table_rsp_t)'({$urandom(), $urandom(), $urandom(),
+                                                         $urandom(), $urandom()}));
+      end
       if (!rst_n) begin
         responder_pending = 1'b0;
       end else if (responder_pending && responder_countdown == 0) begin
+        source = $urandom_range(TableSources - 1);
         responder_pending = 1'b0;
-        table_rsp_valid   = 1'b1;
-        table_rsp.status  = responder_status;
+        answer = '0;
+        answer.status = responder_status;
         if (responder_request.check) begin
-          table_rsp.status = check_answer(responder_request);
+          answer.status = check_answer(responder_request);
         end else if (responder_request.write
                      && write_answers.exists({responder_request.table_id, responder_request.index}))
             begin
-          table_rsp.status = write_answers[{responder_request.table_id, responder_request.index}];
+          answer.status = write_answers[{responder_request.table_id, responder_request.index}];
         end else if (responder_request.write) begin
           table_memory[{
             responder_request.table_id, responder_request.index
           }] = responder_request.data;
         end else begin
-          table_rsp.data = stored_entry(responder_request);
-          read_entries.push_back(table_rsp.data);
+          answer.data = stored_entry(responder_request);
+          read_entries.push_back(answer.data);
           if (responder_request.clear) begin
             table_memory[{responder_request.table_id, responder_request.index}] = '0;
           end
         end
+        table_rsp_valid[source] = 1'b1;
+        table_rsp[source] = answer;
       end else if (responder_pending) begin
         responder_countdown--;
       end
@@ -396,7 +423,8 @@ module tb_cfg;
     expect_register(AddrSize1, {16'(Cfg.NumDescriptors / 16), 16'(Cfg.NumGroups)});
     expect_register(AddrControl, {30'd0, model_control});
     expect_register(AddrOverhead, {24'd0, model_overhead});
-    expect_register(AddrStatus, {31'd0, init_done});
+    expect_register(AddrStatus, {31'd0, init_done_seen});
+    if (start !== init_done_seen) fail("start_o differs from STATUS[0]");
     expect_register(AddrError, {16'd0, model_error});
     expect_register(AddrTick, {16'd0, model_tick});
     expect_register(AddrTableIndex, {12'd0, model_index});
@@ -955,14 +983,18 @@ module tb_cfg;
     model_command_table = 4'd4;
     model_command_write = 1'b0;
     model_done = 1'b0;
+    // Every sweep but one has ended.
     repeat (20) begin
+      init_partial = ~(InitSources'(1) << $urandom_range(InitSources - 1));
       read_register(AddrTableStatus, status, 1'b0);
       if (status[1:0] !== 2'b01) fail("command did not wait for initialization");
       expect_register(AddrStatus, 32'd0);
+      if (start !== 1'b0) fail("start_o before every sweep ended");
       write_register(AddrOverhead, 32'h18, 4'h1, 1'b0);
       model_overhead = 8'h18;
     end
     if (requests.size() != request_count) fail("request before initialization");
+    init_partial = '0;
     init_done = 1'b1;
     wait_command(cycles);
     if (requests.size() != request_count + 1) fail("no request after initialization");
