@@ -189,7 +189,9 @@ with the state seed of ``make test-top``.
   synthesized since. The S4 loop at product size meets timing by 138.8 ps.
   The forwarding cut, the short-wait list rework, the S5 credit register
   and the strict-bit writes came after that run.
-- Two units have been laid out, and both meet timing.
+- Two units have been laid out, both before the configuration unit took the
+  table answers and the units' ``init_done_o`` and before each thin top held
+  its own phase flop, so neither run times the present RTL.
   ``tu_cfg_layout`` (``make pnr UNIT=tu_cfg_layout``) routed with no DRC
   violation and no negative slack at either corner. ``tu_port_layout``
   (``make pnr UNIT=tu_port_layout``) first missed setup at the slow corner

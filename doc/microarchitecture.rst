@@ -2,7 +2,7 @@ Microarchitecture
 =================
 
 Turin-TM runs on one clock. Time is divided into slots of two cycles, and the
-top drives one slot phase bit (``phase_i``) to every unit. Phase 0 is the first
+top drives a slot phase bit (``phase_i``) to every unit. Phase 0 is the first
 cycle of a slot and phase 1 the second. Every pipeline stage below is one slot
 long and advances on the clock edge that ends phase 1. A unit-to-unit valid is a
 single-cycle pulse, sent at most once per slot, in the phase named here.
@@ -63,9 +63,11 @@ Initialization
 --------------
 
 After the synchronized reset each unit with state RAMs sweeps them to zero,
-one entry per cycle, and then raises ``init_done_o``. The top ANDs these into
-``init_done``. Intake stays closed and table commands wait until it is high.
-Units without RAMs raise ``init_done_o`` in the first cycle out of reset.
+one entry per cycle, and then raises ``init_done_o``. ``tu_cfg`` ANDs these
+and registers the result (``init_done_q``), which drives ``STATUS[0]`` and
+``start_i`` of admission. Intake stays closed and table commands wait until it
+is high. Units without RAMs raise ``init_done_o`` in the first cycle out of
+reset.
 
 The sweep is the shared cell ``tu_init_sweep``. Its ``valid_o`` is high for
 exactly one cycle per entry, and its address stops at the last entry when the
@@ -1325,7 +1327,9 @@ writing or reading the entry in a cycle where its RAM port is free, so no
 decision sees half an entry. Units ignore table numbers they do not own. The
 node scheduler also reads the strict bit of every class table write with
 ``check`` clear, without answering it, and keeps its own copy of each
-subscriber's strict mask.
+subscriber's strict mask. Every answering unit has its own answer input on
+``tu_cfg``, which takes the one that is valid in the cycle it arrives
+(``one_answer_at_a_time`` asserts that at most one is).
 
 A request with ``check`` set is a write that is answered and not applied. The
 unit that owns the table answers it with the result that a write of the same
@@ -1448,7 +1452,7 @@ and the commit needs no divider time. A class entry with a quantum out of
 range skips the divider and is stored with a reciprocal of zero, to be
 refused by its check. A commit runs these steps:
 
-1. Wait for ``init_done``.
+1. Wait for ``init_done_q``.
 2. Raise ``control.batch_hold``. The node scheduler starts no decision at S1
    and admission pops no beat into E1 while it is high.
 3. Wait 32 cycles for the work in flight to finish.
@@ -2485,6 +2489,19 @@ with their reasons. Minimum delays keep their defaults in every run.
      - node, admission
      - 500
      - wires
+   * - Intake start
+     - configuration ``start_o`` (``init_done_q``)
+     - 2,000
+     - admission ``start_i``
+     - 500
+     - wire
+   * - Table answers
+     - admission, meter bank, class, node, port, statistics and shaper
+       ``table_rsp_o``, ``table_rsp_valid_o``
+     - 1,000
+     - configuration
+     - 1,500
+     - wires
    * - Pause levels
      - port ``pause_o`` (AND of two flops)
      - 2,000
@@ -2536,35 +2553,29 @@ with their reasons. Minimum delays keep their defaults in every run.
      - wires
 
 Every other port between units has a flop on one side and keeps the defaults.
-The slot phase reaches every run from a flop of its own (below) and is taken
-at 500 ps by the class scheduler, the node scheduler and admission, where logic
-follows it, and at the default by the other runs. The shaper levels answer the
+The units' ``init_done_o`` outputs are among them, because each is a flop or
+an AND of a few, and ``tu_cfg`` takes them into ``init_done_q`` through one
+more AND. The shaper levels answer the
 S5 check from flops (E3 of ``tu_shaper_check``), and the node scheduler
 captures ``shaper_ok_i`` in a flop at the end of phase 0, so that crossing
 needs no budget either.
 
-Nothing but wires lies between the runs, apart from three groups of flops at
-the top:
+Nothing but wires lies between the runs, apart from the seven phase flops at
+the top, one for each unit that takes ``phase_i`` (admission, meter bank,
+queue manager, class scheduler, node scheduler, port and shaper engine).
+They toggle together from the synchronized reset, and each drives the
+``phase_i`` of its own unit only. The thin top of each of these units but the
+shaper holds the same flop, reset by ``rst_ni``, so that its run times the
+flop and its net into the unit, and the run has no phase port to budget. The
+copies never merge in synthesis, because each flop takes its own inverted
+output, and ``a_phases_agree`` in ``tu_tm`` asserts that they are equal.
 
-- One phase flop per unit (admission, meter bank, queue manager, class
-  scheduler, node scheduler, port and shaper engine). They toggle from the
-  synchronized reset together, and each drives the ``phase_i`` of one unit
-  only, so no run sees the fan-out of another. The shaper's flop drives the
-  three level runs. The copies never merge in synthesis, because each flop
-  takes its own inverted output.
-- ``init_done_q``, which registers the AND of the units' ``init_done``
-  outputs and drives ``start_i`` of admission and ``init_done_i`` of the
-  configuration unit. ``STATUS[0]`` and ``s_axis_tready`` therefore rise one
-  cycle after the last sweep ends, or two after the shaper's, which registers
-  the AND of its levels. The interface specification fixes no cycle for
-  either.
-- The table answer register, which takes the OR of the seven units' answers
-  and drives ``table_rsp_i`` of the configuration unit, so every table
-  command takes one cycle more.
-
-No run times these flops, or the AND and the OR in front of them. Every path
-into them starts at a unit flop or at the node scheduler's table answer, which
-its run drives by 1,500 ps, and passes one gate tree before the flop.
+The table answers are not registered on their way to ``tu_cfg``, so no table
+command takes a cycle more. Each unit drives its answer by 1,500 ps, and
+``tu_cfg`` has the other 1,000 ps for its AND-OR select and the logic behind
+it. ``init_done_q`` rises one cycle after the last unit raises
+``init_done_o``, so ``STATUS[0]`` and ``s_axis_tready`` do too. The interface
+specification fixes no cycle for either.
 
 The shaper engine keeps in ``tu_shaper`` only its four instances and the wires
 between them. Its own logic is the unit ``tu_shaper_control``, laid out as
