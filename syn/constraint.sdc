@@ -27,22 +27,31 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # stands for that synchronized reset and reaches every clear pin itself.
 
 # UNIT BUDGETS
-# A unit laid out alone sees its neighbors only through its port delays. The delays
-# above hold where a flop drives or captures the port on the far side. A path that
-# crosses units without a flop is split below instead. On each such path the input
-# delay of a port equals the clock period less the output delay of the port that
-# drives it, so the unit runs together time the whole path.
+# A unit laid out alone sees its neighbors only through its port delays. The
+# defaults above hold where a flop drives the port on the far side, through at
+# most a small decode, or captures it within a few gates. A path with logic on both
+# sides is split below, with the input delay of each receiving port equal to the
+# period less the output delay of the port that drives it, so the runs together
+# time the whole path. Nothing but wires lies between the runs.
+#   Phase: every run holds the phase flop that drives its unit at the top, so no
+#   phase port is budgeted.
+#   Early inputs: a flop output that logic reads early in the cycle is driven by
+#   500 ps and taken at 500 ps. A unit run measured 343 ps from the clock to a
+#   flop's output pin (clock tree, flop and output buffer). These are the control
+#   register, the pause levels, the intake start, the S4 answer, the credit answer
+#   and the activation hold.
+#   S3 request: the node scheduler drives it by 1,500 ps, 1,000 ps after the S4
+#   answer. The queue manager and the class scheduler only address a RAM or load a
+#   flop behind it.
 #   S4 loop: queue-row RAM to row_o by 700 ps, class pick by 2,100 ps, then the link
 #   RAM address and setup, which the synthesis segments (610, 1,347 and 296 ps) fit.
-#   S5 checks: class flops to the node scheduler by 500 ps and its decode by 1,300 ps.
-#   The shaper check answers by 1,800 ps and leaves 700 ps to capture in the node
-#   scheduler. The credit check ends at a flop in the port, whose output reaches the
-#   node scheduler by 500 ps, so the port's output delay is the period less 500 ps.
-#   The 500 ps cover the unit run's clock tree (about 175 ps), the flop and the output
-#   buffer, and the node scheduler reads the result only at the end of phase 1.
-#   Early inputs: the control register and the pause levels leave the configuration
-#   and port units from flops, with at most a small decode after them, so both
-#   units drive them by 500 ps, the same allowance as credit_ok.
+#   S5 checks: the node scheduler drives the credit and shaper checks, the kill and
+#   the squash by 1,300 ps, 800 ps after the S4 and credit answers. The credit check
+#   ends at a flop in the port.
+#   Table answers: every unit drives its answer by 1,500 ps, and the configuration
+#   unit selects among them and uses the result in the rest of the cycle. The
+#   node's class write answer comes from its insertion channel and is captured
+#   within a few gates in the class scheduler.
 set unit_budgets {
   tu_qm_layout {
     output {row_o} 1800
@@ -56,10 +65,10 @@ set unit_budgets {
     input {s3_req_i s3_valid_i} 1500
     input {s4_kill_i s5_squash_i} 1300
     input {node_taken_i} 1500
-    input {phase_i pause_i} 500
+    input {pause_i} 500
   }
   tu_node_sched_layout {
-    input {s4_rsp_i s4_valid_i phase_i control_i pause_i} 500
+    input {s4_rsp_i s4_valid_i control_i pause_i} 500
     input {credit_ok_i} 500
     output {s3_req_o s3_valid_o} 1000
     output {s4_kill_o s5_squash_o} 1200
@@ -75,7 +84,8 @@ set unit_budgets {
     output {credit_ok_o pause_o} 2000
   }
   tu_cfg_layout {
-    output {control_o} 2000
+    output {control_o start_o} 2000
+    input {table_rsp_i table_rsp_valid_i} 1500
   }
   tu_shaper_layout {
     input {s3_req_i s3_valid_i check_i check_valid_i s5_squash_i} 1300
@@ -86,7 +96,7 @@ set unit_budgets {
     output {ok_o hold_o} 700
   }
   tu_admit_layout {
-    input {phase_i control_i start_i activation_hold_i} 500
+    input {control_i start_i activation_hold_i} 500
     output {enq_valid_o discard_valid_o stat_valid_o meter_req_valid_o map_req_valid_o} 1500
   }
 }
