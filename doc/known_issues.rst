@@ -189,7 +189,9 @@ with the state seed of ``make test-top``.
   synthesized since. The S4 loop at product size meets timing by 138.8 ps.
   The forwarding cut, the short-wait list rework, the S5 credit register
   and the strict-bit writes came after that run.
-- Two units have been laid out, and both meet timing.
+- Two units have been laid out, both before the configuration unit took the
+  table answers and the units' ``init_done_o`` and before each thin top held
+  its own phase flop, so neither run times the present RTL.
   ``tu_cfg_layout`` (``make pnr UNIT=tu_cfg_layout``) routed with no DRC
   violation and no negative slack at either corner. ``tu_port_layout``
   (``make pnr UNIT=tu_port_layout``) first missed setup at the slow corner
@@ -722,13 +724,10 @@ Verification gaps
   head of that list, which ``pick_pop_allowed_o`` does not foresee, so the
   pop record loses its node. That case has not been reproduced from reset,
   and the proof has not been run without the hold.
-- The group level's idle clear in ``tu_node_apply`` was changed after the
-  last proof of the node list engine. The change was checked by ``make
-  test-node`` and by the four harness runs of ``make formal-node`` (run as
-  ``make formal-node NODE_FORMAL_TASKS=``, which leaves the proof out). The
-  proof and ``make elab`` were not rerun, because both run Yosys and the
-  machine was held by a full-size synthesis. The proof and the harness run
-  the engine at subscriber level, where the changed term is constant.
+- The proof and the harness runs of the node list engine (``make
+  formal-node``) run the engine at subscriber level, where the group
+  level's idle clear in ``tu_node_apply`` is constant, so that term is
+  checked by simulation only.
 - Some terms of the interface's bounds cannot be seen at the pins, so the
   top-level tests leave them out or bound them from above. The return
   lateness adds 2 cycles for each refresh of the level, whose rate the
@@ -764,6 +763,10 @@ Verification gaps
   adds the pick to the bound, in ``shape_return_activations``,
   ``batch_shaper_crowded``, ``shape_spent_writes`` and the shaping tests
   before them.
+- The top-level tests run only the product size, where every port has
+  groups after reset. The layout counts (32 subscribers, 2 groups and 16
+  ports) are run by the second build of the node bench in one case,
+  ``group_move_empty_port`` (``make test-node``), and by no top-level test.
 - The statistics bench runs at 8 and 1,024 queues. The counter index decode
   at the product size and the side of a counter command at the pins are
   checked by the top-level tests.

@@ -2,7 +2,7 @@ Microarchitecture
 =================
 
 Turin-TM runs on one clock. Time is divided into slots of two cycles, and the
-top drives one slot phase bit (``phase_i``) to every unit. Phase 0 is the first
+top drives a slot phase bit (``phase_i``) to every unit. Phase 0 is the first
 cycle of a slot and phase 1 the second. Every pipeline stage below is one slot
 long and advances on the clock edge that ends phase 1. A unit-to-unit valid is a
 single-cycle pulse, sent at most once per slot, in the phase named here.
@@ -65,9 +65,11 @@ Initialization
 --------------
 
 After the synchronized reset each unit with state RAMs sweeps them to zero,
-one entry per cycle, and then raises ``init_done_o``. The top ANDs these into
-``init_done``. Intake stays closed and table commands wait until it is high.
-Units without RAMs raise ``init_done_o`` in the first cycle out of reset.
+one entry per cycle, and then raises ``init_done_o``. ``tu_cfg`` ANDs these
+and registers the result (``init_done_q``), which drives ``STATUS[0]`` and
+``start_i`` of admission. Intake stays closed and table commands wait until it
+is high. Units without RAMs raise ``init_done_o`` in the first cycle out of
+reset.
 
 The sweep is the shared cell ``tu_init_sweep``. Its ``valid_o`` is high for
 exactly one cycle per entry, and its address stops at the last entry when the
@@ -424,8 +426,7 @@ State and RAM ports
   nonempty bits per tier of each port (read by S1) and of each
   group (read by S2 for the group it takes), the group-to-port map and the
   heads and tails of the 16 pause lists are plain flops, and all of them are
-  reset. Every RAM, the wheel and membership bits included, is cleared by
-  the initialization sweep.
+  reset.
 
   .. list-table::
      :header-rows: 1
@@ -457,6 +458,22 @@ State and RAM ports
        - 16
        - list apply of a ``DecSend`` (``spend_o``), wheel return (event),
          65,535 at initialization
+
+Initialization sweep
+  The scheduler's sweep visits every number below the largest of the
+  subscriber, group and port counts once, one per cycle (4,096 cycles at
+  product size, 32 at the layout size). At each number a list engine clears
+  the child entry of that number (flags, deficit and configuration) where
+  the level has such a child, and the three lists of the parent of that
+  number where it has such a parent. Every list word is therefore cleared
+  whatever the relation between the counts, including the lists of a port
+  that no group sits on after reset. The same sweep writes the subscriber
+  map with its reset tree, the second copy of the strict bits and class
+  masks, and the parked tiers, pause-list membership and pause classes. The
+  next pointers of the lists and of the pause lists are not cleared, because
+  a pointer is read only behind an entry whose link wrote it. Each list
+  engine asserts that the sweep wrote every list word and every child entry
+  before ``init_done_o`` rises (``a_sweep_complete``).
 
 Tiers
   A subscriber is listed committed or excess by its own CIR. A group records
@@ -1327,7 +1344,9 @@ writing or reading the entry in a cycle where its RAM port is free, so no
 decision sees half an entry. Units ignore table numbers they do not own. The
 node scheduler also reads the strict bit of every class table write with
 ``check`` clear, without answering it, and keeps its own copy of each
-subscriber's strict mask.
+subscriber's strict mask. Every answering unit has its own answer input on
+``tu_cfg``, which takes the one that is valid in the cycle it arrives
+(``one_answer_at_a_time`` asserts that at most one is).
 
 A request with ``check`` set is a write that is answered and not applied. The
 unit that owns the table answers it with the result that a write of the same
@@ -1450,7 +1469,7 @@ and the commit needs no divider time. A class entry with a quantum out of
 range skips the divider and is stored with a reciprocal of zero, to be
 refused by its check. A commit runs these steps:
 
-1. Wait for ``init_done``.
+1. Wait for ``init_done_q``.
 2. Raise ``control.batch_hold``. The node scheduler starts no decision at S1
    and admission pops no beat into E1 while it is high.
 3. Wait 32 cycles for the work in flight to finish.
@@ -2508,6 +2527,19 @@ with their reasons. Minimum delays keep their defaults in every run.
        ``batch_i``)
      - 500
      - wires
+   * - Intake start
+     - configuration ``start_o`` (``init_done_q``)
+     - 2,000
+     - admission ``start_i``
+     - 500
+     - wire
+   * - Table answers
+     - admission, meter bank, class, node, port, statistics and shaper
+       ``table_rsp_o``, ``table_rsp_valid_o``
+     - 1,000
+     - configuration
+     - 1,500
+     - wires
    * - Pause levels
      - port ``pause_o`` (AND of two flops)
      - 2,000
@@ -2595,32 +2627,28 @@ with their reasons. Minimum delays keep their defaults in every run.
      - wire
 
 Every other port between units has a flop on one side and keeps the defaults.
-The slot phase reaches every run from a flop of its own (below) and is taken
-at 500 ps by the class scheduler, the node scheduler and admission, where logic
-follows it, and at the default by the other runs.
+The units' ``init_done_o`` outputs are among them, because each is a flop or
+an AND of a few, and ``tu_cfg`` takes them into ``init_done_q`` through one
+more AND.
 
-Nothing but wires lies between the runs, apart from three groups of flops at
-the top:
+Nothing but wires lies between the runs, apart from the seven phase flops at
+the top, one for each unit that takes ``phase_i`` (admission, meter bank,
+queue manager, class scheduler, node scheduler, port and shaper engine).
+They toggle together from the synchronized reset, and each drives the
+``phase_i`` of its own unit only. The thin top of each of these units holds
+the same flop, reset by ``rst_ni``, so that its run times the flop and its net
+into the unit, and the run has no phase port to budget. For the shaper these
+are ``tu_shaper_control_layout`` and ``tu_shaper_layout``, and the level runs
+take the control's copy at 500 ps (below). The copies never merge in
+synthesis, because each flop takes its own inverted output, and
+``a_phases_agree`` in ``tu_tm`` asserts that they are equal.
 
-- One phase flop per unit (admission, meter bank, queue manager, class
-  scheduler, node scheduler, port and shaper engine). They toggle from the
-  synchronized reset together, and each drives the ``phase_i`` of one unit
-  only, so no run sees the fan-out of another. The shaper's flop drives the
-  shaper control, which registers a copy for the three levels. The copies
-  never merge in synthesis, because each flop
-  takes its own inverted output.
-- ``init_done_q``, which registers the AND of the units' ``init_done``
-  outputs and drives ``start_i`` of admission and ``init_done_i`` of the
-  configuration unit. ``STATUS[0]`` and ``s_axis_tready`` therefore rise one
-  cycle after the last sweep ends. The interface specification fixes no cycle
-  for either.
-- The table answer register, which takes the OR of the seven units' answers
-  and drives ``table_rsp_i`` of the configuration unit, so every table
-  command takes one cycle more.
-
-No run times these flops, or the AND and the OR in front of them. Every path
-into them starts at a unit flop or at the node scheduler's table answer, which
-its run drives by 1,500 ps, and passes one gate tree before the flop.
+The table answers are not registered on their way to ``tu_cfg``, so no table
+command takes a cycle more. Each unit drives its answer by 1,500 ps, and
+``tu_cfg`` has the other 1,000 ps for its AND-OR select and the logic behind
+it. ``init_done_q`` rises one cycle after the last unit raises
+``init_done_o``, so ``STATUS[0]`` and ``s_axis_tready`` do too. The interface
+specification fixes no cycle for either.
 
 The shaper engine keeps in ``tu_shaper`` only ``tu_shaper_control``, its three
 levels and the wires between them. The control is laid out as
