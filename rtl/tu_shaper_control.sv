@@ -434,6 +434,23 @@ module tu_shaper_control
       event_o
   ));
 
+  offer_from_a_valid_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o |-> (pick_group ? group_event_valid_i : subscriber_event_valid_i));
+
+  subscriber_holds_its_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      subscriber_event_valid_i && !subscriber_event_ready_o |=> subscriber_event_valid_i
+      && $stable(
+      subscriber_event_i
+  ));
+
+  group_holds_its_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      group_event_valid_i && !group_event_ready_o |=> group_event_valid_i && $stable(
+      group_event_i
+  ));
+
   one_table_level_answers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {subscriber_table_done_i, group_table_done_i, port_table_done_i}
