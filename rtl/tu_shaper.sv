@@ -279,8 +279,7 @@ module tu_shaper
   assign port_o.cir_ok = MaxPorts'(port_cir_ok);
 
   // The check names the same nodes as the S3 request, which an assertion compares.
-  // The tier bits of the request, the enables and the high index bits of a shaper
-  // number play no part here.
+  // The tier bits of the request and the enables play no part here.
   logic unused;
   assign unused = ^{port_event_valid, port_event, unused_subscriber_flags, unused_group_flags,
                     check_i, commit_i, s3_req_i, control_i, group_spend_valid,
