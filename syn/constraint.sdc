@@ -45,9 +45,23 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 #   flop behind it.
 #   S4 loop: queue-row RAM to row_o by 700 ps, class pick by 2,100 ps, then the link
 #   RAM address and setup, which the synthesis segments (610, 1,347 and 296 ps) fit.
-#   S5 checks: the node scheduler drives the credit and shaper checks, the kill and
-#   the squash by 1,300 ps, 800 ps after the S4 and credit answers. The credit check
-#   ends at a flop in the port.
+#   S5 checks: the node scheduler drives the credit check, the shaper check valid,
+#   the kill and the squash by 1,300 ps, 800 ps after the S4 and credit answers. The
+#   credit check ends at a flop in the port. The shaper check fields are wires from
+#   s4_rsp_i and node flops, driven by 900 ps so that the level's check arithmetic
+#   after the length has the rest of the cycle.
+#   S5 shaper answer: the levels answer from flops by 500 ps, and the shaper control
+#   folds the hold bits into the port result by 1,000 ps, which the node scheduler
+#   captures in a flop.
+#   Shaper events: a level offers its FIFO head by 600 ps (valid) and 750 ps (event),
+#   the shaper control picks a level and offers the event by 900 and 1,050 ps, the
+#   node scheduler answers ready by 1,650 ps, and the control passes ready to the
+#   chosen level by 1,950 ps, where it ends at the FIFO pointers.
+#   Shaper table entry: a level's answer leaves its E5 adders by 2,000 ps and is
+#   selected into a control flop.
+#   Shaper phase and init done: the levels take their phase from a flop of the
+#   shaper control, and their init_done flops reach the control by 500 ps, whose AND
+#   reaches the configuration unit by 1,000 ps.
 #   Table answers: every unit drives its answer by 1,500 ps, and the configuration
 #   unit selects among them and uses the result in the rest of the cycle. The
 #   node's class write answer comes from its insertion channel and is captured
@@ -75,9 +89,13 @@ set unit_budgets {
     output {activation_hold_o} 2000
     output {class_write_taken_o} 1000
     output {credit_check_o credit_charge_valid_o credit_hold_valid_o credit_hold_o} 1200
-    output {shaper_check_o shaper_check_valid_o} 1200
-    input {shaper_ok_i} 1800
-    output {commit_valid_o shaper_event_ready_o} 1500
+    output {shaper_check_o} 1600
+    output {shaper_check_valid_o} 1200
+    input {shaper_ok_i} 1000
+    input {shaper_event_valid_i} 900
+    input {shaper_event_i} 1050
+    output {shaper_event_ready_o} 850
+    output {commit_valid_o} 1500
   }
   tu_port_layout {
     input {credit_check_i credit_charge_valid_i credit_hold_valid_i credit_hold_i} 1300
@@ -88,12 +106,41 @@ set unit_budgets {
     input {table_rsp_i table_rsp_valid_i} 1500
   }
   tu_shaper_layout {
-    input {s3_req_i s3_valid_i check_i check_valid_i s5_squash_i} 1300
-    output {ok_o} 700
+    input {control_i} 500
+    input {s3_req_i s3_valid_i} 1500
+    input {check_i} 900
+    input {check_valid_i s5_squash_i} 1300
+    output {ok_o init_done_o} 1500
+    output {event_valid_o} 1600
+    output {event_o} 1450
+    input {event_ready_i} 1650
+  }
+  tu_shaper_control_layout {
+    input {control_i} 500
+    input {subscriber_init_done_i group_init_done_i port_init_done_i} 500
+    output {init_done_o} 1500
+    input {port_ok_i subscriber_hold_i group_hold_i port_hold_i} 500
+    output {port_ok_o} 1500
+    input {subscriber_event_valid_i group_event_valid_i} 600
+    input {subscriber_event_i group_event_i} 750
+    output {event_valid_o} 1600
+    output {event_o} 1450
+    input {event_ready_i} 1650
+    output {subscriber_event_ready_o group_event_ready_o} 550
+    input {subscriber_table_entry_i group_table_entry_i port_table_entry_i} 2000
+    output {level_phase_o} 2000
   }
   tu_shaper_level_layout {
-    input {dec_valid_i dec_node_i check_valid_i check_length_i squash_i} 1300
-    output {ok_o hold_o} 700
+    input {phase_i overhead_i batch_i} 500
+    output {init_done_o} 2000
+    input {dec_valid_i dec_node_i} 1500
+    input {check_length_i} 900
+    input {check_valid_i squash_i} 1300
+    output {ok_o hold_o} 2000
+    output {event_valid_o} 1900
+    output {event_o} 1750
+    input {event_ready_i} 1950
+    output {table_entry_o} 500
   }
   tu_admit_layout {
     input {control_i start_i activation_hold_i} 500
