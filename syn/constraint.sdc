@@ -33,8 +33,8 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # sides is split below, with the input delay of each receiving port equal to the
 # period less the output delay of the port that drives it, so the runs together
 # time the whole path. Nothing but wires lies between the runs.
-#   Phase: every run holds the phase flop that drives its unit at the top, so no
-#   phase port is budgeted.
+#   Phase: every run but the shaper levels holds the phase flop that drives its unit
+#   at the top, so no phase port is budgeted there.
 #   Early inputs: a flop output that logic reads early in the cycle is driven by
 #   500 ps and taken at 500 ps. A unit run measured 343 ps from the clock to a
 #   flop's output pin (clock tree, flop and output buffer). These are the control
