@@ -1281,8 +1281,8 @@ for each of them.
        passing.
      - low
      - The flop drives ``credit_ok_o`` with no logic after it, the port's
-       run gives the pin an output delay of 2,200 ps, and the node
-       scheduler's run takes ``credit_ok_i`` at 300 ps.
+       run gives the pin an output delay of 2,000 ps, and the node
+       scheduler's run takes ``credit_ok_i`` at 500 ps.
      - ``make pnr UNIT=tu_port_layout`` and ``make pnr
        UNIT=tu_node_sched_layout`` with those budgets, not run
    * - C3
@@ -1701,3 +1701,95 @@ taken out, so none of them applies to the released RTL.
      - Build taken out. The interface states that a group's strict bit does
        not change service.
      - none
+
+Unit layout budgets
+-------------------
+
+The plan of the unit budgets and the RTL moves that go with them (see the
+timing notes of the microarchitecture) was written before its RTL and read by
+one reviewer who had no part in it. The reviewer found that every budget pair
+of the plan added up to the period and that the S4 loop and S3 segments fit
+their splits, and showed these faults. The plan was fixed for each of them
+before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - The plan still left logic at the top in no run: seven phase flops, a
+       register of the AND of the units' ``init_done`` and a register of
+       the seven table answers behind a seven-deep select. No run timed the
+       select, the flops or their wires, and three runs took ``phase_i`` at
+       500 ps from a flop that no run measured.
+     - high
+     - The select of the table answers and the AND of ``init_done`` moved
+       into ``tu_cfg``, which takes one answer and one ``init_done`` per
+       unit. The answers are not registered, so no command gets longer.
+       ``init_done_q`` in ``tu_cfg`` drives ``STATUS[0]`` and admission's
+       ``start_i``. Every run but the shaper levels holds the phase flop
+       that drives its unit, and the levels take theirs from a flop of the
+       shaper control.
+     - ``test-cfg`` (answers on random sources, one sweep held low at a
+       time), ``first_cycle``, ``config_regs``, ``batch_atomic``,
+       ``a_phases_agree`` in every top-level test, and the layout runs of
+       the README
+   * - U2
+     - The event channel through the shaper control left it 200 ps to take
+       both level events, pick one and drive the 32-bit event, and 100 ps
+       to pass the node scheduler's ready back to a level, less than the
+       input and output buffers alone take.
+     - high
+     - The chain is split at 600 and 750 ps (a level's valid and event),
+       900 and 1,050 ps (the control's offer), 1,650 ps (the node
+       scheduler's ready) and 1,950 ps (the level's ready), and each share
+       holds the logic counted in the RTL.
+     - ``make pnr UNIT=tu_shaper_control_layout`` and the level runs. The
+       node scheduler's share has no run
+   * - U3
+     - Outputs had to hold for 20 ps after the clock while every run took
+       its inputs as changing no earlier than 100 ps, so a receiving run
+       could repair hold for 80 ps less than the joined path needs.
+     - medium
+     - Every output holds for 100 ps (minimum output delay of -100 ps), the
+       minimum input delay.
+     - fast-corner hold of every layout run
+   * - U4
+     - ``class_write_taken_o`` of the node scheduler comes from its
+       insertion channel's logic, not a flop, and kept the default budgets,
+       which add up to 2,000 ps. A level's ``table_entry_o`` into the
+       shaper control is the same case.
+     - low
+     - The node drives ``class_write_taken_o`` by 1,500 ps and the class
+       scheduler takes it at 1,500 ps. A level drives its table entry by
+       2,000 ps into a select and a flop of the control.
+     - ``make pnr UNIT=tu_class_sched_layout`` and ``make pnr
+       UNIT=tu_shaper_control_layout``
+   * - U5
+     - Folding the levels' hold bits into the port result in the node
+       scheduler, as the plan had it, would let a level answer a held
+       decision with ok high, and the shaper bench would commit a decision
+       that the level does not charge.
+     - medium
+     - The hold bits stay with the shaper. The AND moved into the shaper
+       control, so the shaper's answer and its benches are unchanged.
+     - ``test-shaper``, every case the same as before the move
+   * - U6
+     - A register of the table answers would add a cycle to every table
+       command and two to every batch entry, and the plan did not check the
+       interface's bounds against them.
+     - low
+     - The answers are not registered (see U1).
+     - ``class_write_pair_flood`` (48 and 48 cycles as before)
+   * - U7
+     - The plan's SDC comment put the node scheduler's table answer among
+       the 1,500 ps outputs, while its budget line left it at the default.
+     - low
+     - The comment says that every unit drives its answer by 1,500 ps and
+       the configuration unit takes them there.
+     - text only
