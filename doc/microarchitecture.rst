@@ -2441,7 +2441,8 @@ A path with logic on both sides is split between the two runs. The input delay
 of the receiving port is the period less the output delay of the driving port,
 so the runs together time the whole path. A flop output that logic reads early
 in the cycle is driven by 500 ps and taken at 500 ps. The budgets sit in the SDC
-with their reasons. Minimum delays keep their defaults in every run.
+with their reasons. Every input may change from 100 ps after the clock, and
+every output holds for 100 ps, so the minimum delays of a pair agree.
 
 .. list-table::
    :header-rows: 1
