@@ -1370,14 +1370,6 @@ missed reads as garbage rather than zero.
      - the same flood, with ten subscriber-map writes each sent just after
        the first activation of its subscriber reached the node scheduler
      - every write refused with result 2
-   * - ``strict_group``
-     - two groups of port 1 with a bulk subscriber each kept backlogged,
-       one group made strict, ten strict packets of another subscriber of
-       that group, then the group made bulk again
-     - no packet of the other group in 200 slots while the strict group is
-       backlogged, the strict class within the strict group sent within 40
-       slots with at most 6 bulk packets of its group, and the other group
-       served again once the write clears the bit
 
 Statistics and configuration benches
 ------------------------------------
