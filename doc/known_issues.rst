@@ -189,19 +189,20 @@ with the state seed of ``make test-top``.
   synthesized since. The S4 loop at product size meets timing by 138.8 ps.
   The forwarding cut, the short-wait list rework, the S5 credit register
   and the strict-bit writes came after that run.
-- Two units have been laid out, both before the configuration unit took the
-  table answers and the units' ``init_done_o`` and before each thin top held
-  its own phase flop, so neither run times the present RTL.
-  ``tu_cfg_layout`` (``make pnr UNIT=tu_cfg_layout``) routed with no DRC
-  violation and no negative slack at either corner. ``tu_port_layout``
-  (``make pnr UNIT=tu_port_layout``) first missed setup at the slow corner
-  by 221 ps on its S5 credit check, which now ends at a flop in the port,
-  and then by 42.5 ps on that flop's path to ``credit_ok_o``, after which
-  the SDC's split of the path between the port and the node scheduler
-  moved from 300 to 500 ps. The third run routed with no DRC violation and
-  +161.8 ps of setup slack at the slow corner. The node scheduler's run,
-  which would time the other side of that split, has not been made. The whole
-  layout top comes to about 357,000 cells by a word-level estimate (``make
+- Three runs of the present RTL and SDC routed with no DRC violation and no
+  negative slack at either corner: ``tu_cfg_layout``, ``tu_port_layout``
+  and ``tu_shaper_control_layout`` (figures in the README, ``make pnr
+  UNIT=<run>``). The node scheduler's run, which would time the other side
+  of most split paths, has not been made, so its shares of the S3, S5 and
+  shaper event budgets are a first allocation from a count of the RTL. By
+  that count three shares of a shaper level are tight and are confirmed by
+  no run: its E1 check arithmetic after ``check_length_i`` (900 ps), its
+  event read by 750 ps (about 50 ps to spare at 16 FIFO entries and none at
+  the product's 32), and its path after ``squash_i`` (about 90 ps to
+  spare). A run of ``tu_stats_layout`` was stopped in detailed routing
+  after 32 minutes with 13,179 violations after the first pass and 13.3 GB
+  in use, so the statistics unit has no layout figure. The whole layout
+  top comes to about 357,000 cells by a word-level estimate (``make
   layout-stat UNIT=tu_tm_layout``), because most of its logic does not
   shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a
   time at the layout sizes (see the layout notes of the microarchitecture).
@@ -210,10 +211,7 @@ with the state seed of ``make test-top``.
   subscriber shaper level (about 44,400 with the wheel at 128 slots, ``make
   layout-stat UNIT=tu_shaper_subscriber_layout``). Most of that level is its
   bucket datapath, and its wheel words (64 × 39 bits, about 6,700 cells)
-  stay in flops under the 4,096-bit flop limit. The shaper control, the
-  shaper's logic outside its three levels (about 9,300 cells, ``make
-  layout-stat UNIT=tu_shaper_control_layout``), has its own run, which has
-  not been made. ``netlist-smoke`` and
+  stay in flops under the 4,096-bit flop limit. ``netlist-smoke`` and
   ``netlist-reset`` have not been run, because no netlist of a layout top
   exists yet.
 - The sizes of the node scheduler are fixed by constants rather than

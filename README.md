@@ -289,21 +289,16 @@ them is the run `tu_shaper_control_layout`. `syn/flow_report.py` prints each
 run's cells, area, worst setup and hold slack per corner, DRC count and
 unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
 netlist-reset` check a layout netlist in simulation and from X in Icarus.
-Two units have been laid out. The configuration unit routed clean at both
-corners in 39 minutes. The port unit first missed setup at the slow corner by
-220.9 ps on its S5 credit check, whose 720 ps of logic did not fit the 500 ps
-that the SDC's first split of that path left it. The check now ends at a flop
-in the port. The second run then missed by 42.5 ps on that flop's own path to
-`credit_ok_o`, because the unit run's clock tree, the flop and its output
-buffer take 343 ps against the 300 ps first given to the node scheduler's
-early inputs, and the split moved to 500 ps. The third run, below, routed in
-12 minutes with no DRC violation and no negative slack at either corner:
+The runs below are of the present RTL and SDC, in which every path between
+two runs has a budget pair that adds up to the period and nothing but wires
+lies between the runs. Each routed with no DRC violation and no negative
+slack at either corner:
 
 | Run | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `tu_cfg_layout` | 12,236 | 1,494.0 | +21.9 ps | +22.2 ps | +279.5 ps | +36.2 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
-| `tu_port_layout` | 13,793 | 1,521.0 | +161.8 ps | +25.5 ps | +329.4 ps | +36.7 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
+| `tu_cfg_layout` | 13,446 | 1,620.0 | +20.2 ps | +27.3 ps | +278.0 ps | +36.1 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
+| `tu_port_layout` | 13,821 | 1,528.0 | +92.1 ps | +27.3 ps | +298.7 ps | +36.6 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
+| `tu_shaper_control_layout` | 10,181 | 1,099.0 | +136.9 ps | +21.9 ps | +243.0 ps | +28.9 ps | 0 | 0 | `make pnr UNIT=tu_shaper_control_layout` |
 
 The other runs, `make netlist-smoke` and `make netlist-reset` have not been
-run yet (see the known issues).
-
+run (see the known issues).
