@@ -1283,8 +1283,8 @@ for each of them.
      - The flop drives ``credit_ok_o`` with no logic after it, the port's
        run gives the pin an output delay of 2,000 ps, and the node
        scheduler's run takes ``credit_ok_i`` at 500 ps.
-     - ``make pnr UNIT=tu_port_layout`` and ``make pnr
-       UNIT=tu_node_sched_layout`` with those budgets, not run
+     - ``make pnr UNIT=tu_port_layout`` (see the README). The node
+       scheduler's run was not made
    * - C3
      - The port bench and the node bench's port model expected a
        combinational ``credit_ok``. With the flop, ``credit_edges`` fails
@@ -1707,10 +1707,9 @@ Unit layout budgets
 
 The plan of the unit budgets and the RTL moves that go with them (see the
 timing notes of the microarchitecture) was written before its RTL and read by
-one reviewer who had no part in it. The reviewer found that every budget pair
-of the plan added up to the period and that the S4 loop and S3 segments fit
-their splits, and showed these faults. The plan was fixed for each of them
-before the RTL was written.
+one reviewer who had no part in it. The reviewer found that the S4 loop and
+S3 segments fit their splits, and showed these faults. The plan was fixed for
+each of them before the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -1732,8 +1731,8 @@ before the RTL was written.
        into ``tu_cfg``, which takes one answer and one ``init_done`` per
        unit. The answers are not registered, so no command gets longer.
        ``init_done_q`` in ``tu_cfg`` drives ``STATUS[0]`` and admission's
-       ``start_i``. Every run but the shaper levels holds the phase flop
-       that drives its unit, and the levels take theirs from a flop of the
+       ``start_i``. Every run whose unit takes the phase holds the flop
+       that drives it, and the shaper levels take theirs from a flop of the
        shaper control.
      - ``test-cfg`` (answers on random sources, one sweep held low at a
        time), ``first_cycle``, ``config_regs``, ``batch_atomic``,
@@ -1749,8 +1748,8 @@ before the RTL was written.
        900 and 1,050 ps (the control's offer), 1,650 ps (the node
        scheduler's ready) and 1,950 ps (the level's ready), and each share
        holds the logic counted in the RTL.
-     - ``make pnr UNIT=tu_shaper_control_layout`` and the level runs. The
-       node scheduler's share has no run
+     - ``make pnr UNIT=tu_shaper_control_layout``. The level runs and the
+       node scheduler's run were not made
    * - U3
      - Outputs had to hold for 20 ps after the clock while every run took
        its inputs as changing no earlier than 100 ps, so a receiving run
@@ -1785,7 +1784,8 @@ before the RTL was written.
        interface's bounds against them.
      - low
      - The answers are not registered (see U1).
-     - ``class_write_pair_flood`` (48 and 48 cycles as before)
+     - ``class_write_pair_flood`` (48 and 48 cycles in the ``.ci/run`` of
+       commit 99c964f, as before the change)
    * - U7
      - The plan's SDC comment put the node scheduler's table answer among
        the 1,500 ps outputs, while its budget line left it at the default.

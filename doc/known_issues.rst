@@ -672,17 +672,13 @@ Verification gaps
   can fail on a correct service or pass a share that is off by nearly its
   edge terms.
 - ``throughput`` draws the queue of every packet uniformly at random, so
-  over its 200,000 packets 61 of the 32,768 queues get none (fixed seed of
-  ``make test-top``). The requirement's all queues active holds for the
-  other 32,707. ``one_queue_line_rate`` keeps one queue backlogged and
+  over its 200,000 packets 61 of the 32,768 queues get none, counted in a
+  run of the test outside the suite on the fixed seed of ``make test-top``
+  (about 73 are expected on average). The
+  requirement's all queues active holds for the other 32,707. ``one_queue_line_rate`` keeps one queue backlogged and
   measures the same-queue forwarding of the queue manager. Both fail below
   0.9995 enqueues and dequeues per 2 cycles and measured 1.0000 and 1.0000
   with state seeds 4099 (``make test-top``), 4101 and 4103.
-- ``.ci/run`` on a clean clone of commit 99c964f took 2,649 s (44.2
-  minutes) and 11,040 CPU seconds on the 8-core machine while layout runs
-  used the same cores, and passed 376 checks, with coverage of 97.9% of
-  lines and 96.9% of branches. It was not repeated on an idle machine or on
-  2 cores.
 - No shaper bench case writes a node while its record sits in the give-back
   register, or makes a PIR visit come ahead of a retried CIR record of the
   same node (design review V2 and V3). ``expiry_of_record_on_wheel`` and

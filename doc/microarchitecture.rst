@@ -2,7 +2,7 @@ Microarchitecture
 =================
 
 Turin-TM runs on one clock. Time is divided into slots of two cycles, and the
-top drives a slot phase bit (``phase_i``) to every unit. Phase 0 is the first
+top drives a slot phase bit (``phase_i``) to every unit that needs it. Phase 0 is the first
 cycle of a slot and phase 1 the second. Every pipeline stage below is one slot
 long and advances on the clock edge that ends phase 1. A unit-to-unit valid is a
 single-cycle pulse, sent at most once per slot, in the phase named here.
@@ -2512,8 +2512,8 @@ every output holds for 100 ps, so the minimum delays of a pair agree.
    * - S5 level answers
      - shaper levels ``ok_o``, ``hold_o`` (flops)
      - 2,000
-     - shaper control, node
-     - 500, 1,000
+     - shaper control, node (subscriber and group bits of ``shaper_ok_i``)
+     - 500, 1,000 (the port bit sets the node's delay)
      - wires
    * - S5 shaper answer
      - shaper control ``port_ok_o``
@@ -2525,9 +2525,15 @@ every output holds for 100 ps, so the minimum delays of a pair agree.
      - configuration ``control_o`` (flops and a small decode)
      - 2,000
      - node, admission, shaper control, shaper levels (``overhead_i``,
-       ``batch_i``)
-     - 500
+       ``batch_i``), and the meter bank at the default
+     - 500, 1,000 at the meter bank
      - wires
+   * - Class write taken
+     - node ``class_write_taken_o`` (insertion channel logic)
+     - 1,000
+     - class ``node_taken_i``
+     - 1,500
+     - wire
    * - Intake start
      - configuration ``start_o`` (``init_done_q``)
      - 2,000
@@ -2665,9 +2671,6 @@ levels and the wires between them. The control is laid out as
   port level,
 - the levels' phase, a flop that loads the inverse of ``phase_i`` and so
   equals it in every cycle.
-
-The control's thin top holds a copy of the top's shaper phase flop, and the
-level runs take their phase from the control's flop at 500 ps.
 
 We split the paths as follows:
 

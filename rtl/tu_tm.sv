@@ -51,7 +51,7 @@ module tu_tm
 );
 
   // RESET AND SLOT PHASE
-  // Every unit takes the phase from a flop of its own, so that no unit's layout run
+  // Every unit that takes the phase has a flop of its own, so that no unit's layout run
   // sees the fan-out of another. The copies toggle together from the same reset.
   logic rst_n;
   logic admit_phase_q;

@@ -32,9 +32,12 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 # most a small decode, or captures it within a few gates. A path with logic on both
 # sides is split below, with the input delay of each receiving port equal to the
 # period less the output delay of the port that drives it, so the runs together
-# time the whole path. Nothing but wires lies between the runs.
-#   Phase: every run but the shaper levels holds the phase flop that drives its unit
-#   at the top, so no phase port is budgeted there.
+# time the whole path. Where one port takes several drivers, the latest sets its
+# delay. Nothing but wires and the phase flops, which the runs hold, lies between
+# the runs.
+#   Phase: every run whose unit takes the phase holds the flop that drives it at the
+#   top, so no phase port is budgeted there. The shaper levels take theirs from a
+#   flop of the shaper control.
 #   Early inputs: a flop output that logic reads early in the cycle is driven by
 #   500 ps and taken at 500 ps. A unit run measured 343 ps from the clock to a
 #   flop's output pin (clock tree, flop and output buffer). These are the control
@@ -52,7 +55,8 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 #   after the length has the rest of the cycle.
 #   S5 shaper answer: the levels answer from flops by 500 ps, and the shaper control
 #   folds the hold bits into the port result by 1,000 ps, which the node scheduler
-#   captures in a flop.
+#   captures in a flop. The subscriber and group bits reach the node directly and
+#   share its port, which is taken at the later 1,000 ps.
 #   Shaper events: a level offers its FIFO head by 600 ps (valid) and 750 ps (event),
 #   the shaper control picks a level and offers the event by 900 and 1,050 ps, the
 #   node scheduler answers ready by 1,650 ps, and the control passes ready to the

@@ -176,7 +176,7 @@ shaping measurements that are too long for CI on the top-level build, and
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Enqueue rate, 200,000 random 64 B packets, all queues active | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
+| Enqueue rate, 200,000 64 B packets to random queues (32,707 of the 32,768 get packets) | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
 | Dequeue rate, same run | 1 per 2 cycles | 1.000 per 2 cycles | `make test-top` (`throughput`) |
 | One queue sending back to back while it takes a beat every 2 cycles, enqueue and dequeue rate | 1 per 2 cycles | 1.000 and 1.000 per 2 cycles | `make test-top` (`one_queue_line_rate`) |
 | Class DRR share at 1:3, mixed 64/500/1,500/9,216 B | 3.00 within 1% | 3.0087 | `make test-top` (`drr_class`) |
@@ -226,7 +226,7 @@ shaping measurements that are too long for CI on the top-level build, and
 | Meter byte rates at the top, color-blind and color-aware, police and mark, 64 to 9,216 B | within 1% of CIR, PIR − CIR and the rest | within 0.07% for all twelve | `make test-top` (`meter_accuracy`) |
 | Dynamic limit at the top, two queues at alpha 1 and at alpha 1/4, 1,000,000 B buffer | 0.3333 and 0.1667 of the buffer each, within 1% | 0.3330 and 0.1665 | `make test-top` (`admit_dynamic_limit`) |
 | WRED drop fraction at the top, three averages and three colors | within 4 standard deviations of the sum of (A − min) / span | all nine within, largest gap 2.1 standard deviations | `make test-top` (`wred_fraction`) |
-| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 8 cores: 23.5 min (1,407 s, 9,329 CPU s) on commit 3da2e30 on the 8-core, 24 GiB machine with nothing else running, 374 checks passed, none failed, coverage 98.1% of lines and 97.1% of branches. 2 cores: 67.7 min (4,063 s, 7,322 CPU s) on the earlier commit 244ea8d, pinned to two cores of the shared machine at a load of 5 to 15 | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone | 30 min on 8 cores, 100 min on 2 cores | 8 cores: 23.5 min (1,407 s, 9,329 CPU s) on commit 3da2e30 on the 8-core, 24 GiB machine with nothing else running, 374 checks passed, none failed, coverage 98.1% of lines and 97.1% of branches. The present tree, commit 99c964f: 44.2 min (2,649 s, 11,039 CPU s) on the same machine while layout runs shared its cores, 376 checks passed, none failed, coverage 97.9% of lines and 96.9% of branches. 2 cores: 67.7 min (4,063 s, 7,322 CPU s) on the earlier commit 244ea8d, pinned to two cores of the shared machine at a load of 5 to 15 | `.ci/run` (`make ci`) |
 
 The figures come from one run of every test on the fixed seeds in
 `dv/tb/tb.mk`, on the tree with the reworked node scheduler and shaper, each
@@ -289,10 +289,10 @@ them is the run `tu_shaper_control_layout`. `syn/flow_report.py` prints each
 run's cells, area, worst setup and hold slack per corner, DRC count and
 unrouted nets, and fails on a missing report. `make netlist-smoke` and `make
 netlist-reset` check a layout netlist in simulation and from X in Icarus.
-The runs below are of the present RTL and SDC, in which every path between
-two runs has a budget pair that adds up to the period and nothing but wires
-lies between the runs. Each routed with no DRC violation and no negative
-slack at either corner:
+The runs below are of the present RTL and SDC, in which every path with
+logic in two runs has a budget pair that adds up to the period, and nothing
+but wires and the phase flops, which the runs hold, lies between the runs.
+Each routed with no DRC violation and no negative slack at either corner:
 
 | Run | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -300,5 +300,6 @@ slack at either corner:
 | `tu_port_layout` | 13,821 | 1,528.0 | +92.1 ps | +27.3 ps | +298.7 ps | +36.6 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
 | `tu_shaper_control_layout` | 10,181 | 1,099.0 | +136.9 ps | +21.9 ps | +243.0 ps | +28.9 ps | 0 | 0 | `make pnr UNIT=tu_shaper_control_layout` |
 
-The other runs, `make netlist-smoke` and `make netlist-reset` have not been
-run (see the known issues).
+The other runs have not been made or did not finish (the statistics run was
+stopped in detailed routing), and `make netlist-smoke` and `make
+netlist-reset` have not been run (see the known issues).
