@@ -2462,9 +2462,9 @@ every output holds for 100 ps, so the minimum delays of a pair agree.
      - wires
    * - S4 queue row
      - queue manager ``row_o``
-     - 1,800
+     - 1,840
      - class ``row_i``
-     - 700
+     - 660
      - wire
    * - S4 link request
      - class ``link_req_o``, ``link_req_valid_o``
@@ -2674,10 +2674,12 @@ levels and the wires between them. The control is laid out as
 
 We split the paths as follows:
 
-- The S4 loop is split at 700 ps after the queue-row RAM and at 2,100 ps
+- The S4 loop is split at 660 ps after the queue-row RAM and at 2,100 ps
   after the class pick. Its segments, from the unit syntheses below, are 610,
-  1,347 and 296 ps against the 700, 1,400 and 350 ps that the splits and the
-  link macro's setup leave.
+  1,347 and 296 ps against the 660, 1,440 and 350 ps that the splits and the
+  link macro's setup leave. The class pick took 1,410 ps in the class
+  scheduler's layout run, which missed the 1,400 ps of a split at 700 ps by
+  10.2 ps.
 - The S3 request leaves the node scheduler by 1,500 ps. Its receivers only
   address a RAM or load a flop within a few gates, and the unit syntheses of
   the queue manager and the class scheduler, timed with every input at

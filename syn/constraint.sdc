@@ -46,8 +46,10 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 #   S3 request: the node scheduler drives it by 1,500 ps, 1,000 ps after the S4
 #   answer. The queue manager and the class scheduler only address a RAM or load a
 #   flop behind it.
-#   S4 loop: queue-row RAM to row_o by 700 ps, class pick by 2,100 ps, then the link
+#   S4 loop: queue-row RAM to row_o by 660 ps, class pick by 2,100 ps, then the link
 #   RAM address and setup, which the synthesis segments (610, 1,347 and 296 ps) fit.
+#   The class pick took 1,410 ps from row_i to link_req_o in its layout run, so the
+#   split after the queue-row RAM sits at 660 ps rather than 700 ps.
 #   S5 checks: the node scheduler drives the credit check, the shaper check valid,
 #   the kill and the squash by 1,300 ps, 800 ps after the S4 and credit answers. The
 #   credit check ends at a flop in the port. The shaper check fields are wires from
@@ -72,12 +74,12 @@ set_output_delay -min $output_min -clock clk_i [all_outputs]
 #   within a few gates in the class scheduler.
 set unit_budgets {
   tu_qm_layout {
-    output {row_o} 1800
+    output {row_o} 1840
     input {link_req_i link_req_valid_i} 2100
     input {s3_req_i s3_valid_i} 1500
   }
   tu_class_sched_layout {
-    input {row_i} 700
+    input {row_i} 660
     output {link_req_o link_req_valid_o} 400
     output {s4_rsp_o s4_valid_o} 2000
     input {s3_req_i s3_valid_i} 1500
