@@ -299,6 +299,7 @@ Each routed with no DRC violation and no negative slack at either corner:
 | `tu_cfg_layout` | 13,446 | 1,620.0 | +20.2 ps | +27.3 ps | +278.0 ps | +36.1 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
 | `tu_port_layout` | 13,821 | 1,528.0 | +92.1 ps | +27.3 ps | +298.7 ps | +36.6 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
 | `tu_shaper_control_layout` | 10,181 | 1,099.0 | +136.9 ps | +21.9 ps | +243.0 ps | +28.9 ps | 0 | 0 | `make pnr UNIT=tu_shaper_control_layout` |
+| `tu_admit_layout` | 38,183 | 5,748.0 | +25.6 ps | +82.2 ps | +283.6 ps | +17.3 ps | 0 | 0 | `make pnr UNIT=tu_admit_layout` |
 
 The other runs have not been made or did not finish (the statistics run was
 stopped in detailed routing), and `make netlist-smoke` and `make
