@@ -1768,7 +1768,7 @@ each of them before the RTL was written.
        scheduler takes it at 1,500 ps. A level drives its table entry by
        2,000 ps into a select and a flop of the control.
      - ``make pnr UNIT=tu_class_sched_layout`` and ``make pnr
-       UNIT=tu_shaper_control_layout``
+       UNIT=tu_shaper_control_layout`` (see the README)
    * - U5
      - Folding the levels' hold bits into the port result in the node
        scheduler, as the plan had it, would let a level answer a held

@@ -189,10 +189,10 @@ with the state seed of ``make test-top``.
   synthesized since. The S4 loop at product size meets timing by 138.8 ps.
   The forwarding cut, the short-wait list rework, the S5 credit register
   and the strict-bit writes came after that run.
-- Four runs of the present RTL and SDC routed with no DRC violation and no
+- Five runs of the present RTL and SDC routed with no DRC violation and no
   negative slack at either corner: ``tu_cfg_layout``, ``tu_port_layout``,
-  ``tu_shaper_control_layout`` and ``tu_admit_layout`` (figures in the
-  README, ``make pnr UNIT=<run>``). The node scheduler's run, which would time the other side
+  ``tu_shaper_control_layout``, ``tu_class_sched_layout`` and
+  ``tu_admit_layout`` (figures in the README, ``make pnr UNIT=<run>``). The node scheduler's run, which would time the other side
   of most split paths, has not been made, so its shares of the S3, S5 and
   shaper event budgets are a first allocation from a count of the RTL. By
   that count three shares of a shaper level are tight and are confirmed by

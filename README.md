@@ -292,13 +292,18 @@ netlist-reset` check a layout netlist in simulation and from X in Icarus.
 The runs below are of the present RTL and SDC, in which every path with
 logic in two runs has a budget pair that adds up to the period, and nothing
 but wires and the phase flops, which the runs hold, lies between the runs.
-Each routed with no DRC violation and no negative slack at either corner:
+Each routed with no DRC violation and no negative slack at either corner.
+The class scheduler's first run missed setup at the slow corner by 10.2 ps on
+its class pick, from `row_i` to `link_req_o`, and the S4 loop's first split
+then moved from 700 to 660 ps (see the timing notes of the
+microarchitecture):
 
 | Run | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `tu_cfg_layout` | 13,446 | 1,620.0 | +20.2 ps | +27.3 ps | +278.0 ps | +36.1 ps | 0 | 0 | `make pnr UNIT=tu_cfg_layout` |
 | `tu_port_layout` | 13,821 | 1,528.0 | +92.1 ps | +27.3 ps | +298.7 ps | +36.6 ps | 0 | 0 | `make pnr UNIT=tu_port_layout` |
 | `tu_shaper_control_layout` | 10,181 | 1,099.0 | +136.9 ps | +21.9 ps | +243.0 ps | +28.9 ps | 0 | 0 | `make pnr UNIT=tu_shaper_control_layout` |
+| `tu_class_sched_layout` | 28,066 | 4,824.0 | +13.1 ps | +78.3 ps | +262.9 ps | +24.8 ps | 0 | 0 | `make pnr UNIT=tu_class_sched_layout` |
 | `tu_admit_layout` | 38,183 | 5,748.0 | +25.6 ps | +82.2 ps | +283.6 ps | +17.3 ps | 0 | 0 | `make pnr UNIT=tu_admit_layout` |
 
 The other runs have not been made or did not finish (the statistics run was
