@@ -199,7 +199,11 @@ with the state seed of ``make test-top``.
   no run: its E1 check arithmetic after ``check_length_i`` (900 ps), its
   event read by 750 ps (about 50 ps to spare at 16 FIFO entries and none at
   the product's 32), and its path after ``squash_i`` (about 90 ps to
-  spare). A run of ``tu_stats_layout`` was stopped in detailed routing
+  spare). The queue manager's run (``make pnr UNIT=tu_qm_layout``) stopped
+  in clock tree synthesis, where the flow found 1,716 endpoints with hold
+  violations and reached its buffer limit after 3,751 hold buffers, with
+  426 ps still missing at the write data of the free-list RAM macro. The
+  cause has not been traced. A run of ``tu_stats_layout`` was stopped in detailed routing
   after 32 minutes with 13,179 violations after the first pass and 13.3 GB
   in use, so the statistics unit has no layout figure. The whole layout
   top comes to about 357,000 cells by a word-level estimate (``make
