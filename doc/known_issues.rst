@@ -203,9 +203,9 @@ with the state seed of ``make test-top``.
   in clock tree synthesis, where the flow found 1,716 endpoints with hold
   violations and reached its buffer limit after 3,751 hold buffers, with
   426 ps still missing at the write data of the free-list RAM macro. The
-  cause has not been traced. A run of ``tu_stats_layout`` was stopped in detailed routing
-  after 32 minutes with 13,179 violations after the first pass and 13.3 GB
-  in use, so the statistics unit has no layout figure. The whole layout
+  cause has not been traced. A run of ``tu_stats_layout`` was stopped in
+  detailed routing after 32 minutes with 13,179 violations after the first
+  pass and 13.3 GB in use, so the statistics unit has no layout figure. The whole layout
   top comes to about 357,000 cells by a word-level estimate (``make
   layout-stat UNIT=tu_tm_layout``), because most of its logic does not
   shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a
