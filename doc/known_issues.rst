@@ -192,30 +192,31 @@ with the state seed of ``make test-top``.
 - Five runs of the present RTL and SDC routed with no DRC violation and no
   negative slack at either corner: ``tu_cfg_layout``, ``tu_port_layout``,
   ``tu_shaper_control_layout``, ``tu_class_sched_layout`` and
-  ``tu_admit_layout`` (figures in the README, ``make pnr UNIT=<run>``). The node scheduler's run, which would time the other side
-  of most split paths, has not been made, so its shares of the S3, S5 and
-  shaper event budgets are a first allocation from a count of the RTL. By
-  that count three shares of a shaper level are tight and are confirmed by
-  no run: its E1 check arithmetic after ``check_length_i`` (900 ps), its
-  event read by 750 ps (about 50 ps to spare at 16 FIFO entries and none at
-  the product's 32), and its path after ``squash_i`` (about 90 ps to
-  spare). The queue manager's run (``make pnr UNIT=tu_qm_layout``) stopped
-  in clock tree synthesis, where the flow found 1,716 endpoints with hold
-  violations and reached its buffer limit after 3,751 hold buffers, with
-  426 ps still missing at the write data of the free-list RAM macro. The
-  cause has not been traced. A run of ``tu_stats_layout`` was stopped in
-  detailed routing after 32 minutes with 13,179 violations after the first
-  pass and 13.3 GB in use, so the statistics unit has no layout figure. The whole layout
-  top comes to about 357,000 cells by a word-level estimate (``make
-  layout-stat UNIT=tu_tm_layout``), because most of its logic does not
-  shrink with ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a
-  time at the layout sizes (see the layout notes of the microarchitecture).
-  By the same estimate two runs are over the 40,000 cells that route in
-  about an hour: the node scheduler (about 83,600) and, by about 10%, the
-  subscriber shaper level (about 44,400 with the wheel at 128 slots, ``make
-  layout-stat UNIT=tu_shaper_subscriber_layout``). Most of that level is its
-  bucket datapath, and its wheel words (64 × 39 bits, about 6,700 cells)
-  stay in flops under the 4,096-bit flop limit. ``netlist-smoke`` and
+  ``tu_admit_layout`` (figures in the README, ``make pnr UNIT=<run>``). The
+  node scheduler's run, which would time the other side of most split paths,
+  has not been made, so its shares of the S3, S5 and shaper event budgets
+  are a first allocation from a count of the RTL. By that count three shares
+  of a shaper level are tight and are confirmed by no run: its E1 check
+  arithmetic after ``check_length_i`` (900 ps), its event read by 750 ps
+  (about 50 ps to spare at 16 FIFO entries and none at the product's 32),
+  and its path after ``squash_i`` (about 90 ps to spare). The queue
+  manager's run (``make pnr UNIT=tu_qm_layout``) stopped in clock tree
+  synthesis, where the flow found 1,716 endpoints with hold violations and
+  reached its buffer limit after 3,751 hold buffers, with 426 ps still
+  missing at the write data of the free-list RAM macro. The cause has not
+  been traced. A run of ``tu_stats_layout`` was stopped in detailed routing
+  after 32 minutes with 13,179 violations after the first pass and 13.3 GB
+  in use, so the statistics unit has no layout figure. The whole layout top
+  comes to about 357,000 cells by a word-level estimate (``make layout-stat
+  UNIT=tu_tm_layout``), because most of its logic does not shrink with
+  ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a time at the
+  layout sizes (see the layout notes of the microarchitecture). By the same
+  estimate two runs are over the 40,000 cells that route in about an hour:
+  the node scheduler (about 83,600) and, by about 10%, the subscriber shaper
+  level (about 44,400 with the wheel at 128 slots, ``make layout-stat
+  UNIT=tu_shaper_subscriber_layout``). Most of that level is its bucket
+  datapath, and its wheel words (64 × 39 bits, about 6,700 cells) stay in
+  flops under the 4,096-bit flop limit. ``netlist-smoke`` and
   ``netlist-reset`` have not been run, because no netlist of a layout top
   exists yet.
 - The sizes of the node scheduler are fixed by constants rather than
