@@ -306,6 +306,7 @@ microarchitecture):
 | `tu_class_sched_layout` | 28,066 | 4,824.0 | +13.1 ps | +78.3 ps | +262.9 ps | +24.8 ps | 0 | 0 | `make pnr UNIT=tu_class_sched_layout` |
 | `tu_admit_layout` | 38,183 | 5,748.0 | +25.6 ps | +82.2 ps | +283.6 ps | +17.3 ps | 0 | 0 | `make pnr UNIT=tu_admit_layout` |
 
-The other runs have not been made or did not finish (the statistics run was
+The other runs have not been made or did not finish (the queue manager's run
+stopped on hold repair in clock tree synthesis, and the statistics run was
 stopped in detailed routing), and `make netlist-smoke` and `make
 netlist-reset` have not been run (see the known issues).
