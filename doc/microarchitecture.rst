@@ -2725,10 +2725,10 @@ We split the paths as follows:
   - The level takes ready into its FIFO pointers and count within 5 levels
     and setup, about 310 ps of the 550 ps left.
 
-The shaper control's run met its shares (see the README). The node
-scheduler and the shaper levels have not been laid out, so their shares of
-these paths are a first allocation from our count of the RTL that their runs
-must confirm.
+The shaper control's run and the port level's run met their shares (see the
+README). The node scheduler and the subscriber and group levels have not been
+laid out, so their shares of these paths are a first allocation from our
+count of the RTL that their runs must confirm.
 
 The port's credit check first ended in the node scheduler, with 500 ps
 between its budgets, and took 720 ps in the first layout run of
