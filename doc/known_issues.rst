@@ -639,7 +639,8 @@ RAMs and timing
   1,000 ps of input delay on ``row_i``.
 - The timing hook after synthesis replaces the synthesis buffers with the
   flow's pre-placement buffering in the netlist that ``make pnr`` then
-  floorplans. No layout has been run since.
+  floorplans. The layout runs of the README were made with it, and the
+  full-size top has not been laid out.
 - The behavior of the macros on a same-cycle read and write (old data) rests
   on the project's own models, because the macros' Liberty files do not state
   it.
