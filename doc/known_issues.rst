@@ -189,27 +189,27 @@ with the state seed of ``make test-top``.
   synthesized since. The S4 loop at product size meets timing by 138.8 ps.
   The forwarding cut, the short-wait list rework, the S5 credit register
   and the strict-bit writes came after that run.
-- Six runs of the present RTL and SDC routed with no DRC violation and no
+- Seven runs of the present RTL and SDC routed with no DRC violation and no
   negative slack at either corner: ``tu_cfg_layout``, ``tu_port_layout``,
   ``tu_shaper_control_layout``, ``tu_class_sched_layout``,
-  ``tu_shaper_port_layout`` and ``tu_admit_layout`` (figures in the README,
-  ``make pnr UNIT=<run>``). The node scheduler's run, which would time the
-  other side of most split paths, has not been made, so its shares of the
-  S3, S5 and shaper event budgets are a first allocation from a count of the
-  RTL. By that count three shares of a shaper level are tight: its E1 check
-  arithmetic after ``check_length_i`` (900 ps), its event read by 750 ps
-  (about 50 ps to spare at 16 FIFO entries and none at the product's 32),
-  and its path after ``squash_i`` (about 90 ps to spare). The port level's
-  run met the first and the last. The event read is in the subscriber and
-  group levels only, whose runs have not been made. The queue manager's run
-  (``make pnr UNIT=tu_qm_layout``) stopped in clock tree synthesis, where
-  the flow found 1,716 endpoints with hold violations and reached its buffer
-  limit after 3,751 hold buffers, with 426 ps still missing at the write
-  data of the free-list RAM macro. The cause has not been traced. A run of
-  ``tu_stats_layout`` was stopped in detailed routing after 32 minutes with
-  13,179 violations after the first pass and 13.3 GB in use, so the
-  statistics unit has no layout figure. The whole layout top comes to about
-  357,000 cells by a word-level estimate (``make layout-stat
+  ``tu_shaper_port_layout``, ``tu_meter_layout`` and ``tu_admit_layout``
+  (figures in the README, ``make pnr UNIT=<run>``). The node scheduler's
+  run, which would time the other side of most split paths, has not been
+  made, so its shares of the S3, S5 and shaper event budgets are a first
+  allocation from a count of the RTL. By that count three shares of a shaper
+  level are tight: its E1 check arithmetic after ``check_length_i`` (900
+  ps), its event read by 750 ps (about 50 ps to spare at 16 FIFO entries and
+  none at the product's 32), and its path after ``squash_i`` (about 90 ps to
+  spare). The port level's run met the first and the last. The event read is
+  in the subscriber and group levels only, whose runs have not been made.
+  The queue manager's run (``make pnr UNIT=tu_qm_layout``) stopped in clock
+  tree synthesis, where the flow found 1,716 endpoints with hold violations
+  and reached its buffer limit after 3,751 hold buffers, with 426 ps still
+  missing at the write data of the free-list RAM macro. The cause has not
+  been traced. A run of ``tu_stats_layout`` was stopped in detailed routing
+  after 32 minutes with 13,179 violations after the first pass and 13.3 GB
+  in use, so the statistics unit has no layout figure. The whole layout top
+  comes to about 357,000 cells by a word-level estimate (``make layout-stat
   UNIT=tu_tm_layout``), because most of its logic does not shrink with
   ``TuLayoutCfg``, so ``make pnr`` lays out the units one at a time at the
   layout sizes (see the layout notes of the microarchitecture). By the same

@@ -305,6 +305,7 @@ microarchitecture):
 | `tu_shaper_control_layout` | 10,181 | 1,099.0 | +136.9 ps | +21.9 ps | +243.0 ps | +28.9 ps | 0 | 0 | `make pnr UNIT=tu_shaper_control_layout` |
 | `tu_class_sched_layout` | 28,066 | 4,824.0 | +13.1 ps | +78.3 ps | +262.9 ps | +24.8 ps | 0 | 0 | `make pnr UNIT=tu_class_sched_layout` |
 | `tu_shaper_port_layout` | 26,122 | 4,397.0 | +71.7 ps | +51.1 ps | +263.8 ps | +12.3 ps | 0 | 0 | `make pnr UNIT=tu_shaper_port_layout` |
+| `tu_meter_layout` | 17,905 | 3,123.0 | +174.9 ps | +27.0 ps | +918.2 ps | +4.0 ps | 0 | 0 | `make pnr UNIT=tu_meter_layout` |
 | `tu_admit_layout` | 38,183 | 5,748.0 | +25.6 ps | +82.2 ps | +283.6 ps | +17.3 ps | 0 | 0 | `make pnr UNIT=tu_admit_layout` |
 
 The other runs have not been made or did not finish (the queue manager's run
